@@ -1,0 +1,606 @@
+Interface
+=========
+
+This chapter specifies what is seen at the ports and registers of ok_ofdm_rx. A testbench can be written from it, together with :doc:`formats` for the number formats and the unit chapters for the arithmetic.
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. Inputs are sampled on the rising edge and outputs change only after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk
+     - in
+     - 1
+     - 80 MHz clock
+   * - rst_n
+     - in
+     - 1
+     - Synchronous active-low reset of the whole block
+   * - ant0_i, ant0_q
+     - in
+     - 12
+     - Antenna 0 sample, two's complement, full scale -2,048 to 2,047
+   * - ant0_valid
+     - in
+     - 1
+     - Antenna 0 strobe, one cycle per sample
+   * - ant1_i, ant1_q, ant1_valid
+     - in
+     - 12, 12, 1
+     - Antenna 1, as antenna 0
+   * - gain_index
+     - out
+     - 7
+     - RF gain step, 1 dB per step in the RF model
+   * - gain_freeze
+     - out
+     - 1
+     - High from a detection until the burst ends (completion, abort or rejection)
+   * - paddr
+     - in
+     - 17
+     - APB4 byte address, bits [1:0] ignored
+   * - psel, penable, pwrite
+     - in
+     - 1
+     - APB4 control
+   * - pwdata
+     - in
+     - 32
+     - APB4 write data
+   * - pstrb
+     - in
+     - 4
+     - APB4 byte strobes
+   * - pprot
+     - in
+     - 3
+     - Accepted and ignored
+   * - prdata
+     - out
+     - 32
+     - APB4 read data, zero when pslverr is set
+   * - pready
+     - out
+     - 1
+     - APB4 ready
+   * - pslverr
+     - out
+     - 1
+     - APB4 error, valid in the cycle pready is high
+   * - irq
+     - out
+     - 1
+     - Level interrupt, the OR of IRQ_STATUS and IRQ_ENABLE
+   * - m_axis_tvalid, m_axis_tready
+     - out, in
+     - 1
+     - AXI4-Stream handshake
+   * - m_axis_tdata
+     - out
+     - 64
+     - LLRs of one data subcarrier, byte i for bit i
+   * - m_axis_tkeep
+     - out
+     - 8
+     - One bit per valid LLR byte
+   * - m_axis_tlast
+     - out
+     - 1
+     - Last data subcarrier of a symbol
+   * - m_axis_tuser
+     - out
+     - 32
+     - Symbol header, the same on every beat of a symbol
+
+Sample inputs
+~~~~~~~~~~~~~
+
+A sample pair is accepted when ``ant0_valid`` and ``ant1_valid`` are high in the same cycle and at least four cycles have passed since the previous accepted pair. In one-antenna mode only ``ant0_valid`` is looked at and antenna 1 is ignored. A strobe that breaks either rule is dropped, counted in INPUT_ERROR_COUNT and flagged in IRQ_STATUS. Accepted pairs are numbered by a 32-bit sample index that starts at zero after reset and wraps.
+
+Sample rates from 1.25 to 20 MSps per antenna are supported. Every window, delay and timeout in the registers is given in samples.
+
+APB
+~~~
+
+The register port is an APB4 completer with a 32-bit data bus. Register accesses complete with no wait state. Accesses to the table regions of a bank take up to three wait states. A write to a read-only register is ignored and completes without error. ``pstrb`` selects the bytes written in registers. A write to a table region must have all four strobes set, and any other strobe pattern is refused with PSLVERR. An access to an address outside the map completes with PSLVERR, reads zero and changes nothing.
+
+Stream output
+~~~~~~~~~~~~~
+
+Each beat carries the LLRs of one data subcarrier. Byte i of ``m_axis_tdata`` is the LLR of bit i of the subcarrier's label, an 8-bit two's complement value from -128 to 127 where a positive value means that the bit is more likely a one. Bytes at and above the number of bits per subcarrier are zero and their ``m_axis_tkeep`` bits are clear. Beats leave in the order of the data list, and ``m_axis_tlast`` is set on the last data subcarrier of every symbol. The output obeys the AXI4-Stream rules: once ``m_axis_tvalid`` is high, it and every payload signal hold until ``m_axis_tready`` is high.
+
+.. list-table:: m_axis_tuser
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Description
+   * - 7:0
+     - BURST_ID
+     - Burst number, counted by detections from zero after reset
+   * - 23:8
+     - SYMBOL
+     - Data symbol index within the burst, from zero
+   * - 26:24
+     - CONSTELLATION
+     - Code of the burst's constellation (table below)
+   * - 27
+     - LAST_SYMBOL
+     - Set on every beat of the burst's last data symbol
+   * - 28
+     - ABORTED
+     - Set only on a close-out beat after a soft reset (see Resets)
+   * - 31:29
+     - Reserved
+     - Zero
+
+.. list-table:: Constellations
+   :header-rows: 1
+
+   * - Code
+     - Constellation
+     - Bits per subcarrier
+     - m_axis_tkeep
+   * - 0
+     - BPSK
+     - 1
+     - 0x01
+   * - 1
+     - QPSK
+     - 2
+     - 0x03
+   * - 2
+     - 16-QAM
+     - 4
+     - 0x0F
+   * - 3
+     - 64-QAM
+     - 6
+     - 0x3F
+   * - 4
+     - 256-QAM
+     - 8
+     - 0xFF
+
+The stream carries complete symbols of accepted bursts only. A burst that is aborted stops after its last complete clean symbol. A rejected detection produces no beat.
+
+Register map
+------------
+
+Addresses are byte offsets. The global registers sit at 0x00000. Configuration bank 0 is mapped at 0x08000 and bank 1 at 0x10000, each with the same layout. Access types are RW (read and write), RO (read only), W1C (write one to clear) and WO (write only, reads zero).
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4F4B0100
+     - Block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - 0x0
+     - [0] SOFT_RESET
+   * - 0x008
+     - COMMIT
+     - WO
+     - 0x0
+     - [0] BANK, the bank to commit. Any write starts a commit.
+   * - 0x00C
+     - BANK_STATUS
+     - RO
+     - 0x0
+     - [2:0] BANK0_STATE, [6:4] BANK1_STATE, [8] ACTIVE_BANK, [9] ACTIVE_VALID, [12] BANK0_FREE, [13] BANK1_FREE, [19:16] BANK0_OPEN, [23:20] BANK1_OPEN, [24] COMMIT_BUSY
+   * - 0x010
+     - CFG_ERROR
+     - RO
+     - 0x0
+     - Rules broken at the last refused commit (table below), [31] BANK of that commit
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - 0x0
+     - [0] COMMIT_APPLIED, [1] COMMIT_REFUSED, [2] BURST_DONE, [3] BURST_ABORTED, [4] BURST_REJECTED, [5] INPUT_ERROR
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - 0x0
+     - Same bits as IRQ_STATUS
+   * - 0x01C
+     - DC_CFG
+     - RW
+     - 0x0
+     - [0] DC_ENABLE, [7:4] DC_SHIFT
+   * - 0x020
+     - AGC_CFG
+     - RW
+     - 0x0
+     - [0] AGC_ENABLE, [7:4] POWER_LOG2, [11:8] DEADBAND, [15:12] STEP_MAX, [27:16] SETTLE
+   * - 0x024
+     - AGC_TARGET
+     - RW
+     - 0x0
+     - [15:0] TARGET
+   * - 0x028
+     - AGC_GAIN
+     - RW
+     - 0x0
+     - [6:0] GAIN_INIT, [14:8] GAIN_MIN, [22:16] GAIN_MAX
+   * - 0x02C
+     - CLIP_CFG
+     - RW
+     - 0x0
+     - [10:0] CLIP_LEVEL, [19:16] CLIP_COUNT, [27:24] CLIP_STEP
+   * - 0x040
+     - DETECT_COUNT
+     - RO
+     - 0x0
+     - Detections
+   * - 0x044
+     - REJECT_COUNT
+     - RO
+     - 0x0
+     - Detections rejected (peak quality or fall timeout)
+   * - 0x048
+     - DONE_COUNT
+     - RO
+     - 0x0
+     - Bursts completed
+   * - 0x04C
+     - ABORT_COUNT
+     - RO
+     - 0x0
+     - Bursts aborted
+   * - 0x050
+     - INPUT_ERROR_COUNT
+     - RO
+     - 0x0
+     - Dropped input strobes
+   * - 0x054
+     - CLIP_EVENTS
+     - RO
+     - 0x0
+     - Clipped input samples
+   * - 0x060
+     - COARSE_CFO
+     - RO
+     - 0x0
+     - Last coarse frequency word
+   * - 0x064
+     - FINE_CFO
+     - RO
+     - 0x0
+     - Last fine frequency word
+   * - 0x068
+     - FIRST_PATH
+     - RO
+     - 0x0
+     - Sample index of the last first path
+   * - 0x06C
+     - SNR
+     - RO
+     - 0x0
+     - [15:0] last SNR estimate, binary16, linear
+   * - 0x070
+     - NOISE_VAR
+     - RO
+     - 0x0
+     - [15:0] last noise variance, binary16
+   * - 0x074
+     - LAST_BURST
+     - RO
+     - 0x0
+     - [7:0] BURST_ID, [9:8] END_KIND, [10] BANK, [31:16] SYMBOLS of the last burst closed
+   * - 0x078
+     - ABORT_INFO
+     - RO
+     - 0x0
+     - [7:0] BURST_ID, [31:16] SYMBOLS delivered by the last aborted burst
+   * - 0x07C
+     - GAIN
+     - RO
+     - 0x0
+     - [6:0] current gain index, [8] freeze
+   * - 0x080
+     - POWER0
+     - RO
+     - 0x0
+     - [15:0] last power measurement, antenna 0
+   * - 0x084
+     - POWER1
+     - RO
+     - 0x0
+     - [15:0] last power measurement, antenna 1
+
+Counters are 32 bits wide, wrap, and are cleared by ``rst_n`` only. END_KIND is 0 for completion, 1 for an abort and 2 for a rejection.
+
+Bank registers
+~~~~~~~~~~~~~~
+
+Offsets are from the bank's base (0x08000 or 0x10000). Every bank register resets to zero. Writes follow the bank rules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 10 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - MODE
+     - RW
+     - [3:0] LOG2N (6 to 11), [4] TWO_ANT, [10:8] CONSTELLATION, [12] SMOOTH_EN, [13] FREQ_LOOP_EN, [14] TIME_LOOP_EN
+   * - 0x004
+     - GUARD
+     - RW
+     - [9:0] G, guard length in samples
+   * - 0x008
+     - REPEAT
+     - RW
+     - [9:0] D, repeat length of the short training
+   * - 0x00C
+     - NSYM
+     - RW
+     - [15:0] data symbols per burst
+   * - 0x010
+     - NDATA
+     - RW
+     - [11:0] entries of the data list
+   * - 0x014
+     - NPILOT
+     - RW
+     - [8:0] entries of the pilot list
+   * - 0x018
+     - LTS_USED
+     - RW
+     - [11:0] number of non-zero LTS frequency values
+   * - 0x01C
+     - SYNC
+     - RW
+     - [7:0] L, sync word length (0 for none), [14:8] K, data symbols between words (0 for never), [20:16] R, refresh every R-th word
+   * - 0x020
+     - BACKOFF
+     - RW
+     - [9:0] FFT window back-off in samples
+   * - 0x024
+     - DET_THRESHOLD
+     - RW
+     - [15:0] detection threshold, binary16
+   * - 0x028
+     - DET_DWELL
+     - RW
+     - [9:0] RISE, [25:16] FALL, in samples
+   * - 0x02C
+     - DET_MIN_POWER
+     - RW
+     - [31:0] minimum of R0 + R1 for a detection
+   * - 0x030
+     - DET_TIMEOUT
+     - RW
+     - [15:0] samples from detection to fall before the detection is dropped
+   * - 0x034
+     - PEAK_QUALITY
+     - RW
+     - [15:0] minimum ratio of LTS peak to mean magnitude
+   * - 0x038
+     - FIRST_PATH
+     - RW
+     - [7:0] RATIO (U0.8 of the peak), [25:16] SPAN in candidates
+   * - 0x03C
+     - SMOOTH_COEF
+     - RW
+     - [7:0] C0 (centre), [15:8] C1, [23:16] C2, [31:24] C3, each U0.8
+   * - 0x040
+     - AVG_WEIGHT
+     - RW
+     - [2:0] w, sync-word averaging weight 2^-w
+   * - 0x044
+     - LLR_SCALE
+     - RW
+     - [15:0] LLR scale, U8.8
+   * - 0x048
+     - LOOP_GAIN
+     - RW
+     - [3:0] FREQ_KP, [7:4] FREQ_KI, [11:8] TIME_KP, [15:12] TIME_KI, each a right shift
+   * - 0x04C
+     - REPEAT_RECIP
+     - RO
+     - [24:0] round(2^24 / D), formed at commit
+   * - 0x050
+     - LTS_USED_RECIP
+     - RO
+     - [24:0] round(2^24 / LTS_USED), formed at commit
+   * - 0x080 to 0x08C
+     - LTS_REF
+     - RW
+     - Correlator reference, 64 entries of two bits, entry k in word k / 16 at bits [2(k mod 16) + 1 : 2(k mod 16)], bit 0 set for a negative real part and bit 1 for a negative imaginary part of (+-1 +-j)
+   * - 0x0A0 to 0x0BC
+     - SYNC_CHIPS
+     - RW
+     - Sync word, chip k in word k / 32 at bit k mod 32, set for -1
+   * - 0x2000 to 0x3FFC
+     - LTS_VALUES
+     - RW table
+     - Entry k (bin k) at 0x2000 + 4k: [1:0] real code, [3:2] imaginary code, 01 for +1, 11 for -1, 00 and 10 for 0
+   * - 0x4000 to 0x5FFC
+     - DATA_LIST
+     - RW table
+     - Entry i at 0x4000 + 4i: [10:0] FFT bin of the i-th data subcarrier
+   * - 0x6000 to 0x63FC
+     - PILOT_LIST
+     - RW table
+     - Entry i at 0x6000 + 4i: [10:0] FFT bin, [11] set for a pilot value of -1
+   * - 0x7000 to 0x7FFC
+     - SYNC_MATRIX
+     - RW table
+     - Entry 32r + c at 0x7000 + 4(32r + c): [15:0] element (r, c) of the sync word's inverse autocorrelation matrix scaled by the chip amplitude, binary16
+
+Reserved bits read zero and are ignored on write. Table contents are undefined after reset. Table entries beyond the programmed counts are never read by the datapath.
+
+Configuration banks
+-------------------
+
+Each bank is in one of five states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - FREE
+     - Not in use. Writes are accepted and move the bank to STAGED.
+   * - 1
+     - STAGED
+     - Being written by software. Writes are accepted.
+   * - 2
+     - COMMITTED
+     - Checked and locked, waiting for the next burst boundary
+   * - 3
+     - ACTIVE
+     - Used by every new detection
+   * - 4
+     - DRAINING
+     - Replaced, but bursts opened on it are still in flight
+
+Software stages a mode by writing a FREE or STAGED bank and then writing COMMIT with the bank number. The commit checks the rules below, which takes up to 64 cycles while COMMIT_BUSY is set. A bank that breaks any rule stays STAGED, CFG_ERROR records the broken rules and COMMIT_REFUSED is raised. A bank that passes becomes COMMITTED. A COMMITTED bank becomes ACTIVE at the next burst boundary, or at once when no burst is open on the detector. A burst boundary is the moment the detector re-arms after a burst completes, aborts or is rejected. COMMIT_APPLIED is raised when the bank becomes ACTIVE. The bank it replaces becomes DRAINING, or FREE when no burst is open on it.
+
+Every detection opens a burst on the ACTIVE bank and adds one to that bank's open count. The burst's end marker closes it when it reaches the stream output, for a completed, aborted or rejected burst alike, and subtracts one. A DRAINING bank becomes FREE when its open count reaches zero. No detection is made while no bank is ACTIVE.
+
+A write to a bank that is COMMITTED, ACTIVE or DRAINING, or that is being committed, completes with PSLVERR and changes nothing. A commit of a bank that is not FREE or STAGED completes with PSLVERR and changes nothing. Reads of the bank registers are always allowed. Reads of a bank's tables are allowed only while it is FREE or STAGED, and otherwise complete with PSLVERR.
+
+.. list-table:: Commit rules (CFG_ERROR bits)
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Bit
+     - Rule
+   * - 0
+     - 6 <= LOG2N <= 11
+   * - 1
+     - G <= N / 4
+   * - 2
+     - 16 <= D <= 512
+   * - 3
+     - D + G < N
+   * - 4
+     - BACKOFF <= G
+   * - 5
+     - L = 0, or 31 <= L <= 255
+   * - 6
+     - K <= 64, and K >= 1 when L is not zero
+   * - 7
+     - 1 <= R <= 16 when L is not zero
+   * - 8
+     - 1 <= NDATA <= N
+   * - 9
+     - NPILOT <= 256 and NDATA + NPILOT <= N
+   * - 10
+     - CONSTELLATION <= 4
+   * - 11
+     - NSYM >= 1
+   * - 12
+     - w <= 5
+   * - 13
+     - 1 <= LTS_USED <= N
+   * - 14
+     - RISE >= 1 and FALL >= 1
+
+The rate rule of sync-word mode is not checked at commit. Per group of K data symbols and one sync word the FFT needs 2NK cycles plus 2N for a refresh, against 4(K(N + G) + L) cycles of input at 20 MSps. A mode that breaks it overruns the ring buffer and aborts its bursts with an error, and never corrupts the output.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - APB write to a bank and COMMIT of the same bank
+     - APB transfers are serial, so the order is that of the transfers. A write after COMMIT is refused with PSLVERR while the bank is being committed or is locked.
+   * - COMMIT completes in the cycle a burst boundary occurs
+     - The bank becomes ACTIVE in that cycle, and the next detection uses it.
+   * - COMMIT completes in the cycle of a detection
+     - The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the next boundary.
+   * - Soft reset and COMMIT
+     - A commit written while SOFT_RESET is set is carried out. A commit in progress when SOFT_RESET is set completes.
+   * - Bank release and an APB write in the same cycle
+     - The write is checked against the state before the release and is refused with PSLVERR. Software polls BANK_STATUS for a FREE bank.
+   * - End marker and detection on one bank in the same cycle
+     - The open count changes by the sum of both, so it is unchanged.
+
+Interrupts
+----------
+
+IRQ_STATUS bits are set by their events and cleared by writing one. An event in the cycle of a clearing write sets the bit. ``irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE is set in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - A committed bank became ACTIVE
+   * - 1
+     - A commit was refused
+   * - 2
+     - A burst completed (its end marker left the packer)
+   * - 3
+     - A burst was aborted
+   * - 4
+     - A detection was rejected (LTS peak quality or fall timeout)
+   * - 5
+     - An input strobe was dropped
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Behavior
+   * - LTS peak below the quality threshold, or no plateau fall within DET_TIMEOUT
+     - Detection rejected, REJECT_COUNT and BURST_REJECTED, gain released, back to search
+   * - Ring buffer overrun at a job start or on any read
+     - Burst aborted. Clean symbols already in the back end leave complete, poisoned symbols never leave, ABORT_INFO and BURST_ABORTED are set and the detector re-arms.
+   * - Invalid staged mode at commit
+     - Commit refused, CFG_ERROR and COMMIT_REFUSED
+   * - APB write to a locked bank, bad table strobes, or an unmapped address
+     - PSLVERR, no change
+   * - Antenna strobes out of step, or closer than four cycles
+     - Sample dropped, INPUT_ERROR_COUNT and INPUT_ERROR
+
+Resets
+------
+
+``rst_n`` resets every register to the value in the tables, clears every counter, sets both banks FREE with no ACTIVE bank, empties the datapath and drives ``m_axis_tvalid`` low while it is low. Table contents are left undefined.
+
+SOFT_RESET in CTRL resets the datapath while it is set: every burst in flight is dropped, the sample index restarts at zero, the detector's history is cleared and the input strobes are ignored. The register file keeps every register and table, and the counters and IRQ_STATUS keep their values. The open counts are cleared, the ACTIVE bank stays ACTIVE, and every other bank returns to FREE. The stream output stage is not reset by SOFT_RESET. A beat that is waiting with ``m_axis_tvalid`` high stays until it is accepted. If a symbol was partly sent, the output then sends one close-out beat with ``m_axis_tlast`` set, ``m_axis_tkeep`` and ``m_axis_tdata`` zero and ABORTED set in ``m_axis_tuser``, and goes idle. The ``gain_index`` output returns to GAIN_INIT and ``gain_freeze`` falls.
+
+An APB access in the first cycle after either reset ends is carried out normally. A sample strobe in the first cycle after either reset ends is accepted.

@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+"""Build and run the Verilator tests under dv/.
+
+A test is a folder holding sources.f (Verilator arguments, paths relative to
+the folder, read with -F). An optional file `runs` names one run a line:
+a run name followed by plusargs. An optional prepare.py is run in the build
+folder before the first run. A run passes when it exits 0, prints a line
+starting with PASS and prints no line starting with FAIL.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+
+VERILATOR_FLAGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-O2",
+    "-CFLAGS", "-O1",
+    "--build-jobs", "2",
+]
+
+
+def discover(selected):
+    tests = {}
+    for sources in sorted(DV.rglob("sources.f")):
+        folder = sources.parent
+        name = folder.relative_to(DV).as_posix().replace("/", ".")
+        tests[name] = folder
+    if selected:
+        missing = [s for s in selected if not any(n == s or n.startswith(s + ".") for n in tests)]
+        if missing:
+            sys.exit(f"unknown test: {' '.join(missing)}")
+        tests = {n: f for n, f in tests.items() if any(n == s or n.startswith(s + ".") for s in selected)}
+    return tests
+
+
+def read_runs(folder):
+    runs_file = folder / "runs"
+    if not runs_file.exists():
+        return [("default", [])]
+    runs = []
+    for line in runs_file.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            fields = line.split()
+            runs.append((fields[0], fields[1:]))
+    return runs
+
+
+def read_known():
+    known = {}
+    path = DV / "known_issues.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                key, _, reason = line.partition(" ")
+                known[key] = reason.strip()
+    return known
+
+
+def build(name, folder, build_root, extra):
+    out = build_root / name
+    out.mkdir(parents=True, exist_ok=True)
+    cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-F", str(folder / "sources.f"),
+           "--Mdir", str(out / "obj"), "-o", "../sim"]
+    log = out / "build.log"
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, cwd=out, stdout=handle, stderr=subprocess.STDOUT)
+    if result.returncode == 0 and (folder / "prepare.py").exists():
+        with open(log, "a") as handle:
+            result = subprocess.run([sys.executable, str(folder / "prepare.py")], cwd=out,
+                                    stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0, log
+
+
+def run(name, out, run_name, plusargs, timeout):
+    log = out / f"{run_name}.log"
+    cmd = [str(out / "sim"), "+verilator+rand+reset+2", *plusargs]
+    start = time.time()
+    try:
+        with open(log, "w") as handle:
+            result = subprocess.run(cmd, cwd=out, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+        code = result.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    text = log.read_text(errors="replace")
+    passed = (code == 0 and re.search(r"^PASS\b", text, re.M) is not None
+              and re.search(r"^FAIL\b", text, re.M) is None)
+    return passed, code, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("tests", nargs="*")
+    parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--list", action="store_true")
+    args = parser.parse_args()
+
+    tests = discover(args.tests)
+    if args.list:
+        for name in tests:
+            print(name, " ".join(r for r, _ in read_runs(tests[name])))
+        return 0
+    if not tests:
+        print("no test selected")
+        return 1
+
+    build_root = Path(args.build).resolve()
+    extra = [f"+define+{d}" for d in args.define]
+    known = read_known()
+    results = []
+
+    def one(item):
+        name, folder = item
+        ok, log = build(name, folder, build_root, extra)
+        if not ok:
+            return [(name, "build", False, "build error", 0.0, log)]
+        rows = []
+        for run_name, plusargs in read_runs(folder):
+            passed, code, seconds, log = run(name, build_root / name, run_name, plusargs, args.timeout)
+            rows.append((name, run_name, passed, code, seconds, log))
+        return rows
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for rows in pool.map(one, tests.items()):
+            for name, run_name, passed, code, seconds, log in rows:
+                key = f"{name}/{run_name}"
+                listed = key in known or name in known
+                if passed:
+                    verdict = "PASS" if not listed else "PASS (listed as a known issue)"
+                else:
+                    verdict = "KNOWN" if listed else "FAIL"
+                print(f"{verdict:6} {key:50} {seconds:7.1f} s  exit {code}  {log}", flush=True)
+                results.append((passed, listed))
+
+    passed = sum(1 for p, _ in results if p)
+    failed = sum(1 for p, k in results if not p and not k)
+    known_failed = sum(1 for p, k in results if not p and k)
+    print(f"known issues: {known_failed} listed runs failed")
+    print(f"tests: {passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,36 @@
+interface ok_acq_if;
+  import ok_pkg::*;
+
+  // detector events
+  logic detect;
+  index_t detect_index;
+  burst_id_t burst_id;
+  logic bank;
+  logic fall;
+  index_t fall_index;
+  logic timeout;
+  logic busy;
+
+  // combined repeat correlation P0 + P1, one value per sample
+  logic corr_valid;
+  index_t corr_index;
+  corr_t corr;
+
+  // framer: plan end, abort or rejection
+  logic rearm;
+
+  modport detector(
+      output detect, detect_index, burst_id, bank, fall, fall_index, timeout, busy,
+      output corr_valid, corr_index, corr,
+      input rearm
+  );
+  modport framer(
+      input detect, detect_index, burst_id, bank, fall, fall_index, timeout, busy,
+      output rearm
+  );
+  modport coarse(
+      input detect, detect_index, burst_id, bank, fall, fall_index, timeout, busy,
+      input corr_valid, corr_index, corr, rearm
+  );
+  modport frontend(input detect, fall, timeout, busy, rearm);
+endinterface

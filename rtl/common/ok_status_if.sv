@@ -1,0 +1,53 @@
+interface ok_status_if;
+  import ok_pkg::*;
+
+  // front end
+  logic input_error;
+  logic clip;
+  logic [NANT-1:0][15:0] power;
+
+  // detector: a burst opens on a bank at detection
+  logic burst_open;
+  logic burst_open_bank;
+  burst_id_t burst_open_id;
+  logic detector_busy;
+
+  // coarse frequency
+  logic coarse_valid;
+  logic signed [PHASE_W-1:0] coarse_freq;
+
+  // framer and fine timing
+  logic fine_valid;
+  logic signed [PHASE_W-1:0] fine_freq;
+  logic timing_valid;
+  index_t first_path;
+  logic reject;
+  logic overrun;
+
+  // channel estimator
+  logic snr_valid;
+  logic [FP16_W-1:0] snr;
+  logic [FP16_W-1:0] noise_var;
+
+  // packer: the end marker closes the burst
+  logic burst_close;
+  logic burst_close_bank;
+  burst_id_t burst_close_id;
+  end_kind_e burst_close_kind;
+  logic [NSYM_W-1:0] burst_close_symbols;
+
+  modport regs(
+      input input_error, clip, power,
+      input burst_open, burst_open_bank, burst_open_id, detector_busy,
+      input coarse_valid, coarse_freq,
+      input fine_valid, fine_freq, timing_valid, first_path, reject, overrun,
+      input snr_valid, snr, noise_var,
+      input burst_close, burst_close_bank, burst_close_id, burst_close_kind, burst_close_symbols
+  );
+  modport frontend(output input_error, clip, power);
+  modport detector(output burst_open, burst_open_bank, burst_open_id, detector_busy);
+  modport coarse(output coarse_valid, coarse_freq);
+  modport framer(output fine_valid, fine_freq, timing_valid, first_path, reject, overrun);
+  modport chest(output snr_valid, snr, noise_var);
+  modport packer(output burst_close, burst_close_bank, burst_close_id, burst_close_kind, burst_close_symbols);
+endinterface
