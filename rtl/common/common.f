@@ -15,3 +15,14 @@ ok_symbol_if.sv
 ok_llr_if.sv
 ok_cfg_if.sv
 ok_status_if.sv
+ok_ram_sp_macro.sv
+ok_ram_2p_macro.sv
+ok_ram_sp.sv
+ok_ram_2p.sv
+ok_cmul.sv
+ok_fifo.sv
+ok_fp16_add.sv
+ok_fp16_mul.sv
+ok_fp16_from_fixed.sv
+ok_fp16_to_fixed.sv
+ok_cordic.sv

@@ -1,0 +1,361 @@
+Library
+=======
+
+The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic``, the binary16 operators ``ok_fp16_add``, ``ok_fp16_mul``, ``ok_fp16_from_fixed`` and ``ok_fp16_to_fixed``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
+
+Every clocked module samples on the rising edge of ``clk``. A latency of n cycles means that inputs sampled at one edge (with the enable high, where there is one) appear on the outputs after the n-th such edge, counting the sampling edge as the first.
+
+RAM wrappers
+------------
+
+``ok_ram_sp`` is a one-port RAM and ``ok_ram_2p`` has one write port and one read port. Both have a read latency of exactly 2 cycles: the array or macro read, then an output register. Neither has a reset, and the contents are undefined until written.
+
+.. list-table:: ``ok_ram_sp`` ports
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Port
+     - Width
+     - Use
+   * - clk
+     - 1
+     - Clock
+   * - en
+     - 1
+     - Access in this cycle
+   * - we
+     - 1
+     - With ``en``, write ``wdata`` to ``addr``; without ``we``, read ``addr``
+   * - addr
+     - $clog2(DEPTH)
+     - Word address, below DEPTH
+   * - wdata
+     - WIDTH
+     - Write data
+   * - rdata
+     - WIDTH
+     - Read data
+
+.. list-table:: ``ok_ram_2p`` ports
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - Port
+     - Width
+     - Use
+   * - clk
+     - 1
+     - Clock
+   * - wr_en, wr_addr, wr_data
+     - 1, $clog2(DEPTH), WIDTH
+     - Write ``wr_data`` to ``wr_addr``
+   * - rd_en, rd_addr
+     - 1, $clog2(DEPTH)
+     - Read ``rd_addr``
+   * - rd_data
+     - WIDTH
+     - Read data
+
+A read made in cycle t (``en`` high and ``we`` low, or ``rd_en`` high) puts the word on ``rdata`` or ``rd_data`` from cycle t + 2. The value is held until the data of the next read replaces it, so cycles without a read, and writes, leave the output alone. A write in cycle t is seen by any read from cycle t + 1 on. In ``ok_ram_2p`` a read of the address that is written in the same cycle returns undefined data and must never be made. DEPTH must be 2 or more and need not be a power of two.
+
+Implementation
+~~~~~~~~~~~~~~
+
+Simulation always uses a behavioral array. In synthesis (``SYNTHESIS`` defined) an array of at most 4,096 bits (DEPTH x WIDTH) stays a register array, and a larger one is built from IHP SG13G2 SRAM macros. Either way the output register is the same, so the latency does not change.
+
+A macro array uses one macro size, tiled in rows (depth) and columns (width). For each macro size of the right port type the wrapper counts ceil(DEPTH / macro depth) x ceil(WIDTH / macro width) macros and multiplies by the macro area. The size with the smallest total area is used, and the first in table order wins a tie. The upper address bits select the row. Each macro gets ``MEN`` only when its row is addressed, and a registered copy of the row of the last read selects the output word. Spare columns above WIDTH are written with zeros and never read.
+
+Every macro pin not listed here is tied off: ``A_DLY`` and ``B_DLY`` are 1 as the datasheets require, the bit masks are all ones, and every BIST pin is 0. One-port macros get ``A_MEN`` = enable, ``A_WEN`` = write and ``A_REN`` = enable and not write. A two-port macro writes through port A (``A_MEN`` = ``A_WEN`` = row write, ``A_REN`` = 0) and reads through port B (``B_MEN`` = ``B_REN`` = row read, ``B_WEN`` = 0).
+
+.. list-table:: Macros and the areas used by the tiling rule
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Type
+     - Size (words x bits)
+     - Area (units of 100 um2)
+   * - one port
+     - 64x64, 256x8, 256x16, 256x32, 256x48, 256x64, 512x8, 512x16, 512x32, 512x64, 1024x8, 1024x16, 1024x32, 1024x64, 2048x64, 4096x8, 4096x16, 8192x32
+     - 505, 175, 281, 495, 708, 932, 261, 453, 797, 1501, 494, 797, 1402, 2639, 4916, 1464, 2576, 9399
+   * - two port
+     - 64x32, 256x8, 256x16, 256x32, 512x8, 512x16, 512x32, 1024x16, 1024x32
+     - 526, 381, 575, 963, 574, 885, 1507, 1552, 2642
+
+.. list-table:: Mapping of the arrays in the design
+   :header-rows: 1
+   :widths: 30 12 18 40
+
+   * - Array
+     - Wrapper
+     - DEPTH x WIDTH
+     - Implementation
+   * - ring buffer, per antenna
+     - sp
+     - 1024 x 96
+     - 3 macros of 1024x32 (1 row, 3 columns)
+   * - channel store
+     - sp
+     - 2048 x 64
+     - 1 macro of 2048x64
+   * - LTS values, per bank
+     - sp
+     - 2048 x 4
+     - 2 macros of 1024x8 (2 rows)
+   * - data list, per bank
+     - sp
+     - 2048 x 11
+     - 2 macros of 1024x16 (2 rows)
+   * - sync inverse matrix, per bank
+     - sp
+     - 1024 x 16
+     - 1 macro of 1024x16
+   * - pilot list, per bank
+     - sp
+     - 256 x 12
+     - registers (3,072 bits)
+   * - reorder bank
+     - 2p
+     - 2048 x 36
+     - 6 macros of 1024x16 (2 rows, 3 columns)
+   * - LTS search magnitudes
+     - 2p
+     - 2048 x 32
+     - 2 macros of 1024x32 (2 rows)
+   * - FFT delay lines (widths grow by stage)
+     - 2p
+     - 1024 x 34 to 1024 x 48
+     - 3 macros of 1024x16 (1 row, 3 columns)
+   * - FFT delay lines
+     - 2p
+     - 512 x 34 to 512 x 48
+     - 3 macros of 512x16
+   * - FFT delay lines
+     - 2p
+     - 128 or 256 x 34 to 48
+     - 3 macros of 256x16
+
+The macro choice for any other size follows from the rule above. For a quick check, Yosys elaborates a wrapper with the macros as black boxes. The macro Verilog is read with ``FUNCTIONAL`` defined so that its specify blocks are skipped:
+
+.. code-block:: text
+
+   yosys -p "read_verilog -DFUNCTIONAL -lib $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_*x*.v;
+             read_slang -D SYNTHESIS --top ok_ram_sp -G DEPTH=2048 -G WIDTH=36
+                        rtl/common/ok_ram_sp_macro.sv rtl/common/ok_ram_sp.sv;
+             hierarchy -top ok_ram_sp; stat"
+
+Defining ``OK_RAM_TILE_SIM`` in simulation builds the tiling logic around a behavioral one-cycle stand-in for each macro (in ``ok_ram_sp_macro`` and ``ok_ram_2p_macro``), so the row and column logic can be simulated without the PDK models.
+
+Complex multiplier
+------------------
+
+``ok_cmul`` forms p = a x b, or p = a x conj(b) when CONJ_B is 1, in three pipeline stages: the four partial products, their sum and difference, then rounding and saturation.
+
+.. list-table:: ``ok_cmul`` parameters and ports
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Name
+     - Width or default
+     - Use
+   * - A_W, B_W, OUT_W
+     - 16, 16, 16
+     - Widths of a, b and p
+   * - SHIFT
+     - 15
+     - Right shift of the exact result
+   * - CONJ_B
+     - 0
+     - Multiply by the conjugate of b
+   * - clk, en
+     - 1
+     - Clock and enable. Every stage advances only when ``en`` is high
+   * - a_re, a_im
+     - A_W, signed
+     - First operand
+   * - b_re, b_im
+     - B_W, signed
+     - Second operand
+   * - p_re, p_im
+     - OUT_W, signed
+     - Product, 3 cycles of ``en`` after the operands
+
+The real and imaginary parts are computed exactly,
+
+.. code-block:: text
+
+   CONJ_B = 0:  re = a_re*b_re - a_im*b_im    im = a_im*b_re + a_re*b_im
+   CONJ_B = 1:  re = a_re*b_re + a_im*b_im    im = a_im*b_re - a_re*b_im
+
+then each part x becomes floor((x + 2^(SHIFT-1)) / 2^SHIFT), which is rounding half up (no rounding when SHIFT is 0), and is saturated to the range -2^(OUT_W-1) to 2^(OUT_W-1) - 1. The outputs are undefined until three enabled cycles have passed after reset.
+
+FIFO
+----
+
+``ok_fifo`` is a first-word fall-through FIFO in registers, with parameters WIDTH (8) and DEPTH (4, any value from 1 up).
+
+.. list-table:: ``ok_fifo`` ports
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Port
+     - Width
+     - Use
+   * - clk, rst_n
+     - 1
+     - Clock and synchronous active-low reset
+   * - in_valid, in_ready, in_data
+     - 1, 1, WIDTH
+     - Write side. A word is written in each cycle with both valid and ready high
+   * - out_valid, out_ready, out_data
+     - 1, 1, WIDTH
+     - Read side. The oldest word is on ``out_data`` whenever ``out_valid`` is high and is removed in a cycle with both high
+   * - count
+     - $clog2(DEPTH+1)
+     - Words held
+
+``in_ready`` is high exactly when count is below DEPTH, and ``out_valid`` exactly when count is above 0. Both depend only on registered state, never on the other side's handshake in the same cycle. A full FIFO therefore accepts no word in a cycle in which it delivers one, and a word written into an empty FIFO appears on ``out_data`` in the next cycle. Reset empties the FIFO. The storage is not reset, and ``out_data`` is undefined while ``out_valid`` is low. DEPTH x WIDTH must stay within 4,096 bits, since the storage is never a RAM.
+
+Binary16 operators
+------------------
+
+The four binary16 operators are combinational, so their users place registers around them. An addition, a multiplication or a conversion from a wide integer is close to a full clock period of logic at the slow corner, so its inputs should come straight from registers and its result should go straight into one. They follow IEEE 754 binary16 with rounding to nearest, ties to even. Subnormal inputs are used at their value, and subnormal results are produced, never flushed to zero. A result too large for binary16 becomes an infinity of the right sign. Every NaN result is the quiet NaN 0x7E00, whatever the sign or payload of a NaN input.
+
+``ok_fp16_add`` (ports a, b, y)
+   y is a + b rounded once. Either input NaN, or infinities of opposite signs, gives 0x7E00. Otherwise an infinite input gives that infinity. An exact zero sum is +0, except that -0 + -0 is -0.
+
+``ok_fp16_mul`` (ports a, b, y)
+   y is a x b rounded once. Either input NaN, or an infinity times a zero, gives 0x7E00. The sign of every other result, zeros and infinities included, is the exclusive OR of the input signs.
+
+``ok_fp16_from_fixed`` #(IN_W) (ports value, exponent, y)
+   ``value`` is a signed IN_W-bit integer and ``exponent`` a signed 8-bit integer. y is value x 2^exponent rounded once. A zero value gives +0, and a negative value whose result rounds to zero gives -0.
+
+``ok_fp16_to_fixed`` #(OUT_W, FRAC) (ports a, y)
+   y is the signed OUT_W-bit integer nearest a x 2^FRAC, ties to even, saturated to -2^(OUT_W-1) to 2^(OUT_W-1) - 1. FRAC may be negative. Infinities saturate to the limit of their sign, and a NaN gives 0.
+
+CORDIC
+------
+
+``ok_cordic`` returns the angle and the magnitude of x + jy. It first rotates the input into the right half plane, then runs one vectoring iteration per pipeline stage, and finally rounds to the output widths. One input is taken per enabled cycle.
+
+.. list-table:: ``ok_cordic`` parameters
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Parameter
+     - Default
+     - Use
+   * - IN_W
+     - 16
+     - Width of the signed inputs x and y
+   * - ANGLE_W
+     - 16
+     - Width of the signed angle. 2^ANGLE_W is one turn
+   * - ITERATIONS
+     - 16
+     - Vectoring iterations N, at most 40
+   * - XY_GUARD
+     - 4
+     - Fraction bits G below the input LSB in the x and y datapath
+   * - ANGLE_GUARD
+     - 4
+     - Fraction bits H below the output LSB in the angle datapath. ANGLE_W + H is at most 48
+   * - LATENCY
+     - N + 2
+     - Local parameter, the latency in cycles of ``en``
+
+.. list-table:: ``ok_cordic`` ports
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Port
+     - Width
+     - Use
+   * - clk, rst_n
+     - 1
+     - Clock and synchronous active-low reset, which clears the valid pipeline
+   * - en
+     - 1
+     - Enable. With ``en`` low the whole pipeline, outputs included, holds still
+   * - in_valid
+     - 1
+     - x and y hold a vector
+   * - x, y
+     - IN_W, signed
+     - Input vector
+   * - out_valid
+     - 1
+     - ``angle`` and ``mag`` hold the result of a vector taken LATENCY enabled cycles earlier
+   * - angle
+     - ANGLE_W, signed
+     - Angle in units of 2^-ANGLE_W turn, in [-1/2, 1/2) turn
+   * - mag
+     - IN_W + 1, unsigned
+     - Magnitude, carrying the CORDIC gain
+
+Algorithm
+~~~~~~~~~
+
+Let W = IN_W + 2 + G and Z = ANGLE_W + H. X and Y are W-bit signed and the angle accumulator A is a Z-bit word that wraps modulo 2^Z. ``>>`` is an arithmetic (flooring) right shift.
+
+.. code-block:: text
+
+   if x < 0:  X0 = -x * 2^G,  Y0 = -y * 2^G,  A0 = 2^(Z-1)      (half a turn)
+   else:      X0 =  x * 2^G,  Y0 =  y * 2^G,  A0 = 0
+
+   for i = 0 .. N-1:
+     if Yi >= 0:  X(i+1) = Xi + (Yi >> i),  Y(i+1) = Yi - (Xi >> i),  A(i+1) = Ai + T(i)
+     else:        X(i+1) = Xi - (Yi >> i),  Y(i+1) = Yi + (Xi >> i),  A(i+1) = Ai - T(i)
+
+   angle = ((AN + 2^(H-1)) mod 2^Z) >> H, as a signed ANGLE_W-bit word   (0 when x = y = 0)
+   mag   = (XN + 2^(G-1)) >> G
+
+with 2^(H-1) and 2^(G-1) read as 0 when H or G is 0. The step T(i) is the table entry below, rounded to Z bits: T(i) = floor((T48(i) + 2^(47-Z)) / 2^(48-Z)), or T48(i) itself when Z = 48. T48(i) is atan(2^-i) / (2 pi) x 2^48, rounded to the nearest integer.
+
+.. code-block:: text
+
+   i  0- 3: 200000000000 12e4051d9df3 09fb385b5ee4 051111d41dde
+   i  4- 7: 028b0d430e59 0145d7e15904 00a2f61e5c28 00517c5511d4
+   i  8-11: 0028be5346d1 00145f2ebb31 000a2f980092 000517cc14a8
+   i 12-15: 00028be60ce0 000145f306c1 0000a2f9836b 0000517cc1b7
+   i 16-19: 000028be60dc 0000145f306e 00000a2f9837 00000517cc1b
+   i 20-23: 0000028be60e 00000145f307 000000a2f983 000000517cc2
+   i 24-27: 00000028be61 000000145f30 0000000a2f98 0000000517cc
+   i 28-31: 000000028be6 0000000145f3 00000000a2fa 00000000517d
+   i 32-35: 0000000028be 00000000145f 000000000a30 000000000518
+   i 36-39: 00000000028c 000000000146 0000000000a3 000000000051
+
+The magnitude is not compensated. It equals about K x sqrt(x^2 + y^2), where K is the product of sqrt(1 + 2^-2i) over the N iterations, 1.6467602 for N of 12 or more. Since K x sqrt(2) < 2.33, ``mag`` never overflows its IN_W + 1 bits.
+
+Accuracy
+~~~~~~~~
+
+The angle error comes from the residual rotation after N steps, the rounding of the table and the output, and the truncation in the x and y datapath. The last term grows as the input shrinks, so callers should scale their vectors towards full scale. For inputs of magnitude 2^(IN_W-4) or more the angle is within 1.5 LSB of the double-precision atan2, rounded to the same LSB, for the configurations in the unit test (IN_W/ANGLE_W/N/G/H of 16/16/16/4/4, 36/24/24/4/4 and 18/12/12/2/3). The worst errors seen there were 1.14, 1.00 and 1.15 LSB. The magnitude is within 2 + N x 2^-G LSB of K x sqrt(x^2 + y^2) for the same inputs. Below that magnitude the angle error grows roughly as 1 / sqrt(x^2 + y^2). For magnitudes from 2^(IN_W-8) to 2^(IN_W-4) the worst errors seen were 8.9 LSB in the 16/16/16/4/4 configuration and 1.24 and 0.98 LSB in the other two, where ANGLE_W is small against IN_W.
+
+Checkers
+--------
+
+``ok_fifo_checker`` is bound to every ``ok_fifo``. It asserts that ``count`` never exceeds DEPTH, that ``in_ready`` and ``out_valid`` follow ``count``, that no word is written when full or read when empty, that ``count`` changes by exactly the transfers of the previous cycle, that reset empties the FIFO, and that ``out_data`` and ``out_valid`` hold while ``out_valid`` is high and ``out_ready`` low.
+
+``ok_ram_sp_checker`` and ``ok_ram_2p_checker`` are bound to every RAM wrapper. They assert that every enabled address is below DEPTH and, for ``ok_ram_2p``, that no address is read in the cycle in which it is written. The wrappers have no reset, so these checks start from the fourth clock edge.
+
+Verification
+------------
+
+Each module has a unit test under ``dv/unit``. Expected values come from models written from this chapter, from NumPy binary16 arithmetic, or from double-precision atan2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - unit.ram, unit.ram.tiled
+     - Random reads and writes with idle cycles on one-port sizes 64x16, 100x100, 2048x36, 4096x24, 8192x32 and 1000x64 and two-port sizes 64x16, 300x20, 2048x36, 1024x96 and 2048x16, against a reference array, every cycle, including the hold of the read data. The second run builds the macro tiling with ``OK_RAM_TILE_SIM``
+   * - unit.cmul
+     - Six parameter sets, with random stalls and frequent extreme operands, against a 64-bit model
+   * - unit.fifo
+     - Depths 1, 2, 4, 5 and 16 under random valid and ready rates and resets in mid-traffic, against a queue model
+   * - unit.fp16
+     - Addition and multiplication of 233,188 operand pairs (special values crossed with each other, all 1,024 exponent pairs with random signs and fractions, near cancellations and random pairs), all 65,536 inputs of five ``ok_fp16_to_fixed`` formats, and 18,874 cases of each of three ``ok_fp16_from_fixed`` widths covering every exponent, bit for bit
+   * - unit.cordic
+     - The axes, the half-turn wrap, extremes, every output angle code of a full-circle sweep and random vectors of every magnitude, with random stalls, bit for bit against a C++ model, against atan2 within the stated bound, and with the latency counted in enabled cycles

@@ -1,0 +1,8 @@
+--binary
+--top-module tb_ram
++define+OK_RAM_TILE_SIM
+-F ../../../../rtl/common/common.f
+-F ../../../../rtl/common/common_checkers.f
+../tb_ram_sp_case.sv
+../tb_ram_2p_case.sv
+../tb_ram.sv

@@ -1,0 +1,85 @@
+module ok_cmul #(
+    parameter int A_W = 16,
+    parameter int B_W = 16,
+    parameter int OUT_W = 16,
+    parameter int SHIFT = 15,
+    parameter bit CONJ_B = 1'b0
+) (
+    input  logic                    clk,
+    input  logic                    en,
+    input  logic signed [  A_W-1:0] a_re,
+    input  logic signed [  A_W-1:0] a_im,
+    input  logic signed [  B_W-1:0] b_re,
+    input  logic signed [  B_W-1:0] b_im,
+    output logic signed [OUT_W-1:0] p_re,
+    output logic signed [OUT_W-1:0] p_im
+);
+
+  localparam int PRODUCT_W = A_W + B_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int ROUND_W = SUM_W + 1;
+  localparam int SHIFTED_W = ROUND_W - SHIFT;
+  localparam logic signed [ROUND_W-1:0] HALF = SHIFT > 0 ? ROUND_W'(1) <<< (SHIFT - 1) : '0;
+  localparam int CLAMP_W = (OUT_W > SHIFTED_W ? OUT_W : SHIFTED_W) + 1;
+  localparam logic signed [CLAMP_W-1:0] OUT_MAX = CLAMP_W'({1'b0, {(OUT_W - 1) {1'b1}}});
+  localparam logic signed [CLAMP_W-1:0] OUT_MIN = -OUT_MAX - 1;
+
+  logic signed [PRODUCT_W-1:0] re_re;
+  logic signed [PRODUCT_W-1:0] im_im;
+  logic signed [PRODUCT_W-1:0] re_im;
+  logic signed [PRODUCT_W-1:0] im_re;
+  logic signed [    SUM_W-1:0] sum_re;
+  logic signed [    SUM_W-1:0] sum_im;
+  logic signed [  ROUND_W-1:0] rounded_re;
+  logic signed [  ROUND_W-1:0] rounded_im;
+  logic signed [SHIFTED_W-1:0] shifted_re;
+  logic signed [SHIFTED_W-1:0] shifted_im;
+
+  function automatic logic signed [OUT_W-1:0] saturate(logic signed [SHIFTED_W-1:0] value);
+    logic signed [CLAMP_W-1:0] wide;
+    wide = CLAMP_W'(value);
+    if (wide > OUT_MAX) begin
+      wide = OUT_MAX;
+    end else if (wide < OUT_MIN) begin
+      wide = OUT_MIN;
+    end
+    return wide[OUT_W-1:0];
+  endfunction
+
+  // partial products
+  always_ff @(posedge clk) begin
+    if (en) begin
+      re_re <= a_re * b_re;
+      im_im <= a_im * b_im;
+      re_im <= a_re * b_im;
+      im_re <= a_im * b_re;
+    end
+  end
+
+  // sums
+  always_ff @(posedge clk) begin
+    if (en) begin
+      if (CONJ_B) begin
+        sum_re <= SUM_W'(re_re) + SUM_W'(im_im);
+        sum_im <= SUM_W'(im_re) - SUM_W'(re_im);
+      end else begin
+        sum_re <= SUM_W'(re_re) - SUM_W'(im_im);
+        sum_im <= SUM_W'(im_re) + SUM_W'(re_im);
+      end
+    end
+  end
+
+  // round half up and saturate
+  assign rounded_re = ROUND_W'(sum_re) + HALF;
+  assign rounded_im = ROUND_W'(sum_im) + HALF;
+  assign shifted_re = SHIFTED_W'(rounded_re >>> SHIFT);
+  assign shifted_im = SHIFTED_W'(rounded_im >>> SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      p_re <= saturate(shifted_re);
+      p_im <= saturate(shifted_im);
+    end
+  end
+
+endmodule
