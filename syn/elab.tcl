@@ -7,7 +7,7 @@ foreach macro [glob $sram_dir/RM_IHPSG13_*x*_c*.v] {
 }
 read_slang -D SYNTHESIS -F rtl/ok_ofdm_rx.f --top ok_ofdm_rx
 hierarchy -check -top ok_ofdm_rx
-proc
+yosys proc
 opt_clean
 check -assert
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr

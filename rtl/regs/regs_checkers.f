@@ -1,0 +1,2 @@
+ok_regs_checker.sv
+ok_regs_bind.sv
