@@ -1,0 +1,130 @@
+Burst detector
+==============
+
+The burst detector (``ok_detect``) finds the short training field by delay-and-correlate with lag D, the repeat length of the active bank. It keeps exact integer moving sums of the repeat correlation and the energy for each antenna, combines the antennas, and compares a normalized plateau metric with a programmable threshold in binary16. A rise dwell turns the test into a detection and a fall dwell marks the end of the plateau. The sums run on every sample and never stop. Only the decision is gated while a burst is in progress.
+
+The unit takes one live beat per accepted sample and produces one decision per sample. All of its outputs for a sample appear together, 12 cycles after the sample's live beat.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Port
+     - Interface
+     - Use
+   * - clk, rst_n
+     - logic
+     - Clock and synchronous active-low reset
+   * - cfg
+     - ok_cfg_if.reader
+     - ``mode[active_bank]`` (``repeat_len``, ``two_ant``, ``det_threshold``, ``rise_dwell``, ``fall_dwell``, ``min_power``, ``fall_timeout``), ``active_valid`` and ``active_bank``
+   * - live
+     - ok_sample_if.sink
+     - Live samples with their lag-D and lag-2D taps
+   * - acq
+     - ok_acq_if.detector
+     - Detection, fall and timeout events, ``busy``, the combined correlation, and ``rearm`` from the framer
+   * - status
+     - ok_status_if.detector
+     - ``burst_open`` with bank and burst id, ``detector_busy``
+
+Moving sums
+-----------
+
+For each antenna a, with r(n) the live sample of index n, the unit keeps
+
+.. code-block:: text
+
+   P_a(n) = sum over k = n-D+1 .. n    of  r(k) * conj(r(k-D))
+   R_a(n) = sum over k = n-2D+1 .. n   of  |r(k)|^2
+
+so R covers both halves of the correlation window. The complex product is formed exactly as re = a.re b.re + a.im b.im and im = a.im b.re - a.re b.im. The sums are updated recursively from ``current``, ``lag_one`` and ``lag_two`` of each beat, with w the warm-up count of the sample:
+
+.. code-block:: text
+
+   P_a(n) = P_a(n-1) + [w >= D]  * r(n) * conj(r(n-D)) - [w >= 2D] * r(n-D) * conj(r(n-2D))
+   R_a(n) = R_a(n-1) + |r(n)|^2  - [w >= 2D] * |r(n-2D)|^2
+
+A restart sample has w = 0 and sets P_a = 0 and R_a = ``|r(n)|^2``. Every later sample has w one more than the sample before, up to at most 2D. Once w reaches 2D - 1 the sums equal the definitions above exactly. P_a is held in 35 bits and R_a in 35 bits, which covers D up to 1,023.
+
+The combined values are P = P0 + P1 (a corr_t, 36 bits per part) and R = R0 + R1 (36 bits unsigned). In one-antenna mode antenna 1 is left out of both.
+
+Restart
+-------
+
+In every cycle the unit compares ``repeat_len`` and ``two_ant`` of the active bank with the values it is using. When either differs it takes the new values, and the next live sample is a restart sample. The first sample after reset is also a restart sample. A sample is decided only when w >= 2D, so the decision is masked for the first 2D samples after a restart and the taps of samples from before the restart are never used.
+
+Plateau test
+------------
+
+The test of a sample passes when all of the following hold:
+
+* w >= 2D,
+* ``active_valid`` is high in the decision cycle,
+* R is not zero and R >= ``min_power`` (compared as unsigned integers),
+* the binary16 comparison below passes.
+
+The comparison is ``4 |P|^2 >= thr R^2``, with thr = ``det_threshold``. It is scale free, so both sides are first scaled by a block exponent taken from R. With q = floor(log2 R) and x = 6 - q, R 2^x lies in [64, 128), and
+
+.. code-block:: text
+
+   a   = fp16(P.re * 2^(x+1))
+   b   = fp16(P.im * 2^(x+1))
+   r   = fp16(R * 2^x)
+   lhs = add(mul(a, a), mul(b, b))
+   rhs = mul(thr, mul(r, r))
+
+where fp16() is ``ok_fp16_from_fixed`` (the exact value rounded to nearest even) and add and mul are ``ok_fp16_add`` and ``ok_fp16_mul``. The comparison passes when rhs is not a NaN and either the sign bit of rhs is set or bits [14:0] of lhs are at least bits [14:0] of rhs. Because ``|2P| <= R``, the metric ``4 |P|^2 / R^2`` is at most 1, and it is 1 on a noise-free plateau. An all-zero input gives R = 0 and never passes.
+
+Decision
+--------
+
+The decision runs in sample order in one of three states. After reset it is in SEARCH with both dwell counts zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Per decided sample
+   * - SEARCH
+     - A passing sample adds one to the rise count and a failing one clears it. When the count reaches ``rise_dwell`` the sample is a detection: ``acq.detect`` pulses, ``detect_index`` is the index of this sample, and the state becomes PLATEAU with the fall count and the age cleared.
+   * - PLATEAU
+     - The age (samples since the detection) goes up by one. A failing sample adds one to the fall count and a passing one clears it. When the count reaches ``fall_dwell`` the sample is the fall: ``acq.fall`` pulses, ``fall_index`` is the index of this sample, and the state becomes HOLD. Otherwise, when the age reaches ``fall_timeout``, ``acq.timeout`` pulses and the state becomes HOLD.
+   * - HOLD
+     - Nothing
+   * - any
+     - In a cycle with ``acq.rearm`` high the state becomes SEARCH and the rise count is cleared. A sample decided in that cycle changes nothing else.
+
+A dwell of 0 acts as 1, and a ``fall_timeout`` of 0 acts as 1, so without a fall the timeout comes with the sample at ``detect_index`` + max(``fall_timeout``, 1). A fall and a timeout on the same sample give the fall. The counts saturate at their register widths (10 bits for the dwells, 16 bits for the age).
+
+``acq.busy`` is high in every state but SEARCH, so it rises with the detection pulse and falls in the cycle after ``acq.rearm``. No detection is made while it is high.
+
+Outputs
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Signal
+     - Value
+   * - acq.corr_valid, corr_index, corr
+     - One pulse per sample with the sample's index and P
+   * - acq.detect
+     - One-cycle pulse in the same cycle as ``corr_valid`` of the detection sample
+   * - acq.detect_index, burst_id, bank
+     - Held from the detection. ``burst_id`` counts detections from 0 after reset and wraps at 256. ``bank`` is ``active_bank`` in the decision cycle.
+   * - acq.fall, fall_index
+     - Pulse in the same cycle as ``corr_valid`` of the fall sample, index held
+   * - acq.timeout
+     - Pulse in the same cycle as ``corr_valid`` of the timeout sample
+   * - acq.busy, status.detector_busy
+     - As above
+   * - status.burst_open, burst_open_bank, burst_open_id
+     - Equal to ``acq.detect``, ``acq.bank`` and ``acq.burst_id``
+
+The index fields and ``corr`` are undefined until their first pulse after reset.

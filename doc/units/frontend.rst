@@ -1,0 +1,184 @@
+Front end
+=========
+
+The front end (``ok_frontend``) accepts the sample pairs of the two ADC streams, numbers them, removes the DC offset of each antenna, measures power, runs the AGC loop that drives the RF gain, and writes every sample into a look-back ring buffer per antenna. It feeds the detector with the live stream, which carries each new sample together with the samples D and 2D earlier, and it serves the two burst read ports of the framer.
+
+Every sample travels the same fixed pipeline, so all results are in sample order. A sample whose strobe is in cycle t is seen by the downstream units as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Event
+     - Cycle
+   * - ``live.valid`` for the sample
+     - t + 5
+   * - ``gain_index`` and ``status.power`` after the sample's AGC step
+     - t + 6
+   * - ``status.clip`` pulse for the sample
+     - t + 6
+   * - ``status.input_error`` pulse for a dropped strobe
+     - t + 2
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Port
+     - Interface
+     - Use
+   * - clk, rst_n
+     - logic
+     - Clock and synchronous active-low reset
+   * - adc_sample, adc_valid
+     - sample_t [2], logic [2]
+     - Antenna samples and strobes, registered on entry
+   * - gain_index
+     - logic [6:0]
+     - RF gain, 1 dB per step
+   * - gain_freeze
+     - logic
+     - ``acq.busy`` delayed by one cycle
+   * - cfg
+     - ok_cfg_if.reader
+     - ``mode[active_bank]`` for D (``repeat_len``) and ``two_ant``, and ``global_cfg``
+   * - acq
+     - ok_acq_if.frontend
+     - ``busy`` freezes the DC estimate and the gain
+   * - live
+     - ok_sample_if.source
+     - One beat per accepted sample
+   * - fft_ring, corr_ring
+     - ok_ring_rd_if.ring
+     - Burst read ports of the FFT feeder and the correlator feeder
+   * - status
+     - ok_status_if.frontend
+     - ``input_error``, ``clip`` and ``power``
+
+Input acceptance
+----------------
+
+The strobes and samples are registered on entry. In two-antenna mode a pair is present when both bits of ``adc_valid`` are high in the same cycle. In one-antenna mode only ``adc_valid[0]`` counts, and the antenna 1 sample is replaced by zero from this point on, so it contributes nothing to clipping, power or the ring. The mode is ``two_ant`` of the active bank in the cycle after the strobe.
+
+A pair is accepted when it is present and at least 4 cycles (``CYCLES_PER_SAMPLE``) have passed since the previous accepted pair, that is, strobes in cycles t and t + 4 are both accepted. A cycle with any counted strobe bit high that does not lead to an accepted pair (antennas out of step, or too close to the previous pair) raises ``status.input_error`` for one cycle and the sample is dropped. A dropped strobe does not restart the spacing count.
+
+The sample index is a 32-bit count of accepted pairs. The first pair after reset has index 0, and the count wraps.
+
+DC removal
+----------
+
+Each of the four parts (I and Q of each antenna) has its own leaky integrator. The estimate ``dc`` is a signed number with 16 fraction bits (28 bits in all), reset to zero. For the input part x and the setting s = ``DC_SHIFT``:
+
+.. code-block:: text
+
+   e   = x * 2^16 - dc
+   y   = saturate12(floor((e + 2^15) / 2^16))
+   dc' = dc + floor(e / 2^s)
+
+Saturation limits y to -2,048 to 2,047. The update is skipped for a frozen sample, which is one whose strobe came in a cycle where ``acq.busy`` was high. While ``DC_ENABLE`` is low the estimate is held at zero, so y equals x. The time constant is 2^s samples.
+
+Power measurement
+-----------------
+
+Power is measured on the DC-removed samples over blocks of B = 2^k samples, where k is ``POWER_LOG2`` with values below 2 taken as 2. The blocks run back to back from reset, and a block ends with the sample at which the block count reaches B - 1 or more (so a smaller ``POWER_LOG2`` takes effect at once). For each antenna the block sum is S = sum of (re^2 + im^2), and the mean is m = min(floor(S / B), 2^24 - 1).
+
+The power level L is reported in dB relative to one LSB squared, 512 codes per dB, as a 16-bit unsigned number:
+
+.. code-block:: text
+
+   L = 0                          when m = 0
+   L = TE[p] + TF[f]              otherwise, with
+   p = floor(log2(m))             (0 to 23)
+   f = floor(m * 64 / 2^p) - 64   (0 to 63)
+   TE[p] = round(512 * 10 * log10(2) * p)
+   TF[f] = round(512 * 10 * log10(1 + f / 64))
+
+``round`` rounds half up, and no table entry is an exact half. ``status.power[a]`` holds the level of antenna a from the last completed block. It is zero after reset and is updated at the AGC step of the first sample after the block (see below).
+
+AGC
+---
+
+The AGC runs one step per accepted sample, in the cycle that the sample's squares reach it (t + 5). All its registers change together at the step, each from the values they held before it. The state is the gain, the settle count, the running block sums and clip count, the ``clean`` flag of the open block, a stage 1 entry (the block that ended at the previous step) and a stage 2 entry (the block before that, whose levels are in ``status.power``).
+
+At the step of a sample:
+
+#. If stage 2 holds a block, ``AGC_ENABLE`` is set and the sample is not frozen, the gain takes the proposal below. The settle count is reloaded with ``SETTLE`` if the gain changed. Otherwise the settle count is decreased by one if it is not zero.
+#. Stage 2 takes stage 1. If stage 1 holds a block, ``status.power`` takes its two levels.
+#. If this sample ends a block, stage 1 takes the block (its sums including this sample, its ``clean`` flag and its clip flag), and the running sums, clip count and ``clean`` are restarted. Otherwise stage 1 is emptied and the sample is added to the running block.
+
+A block is clean when the settle count was zero before the step of every one of its samples. It is clipped when ``CLIP_COUNT`` is not zero and the number of clipped samples in it, counted to at most 15, is at least ``CLIP_COUNT``. A sample is clipped when, on either counted antenna, the raw input I or Q (before DC removal) is at or above ``CLIP_LEVEL`` or at or below -``CLIP_LEVEL``. Each clipped sample also pulses ``status.clip``.
+
+The proposal for the block in stage 2 is formed from the current gain g:
+
+.. code-block:: text
+
+   level = max(L0, L1)
+   d     = floor((AGC_TARGET - level + 256) / 512)      integer dB
+   step  = -CLIP_STEP                      if the block is clipped
+         = 0                               else if not clean, or |d| <= DEADBAND
+         = sign(d) * STEP_MAX              else if |d| > STEP_MAX
+         = d                               otherwise
+   g'    = g + step, then GAIN_MAX if above it, then GAIN_MIN if below it
+
+A positive step raises the gain. The fast attack on clipping applies during settling as well, because it ignores ``clean``. The decision for a block ending at sample n is therefore applied at the step of sample n + 2 and reaches ``gain_index`` 6 cycles after that sample's strobe. While ``AGC_ENABLE`` is low the gain follows ``GAIN_INIT`` in every cycle.
+
+After reset the gain is ``GAIN_INIT``, the settle count is ``SETTLE``, both stages are empty, ``clean`` is set and the block count is zero. Because the front end is held in reset by the soft reset, ``gain_index`` also returns to ``GAIN_INIT`` then.
+
+Ring buffer
+-----------
+
+Each antenna has a ring of 4,096 DC-removed samples in one ``ok_ram_sp`` of 1,024 words of 96 bits. Sample n is kept in word floor(n / 4) mod 1,024 at bits [24 (n mod 4) + 23 : 24 (n mod 4)], as a sample_t. Four samples are gathered in registers and written as one word, so ``wr_index``, the index below which every sample is in the RAM, is a multiple of 4. It starts at 0 after reset and advances by 4 in the cycle after each word write. The word that completes with sample 4j + 3 is written between 6 and 21 cycles after that sample's strobe.
+
+The RAMs of both antennas share one address and a 16-cycle slot schedule that starts at reset. Every owner is served only in its own slots, so none of them waits for another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Slots (cycle mod 16)
+     - Owner
+     - Use
+   * - 0
+     - write
+     - the gathered word, if one is waiting
+   * - 1, 5, 9, 13
+     - fft_ring
+     - one word of its current request
+   * - 3, 7, 11, 15
+     - corr_ring
+     - one word of its current request
+   * - 2, 10
+     - lag D tap
+     - the next word of the tap window
+   * - 6, 14
+     - lag 2D tap
+     - the next word of the tap window
+   * - 4, 8, 12
+     - none
+     -
+
+Thirteen of the 16 slots are used. A sequential reader needs one word per four samples, so each burst port gets exactly the word rate for one sample per cycle.
+
+Live stream
+-----------
+
+The live beat of sample n carries ``index`` = n, ``current`` (the DC-removed sample of both antennas), ``lag_one`` (the ring sample at index n - D) and ``lag_two`` (at n - 2D). D is ``repeat_len`` of the active bank in the cycle after the sample's strobe. The taps are read through a window of two consecutive words per tap, and the next word is fetched in the tap's slots. ``lag_one`` and ``lag_two`` are undefined when the tapped index is below 0, and for up to 8 samples after D changes while the window refills. The detector never uses them in either case.
+
+Burst read ports
+----------------
+
+A request is accepted in a cycle with ``req_valid`` and ``req_ready`` both high. It names the first sample (``req_start``), the number of samples (``req_count``, 1 to 4,092) and the antennas (``req_antennas``). A request with a count of 0 is accepted and returns nothing. The port then makes ``req_count`` responses, one per cycle at most, with ``rsp_index`` running from ``req_start`` up by one. ``rsp_sample[a]`` carries antenna a for every antenna in the request and is undefined for the others. ``rsp_last`` marks the final response of the request.
+
+The port reads one word in each of its slots while it has room for it, so the first response comes 5 to 8 cycles after the cycle of acceptance and responses then follow in every cycle, except that a request whose start is not a multiple of 4 may leave a gap after its first word. ``req_ready`` is low from acceptance until the port has issued the read of the request's last word, and a new request can be accepted from then on. Its responses follow those of the previous request without interleaving.
+
+``rsp_overwritten`` is set on a response when (``wr_index`` - ``rsp_index``) > 4,092 (``RING_SPAN``) as a signed 32-bit difference, using the ``wr_index`` on the port in the same cycle as the response. The word is read before the response, and ``wr_index`` never decreases, so every sample that was already overwritten when it was read is flagged. A sample is flagged up to 4 samples earlier than strictly needed.
+
+The reader must request only samples below ``wr_index`` at acceptance. That is, (``wr_index`` - (``req_start`` + ``req_count``)) must be 0 or more as a signed difference. A request that breaks this returns undefined samples and is caught by an assertion.
+
+Reset
+-----
+
+While ``rst_n`` is low, strobes are ignored and ``req_ready`` of both read ports is low. Reset clears the sample index, the spacing check (the first strobe after reset is accepted), the DC estimates, the AGC state as above, ``wr_index``, the slot schedule, the tap windows and both read ports (no response pending, ``req_ready`` high from the second cycle after reset). The RAM contents are not cleared. Nothing reads a ring word before it is written, except the detector taps, which the detector masks.

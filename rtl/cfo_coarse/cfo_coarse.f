@@ -1,0 +1,1 @@
+ok_cfo_coarse.sv

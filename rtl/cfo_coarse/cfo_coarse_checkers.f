@@ -1,0 +1,2 @@
+ok_cfo_coarse_checker.sv
+ok_cfo_coarse_bind.sv

@@ -1,0 +1,324 @@
+module ok_cfo_coarse
+  import ok_pkg::*;
+(
+    input logic               clk,
+    input logic               rst_n,
+          ok_cfg_if.reader    cfg,
+          ok_acq_if.coarse    acq,
+          ok_phase_if.source  coarse,
+          ok_status_if.coarse status
+);
+
+  localparam int TERMS_MAX = 64;
+  localparam int TERMS_W = $clog2(TERMS_MAX + 1);
+  localparam int MAGNITUDE_W = CORR_W + 1;
+  localparam int LEAD_W = $clog2(MAGNITUDE_W);
+  localparam int NORM_LEAD = 6;
+  localparam int EXP_W = 8;
+  localparam int FP16_EXP_W = 5;
+  localparam int FP16_FRAC_W = 10;
+  localparam int ALIGN_W = 16;
+  localparam int ALIGN_GUARD = ALIGN_W - FP16_FRAC_W - 2;
+  localparam int ANGLE_W = 18;
+  localparam int CORDIC_ITERATIONS = 18;
+  localparam int PRODUCT_W = ANGLE_W + RECIP_W + 1;
+  localparam int FREQ_SHIFT = ANGLE_W + 24 - PHASE_W;
+  localparam logic signed [PRODUCT_W-1:0] FREQ_HALF = PRODUCT_W'(1) <<< (FREQ_SHIFT - 1);
+  localparam int DRAIN = 4;
+
+  typedef enum logic [1:0] {
+    IDLE,
+    COLLECT,
+    DRAINING
+  } state_e;
+
+  state_e state;
+  logic [REPEAT_W-1:0] repeat_len;
+  logic [RECIP_W-1:0] recip;
+  burst_id_t burst_id;
+  logic [REPEAT_W-1:0] countdown;
+  logic [TERMS_W-1:0] terms;
+  logic [DRAIN-1:0] drain;
+  logic due;
+  logic take;
+  logic finish;
+
+  corr_t term;
+  logic term_valid;
+  logic term_first;
+  logic [MAGNITUDE_W-1:0] magnitude_re;
+  logic [MAGNITUDE_W-1:0] magnitude_im;
+  logic [MAGNITUDE_W-1:0] largest;
+  logic [LEAD_W-1:0] lead;
+  logic signed [EXP_W-1:0] first_exponent;
+  logic signed [EXP_W-1:0] scale_exponent;
+  logic scaled_valid;
+  corr_t scaled;
+  logic signed [EXP_W-1:0] scaled_exponent;
+  logic [FP16_W-1:0] term_re;
+  logic [FP16_W-1:0] term_im;
+  logic [FP16_W-1:0] half_re;
+  logic [FP16_W-1:0] half_im;
+  logic half_valid;
+  logic [FP16_W-1:0] sum_re;
+  logic [FP16_W-1:0] sum_im;
+  logic [FP16_W-1:0] acc_re;
+  logic [FP16_W-1:0] acc_im;
+
+  logic [FP16_EXP_W-1:0] exponent_re;
+  logic [FP16_EXP_W-1:0] exponent_im;
+  logic [FP16_EXP_W-1:0] top_exponent;
+  logic align_valid;
+  logic signed [ALIGN_W-1:0] align_re;
+  logic signed [ALIGN_W-1:0] align_im;
+  burst_id_t align_id;
+  logic [RECIP_W-1:0] align_recip;
+  logic angle_valid;
+  logic signed [ANGLE_W-1:0] angle;
+  logic product_valid;
+  logic signed [PRODUCT_W-1:0] product;
+  burst_id_t product_id;
+
+  // one term every D samples from detection to fall
+  assign due = acq.detect || (state == COLLECT && countdown == '0);
+  assign take = acq.corr_valid && due && (acq.detect || terms != TERMS_W'(TERMS_MAX));
+  assign finish = state == COLLECT && acq.corr_valid && acq.fall;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= IDLE;
+      terms <= '0;
+      drain <= '0;
+    end else begin
+      drain <= {drain[DRAIN-2:0], finish};
+      if (acq.detect) begin
+        state <= COLLECT;
+        terms <= TERMS_W'(1);
+      end else if (state == COLLECT && (acq.timeout || acq.rearm)) begin
+        state <= IDLE;
+      end else if (finish) begin
+        state <= DRAINING;
+      end else if (state == DRAINING && drain[DRAIN-1]) begin
+        state <= IDLE;
+      end else if (take) begin
+        terms <= terms + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acq.detect) begin
+      repeat_len <= cfg.mode[acq.bank].repeat_len;
+      recip <= cfg.mode[acq.bank].repeat_recip;
+      burst_id <= acq.burst_id;
+      countdown <= cfg.mode[acq.bank].repeat_len - 1'b1;
+    end else if (acq.corr_valid) begin
+      countdown <= countdown == '0 ? repeat_len - 1'b1 : countdown - 1'b1;
+    end
+  end
+
+  // block exponent from the first term
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      term_valid <= 1'b0;
+    end else begin
+      term_valid <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      term <= acq.corr;
+      term_first <= acq.detect;
+    end
+  end
+
+  assign magnitude_re = term.re < 0 ? MAGNITUDE_W'(-$signed(
+      MAGNITUDE_W'(term.re)
+  )) : MAGNITUDE_W'(term.re);
+  assign magnitude_im = term.im < 0 ? MAGNITUDE_W'(-$signed(
+      MAGNITUDE_W'(term.im)
+  )) : MAGNITUDE_W'(term.im);
+  assign largest = magnitude_re > magnitude_im ? magnitude_re : magnitude_im;
+
+  always_comb begin
+    lead = '0;
+    for (int bit_index = 0; bit_index < MAGNITUDE_W; bit_index++) begin
+      if (largest[bit_index]) begin
+        lead = LEAD_W'(bit_index);
+      end
+    end
+  end
+
+  assign first_exponent = largest == '0 ? '0 : EXP_W'(NORM_LEAD) - EXP_W'(lead);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scaled_valid <= 1'b0;
+    end else begin
+      scaled_valid <= term_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (term_valid) begin
+      scaled <= term;
+      scaled_exponent <= term_first ? first_exponent : scale_exponent;
+      if (term_first) begin
+        scale_exponent <= first_exponent;
+      end
+    end
+  end
+
+  ok_fp16_from_fixed #(
+      .IN_W(CORR_W)
+  ) u_term_re (
+      .value(scaled.re),
+      .exponent(scaled_exponent),
+      .y(term_re)
+  );
+
+  ok_fp16_from_fixed #(
+      .IN_W(CORR_W)
+  ) u_term_im (
+      .value(scaled.im),
+      .exponent(scaled_exponent),
+      .y(term_im)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_valid <= 1'b0;
+    end else begin
+      half_valid <= scaled_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scaled_valid) begin
+      half_re <= term_re;
+      half_im <= term_im;
+    end
+  end
+
+  // binary16 accumulation, restarted by the first term of a burst
+  ok_fp16_add u_sum_re (
+      .a(acc_re),
+      .b(half_re),
+      .y(sum_re)
+  );
+
+  ok_fp16_add u_sum_im (
+      .a(acc_im),
+      .b(half_im),
+      .y(sum_im)
+  );
+
+  always_ff @(posedge clk) begin
+    if (acq.detect) begin
+      acc_re <= '0;
+      acc_im <= '0;
+    end else if (half_valid) begin
+      acc_re <= sum_re;
+      acc_im <= sum_im;
+    end
+  end
+
+  // both parts to one fixed-point scale for the CORDIC
+  function automatic logic signed [ALIGN_W-1:0] align(logic [FP16_W-1:0] value,
+                                                      logic [FP16_EXP_W-1:0] top);
+    logic [FP16_EXP_W-1:0] exponent;
+    logic [ALIGN_W-1:0] significand;
+    logic [ALIGN_W-1:0] shifted;
+    exponent = value[FP16_W-2-:FP16_EXP_W] == '0 ? FP16_EXP_W'(1) : value[FP16_W-2-:FP16_EXP_W];
+    significand = ALIGN_W'({value[FP16_W-2-:FP16_EXP_W] != '0, value[FP16_FRAC_W-1:0]})
+        << ALIGN_GUARD;
+    shifted = significand >> (top - exponent);
+    return value[FP16_W-1] ? -$signed(shifted) : $signed(shifted);
+  endfunction
+
+  function automatic logic [FP16_EXP_W-1:0] biased(logic [FP16_EXP_W-1:0] field);
+    return field == '0 ? FP16_EXP_W'(1) : field;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      align_valid <= 1'b0;
+    end else begin
+      align_valid <= state == DRAINING && drain[DRAIN-1];
+    end
+  end
+
+  assign exponent_re  = biased(acc_re[FP16_W-2-:FP16_EXP_W]);
+  assign exponent_im  = biased(acc_im[FP16_W-2-:FP16_EXP_W]);
+  assign top_exponent = exponent_re > exponent_im ? exponent_re : exponent_im;
+
+  always_ff @(posedge clk) begin
+    align_re <= align(acc_re, top_exponent);
+    align_im <= align(acc_im, top_exponent);
+  end
+
+  // held for the CORDIC run, as one estimate is in flight at a time
+  always_ff @(posedge clk) begin
+    if (state == DRAINING && drain[DRAIN-1]) begin
+      align_id <= burst_id;
+      align_recip <= recip;
+    end
+  end
+
+  // only the angle is used
+  /* verilator lint_off PINCONNECTEMPTY */
+  ok_cordic #(
+      .IN_W(ALIGN_W),
+      .ANGLE_W(ANGLE_W),
+      .ITERATIONS(CORDIC_ITERATIONS)
+  ) u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .en(1'b1),
+      .in_valid(align_valid),
+      .x(align_re),
+      .y(align_im),
+      .out_valid(angle_valid),
+      .angle(angle),
+      .mag()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // angle times 1/D into the frequency word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product_valid <= 1'b0;
+    end else begin
+      product_valid <= angle_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (angle_valid) begin
+      product <= PRODUCT_W'(angle) * $signed({1'b0, align_recip});
+      product_id <= align_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coarse.valid <= 1'b0;
+    end else begin
+      coarse.valid <= product_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (product_valid) begin
+      coarse.freq <= PHASE_W'((product + FREQ_HALF) >>> FREQ_SHIFT);
+      coarse.burst_id <= product_id;
+    end
+  end
+
+  assign coarse.symbol = '0;
+  assign coarse.slip = '0;
+  assign status.coarse_valid = coarse.valid;
+  assign status.coarse_freq = coarse.freq;
+
+endmodule

@@ -1,0 +1,13 @@
+bind ok_cfo_coarse ok_cfo_coarse_checker u_ok_cfo_coarse_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .detect(acq.detect),
+    .fall(acq.fall),
+    .corr_valid(acq.corr_valid),
+    .coarse_valid(coarse.valid),
+    .symbol(coarse.symbol),
+    .slip(coarse.slip),
+    .collecting(state == COLLECT),
+    .take(take),
+    .terms(terms)
+);

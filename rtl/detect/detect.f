@@ -1,0 +1,3 @@
+ok_detect_sums.sv
+ok_detect_metric.sv
+ok_detect.sv

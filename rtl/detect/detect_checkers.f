@@ -1,0 +1,2 @@
+ok_detect_checker.sv
+ok_detect_bind.sv

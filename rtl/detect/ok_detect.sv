@@ -1,0 +1,250 @@
+module ok_detect
+  import ok_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          ok_cfg_if.reader      cfg,
+          ok_sample_if.sink     live,
+          ok_acq_if.detector    acq,
+          ok_status_if.detector status
+);
+
+  localparam int SUM_W = CORR_W - 1;
+  localparam int WARMUP_W = REPEAT_W + 1;
+  localparam int DWELL_W = 10;
+  localparam int AGE_W = 16;
+  localparam int SUM_DONE = 4;
+  localparam int META_HOP = 2;
+  localparam int CORR_HOP = 7;
+
+  typedef enum logic [1:0] {
+    SEARCH,
+    PLATEAU,
+    HOLD
+  } state_e;
+
+  typedef struct packed {
+    index_t index;
+    logic   decide;
+    logic   two;
+  } meta_t;
+
+  typedef struct packed {
+    index_t index;
+    logic   decide;
+  } decision_t;
+
+  logic [REPEAT_W-1:0] repeat_len;
+  logic two_antennas;
+  logic [REPEAT_W-1:0] used_repeat;
+  logic used_two;
+  logic restart_pending;
+  logic [WARMUP_W-1:0] warmup;
+  logic [WARMUP_W-1:0] warmup_sample;
+  logic [WARMUP_W-1:0] double_repeat;
+
+  logic [NANT-1:0][SUM_W-1:0] corr_re;
+  logic [NANT-1:0][SUM_W-1:0] corr_im;
+  logic [NANT-1:0][SUM_W-1:0] power;
+
+  logic [SUM_DONE:0] sample_delay;
+  meta_t meta_sample;
+  meta_t meta_sums;
+  decision_t meta_metric;
+  decision_t meta_decide;
+  corr_t combined;
+  corr_t corr_metric;
+  corr_t corr_decide;
+  logic [CORR_W-1:0] combined_power;
+  logic [CORR_HOP:0] metric_delay;
+  logic metric_valid;
+  logic pass;
+
+  state_e state;
+  logic test;
+  logic [DWELL_W-1:0] run;
+  logic [DWELL_W-1:0] run_next;
+  logic [DWELL_W-1:0] rise_dwell;
+  logic [DWELL_W-1:0] fall_dwell;
+  logic [AGE_W-1:0] age;
+  logic [AGE_W-1:0] age_next;
+  burst_id_t next_id;
+
+  assign repeat_len = cfg.mode[cfg.active_bank].repeat_len;
+  assign two_antennas = cfg.mode[cfg.active_bank].two_ant;
+  assign double_repeat = {used_repeat, 1'b0};
+
+  // restart the sums when the active bank changes D or the antenna count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_repeat <= repeat_len;
+      used_two <= two_antennas;
+      restart_pending <= 1'b1;
+      warmup <= '0;
+    end else begin
+      if (repeat_len != used_repeat || two_antennas != used_two) begin
+        used_repeat <= repeat_len;
+        used_two <= two_antennas;
+        restart_pending <= 1'b1;
+      end else if (live.valid) begin
+        restart_pending <= 1'b0;
+      end
+      if (live.valid) begin
+        warmup <= warmup_sample < double_repeat ? warmup_sample + 1'b1 : warmup_sample;
+      end
+    end
+  end
+
+  assign warmup_sample = restart_pending ? '0 : warmup;
+
+  for (genvar antenna = 0; antenna < NANT; antenna++) begin : g_sums
+    ok_detect_sums u_sums (
+        .clk(clk),
+        .rst_n(rst_n),
+        .sample_valid(live.valid),
+        .restart(restart_pending),
+        .use_lag_one(warmup_sample >= WARMUP_W'(used_repeat)),
+        .use_lag_two(warmup_sample >= double_repeat),
+        .current(live.current[antenna]),
+        .lag_one(live.lag_one[antenna]),
+        .lag_two(live.lag_two[antenna]),
+        .corr_re(corr_re[antenna]),
+        .corr_im(corr_im[antenna]),
+        .power(power[antenna])
+    );
+  end
+
+  // sample bookkeeping, handed on in steps shorter than the sample spacing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_delay <= '0;
+      metric_delay <= '0;
+    end else begin
+      sample_delay <= {sample_delay[SUM_DONE-1:0], live.valid};
+      metric_delay <= {metric_delay[CORR_HOP-1:0], sample_delay[SUM_DONE]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (live.valid) begin
+      meta_sample <= '{index: live.index, decide: warmup_sample >= double_repeat, two: used_two};
+    end
+    if (sample_delay[META_HOP]) begin
+      meta_sums <= meta_sample;
+    end
+    if (sample_delay[SUM_DONE]) begin
+      meta_metric <= '{index: meta_sums.index, decide: meta_sums.decide};
+      corr_metric <= combined;
+      combined_power <= CORR_W'(power[0]) + (meta_sums.two ? CORR_W'(power[1]) : '0);
+    end
+    if (metric_delay[META_HOP]) begin
+      meta_decide <= meta_metric;
+      corr_decide <= corr_metric;
+    end
+  end
+
+  assign combined.re = CORR_W'($signed(
+      corr_re[0]
+  )) + (meta_sums.two ? CORR_W'($signed(
+      corr_re[1]
+  )) : '0);
+  assign combined.im = CORR_W'($signed(
+      corr_im[0]
+  )) + (meta_sums.two ? CORR_W'($signed(
+      corr_im[1]
+  )) : '0);
+
+  // normalized plateau test
+  ok_detect_metric u_metric (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(metric_delay[0]),
+      .corr_re(corr_metric.re),
+      .corr_im(corr_metric.im),
+      .power(combined_power),
+      .threshold(cfg.mode[cfg.active_bank].det_threshold),
+      .min_power(cfg.mode[cfg.active_bank].min_power),
+      .out_valid(metric_valid),
+      .pass(pass)
+  );
+
+  // rise dwell, fall dwell and timeout
+  assign test = pass && meta_decide.decide && cfg.active_valid;
+  assign rise_dwell = cfg.mode[cfg.active_bank].rise_dwell == '0 ? DWELL_W'(1)
+      : cfg.mode[cfg.active_bank].rise_dwell;
+  assign fall_dwell = cfg.mode[cfg.active_bank].fall_dwell == '0 ? DWELL_W'(1)
+      : cfg.mode[cfg.active_bank].fall_dwell;
+  assign run_next = run == '1 ? run : run + 1'b1;
+  assign age_next = age == '1 ? age : age + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= SEARCH;
+      run <= '0;
+      age <= '0;
+      next_id <= '0;
+      acq.detect <= 1'b0;
+      acq.fall <= 1'b0;
+      acq.timeout <= 1'b0;
+      acq.corr_valid <= 1'b0;
+    end else begin
+      acq.detect <= 1'b0;
+      acq.fall <= 1'b0;
+      acq.timeout <= 1'b0;
+      acq.corr_valid <= metric_valid;
+      if (acq.rearm) begin
+        state <= SEARCH;
+        run   <= '0;
+      end else if (metric_valid) begin
+        unique case (state)
+          SEARCH: begin
+            run <= test ? run_next : '0;
+            if (test && run_next >= rise_dwell) begin
+              state <= PLATEAU;
+              run <= '0;
+              age <= '0;
+              next_id <= next_id + 1'b1;
+              acq.detect <= 1'b1;
+            end
+          end
+          PLATEAU: begin
+            run <= !test ? run_next : '0;
+            age <= age_next;
+            if (!test && run_next >= fall_dwell) begin
+              state <= HOLD;
+              acq.fall <= 1'b1;
+            end else if (age_next >= cfg.mode[cfg.active_bank].fall_timeout) begin
+              state <= HOLD;
+              acq.timeout <= 1'b1;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (metric_valid) begin
+      acq.corr_index <= meta_decide.index;
+      acq.corr <= corr_decide;
+      if (state == SEARCH && test && run_next >= rise_dwell && !acq.rearm) begin
+        acq.detect_index <= meta_decide.index;
+        acq.burst_id <= next_id;
+        acq.bank <= cfg.active_bank;
+      end
+      if (state == PLATEAU && !test && run_next >= fall_dwell && !acq.rearm) begin
+        acq.fall_index <= meta_decide.index;
+      end
+    end
+  end
+
+  assign acq.busy = state != SEARCH;
+
+  assign status.burst_open = acq.detect;
+  assign status.burst_open_bank = acq.bank;
+  assign status.burst_open_id = acq.burst_id;
+  assign status.detector_busy = acq.busy;
+
+endmodule

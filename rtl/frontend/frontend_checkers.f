@@ -1,0 +1,2 @@
+ok_frontend_checker.sv
+ok_frontend_bind.sv

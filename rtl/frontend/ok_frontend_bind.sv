@@ -1,0 +1,43 @@
+bind ok_frontend ok_frontend_checker u_ok_frontend_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .live_valid(live.valid),
+    .live_index(live.index),
+    .input_error(status.input_error),
+    .counted_strobe(any_strobe),
+    .accept(accept),
+    .gain_index(gain_index),
+    .agc_enable(settings.agc_enable),
+    .gain_min(settings.gain_min),
+    .gain_max(settings.gain_max),
+    .wr_index(u_ring.wr_index),
+    .hold_valid(u_ring.hold_valid),
+    .word_complete(clean_valid && clean_index[1:0] == 2'd3),
+    .write(u_ring.write),
+    .fetches({
+      u_ring.write, u_ring.lag_one_fetch, u_ring.lag_two_fetch, u_ring.fft_fetch, u_ring.corr_fetch
+    }),
+    .tap_sample(clean_valid),
+    .lag_one_resync(!u_ring.u_lag_one.hit_current && !u_ring.u_lag_one.hit_upcoming),
+    .lag_one_ready(u_ring.u_lag_one.hit_upcoming ? u_ring.u_lag_one.upcoming_valid
+                                                 : u_ring.u_lag_one.current_valid),
+    .lag_two_resync(!u_ring.u_lag_two.hit_current && !u_ring.u_lag_two.hit_upcoming),
+    .lag_two_ready(u_ring.u_lag_two.hit_upcoming ? u_ring.u_lag_two.upcoming_valid
+                                                 : u_ring.u_lag_two.current_valid),
+    .fft_req_valid(fft_ring.req_valid),
+    .fft_req_ready(fft_ring.req_ready),
+    .fft_req_start(fft_ring.req_start),
+    .fft_req_count(fft_ring.req_count),
+    .fft_req_antennas(fft_ring.req_antennas),
+    .fft_rsp_valid(fft_ring.rsp_valid),
+    .fft_rsp_last(fft_ring.rsp_last),
+    .fft_rsp_index(fft_ring.rsp_index),
+    .corr_req_valid(corr_ring.req_valid),
+    .corr_req_ready(corr_ring.req_ready),
+    .corr_req_start(corr_ring.req_start),
+    .corr_req_count(corr_ring.req_count),
+    .corr_req_antennas(corr_ring.req_antennas),
+    .corr_rsp_valid(corr_ring.rsp_valid),
+    .corr_rsp_last(corr_ring.rsp_last),
+    .corr_rsp_index(corr_ring.rsp_index)
+);
