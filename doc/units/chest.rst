@@ -1,0 +1,298 @@
+Channel estimator
+=================
+
+The channel estimator (``ok_chest``) turns the FFT bins of the two long training copies into the working channel estimate that the equalizer reads. It forms a least-squares estimate per copy and antenna, rotates copy 2 onto copy 1 with the fine frequency phase, averages the copies, and estimates the noise variance and SNR from their difference in the same pass. Optional frequency-domain smoothing is applied before the estimate is stored. Later in the burst, sync words refresh the estimate: the unit turns each word's correlations into a channel impulse response (CIR), averages it across the burst, and sends the change to the framer, whose refresh job brings it back through the FFT to be added to the store. Data jobs and end markers pass through the unit unchanged on their way to the equalizer.
+
+The unit holds two memories, each of ``NMAX`` = 2,048 words of 64 bits through ``ok_ram_sp``. The copy store holds copy 1 of both antennas while the long training is processed. The working store holds the estimate of both antennas that the equalizer reads. A word holds antenna 0 in bits [31:0] and antenna 1 in bits [63:32], and each antenna holds a binary16 real part in its upper half and a binary16 imaginary part in its lower half. Copy 1 is written to the copy store only, so it can be processed while the equalizer is still reading the working store for the previous burst.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 62
+
+   * - Port
+     - Interface
+     - Use
+   * - clk, rst_n
+     - logic
+     - Clock and synchronous active-low reset
+   * - cfg
+     - ok_cfg_if.chest
+     - Mode of the burst's bank, the LTS value port and the sync-matrix port
+   * - fft_bins
+     - ok_bin_if.sink
+     - Bins and markers from the FFT
+   * - fine
+     - ok_fine_if.sink
+     - Copy phase of the burst
+   * - sync_taps
+     - ok_tap_if.sink
+     - Correlations of each sync word
+   * - cir
+     - ok_tap_if.source
+     - Change of the averaged CIR, one set per refresh
+   * - data_bins
+     - ok_bin_if.source
+     - Data jobs and markers to the equalizer
+   * - store
+     - ok_store_rd_if.store
+     - Read port of the working store
+   * - status
+     - ok_status_if.chest
+     - SNR and noise variance
+
+Job handling
+------------
+
+Beats are taken from ``fft_bins`` in order, and each is handled by its header.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Beat
+     - Handling
+   * - marker
+     - Forwarded unchanged
+   * - JOB_DATA
+     - Forwarded unchanged, but the first beat waits until no store update is in progress
+   * - JOB_LTS1
+     - Copy 1 least squares, written to the copy store
+   * - JOB_LTS2
+     - Copy 2 least squares, combining, noise and SNR, smoothing, written to the working store
+   * - JOB_SYNC_REFRESH
+     - Added to the working store
+   * - any other job
+     - Consumed and discarded
+
+The mode of the bank named in the header is latched when the first beat of an LTS job arrives with a burst id that differs from the one latched before, or after reset. The unit uses LOG2N, TWO_ANT, BACKOFF, SMOOTH_EN, SMOOTH_COEF and LTS_USED_RECIP of the latched mode.
+
+An LTS job starts only when the previous store update has completed. Once started, its beats are accepted at one per cycle with ``ready`` high, and the job's last beat is the one with ``last`` set. The update is complete when every store write of the job has been made and, for copy 2, the noise variance and SNR are final. Copy 2 starts only when three conditions hold:
+
+* a copy phase for the same burst id has arrived on ``fine`` at least three cycles earlier, or the header has ``poison`` set;
+* no beat is waiting in the forwarding buffer;
+* at least ``STORE_GUARD`` = 16 cycles have passed since the last beat was accepted on ``data_bins``.
+
+``fine`` is a one-cycle strobe, and the unit keeps only the last copy phase it received. A poisoned copy 2 with no copy phase of its own burst is combined with a copy phase of zero, so a burst that is aborted before its fine frequency is known cannot stall the unit. A copy phase that arrives while a copy 2 is in progress is kept for the next one.
+
+A refresh job starts under the last two conditions. Its beats are accepted every other cycle, so the read and the write of the store for one bin never meet those of the next.
+
+A data beat is forwarded only while no update is in progress, so store writes and equalizer reads never overlap. The equalizer must make its store request for a bin no later than ``STORE_GUARD`` cycles after it accepts that bin on ``data_bins``. The checker flags a request in a cycle in which the working store is written. In that case the write is made and the read data is undefined.
+
+Forwarding
+----------
+
+Forwarded beats pass through a two-entry first-in first-out buffer, so ``data_bins`` carries every signal of the beat exactly as received, in the order received, with one beat per cycle at full rate. A beat on ``data_bins`` holds its payload while ``valid`` is high and ``ready`` is low. ``fft_bins.ready`` for a forwarded beat is high when the buffer has room and, for a data beat, no update is in progress.
+
+Least squares
+-------------
+
+The LTS value of bin k is read through ``cfg.lts_rd_*`` from the bank of the beat's header. Its real code is bits [1:0] and its imaginary code bits [3:2], where 01 is +1, 11 is -1, and 00 and 10 are 0, giving the parts xr and xi of X(k). With Y the received bin of one antenna as an 18-bit integer pair, each antenna forms
+
+.. math::
+
+   V = Y \cdot \overline{X}, \qquad V_{re} = x_r Y_{re} + x_i Y_{im}, \qquad V_{im} = x_r Y_{im} - x_i Y_{re}
+
+   q = x_r^2 + x_i^2
+
+V is exact. A bin is used when q is not zero. Antenna 1 is processed in one-antenna bursts too, from the zero data that the FFT sends, but it is left out of the noise and SNR sums.
+
+Copy 1
+~~~~~~
+
+For a used bin, copy 1 is stored as H1 = V / q, each part converted to binary16 by ``ok_fp16_from_fixed`` (value V, exponent 1 - q), with rounding to nearest even and saturation at +-65,504. An unused bin stores zero (0x0000) in both parts.
+
+Copy 2
+~~~~~~
+
+The copy phase c (``fine.copy_phase``, turns times 2^32) is reduced to the 11-bit phase index
+
+.. math::
+
+   p_c = \lfloor (c + 2^{20}) / 2^{21} \rfloor \bmod 2048
+
+and copy 2 is rotated by the conjugate of the phasor T(p_c) defined below. Each part of the product is rounded half up to 6 fraction bits and saturated to 26 bits:
+
+.. math::
+
+   R = \mathrm{sat}_{26}\left(\left\lfloor (V \cdot \overline{T(p_c)} + 2^7) / 2^8 \right\rfloor\right)
+
+The copy-1 value H1 of the same bin is read back from the copy store and taken as a fixed-point number with 7 fraction bits, which is exact. With copy 2 scaled to the same 7 fraction bits, the sum S and difference D of the copies are
+
+.. math::
+
+   H_1^{(7)} = 2^7 H_1, \qquad H_2^{(7)} = 2^{2-q} R
+
+   S = H_1^{(7)} + H_2^{(7)}, \qquad D = H_1^{(7)} - H_2^{(7)}
+
+S is the combined estimate (H1 + H2') / 2 with 8 fraction bits, and D is H1 - H2' with 7 fraction bits. Both are exact.
+
+Phasor table
+~~~~~~~~~~~~
+
+The phasor of index p (0 to 2,047) is T(p) = (Tc, Ts), 16-bit signed with 14 fraction bits, taken from the quarter-wave table
+
+.. math::
+
+   C[r] = \lfloor 16384 \cos(\pi r / 1024) + 0.5 \rfloor, \qquad r = 0 \ldots 512
+
+With p = 512 u + r and r from 0 to 511:
+
+.. list-table::
+   :header-rows: 1
+
+   * - u
+     - Tc
+     - Ts
+   * - 0
+     - C[r]
+     - C[512 - r]
+   * - 1
+     - -C[512 - r]
+     - C[r]
+   * - 2
+     - -C[r]
+     - -C[512 - r]
+   * - 3
+     - C[512 - r]
+     - -C[r]
+
+T(0) is exactly (16384, 0), so a rotation by T(0) is exact. The copy phase is resolved to 1/2,048 of a turn, so the residual rotation of copy 2 is at most 1.5 mrad.
+
+Noise variance and SNR
+----------------------
+
+For every used bin of copy 2 and each antenna in the burst, the difference and the combined estimate are reduced to 18 bits, each part rounded half up and saturated:
+
+.. math::
+
+   D_q = \mathrm{sat}_{18}(\lfloor (D + 2^4) / 2^5 \rfloor), \qquad H_q = \mathrm{sat}_{18}(\lfloor (S + 2^7) / 2^8 \rfloor)
+
+   n = (D_{q,re}^2 + D_{q,im}^2) \, q, \qquad e = H_{q,re}^2 + H_{q,im}^2
+
+n is |H1 - H2'|^2 |X|^2 / 2 with 5 fraction bits, an estimate of the bin noise variance, and e is |H|^2 with no fraction bits. They are summed exactly over the job into A_n and A_e (50 bits each). The noise variance uses LTS_USED and its reciprocal u = LTS_USED_RECIP = round(2^24 / LTS_USED), and LTS_USED must equal the number of non-zero LTS values. With a = 1 in two-antenna bursts and 0 otherwise,
+
+.. math::
+
+   \sigma^2 = \frac{A_n \, 2^{-5}}{\mathrm{LTS\_USED} \cdot 2^a}, \qquad \mathrm{SNR} = \frac{A_e / (\mathrm{LTS\_USED} \cdot 2^a)}{\sigma^2} = \frac{A_e \, 2^5}{A_n}
+
+Both values are formed once per burst as follows. Each sum A is normalized to a 16-bit mantissa m and exponent k with A = m 2^k + t, where m is from 2^15 to 2^16 - 1, t is zero when k <= 0 and 0 <= t < 2^k otherwise (the low bits are truncated). A zero sum has m = 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Result
+     - Definition
+   * - noise_var
+     - binary16 of m_n u 2^(k_n - 37 - a), rounded to nearest even, which is sigma^2 / 256
+   * - snr, A_n = 0
+     - 0x7BFF (65,504)
+   * - snr, A_n > 0
+     - binary16 of m_e r 2^(k_e - k_n - 26), rounded to nearest even, with r the reciprocal below
+
+The reciprocal of m_n / 2^15 has 16 fraction bits. A seed is taken from a 128-entry table indexed by bits [14:8] of m_n and refined by one Newton step, with every product exact and every shift truncating:
+
+.. math::
+
+   r_0 = \mathrm{round}(2^{24} / (257 + 2 i)), \qquad i = m_n[14:8]
+
+   r = \lfloor r_0 (2^{32} - m_n r_0) / 2^{31} \rfloor
+
+Both binary16 results saturate at 65,504. The SNR is a linear power ratio. The combined estimate of a bin still carries noise of variance sigma^2 / (2 |X|^2), so on average the SNR reads higher than the true mean channel power to noise ratio by the mean of 1 / (2 |X|^2) over the used bins, which is between 0.25 and 0.5. The offset is at most 0.7 dB at 5 dB SNR and 0.2 dB at 13 dB.
+
+Saturation corrupts both results. When a copy-1 value saturates at 65,504 or an input bin is clipped by the FFT, the copies no longer agree and the noise variance reads high. This happens only for channel gains near the full scale of the FFT output.
+
+When the copy-2 update completes, after its last store write, ``store.burst_id`` takes the burst id of the job, ``store.noise_var`` and ``status.noise_var`` take noise_var, ``status.snr`` takes snr, and ``status.snr_valid`` is high for one cycle. All of them hold until the next copy-2 update completes. The relative standard deviation of the noise estimate is about 1 / sqrt(LTS_USED x antennas), which is 10% for 52 used bins and two antennas.
+
+Smoothing
+---------
+
+When SMOOTH_EN is clear, the stored estimate of a used bin is binary16 of S / 2^8, one rounding from the exact average of the copies.
+
+When SMOOTH_EN is set, a symmetric 7-tap filter runs over the used bins in frequency order, which is the order in which the FFT sends them (k = N/2 to N - 1, then 0 to N/2 - 1). Unused bins are skipped, so neighbours across the DC gap or any other gap are adjacent. The FFT window starts BACKOFF = b samples before the first path, which leaves a phase ramp of e^(-j 2 pi k b / N) across the estimate. The ramp is removed before the filter and restored after it, because smoothing across it shrinks the estimate.
+
+For a used bin k the ramp index is p_k = ((k b) mod N) 2^(11 - LOG2N), and p_k = 0 when SMOOTH_EN is clear. Each part is rounded half up and saturated to 28 bits:
+
+.. math::
+
+   G_k = \mathrm{sat}_{28}\left(\left\lfloor (S_k \cdot T(p_k) + 2^{13}) / 2^{14} \right\rfloor\right)
+
+With the used bins of the job numbered j = 0 to M - 1 in arrival order, the filter output is
+
+.. math::
+
+   F_j = \mathrm{sat}_{28}\left(\left\lfloor \left(c_0 G_j + \sum_{i=1}^{3} c_i (G_{j-i} + G_{j+i}) + 2^7\right) / 2^8 \right\rfloor\right)
+
+where c0 to c3 are SMOOTH_COEF (unsigned, 8 bits). Software should keep c0 + 2 (c1 + c2 + c3) = 256 for unit gain. At the band edges the sequence is extended by repeating its end values, so G_j for j < 0 is G_0 and for j > M - 1 is G_(M-1). The ramp is then restored with the same phasor of the bin and the result stored as binary16 of H_s / 2^8:
+
+.. math::
+
+   H_s = \mathrm{sat}_{28}\left(\left\lfloor (F_j \cdot \overline{T(p_k)} + 2^{13}) / 2^{14} \right\rfloor\right)
+
+When SMOOTH_EN is clear, F_j = G_j and p_k = 0, so both rotations are exact and the two definitions agree. The noise variance and SNR are taken from the unsmoothed estimate.
+
+Sync words
+----------
+
+Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag t from the first path, with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Antenna 1 is used as it arrives.
+
+Words are counted per burst from the first word whose burst id differs from that of the word before. REFRESH_PERIOD = R and AVG_WEIGHT = w are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
+
+For a channel word the unit forms the CIR with the word's matrix M, read through ``cfg.sync_rd_*`` from the bank of the word's header, one element a cycle at address 32 r + c. Each element is split into its sign, its 11-bit magnitude m (the fraction with the hidden bit, or the fraction alone when the exponent field E is zero) and E' = max(E, 1). An element with E = 31 is taken as zero. Each product is truncated to 8 fraction bits and the sum of the row is exact:
+
+.. math::
+
+   h_a(r) = \mathrm{sat}_{32}\left(\sum_{c=0}^{31} \left\lfloor \pm z_a(c) \, m_{rc} \, 2^{E'_{rc} - 17} \right\rfloor\right)
+
+h has 8 fraction bits. Software scales M so that h is the CIR in units of the FFT input for a unit LTS entry, so the FFT of a tap change has the units of the store. Each real and imaginary part is handled alike below, with A the averaged taps and P the level already sent, both 32-bit with 8 fraction bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Word
+     - Action
+   * - word 1
+     - A = h and P = h. Nothing is sent, so the long-training estimate stays in the store as the baseline.
+   * - later channel words
+     - A = A + floor((h - A) / 2^w), then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` and P = P + 256 d(r)
+
+The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since word 1 is added to it. Paths beyond the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
+
+A refresh job carries N bins in frequency order, and each part of each antenna of bin k is added to the store with one rounding:
+
+.. math::
+
+   H \leftarrow \mathrm{binary16}\left(2^{-8} \left(2^8 H + 2^8 Y(k)\right)\right)
+
+where 2^8 H is the stored value converted by ``ok_fp16_to_fixed`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
+
+The matrix product of a channel word takes 1,031 cycles from the cycle after its last tap, and the first change of a refresh is offered on ``cir`` in the next cycle. ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
+
+Store reads
+-----------
+
+A request (``store.req`` with ``store.bin``) returns ``store.channel`` for both antennas with ``store.rsp_valid`` exactly ``STORE_RD_LATENCY`` = 3 cycles later. One request can be made every cycle. ``store.channel`` holds until the next response. A bin never written since reset reads an undefined value.
+
+Latency
+-------
+
+Copy-2 results reach the working store through a 20-cycle pipeline. A used bin waits in the smoothing window until three more used bins have arrived, or until the window is flushed with three steps after the job's last bin, so its write follows the acceptance of that later bin by 20 cycles. ``status.snr_valid`` is high 25 cycles after the cycle in which copy 2's last bin is accepted, and a data beat waiting behind copy 2 is accepted in the same cycle, so it appears on ``data_bins`` one cycle later. A copy-1 bin is written 4 cycles after it is accepted and the next LTS job can start 9 cycles after copy 1's last bin. These figures hold with smoothing on or off. A refresh job of N bins takes 2N - 1 cycles at full input rate, and its last store write is made 7 cycles after its last bin is accepted.
+
+Reset
+-----
+
+After reset no update is in progress, no mode is latched, no copy phase is held, no sync word is counted, the forwarding buffer is empty, ``status.snr_valid`` is low and ``store.burst_id``, ``store.noise_var``, ``status.snr`` and ``status.noise_var`` are zero. The contents of both stores are undefined, so the equalizer must not read an estimate before the first copy-2 update of a burst. ``fft_bins.ready`` is low while ``rst_n`` is low. A reset during a copy-2 update leaves the working store partly written and publishes no estimate, so the burst must start again from copy 1.
+
+Checker
+-------
+
+The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes hold their payload while stalled, that a data beat enters the forwarding buffer only while no update is in progress, that the working store is written only by copy 2, never while a forwarded beat is waiting and never in the cycle of a store request, that the copy store is never read and written in one cycle, that the beats of a running job carry its job type, that every store request is answered exactly three cycles later, that refresh bins are read only in cycles with no store write or request, that ``status.snr_valid`` is a single-cycle pulse, and that ``sync_taps`` and ``cir`` hold their payload while stalled.
+
+Limits
+------
+
+The sync matrix is read through the one-element configuration port for every channel word, so a word's CIR is ready about 1,030 cycles after its last tap. At 20 MSps the data symbol between a word and its refresh job lasts 4(N + G) cycles, so the framer has to wait for the CIR when that is shorter, which is the case at N = 64 and 128 and at N = 256 with G below 2. ``sync_taps`` holds off the next word for the same time, so at those sizes channel words must also be at least 1,030 cycles apart.

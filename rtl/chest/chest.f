@@ -1,0 +1,8 @@
+ok_chest_pkg.sv
+ok_chest_phasor.sv
+ok_chest_combine.sv
+ok_chest_smooth.sv
+ok_chest_stats.sv
+ok_chest_sync.sv
+ok_chest_refresh.sv
+ok_chest.sv

@@ -1,0 +1,2 @@
+ok_chest_checker.sv
+ok_chest_bind.sv

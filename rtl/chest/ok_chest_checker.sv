@@ -1,0 +1,171 @@
+module ok_chest_checker
+  import ok_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                        in_valid,
+    input logic                        in_ready,
+    input job_header_t                 in_header,
+    input logic                        in_marker,
+    input logic        [BIN_IDX_W-1:0] in_bin,
+    input bin_t        [     NANT-1:0] in_data,
+    input logic                        in_last,
+
+    input logic                        out_valid,
+    input logic                        out_ready,
+    input job_header_t                 out_header,
+    input logic                        out_marker,
+    input bin_kind_e                   out_kind,
+    input logic        [BIN_IDX_W-1:0] out_bin,
+    input logic                        out_pilot_negative,
+    input bin_t        [     NANT-1:0] out_data,
+    input logic                        out_first,
+    input logic                        out_last,
+
+    input logic                                                     store_req,
+    input logic                                                     store_rsp_valid,
+    input logic                                                     snr_valid,
+    input logic                                                     tap_valid,
+    input logic                                                     tap_ready,
+    input job_header_t                                              tap_header,
+    input logic        [$clog2(CIR_TAPS)-1:0]                       tap_index,
+    input logic signed [            NANT-1:0][1:0][SYNC_CORR_W-1:0] tap_value,
+    input logic                                                     tap_last,
+
+    input logic                                                cir_valid,
+    input logic                                                cir_ready,
+    input job_header_t                                         cir_header,
+    input logic        [$clog2(CIR_TAPS)-1:0]                  cir_tap,
+    input logic signed [            NANT-1:0][1:0][DERO_W-1:0] cir_value,
+    input logic                                                cir_last,
+
+    input logic [2:0] engine,
+    input logic       update_busy,
+    input logic       accept_lts,
+    input logic       accept_refresh,
+    input logic       head_copy2,
+    input logic       fifo_push,
+    input logic [1:0] fifo_count,
+    input logic       copy_write,
+    input logic       store_write
+);
+
+  localparam logic [2:0] ENGINE_IDLE = 3'd0;
+  localparam logic [2:0] ENGINE_COPY1 = 3'd1;
+  localparam logic [2:0] ENGINE_COPY2 = 3'd2;
+  localparam logic [2:0] ENGINE_REFRESH = 3'd3;
+
+  logic forward_data;
+
+  assign forward_data = fifo_push && !in_marker;
+
+  // input handshake
+  input_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=>
+      in_valid && $stable(
+      in_header
+  ) && $stable(
+      in_marker
+  ) && $stable(
+      in_bin
+  ) && $stable(
+      in_data
+  ) && $stable(
+      in_last
+  ));
+
+  // output handshake
+  output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=>
+      out_valid && $stable(
+      out_header
+  ) && $stable(
+      out_marker
+  ) && $stable(
+      out_kind
+  ) && $stable(
+      out_bin
+  ) && $stable(
+      out_pilot_negative
+  ) && $stable(
+      out_data
+  ) && $stable(
+      out_first
+  ) && $stable(
+      out_last
+  ));
+
+  // data jobs wait for the store update
+  data_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) forward_data |-> engine == ENGINE_IDLE);
+
+  no_write_while_forwarding :
+  assert property (@(posedge clk) disable iff (!rst_n) store_write |-> fifo_count == '0);
+
+  no_write_during_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(store_write && store_req));
+
+  store_write_in_update :
+  assert property (@(posedge clk) disable iff (!rst_n) store_write |-> update_busy);
+
+  refresh_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_refresh |->
+      !store_write && !store_req);
+
+  refresh_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_refresh |->
+      (engine == ENGINE_IDLE || engine == ENGINE_REFRESH));
+
+  // copy store port
+  copy_port_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(copy_write && accept_lts && head_copy2));
+
+  // job sequencing
+  copy1_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_lts && engine == ENGINE_COPY1 |->
+      in_header.job_type == JOB_LTS1);
+
+  copy2_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) accept_lts && engine == ENGINE_COPY2 |->
+      in_header.job_type == JOB_LTS2);
+
+  // store read latency
+  read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) store_req |-> ##STORE_RD_LATENCY
+      store_rsp_valid);
+
+  response_has_request :
+  assert property (@(posedge clk) disable iff (!rst_n) store_rsp_valid |-> $past(
+      store_req, STORE_RD_LATENCY
+  ));
+
+  snr_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) snr_valid |=> !snr_valid);
+
+  // sync-word streams
+  tap_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid && !tap_ready |=>
+      tap_valid && $stable(
+      tap_header
+  ) && $stable(
+      tap_index
+  ) && $stable(
+      tap_value
+  ) && $stable(
+      tap_last
+  ));
+
+  cir_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_valid && !cir_ready |=>
+      cir_valid && $stable(
+      cir_header
+  ) && $stable(
+      cir_tap
+  ) && $stable(
+      cir_value
+  ) && $stable(
+      cir_last
+  ));
+
+endmodule

@@ -1,0 +1,343 @@
+module ok_chest_sync
+  import ok_pkg::*;
+  import ok_chest_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                                                     tap_valid,
+    output logic                                                     tap_ready,
+    input  job_header_t                                              tap_header,
+    input  logic        [$clog2(CIR_TAPS)-1:0]                       tap_index,
+    input  logic signed [            NANT-1:0][1:0][SYNC_CORR_W-1:0] tap_value,
+    input  logic                                                     tap_last,
+
+    input logic [REFRESH_W-1:0] refresh_period[2],
+    input logic [AVG_WEIGHT_W-1:0] avg_weight[2],
+
+    output logic                                matrix_rd_en,
+    output logic                                matrix_rd_bank,
+    output logic [$clog2(SYNC_MATRIX_SIZE)-1:0] matrix_rd_addr,
+    input  logic [                  FP16_W-1:0] matrix_rd_data,
+
+    output logic                                                cir_valid,
+    input  logic                                                cir_ready,
+    output job_header_t                                         cir_header,
+    output logic        [$clog2(CIR_TAPS)-1:0]                  cir_tap,
+    output logic signed [            NANT-1:0][1:0][DERO_W-1:0] cir_value,
+    output logic                                                cir_last
+);
+
+  localparam int TAP_W = $clog2(CIR_TAPS);
+  localparam int ADDR_W = $clog2(SYNC_MATRIX_SIZE);
+  localparam int PARTS = 2 * NANT;
+  localparam int MANT_BITS = 11;
+  localparam int PRODUCT_W = SYNC_CORR_W + MANT_BITS + 1;
+  localparam int TERM_W = PRODUCT_W + 14;
+  localparam int SUM_BITS = TERM_W + TAP_W;
+  localparam int MAC_STAGES = 6;
+  localparam int EXP_BIAS = 17;
+  localparam logic signed [SUM_BITS-1:0] TAP_MAX = SUM_BITS'((64'(1) << (CIR_W - 1)) - 1);
+  localparam logic signed [SUM_BITS-1:0] TAP_MIN = -TAP_MAX - 1;
+  localparam logic signed [CIR_W:0] DELTA_MAX = (CIR_W + 1)'((1 << (DERO_W + CIR_FRAC - 1)) - 1);
+  localparam logic signed [CIR_W:0] DELTA_MIN = -DELTA_MAX - 1;
+
+  typedef enum logic [1:0] {
+    SYNC_COLLECT,
+    SYNC_MULTIPLY,
+    SYNC_SEND
+  } sync_e;
+
+  typedef logic signed [CIR_W-1:0] tap_t;
+
+  sync_e state;
+
+  // word bookkeeping
+  logic signed [SYNC_CORR_W-1:0] corr[CIR_TAPS][PARTS];
+  // only the fields that the refresh header carries are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_header_t word_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic burst_held;
+  burst_id_t burst;
+  logic [REFRESH_W-1:0] countdown;
+  logic [AVG_WEIGHT_W-1:0] weight;
+  logic baseline;
+  logic tap_accept;
+  logic word_done;
+  logic new_burst;
+  logic channel_word;
+
+  // matrix product
+  logic [ADDR_W-1:0] address;
+  logic issued;
+  logic [MAC_STAGES:1] mac_valid;
+  logic [ADDR_W-1:0] mac_address[MAC_STAGES:1];
+  logic [FP16_W-1:0] element;
+  logic signed [SYNC_CORR_W-1:0] operand[PARTS];
+  logic signed [MANT_BITS:0] mantissa;
+  logic [4:0] exponent;
+  logic signed [PRODUCT_W-1:0] product[PARTS];
+  logic [4:0] exponent_s3;
+  logic signed [TERM_W-1:0] term[PARTS];
+  logic signed [SUM_BITS-1:0] sum[PARTS];
+
+  // averaged taps and what has been sent
+  tap_t average[CIR_TAPS][PARTS];
+  tap_t sent[CIR_TAPS][PARTS];
+  logic [TAP_W-1:0] send_tap;
+  logic [TAP_W-1:0] load_tap;
+  logic row_ready;
+  logic last_row;
+  logic [TAP_W-1:0] row;
+  tap_t row_value[PARTS];
+  logic signed [DERO_W-1:0] delta[PARTS];
+
+  function automatic tap_t clamp_tap(logic signed [SUM_BITS-1:0] value);
+    if (value > TAP_MAX) begin
+      return TAP_MAX[CIR_W-1:0];
+    end else if (value < TAP_MIN) begin
+      return TAP_MIN[CIR_W-1:0];
+    end
+    return value[CIR_W-1:0];
+  endfunction
+
+  // the result lies between the two taps, so the sum is exact in CIR_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tap_t blend(tap_t previous, tap_t fresh, logic [AVG_WEIGHT_W-1:0] shift);
+    logic signed [CIR_W:0] step;
+    step = ((CIR_W + 1)'(fresh) - (CIR_W + 1)'(previous)) >>> shift;
+    return previous + CIR_W'(step);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic signed [DERO_W-1:0] round_delta(tap_t level, tap_t base);
+    logic signed [CIR_W:0] difference;
+    difference = ((CIR_W + 1)'(level) - (CIR_W + 1)'(base) + (CIR_W + 1)'(1 << (CIR_FRAC - 1)));
+    if (difference > DELTA_MAX) begin
+      difference = DELTA_MAX;
+    end else if (difference < DELTA_MIN) begin
+      difference = DELTA_MIN;
+    end
+    return DERO_W'(difference >>> CIR_FRAC);
+  endfunction
+
+  // word capture
+  assign tap_ready = rst_n && state == SYNC_COLLECT;
+  assign tap_accept = tap_valid && tap_ready;
+  assign word_done = tap_accept && tap_last;
+  assign new_burst = !burst_held || burst != tap_header.burst_id;
+  assign channel_word = new_burst || countdown == REFRESH_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (tap_accept) begin
+      for (int a = 0; a < NANT; a++) begin
+        corr[tap_index][2*a]   <= tap_value[a][0];
+        corr[tap_index][2*a+1] <= tap_value[a][1];
+      end
+    end
+  end
+
+  // channel words are the first of a burst and every refresh_period-th after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= SYNC_COLLECT;
+      burst_held <= 1'b0;
+    end else begin
+      case (state)
+        SYNC_COLLECT: begin
+          if (word_done) begin
+            burst_held <= 1'b1;
+            if (channel_word) begin
+              state <= SYNC_MULTIPLY;
+            end
+          end
+        end
+        SYNC_MULTIPLY: begin
+          if (last_row) begin
+            state <= baseline ? SYNC_COLLECT : SYNC_SEND;
+          end
+        end
+        default: begin
+          if (cir_valid && cir_ready && cir_last) begin
+            state <= SYNC_COLLECT;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (word_done) begin
+      burst <= tap_header.burst_id;
+      word_header <= tap_header;
+      if (new_burst) begin
+        countdown <= refresh_period[tap_header.bank];
+        weight <= avg_weight[tap_header.bank];
+        baseline <= 1'b1;
+      end else if (channel_word) begin
+        countdown <= refresh_period[word_header.bank];
+        baseline  <= 1'b0;
+      end else begin
+        countdown <= countdown - 1'b1;
+      end
+    end
+  end
+
+  // matrix rows, one element a cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      address <= '0;
+      issued  <= 1'b0;
+    end else if (word_done) begin
+      issued <= 1'b0;
+    end else if (matrix_rd_en) begin
+      address <= address + 1'b1;
+      issued  <= address == '1;
+    end
+  end
+
+  assign matrix_rd_en   = state == SYNC_MULTIPLY && !issued;
+  assign matrix_rd_bank = word_header.bank;
+  assign matrix_rd_addr = address;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mac_valid <= '0;
+    end else begin
+      mac_valid <= {mac_valid[MAC_STAGES-1:1], matrix_rd_en};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    mac_address[1] <= address;
+    for (int s = 2; s <= MAC_STAGES; s++) begin
+      mac_address[s] <= mac_address[s-1];
+    end
+  end
+
+  // element and operands, matrix data arrives two cycles after the request
+  always_ff @(posedge clk) begin
+    element <= matrix_rd_data;
+    for (int p = 0; p < PARTS; p++) begin
+      operand[p] <= corr[mac_address[2][TAP_W-1:0]][p];
+    end
+  end
+
+  assign exponent = element[14:10] == 5'h1f ? 5'd0 : element[14:10];
+  always_comb begin
+    logic [MANT_BITS-1:0] magnitude;
+    if (element[14:10] == 5'h1f) begin
+      magnitude = '0;
+    end else if (element[14:10] == 5'd0) begin
+      magnitude = {1'b0, element[9:0]};
+    end else begin
+      magnitude = {1'b1, element[9:0]};
+    end
+    mantissa = element[15] ? -(MANT_BITS + 1)'(magnitude) : (MANT_BITS + 1)'(magnitude);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PARTS; p++) begin
+      product[p] <= PRODUCT_W'(operand[p]) * PRODUCT_W'(mantissa);
+    end
+    exponent_s3 <= exponent == 5'd0 ? 5'd1 : exponent;
+  end
+
+  // scale to CIR_FRAC fraction bits, truncating
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PARTS; p++) begin
+      if (exponent_s3 >= 5'(EXP_BIAS)) begin
+        term[p] <= TERM_W'(product[p]) <<< (exponent_s3 - 5'(EXP_BIAS));
+      end else begin
+        term[p] <= TERM_W'(product[p]) >>> (5'(EXP_BIAS) - exponent_s3);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mac_valid[5]) begin
+      for (int p = 0; p < PARTS; p++) begin
+        sum[p] <= (mac_address[5][TAP_W-1:0] == '0 ? '0 : sum[p]) + SUM_BITS'(term[p]);
+      end
+    end
+  end
+
+  // row done
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_ready <= 1'b0;
+    end else begin
+      row_ready <= mac_valid[MAC_STAGES] && mac_address[MAC_STAGES][TAP_W-1:0] == '1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row <= mac_address[MAC_STAGES][ADDR_W-1:TAP_W];
+    for (int p = 0; p < PARTS; p++) begin
+      row_value[p] <= clamp_tap(sum[p]);
+    end
+  end
+
+  // average it in, and count what has been sent
+  always_ff @(posedge clk) begin
+    if (row_ready) begin
+      for (int p = 0; p < PARTS; p++) begin
+        if (baseline) begin
+          average[row][p] <= row_value[p];
+          sent[row][p] <= row_value[p];
+        end else begin
+          average[row][p] <= blend(average[row][p], row_value[p], weight);
+        end
+      end
+    end
+    if (cir_valid && cir_ready) begin
+      for (int p = 0; p < PARTS; p++) begin
+        sent[send_tap][p] <= sent[send_tap][p] + (tap_t'(delta[p]) <<< CIR_FRAC);
+      end
+    end
+  end
+
+  // change since the last refresh, one tap a beat from a register
+  assign last_row = row_ready && row == '1;
+  assign load_tap = state == SYNC_SEND ? send_tap + 1'b1 : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      send_tap <= '0;
+    end else if (cir_valid && cir_ready) begin
+      send_tap <= send_tap + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((last_row && !baseline) || (cir_valid && cir_ready && !cir_last)) begin
+      for (int p = 0; p < PARTS; p++) begin
+        delta[p] <= round_delta(average[load_tap][p], sent[load_tap][p]);
+      end
+    end
+  end
+
+  assign cir_valid = state == SYNC_SEND;
+  assign cir_header = '{
+          burst_id: word_header.burst_id,
+          bank: word_header.bank,
+          job_type: JOB_SYNC_REFRESH,
+          symbol: word_header.symbol,
+          log2n: word_header.log2n,
+          two_ant: word_header.two_ant,
+          last: 1'b0,
+          poison: word_header.poison,
+          end_kind: END_DONE
+      };
+  assign cir_tap = send_tap;
+  assign cir_last = send_tap == '1;
+
+  always_comb begin
+    for (int a = 0; a < NANT; a++) begin
+      cir_value[a][0] = delta[2*a];
+      cir_value[a][1] = delta[2*a+1];
+    end
+  end
+
+endmodule
