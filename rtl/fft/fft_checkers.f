@@ -1,0 +1,2 @@
+ok_fft_checker.sv
+ok_fft_bind.sv

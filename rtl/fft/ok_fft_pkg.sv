@@ -1,0 +1,35 @@
+package ok_fft_pkg;
+
+  import ok_pkg::*;
+
+  // block position counters saturate at POSITION_IDLE between jobs
+  localparam int POSITION_W = 12;
+  localparam logic [POSITION_W-1:0] POSITION_IDLE = '1;
+
+  // RAM delay lines and their read-ahead
+  localparam int RAM_LINES = 4;
+  localparam int READ_AHEAD = 4;
+  localparam int READ_AHEAD_W = $clog2(READ_AHEAD + 1);
+
+  // engine widths
+  localparam int ENGINE_IN_W = DERO_W;
+  localparam int TWIDDLE_W = 16;
+  localparam int TWIDDLE_FRAC = 14;
+  localparam int TWIDDLE_INDEX_W = LOG2N_MAX;
+
+  typedef enum logic [1:0] {
+    SLOT_FREE,
+    SLOT_WRITING,
+    SLOT_FULL
+  } slot_state_e;
+
+  function automatic logic [BIN_IDX_W-1:0] bit_reverse(logic [BIN_IDX_W-1:0] value,
+                                                       logic [LOG2N_W-1:0] log2n);
+    logic [BIN_IDX_W-1:0] mirrored;
+    for (int i = 0; i < BIN_IDX_W; i++) begin
+      mirrored[i] = value[BIN_IDX_W-1-i];
+    end
+    return mirrored >> (LOG2N_W'(LOG2N_MAX) - log2n);
+  endfunction
+
+endpackage
