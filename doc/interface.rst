@@ -205,11 +205,11 @@ Global registers
      - COMMIT
      - WO
      - 0x0
-     - [0] BANK, the bank to commit. Any write starts a commit.
+     - [0] BANK, the bank to commit. Any write starts a commit, whatever its strobes.
    * - 0x00C
      - BANK_STATUS
      - RO
-     - 0x0
+     - 0x00003000
      - [2:0] BANK0_STATE, [6:4] BANK1_STATE, [8] ACTIVE_BANK, [9] ACTIVE_VALID, [12] BANK0_FREE, [13] BANK1_FREE, [19:16] BANK0_OPEN, [23:20] BANK1_OPEN, [24] COMMIT_BUSY
    * - 0x010
      - CFG_ERROR
@@ -240,7 +240,7 @@ Global registers
      - AGC_TARGET
      - RW
      - 0x0
-     - [15:0] TARGET
+     - [15:0] TARGET, mean power in 1/512 dB above 1 LSB squared
    * - 0x028
      - AGC_GAIN
      - RW
@@ -290,7 +290,7 @@ Global registers
      - FINE_CFO
      - RO
      - 0x0
-     - Last fine frequency word
+     - Last fine frequency word, the residual left after the coarse word
    * - 0x068
      - FIRST_PATH
      - RO
@@ -325,14 +325,14 @@ Global registers
      - POWER0
      - RO
      - 0x0
-     - [15:0] last power measurement, antenna 0
+     - [15:0] last power measurement of antenna 0, in the format of TARGET
    * - 0x084
      - POWER1
      - RO
      - 0x0
-     - [15:0] last power measurement, antenna 1
+     - [15:0] last power measurement of antenna 1, in the format of TARGET
 
-Counters are 32 bits wide, wrap, and are cleared by ``rst_n`` only. END_KIND is 0 for completion, 1 for an abort and 2 for a rejection.
+Counters are 32 bits wide, wrap, and are cleared by ``rst_n`` only. DONE_COUNT, ABORT_COUNT and REJECT_COUNT count end markers as they leave the packer. END_KIND is 0 for completion, 1 for an abort and 2 for a rejection.
 
 Bank registers
 ~~~~~~~~~~~~~~
@@ -394,7 +394,7 @@ Offsets are from the bank's base (0x08000 or 0x10000). Every bank register reset
    * - 0x02C
      - DET_MIN_POWER
      - RW
-     - [31:0] minimum of R0 + R1 for a detection
+     - [31:0] minimum of R0 + R1 for a detection, where each R sums the sample power over the last 2D samples
    * - 0x030
      - DET_TIMEOUT
      - RW
@@ -402,11 +402,11 @@ Offsets are from the bank's base (0x08000 or 0x10000). Every bank register reset
    * - 0x034
      - PEAK_QUALITY
      - RW
-     - [15:0] minimum ratio of LTS peak to mean magnitude
+     - [15:0] minimum ratio of LTS peak to mean magnitude, U8.8 (256 = 1.0)
    * - 0x038
      - FIRST_PATH
      - RW
-     - [7:0] RATIO (U0.8 of the peak), [25:16] SPAN in candidates
+     - [7:0] RATIO (U0.8 of the peak's combined squared magnitude), [25:16] SPAN in candidates
    * - 0x03C
      - SMOOTH_COEF
      - RW
@@ -438,7 +438,7 @@ Offsets are from the bank's base (0x08000 or 0x10000). Every bank register reset
    * - 0x0A0 to 0x0BC
      - SYNC_CHIPS
      - RW
-     - Sync word, chip k in word k / 32 at bit k mod 32, set for -1
+     - Sync word, chip k in word k / 32 at bit k mod 32, set for -1. Bit 31 of the last word is reserved.
    * - 0x2000 to 0x3FFC
      - LTS_VALUES
      - RW table
@@ -490,7 +490,7 @@ Software stages a mode by writing a FREE or STAGED bank and then writing COMMIT 
 
 Every detection opens a burst on the ACTIVE bank and adds one to that bank's open count. The burst's end marker closes it when it reaches the stream output, for a completed, aborted or rejected burst alike, and subtracts one. A DRAINING bank becomes FREE when its open count reaches zero. No detection is made while no bank is ACTIVE.
 
-A write to a bank that is COMMITTED, ACTIVE or DRAINING, or that is being committed, completes with PSLVERR and changes nothing. A commit of a bank that is not FREE or STAGED completes with PSLVERR and changes nothing. Reads of the bank registers are always allowed. Reads of a bank's tables are allowed only while it is FREE or STAGED, and otherwise complete with PSLVERR.
+A write to a bank that is COMMITTED, ACTIVE or DRAINING, or that is being committed, completes with PSLVERR and changes nothing. A write to a read-only bank register (REPEAT_RECIP, LTS_USED_RECIP) of a FREE or STAGED bank is ignored and does not stage the bank. A commit of a bank that is not FREE or STAGED, or a commit written while another commit is running, completes with PSLVERR and changes nothing. A commit of a FREE bank is carried out like that of a STAGED one, and a refused commit leaves the bank STAGED. The commit rules compute N as 2^LOG2N even when LOG2N is out of range, and the reciprocals change only when a commit is accepted. Reads of the bank registers are always allowed. Reads of a bank's tables are allowed only while it is FREE or STAGED and not being committed, and otherwise complete with PSLVERR. BANKx_FREE in BANK_STATUS is set while bank x accepts writes.
 
 .. list-table:: Commit rules (CFG_ERROR bits)
    :header-rows: 1
@@ -545,13 +545,13 @@ Requests that meet
    * - COMMIT completes in the cycle a burst boundary occurs
      - The bank becomes ACTIVE in that cycle, and the next detection uses it.
    * - COMMIT completes in the cycle of a detection
-     - The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the next boundary.
+     - Activation waits while a detection is being reported, so a detection never coincides with an activation. The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the next boundary.
    * - Soft reset and COMMIT
      - A commit written while SOFT_RESET is set is carried out. A commit in progress when SOFT_RESET is set completes.
    * - Bank release and an APB write in the same cycle
      - The write is checked against the state before the release and is refused with PSLVERR. Software polls BANK_STATUS for a FREE bank.
    * - End marker and detection on one bank in the same cycle
-     - The open count changes by the sum of both, so it is unchanged.
+     - The open count changes by the sum of both, so it is unchanged. An end marker for a bank whose open count is zero (a burst dropped by the soft reset) is ignored.
 
 Interrupts
 ----------
@@ -601,6 +601,6 @@ Resets
 
 ``rst_n`` resets every register to the value in the tables, clears every counter, sets both banks FREE with no ACTIVE bank, empties the datapath and drives ``m_axis_tvalid`` low while it is low. Table contents are left undefined.
 
-SOFT_RESET in CTRL resets the datapath while it is set: every burst in flight is dropped, the sample index restarts at zero, the detector's history is cleared and the input strobes are ignored. The register file keeps every register and table, and the counters and IRQ_STATUS keep their values. The open counts are cleared, the ACTIVE bank stays ACTIVE, and every other bank returns to FREE. The stream output stage is not reset by SOFT_RESET. A beat that is waiting with ``m_axis_tvalid`` high stays until it is accepted. If a symbol was partly sent, the output then sends one close-out beat with ``m_axis_tlast`` set, ``m_axis_tkeep`` and ``m_axis_tdata`` zero and ABORTED set in ``m_axis_tuser``, and goes idle. The ``gain_index`` output returns to GAIN_INIT and ``gain_freeze`` falls.
+SOFT_RESET in CTRL resets the datapath while it is set: every burst in flight is dropped, the sample index restarts at zero, the detector's history is cleared and the input strobes are ignored. The register file keeps every register and table, and the counters and IRQ_STATUS keep their values. In every cycle while SOFT_RESET is set the open counts are cleared, the ACTIVE bank stays ACTIVE, and every other bank returns to FREE, so staging writes made meanwhile leave their bank FREE. A COMMITTED bank becomes ACTIVE at once because the detector is idle. The stream output stage is not reset by SOFT_RESET. A beat that is waiting with ``m_axis_tvalid`` high stays until it is accepted. If a symbol was partly sent, the output then sends one close-out beat with ``m_axis_tlast`` set, ``m_axis_tkeep`` and ``m_axis_tdata`` zero and ABORTED set in ``m_axis_tuser``, and goes idle. The ``gain_index`` output returns to GAIN_INIT and ``gain_freeze`` falls.
 
 An APB access in the first cycle after either reset ends is carried out normally. A sample strobe in the first cycle after either reset ends is accepted.

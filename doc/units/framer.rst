@@ -1,0 +1,282 @@
+Derotator and symbol framer
+===========================
+
+The framer (``ok_framer``) turns a detection into the timing plan of a burst and cuts the plan's jobs from the ring buffers. It has a plan sequencer and two read engines. The correlator feeder reads both antennas at once for the LTS search and for the fine frequency estimate. The FFT feeder reads the FFT jobs, antenna 0 then antenna 1, and is the only source of FFT input. Each engine has a derotator that evaluates the one NCO phase function of the burst, so every job of a burst shares one phase reference.
+
+The sequencer has two halves. The acquisition half follows the detector, starts the LTS search and, once the burst is accepted, forms the fine frequency estimate. The plan half issues the FFT jobs and the end marker. A burst moves from the first half to the second when the plan half is idle, so the acquisition of a new burst can overlap the last job of the previous one.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Port
+     - Interface
+     - Use
+   * - clk, rst_n
+     - logic
+     - Clock and synchronous active-low reset
+   * - cfg
+     - ok_cfg_if.reader
+     - Mode of the burst's bank, latched at detection
+   * - acq
+     - ok_acq_if.framer
+     - Detection, plateau fall and timeout in, ``rearm`` out
+   * - coarse
+     - ok_phase_if.sink
+     - Coarse frequency word of the burst
+   * - loop_update
+     - ok_phase_if.sink
+     - Pilot-loop frequency step and sample slip, one per data symbol
+   * - fft_ring, corr_ring
+     - ok_ring_rd_if.reader
+     - Read ports of the two engines
+   * - corr
+     - ok_corr_if.source
+     - LTS search samples to the fine timing unit
+   * - timing
+     - ok_timing_if.sink
+     - Search result
+   * - cir
+     - ok_tap_if.sink
+     - Not used yet. ``ready`` is held high and every beat is dropped.
+   * - job
+     - ok_job_if.source
+     - FFT jobs, bubbles and end markers
+   * - fine
+     - ok_fine_if.source
+     - Fine frequency of the burst
+   * - status
+     - ok_status_if.framer
+     - One-cycle event pulses with their values
+
+Positions
+---------
+
+Every position is a 32-bit sample index, and every comparison between two positions is made on their difference taken as a signed 32-bit number. Sample s has arrived when ``wr_index - s > 0``. A window of length n that starts at W is complete when ``wr_index - (W + n) >= 0``.
+
+Settings
+--------
+
+At ``acq.detect`` the framer latches ``burst_id``, ``bank`` and these fields of ``cfg.mode[bank]``: ``log2n``, ``two_ant``, ``guard`` (G), ``backoff`` (B), ``nsym``, ``freq_loop_en``, ``time_loop_en``, ``sync_len`` (L) and ``sync_period`` (K). ``repeat_len`` (D) and ``fall_dwell`` are read at the plateau fall. N is 2^``log2n``. The settings stay in force for the whole burst. A burst with ``two_ant`` clear reads antenna 0 only.
+
+Burst sequence
+--------------
+
+#. ``acq.detect`` opens a burst. The framer ignores ``detect`` until the burst has been handed to the plan half.
+#. ``acq.fall`` gives the search start c0 = ``fall_index`` - D - ``fall_dwell``. ``acq.timeout`` before the fall rejects the burst.
+#. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on.
+#. Once the fall and the coarse word have been received and sample c0 + N + 62 has arrived, the LTS search job is read (N + 63 samples from c0 on each antenna) and sent to the fine timing unit on ``corr``. The search is derotated with the coarse anchor below, and its beats carry ``header.job_type`` = JOB_LTS_SEARCH, ``first`` on the first beat and ``last`` on the final one.
+#. The search result with the matching ``burst_id`` decides. A poisoned search aborts the burst, a rejected one rejects it, and an accepted one sets S1 = ``first_path``.
+#. When the plan half is idle, the burst is handed over. A rejected or aborted burst gets only its end marker.
+#. The acquisition half then forms the fine frequency while copy 2 arrives, and the plan half runs the copy 1 job.
+
+Timing plan
+-----------
+
+The plan is anchored at S1. Each FFT job reads a window of N samples per antenna.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Job
+     - ``header.job_type``
+     - Window start W
+   * - LTS copy 1
+     - JOB_LTS1
+     - S1 - B
+   * - LTS copy 2
+     - JOB_LTS2
+     - S1 + N - B
+   * - data symbol m
+     - JOB_DATA, ``symbol`` = m
+     - S1 + 2N + m(N + G) + G - B + floor(m / K) L + sigma(m)
+
+Here sigma(m) is the sum of the slips that apply to symbol m, and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 2 also waits for the fine estimate, and data symbol m waits for loop update m - 2 when a loop is enabled. After the last data symbol comes an end marker with ``END_DONE``.
+
+The plan ends at E = W + B + N for the last data symbol's window W, one past the last sample of that symbol. ``acq.rearm`` pulses once, in the cycle after the first cycle in which the last data job has been issued and sample E - 1 has arrived. The plan leaves room for a sync word of L samples after every K-th data symbol, but no sync job is issued yet.
+
+NCO phase function
+------------------
+
+Phases and frequencies are 32-bit words in turns times 2^32, and all phase arithmetic is modulo 2^32. The phase function of a burst is kept as one anchor (index A, phase P_A, frequency f):
+
+.. math::
+
+   \mathrm{phase}(n) = P_A + f \cdot (n - A) \bmod 2^{32}
+
+where n - A is the signed 32-bit difference. The anchor is rewritten at the sample where an update takes effect, and a job uses the anchor in force at its first sample W.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Update
+     - In force from
+     - New anchor
+   * - coarse
+     - the LTS search
+     - A = c0, P_A = 0, f = fc
+   * - fine
+     - data symbol 0
+     - A = W_0, P_A = phase(S1) + (fc + ff)(W_0 - S1), f = fc + ff, where phase(S1) is taken from the coarse anchor
+   * - loop update m
+     - data symbol m + 2
+     - A = W_(m+2), P_A = phase(W_(m+2)) from the previous anchor, f = f + step
+
+The fine anchor keeps the phase continuous at the start of copy 1, so the LTS copies (derotated by fc alone) and the data symbols share one phase reference. The copy 2 phase handed to the channel estimator accounts for the difference.
+
+Derotator
+---------
+
+Each sample x of a job at index n is multiplied by e^(-j 2 pi phase(n) / 2^32). The job's start phase phase(W) is computed from the anchor, and the phase then steps by f for each sample, restarting at phase(W) for antenna 1. The search job starts at phase(c0) = 0.
+
+The phase is rounded to 1/1024 of a turn, k = (phase >> 22) + bit 21 of phase, modulo 1024. The sine table has 257 entries T(i) = round(32767 sin(2 pi i / 1024)), i = 0 to 256. With q = k mod 256, the coefficients are
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - k div 256
+     - C (cosine)
+     - S (sine)
+   * - 0
+     - T(256 - q)
+     - T(q)
+   * - 1
+     - -T(q)
+     - T(256 - q)
+   * - 2
+     - -T(256 - q)
+     - -T(q)
+   * - 3
+     - T(q)
+     - -T(256 - q)
+
+The output (``dero_t``) is
+
+.. math::
+
+   y_{re} = \mathrm{sat}\left(\lfloor (x_{re} C + x_{im} S + 2048) / 4096 \rfloor\right), \quad
+   y_{im} = \mathrm{sat}\left(\lfloor (x_{im} C - x_{re} S + 2048) / 4096 \rfloor\right)
+
+where sat limits to -32,768 to 32,767. The output is the rotated sample scaled by 8 (less 1/32768), so a full-scale input never reaches the limits. The products are formed by ``ok_cmul`` with SHIFT = 12.
+
+Fine frequency
+--------------
+
+The fine estimate is the angle of the lag-N product over copy 2 on raw (not derotated) samples of both antennas:
+
+.. math::
+
+   Z = \sum_{a} \sum_{n = S1 + N}^{S1 + 2N - 1} r_a(n) \, r_a^*(n - N)
+
+Z is formed exactly as a 40-bit integer per part. Antenna 1 is left out when ``two_ant`` is clear. The correlator feeder reads the two copies in chunks of 32 samples. Chunk j (j = 0 to N/32 - 1) is read once sample S1 + N + 32(j + 1) - 1 has arrived, first 32 samples of copy 1 from S1 + 32j, then the 32 samples of copy 2 that lie N later. Only one chunk of copy 1 is held. Unless the hand-over to the plan half was delayed, copy 1 is about N + 64 samples old when it is read, which keeps the pass inside the ring at N = 2,048.
+
+Z is scaled for the CORDIC by an arithmetic right shift of both parts by s bits. Let h be the position of the highest set bit of (Re Z or its complement when negative) OR (Im Z or its complement when negative). Then s = h - 14 when h >= 15 and s = 0 otherwise. The shifted parts are the 18-bit inputs x and y of ``ok_cordic`` (IN_W = 18, ANGLE_W = 16, other parameters at their defaults), which returns the angle a in units of 2^-16 turn. Then, modulo 2^32,
+
+.. math::
+
+   \rho = a \cdot 2^{16} - fc \cdot N, \quad
+   ff = (\rho + N / 2) \gg \log_2 N, \quad
+   \mathrm{copy\_phase} = ff \cdot N
+
+with ρ and the shift taken as signed (arithmetic). The result is unambiguous for a residual frequency below 1/(2N) of the sample rate. ``fine`` carries ``freq`` = ff and ``copy_phase`` for one cycle before the copy 2 job is issued, and ``status.fine_valid`` pulses with ``fine_freq`` = ff in the same cycle.
+
+FFT feed
+--------
+
+The FFT feeder drives ``job`` with three kinds of beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Beat
+     - Content
+   * - sample
+     - ``bubble`` and ``marker`` low, ``antenna``, ``index`` and the derotated ``sample``. ``first`` is set on the first beat of the job (antenna 0, index W) and ``last`` on its final beat.
+   * - bubble
+     - ``bubble`` high, sent whenever no sample or marker is ready, so the FFT can flush its last job
+   * - marker
+     - ``marker`` high, ``header.job_type`` = JOB_END, ``end_kind`` and ``symbol`` = the number of clean data jobs sent
+
+A job is N samples of antenna 0 in index order, then N samples of antenna 1 when ``two_ant`` is set. Every beat holds its payload until ``ready`` is high, a bubble included. The FFT raises ``ready`` for the first beat of a job once it has reserved a reorder bank and keeps it high to the job's last beat. ``valid`` can be low between beats of a job while the ring catches up, and no bubble is placed inside a job. Before a job whose ``log2n`` differs from that of the previous job, the feeder waits until 2^(previous log2n) + 64 bubbles have been accepted.
+
+The header of a job carries ``burst_id``, ``bank``, ``job_type``, ``symbol`` (zero for the copies), ``log2n``, ``two_ant``, ``last`` (set on every beat of the last data symbol) and ``poison``.
+
+Ring reads
+----------
+
+The FFT feeder reads a job in up to three requests: 8 samples of antenna 0 from W, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. The correlator feeder reads the search in one request of N + 63 samples with both antennas, and the fine estimate in 2N/32 requests of 32 samples. Both engines read antenna 1 only when ``two_ant`` is set. Each engine has one request in flight at a time.
+
+Overrun
+-------
+
+A job is read only if its first sample will still be in the ring when its last read is made at the highest input rate. At its first request the job is poisoned when
+
+.. math::
+
+   (\mathtt{wr\_index} - W) + \lfloor (R + 64) / 4 \rfloor > 4092
+
+where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. No further job is issued, an end marker with ``END_ABORT`` follows, and ``status.overrun`` and ``acq.rearm`` pulse. A poisoned search or fine read aborts the burst in the same way without further FFT jobs. Jobs already sent are not affected.
+
+Loop updates
+------------
+
+When neither ``freq_loop_en`` nor ``time_loop_en`` is set, loop updates are ignored and never awaited. Otherwise each ``loop_update`` with the burst's ``burst_id`` is queued, and data job m (m >= 2) waits for the update with ``symbol`` = m - 2. Its ``freq`` is the frequency step, used only with ``freq_loop_en``, and its ``slip`` (-1, 0 or +1) is used only with ``time_loop_en``. The slip moves window m and every later window by that many samples. The new anchor is placed at the moved window start. Updates for symbols past the last data job are dropped.
+
+End of a burst
+--------------
+
+Every burst handed to the plan half gets exactly one end marker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Event
+     - ``end_kind``
+     - Status and re-arm
+   * - all data jobs sent
+     - END_DONE
+     - ``acq.rearm`` at plan end
+   * - timeout before the fall, or search rejected
+     - END_REJECT
+     - ``status.reject`` at hand-over, ``acq.rearm`` after the marker is accepted
+   * - overrun
+     - END_ABORT
+     - ``status.overrun`` at the decision, ``acq.rearm`` after the marker is accepted
+
+The re-arm after a rejection or an abort also waits until any fine estimate in progress has finished.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - timing_valid, first_path
+     - Accepted burst handed to the plan half, first_path = S1
+   * - fine_valid, fine_freq
+     - Fine estimate sent, fine_freq = ff
+   * - reject
+     - Burst rejected
+   * - overrun
+     - Burst aborted on a ring overrun
+
+Reset
+-----
+
+Reset returns both halves and both engines to idle, drops any burst in flight and clears the loop-update queue. ``job.valid``, ``corr.valid``, ``fine.valid``, ``acq.rearm`` and every status pulse are low during reset. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
+
+Not built yet
+-------------
+
+Sync words, the sync correlation and refresh jobs and the ``cir`` port are later steps. The ``cir`` port holds ``ready`` high and drops every beat.

@@ -1,0 +1,10 @@
+ok_framer_pkg.sv
+ok_framer_sincos_table.sv
+ok_framer_derotator.sv
+ok_framer_phase_eval.sv
+ok_framer_fine.sv
+ok_framer_fft_feeder.sv
+ok_framer_corr_feeder.sv
+ok_framer_acq.sv
+ok_framer_plan.sv
+ok_framer.sv

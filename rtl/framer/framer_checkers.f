@@ -1,0 +1,2 @@
+ok_framer_checker.sv
+ok_framer_bind.sv

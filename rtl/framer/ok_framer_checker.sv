@@ -1,0 +1,236 @@
+module ok_framer_checker
+  import ok_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic job_valid,
+    input logic job_ready,
+    input job_header_t job_header,
+    input logic job_bubble,
+    input logic job_marker,
+    input logic job_antenna,
+    input index_t job_index,
+    input dero_t job_sample,
+    input logic job_first,
+    input logic job_last,
+
+    input logic fft_req_valid,
+    input logic fft_req_ready,
+    input index_t fft_req_start,
+    input logic [RING_COUNT_W-1:0] fft_req_count,
+    input logic [NANT-1:0] fft_req_antennas,
+    input index_t fft_written,
+    input logic fft_rsp_valid,
+    input logic fft_rsp_last,
+
+    input logic   corr_valid,
+    input index_t corr_index,
+    input logic   corr_first,
+    input logic   corr_last,
+
+    input logic corr_req_valid,
+    input logic corr_req_ready,
+    input index_t corr_req_start,
+    input logic [RING_COUNT_W-1:0] corr_req_count,
+    input logic [NANT-1:0] corr_req_antennas,
+    input index_t corr_written,
+    input logic corr_rsp_valid,
+    input logic corr_rsp_last,
+
+    input logic head_push,
+    input logic head_ready,
+    input logic update_push,
+    input logic update_ready,
+
+    input logic rearm,
+    input logic fine_valid,
+    input logic reject,
+    input logic overrun,
+    input logic timing_valid
+);
+
+  logic fft_busy;
+  logic corr_busy;
+  logic job_open;
+  logic job_poisoned;
+  index_t job_start;
+  index_t next_index;
+  logic next_antenna;
+  logic [LOG2N_MAX+1:0] beats_left;
+  logic search_open;
+  index_t search_next;
+  logic [LOG2N_W-1:0] job_log2n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fft_busy <= 1'b0;
+      corr_busy <= 1'b0;
+      job_open <= 1'b0;
+      job_poisoned <= 1'b0;
+      search_open <= 1'b0;
+    end else begin
+      if (fft_req_valid && fft_req_ready) begin
+        fft_busy <= 1'b1;
+      end else if (fft_rsp_valid && fft_rsp_last) begin
+        fft_busy <= 1'b0;
+      end
+      if (corr_req_valid && corr_req_ready) begin
+        corr_busy <= 1'b1;
+      end else if (corr_rsp_valid && corr_rsp_last) begin
+        corr_busy <= 1'b0;
+      end
+      if (job_valid && job_ready && !job_bubble && !job_marker) begin
+        job_open <= !job_last;
+        job_poisoned <= !job_last && (job_poisoned || job_header.poison);
+      end
+      if (corr_valid) begin
+        search_open <= !corr_last;
+      end
+    end
+  end
+
+  // window bookkeeping
+  always_ff @(posedge clk) begin
+    if (job_valid && job_ready && !job_bubble && !job_marker) begin
+      if (job_first) begin
+        job_start <= job_index;
+        job_log2n <= job_header.log2n;
+      end else begin
+        beats_left <= beats_left - 1'b1;
+      end
+      next_antenna <= job_antenna;
+      next_index   <= job_index + 1'b1;
+      if (job_first) begin
+        beats_left <= (((LOG2N_MAX + 2)'(1) << job_header.log2n) <<< job_header.two_ant) - 1'b1;
+      end
+    end
+    if (corr_valid) begin
+      search_next <= corr_index + 1'b1;
+    end
+  end
+
+  // every window is read in order, once, from its start
+  window_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_open && job_valid && !job_antenna |-> job_index == next_index);
+
+  second_antenna_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_open && job_valid && job_antenna && !next_antenna |-> job_index == job_start &&
+      next_index == job_start + (index_t'(1) << job_log2n));
+
+  second_antenna_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_open && job_valid && job_antenna && next_antenna |-> job_index == next_index);
+
+  first_beat_is_antenna_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_first && !job_bubble && !job_marker |-> !job_antenna);
+
+  last_beat_ends_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_open && job_valid && !job_bubble && !job_marker |-> job_last == (beats_left == 1));
+
+  search_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_open && corr_valid |-> !corr_first && corr_index == search_next);
+
+  // FFT feed handshake
+  job_held_while_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job_header
+  ) && $stable(
+      job_bubble
+  ) && $stable(
+      job_marker
+  ) && $stable(
+      job_antenna
+  ) && $stable(
+      job_index
+  ) && $stable(
+      job_sample
+  ) && $stable(
+      job_first
+  ) && $stable(
+      job_last
+  ));
+
+  no_bubble_inside_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_open && job_valid |-> !job_bubble && !job_marker && !job_first);
+
+  job_starts_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !job_open && job_valid && !job_bubble && !job_marker |-> job_first);
+
+  poison_is_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_open && job_poisoned && job_valid |-> job_header.poison);
+
+  marker_is_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && job_marker |-> job_header.job_type == JOB_END && !job_bubble);
+
+  // ring requests
+  fft_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_req_valid && !fft_req_ready |=> fft_req_valid && $stable(
+      fft_req_start
+  ) && $stable(
+      fft_req_count
+  ) && $stable(
+      fft_req_antennas
+  ));
+
+  corr_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_req_valid && !corr_req_ready |=> corr_req_valid && $stable(
+      corr_req_start
+  ) && $stable(
+      corr_req_count
+  ) && $stable(
+      corr_req_antennas
+  ));
+
+  fft_one_request_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_busy |-> !fft_req_valid);
+
+  corr_one_request_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_busy |-> !corr_req_valid);
+
+  fft_reads_behind_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_req_valid |-> $signed(
+      fft_written - fft_req_start - index_t'(fft_req_count)
+  ) >= 0);
+
+  corr_reads_behind_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) corr_req_valid |-> $signed(
+      corr_written - corr_req_start - index_t'(corr_req_count)
+  ) >= 0);
+
+  // queues
+  head_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) head_push |-> head_ready);
+
+  updates_never_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) update_push |-> update_ready);
+
+  // event pulses
+  rearm_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) rearm |=> !rearm);
+
+  fine_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fine_valid |=> !fine_valid);
+
+  reject_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) reject |=> !reject);
+
+  overrun_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) overrun |=> !overrun);
+
+  timing_is_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) timing_valid |=> !timing_valid);
+
+endmodule

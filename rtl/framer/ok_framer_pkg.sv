@@ -1,0 +1,31 @@
+package ok_framer_pkg;
+  import ok_pkg::*;
+
+  typedef enum logic [1:0] {
+    OUTCOME_GO,
+    OUTCOME_REJECT,
+    OUTCOME_ABORT
+  } outcome_e;
+
+  // settings a burst keeps from detection to its end marker
+  typedef struct packed {
+    logic [LOG2N_W-1:0] log2n;
+    logic two_ant;
+    logic [GUARD_W-1:0] guard;
+    logic [GUARD_W-1:0] backoff;
+    logic [NSYM_W-1:0] nsym;
+    logic freq_loop;
+    logic time_loop;
+    logic [SYNC_LEN_W-1:0] sync_len;
+    logic [SYNC_PERIOD_W-1:0] sync_period;
+  } burst_mode_t;
+
+  function automatic index_t length_of(logic [LOG2N_W-1:0] log2n);
+    return index_t'(1) << log2n;
+  endfunction
+
+  function automatic logic arrived(index_t written, index_t position);
+    return $signed(written - position) >= 0;
+  endfunction
+
+endpackage

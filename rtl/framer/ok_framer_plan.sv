@@ -1,0 +1,520 @@
+module ok_framer_plan
+  import ok_pkg::*;
+  import ok_framer_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    ok_phase_if.sink loop_update,
+    ok_fine_if.source fine,
+    ok_status_if.framer status,
+    output logic rearm,
+
+    input logic handoff_valid,
+    output logic handoff,
+    input outcome_e outcome,
+    input burst_id_t acq_burst,
+    input logic acq_bank,
+    input burst_mode_t acq_mode,
+    input index_t search_start,
+    input index_t first_path,
+    input logic signed [PHASE_W-1:0] coarse_freq,
+    input logic fine_busy,
+    input logic fine_ready,
+    input logic fine_poison,
+    input logic signed [PHASE_W-1:0] fine_freq,
+    input logic [PHASE_W-1:0] fine_copy_phase,
+
+    input index_t fft_written,
+    output logic fft_cmd_valid,
+    input logic fft_cmd_ready,
+    output logic fft_cmd_marker,
+    output job_header_t fft_cmd_header,
+    output index_t fft_cmd_start,
+    output logic [PHASE_W-1:0] fft_cmd_phase,
+    output logic signed [PHASE_W-1:0] fft_cmd_freq,
+    input logic fft_done,
+    input logic fft_done_poison
+);
+
+  localparam int UPDATE_DEPTH = 4;
+
+  typedef enum logic [3:0] {
+    P_IDLE,
+    P_UPDATE,
+    P_FINE,
+    P_ARRIVE,
+    P_EVAL_REFERENCE,
+    P_EVAL_FINE,
+    P_EVAL_LOOP,
+    P_EVAL_JOB,
+    P_RUN,
+    P_MARKER,
+    P_MARKER_RUN,
+    P_CLOSE
+  } plan_state_e;
+
+  typedef enum logic [1:0] {
+    KIND_COPY1,
+    KIND_COPY2,
+    KIND_DATA
+  } job_kind_e;
+
+  typedef struct packed {
+    logic [NSYM_W-1:0] symbol;
+    logic signed [PHASE_W-1:0] step;
+    logic signed [1:0] slip;
+  } update_t;
+
+  plan_state_e plan_state;
+
+  burst_id_t burst;
+  logic bank;
+  burst_mode_t mode;
+  index_t path;
+  job_kind_e kind;
+  logic [NSYM_W-1:0] symbol;
+  index_t window;
+  index_t window_end;
+  index_t symbol_step;
+  index_t sync_step;
+  logic [SYNC_PERIOD_W-1:0] group_count;
+  logic sync_due;
+  logic [1:0] arrive_hold;
+  logic signed [PHASE_W-1:0] total_coarse;
+  index_t anchor_index;
+  logic [PHASE_W-1:0] anchor_phase;
+  logic signed [PHASE_W-1:0] anchor_freq;
+  logic [PHASE_W-1:0] job_phase;
+  logic [PHASE_W-1:0] reference_phase;
+  end_kind_e end_kind;
+  index_t plan_end;
+  logic plan_end_known;
+  logic rearm_done;
+  logic loops;
+  logic needs_update;
+  logic eval_busy;
+  logic eval_start;
+  logic eval_valid;
+  logic [PHASE_W-1:0] eval_base;
+  logic signed [PHASE_W-1:0] eval_freq;
+  index_t eval_distance;
+  logic [PHASE_W-1:0] eval_phase;
+  logic rearm_event;
+  logic close_ready;
+  logic fine_sent;
+  logic signed [PHASE_W-1:0] pending_step;
+  logic [NSYM_W-1:0] delivered;
+
+  assign handoff = handoff_valid && plan_state == P_IDLE;
+  assign loops = mode.freq_loop || mode.time_loop;
+  assign needs_update = kind == KIND_DATA && loops && symbol >= NSYM_W'(2);
+
+  // loop updates wait here until their data symbol is planned
+  logic update_push;
+  logic update_pop;
+  logic update_valid;
+  update_t update_in;
+  update_t update_head;
+  // read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic update_in_ready;
+  logic [$clog2(UPDATE_DEPTH+1)-1:0] update_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NSYM_W-1:0] wanted;
+  logic update_match;
+
+  assign wanted = symbol - NSYM_W'(2);
+  assign update_push = loop_update.valid && plan_state != P_IDLE && loop_update.burst_id == burst &&
+      loops;
+  assign update_in = '{
+          symbol: loop_update.symbol,
+          step: mode.freq_loop ? loop_update.freq : '0,
+          slip: mode.time_loop ? loop_update.slip : '0
+      };
+  assign update_match = update_valid && update_head.symbol == wanted;
+  assign update_pop = update_valid && (plan_state == P_IDLE || (plan_state == P_UPDATE && needs_update));
+
+  ok_fifo #(
+      .WIDTH($bits(update_t)),
+      .DEPTH(UPDATE_DEPTH)
+  ) u_updates (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(update_push),
+      .in_ready(update_in_ready),
+      .in_data(update_in),
+      .out_valid(update_valid),
+      .out_ready(update_pop),
+      .out_data(update_head),
+      .count(update_count)
+  );
+
+  // phase function evaluation
+  always_comb begin
+    eval_base = anchor_phase;
+    eval_freq = anchor_freq;
+    eval_distance = window - anchor_index;
+    case (plan_state)
+      P_EVAL_REFERENCE: begin
+        eval_distance = path - anchor_index;
+      end
+      P_EVAL_FINE: begin
+        eval_base = reference_phase;
+        eval_freq = total_coarse + fine_freq;
+        eval_distance = window - path;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign eval_start = !eval_busy && (plan_state == P_EVAL_REFERENCE || plan_state == P_EVAL_FINE ||
+      plan_state == P_EVAL_LOOP || plan_state == P_EVAL_JOB);
+
+  ok_framer_phase_eval u_eval (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(eval_start),
+      .in_base(eval_base),
+      .in_freq(eval_freq),
+      .in_distance(eval_distance),
+      .out_valid(eval_valid),
+      .out_phase(eval_phase)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eval_busy <= 1'b0;
+    end else if (eval_start) begin
+      eval_busy <= 1'b1;
+    end else if (eval_valid) begin
+      eval_busy <= 1'b0;
+    end
+  end
+
+  // job windows, registered twice before use
+  logic job_arrived;
+  logic last_symbol;
+
+  always_ff @(posedge clk) begin
+    window_end  <= window + length_of(mode.log2n);
+    symbol_step <= length_of(mode.log2n) + index_t'(mode.guard);
+    sync_step   <= symbol_step + index_t'(mode.sync_len);
+    job_arrived <= arrived(fft_written, window_end);
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_state != P_ARRIVE) begin
+      arrive_hold <= 2'd2;
+    end else if (arrive_hold != '0) begin
+      arrive_hold <= arrive_hold - 1'b1;
+    end
+  end
+
+  assign last_symbol = kind == KIND_DATA && symbol == mode.nsym - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_state <= P_IDLE;
+      kind <= KIND_COPY1;
+      symbol <= '0;
+      end_kind <= END_DONE;
+      plan_end_known <= 1'b0;
+    end else begin
+      case (plan_state)
+        P_IDLE: begin
+          plan_end_known <= 1'b0;
+          kind <= KIND_COPY1;
+          symbol <= '0;
+          if (handoff) begin
+            if (outcome == OUTCOME_GO) begin
+              plan_state <= P_ARRIVE;
+            end else begin
+              end_kind   <= outcome == OUTCOME_ABORT ? END_ABORT : END_REJECT;
+              plan_state <= P_MARKER;
+            end
+          end
+        end
+        P_UPDATE: begin
+          if (!needs_update) begin
+            plan_state <= P_ARRIVE;
+          end else if (update_match) begin
+            plan_state <= P_ARRIVE;
+          end
+        end
+        P_FINE: begin
+          if (fine_ready) begin
+            if (fine_poison) begin
+              end_kind   <= END_ABORT;
+              plan_state <= P_MARKER;
+            end else begin
+              plan_state <= P_ARRIVE;
+            end
+          end
+        end
+        P_ARRIVE: begin
+          if (kind == KIND_COPY2 && !fine_sent) begin
+            plan_state <= P_FINE;
+          end else if (arrive_hold == '0 && job_arrived) begin
+            if (kind == KIND_DATA && symbol == '0) begin
+              plan_state <= P_EVAL_REFERENCE;
+            end else if (needs_update) begin
+              plan_state <= P_EVAL_LOOP;
+            end else begin
+              plan_state <= P_EVAL_JOB;
+            end
+          end
+        end
+        P_EVAL_REFERENCE: begin
+          if (eval_valid) begin
+            plan_state <= P_EVAL_FINE;
+          end
+        end
+        P_EVAL_FINE, P_EVAL_LOOP: begin
+          if (eval_valid) begin
+            plan_state <= P_EVAL_JOB;
+          end
+        end
+        P_EVAL_JOB: begin
+          if (eval_valid) begin
+            plan_state <= P_RUN;
+          end
+        end
+        P_RUN: begin
+          if (fft_done) begin
+            if (fft_done_poison) begin
+              end_kind   <= END_ABORT;
+              plan_state <= P_MARKER;
+            end else if (kind == KIND_COPY1) begin
+              kind <= KIND_COPY2;
+              plan_state <= P_ARRIVE;
+            end else if (kind == KIND_COPY2 && mode.nsym != '0) begin
+              kind <= KIND_DATA;
+              plan_state <= P_ARRIVE;
+            end else if (kind == KIND_DATA && !last_symbol) begin
+              symbol <= symbol + 1'b1;
+              plan_state <= P_UPDATE;
+            end else begin
+              end_kind   <= END_DONE;
+              plan_state <= P_MARKER;
+            end
+          end
+          if (fft_cmd_valid && fft_cmd_ready && (last_symbol ||
+              (kind == KIND_COPY2 && mode.nsym == '0))) begin
+            plan_end_known <= 1'b1;
+          end
+        end
+        P_MARKER: begin
+          if (fft_cmd_ready) begin
+            plan_state <= P_MARKER_RUN;
+          end
+        end
+        P_MARKER_RUN: begin
+          if (fft_done) begin
+            plan_state <= P_CLOSE;
+          end
+        end
+        P_CLOSE: begin
+          if (close_ready && (rearm_done || rearm_event)) begin
+            plan_state <= P_IDLE;
+          end
+        end
+        default: begin
+          plan_state <= P_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // fine result goes out once, ahead of copy 2
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fine_sent <= 1'b0;
+    end else if (plan_state == P_IDLE) begin
+      fine_sent <= 1'b0;
+    end else if (plan_state == P_FINE && fine_ready && !fine_poison) begin
+      fine_sent <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fine.valid <= 1'b0;
+      status.fine_valid <= 1'b0;
+    end else begin
+      fine.valid <= plan_state == P_FINE && fine_ready && !fine_poison;
+      status.fine_valid <= plan_state == P_FINE && fine_ready && !fine_poison;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_state == P_FINE && fine_ready) begin
+      fine.burst_id <= burst;
+      fine.freq <= fine_freq;
+      fine.copy_phase <= fine_copy_phase;
+      status.fine_freq <= fine_freq;
+    end
+  end
+
+  // burst state, windows and the anchor
+  always_ff @(posedge clk) begin
+    if (handoff && outcome == OUTCOME_GO) begin
+      burst <= acq_burst;
+      bank <= acq_bank;
+      mode <= acq_mode;
+      path <= first_path;
+      total_coarse <= coarse_freq;
+      anchor_index <= search_start;
+      anchor_phase <= '0;
+      anchor_freq <= coarse_freq;
+      window <= first_path - index_t'(acq_mode.backoff);
+    end else if (handoff) begin
+      burst <= acq_burst;
+      bank  <= acq_bank;
+      mode  <= acq_mode;
+    end
+    if (plan_state == P_UPDATE && needs_update && update_match) begin
+      window <= window + index_t'(update_head.slip);
+    end
+    if (plan_state == P_RUN && fft_done) begin
+      if (kind == KIND_COPY1) begin
+        window <= window + length_of(mode.log2n);
+      end else begin
+        window <= kind == KIND_DATA && sync_due ? window + sync_step : window + symbol_step;
+      end
+    end
+    if (plan_state == P_EVAL_REFERENCE && eval_valid) begin
+      reference_phase <= eval_phase;
+    end
+    // the fine frequency takes over at data symbol 0, continuous in phase at copy 1
+    if (plan_state == P_EVAL_FINE && eval_valid) begin
+      anchor_index <= window;
+      anchor_phase <= eval_phase;
+      anchor_freq  <= total_coarse + fine_freq;
+    end
+    if (plan_state == P_EVAL_LOOP && eval_valid) begin
+      anchor_index <= window;
+      anchor_phase <= eval_phase;
+      anchor_freq  <= anchor_freq + pending_step;
+    end
+    if (plan_state == P_EVAL_JOB && eval_valid) begin
+      job_phase <= eval_phase;
+    end
+    if (plan_state == P_RUN && fft_cmd_valid && fft_cmd_ready) begin
+      plan_end <= window + index_t'(mode.backoff) + length_of(mode.log2n);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_state == P_UPDATE && needs_update && update_match) begin
+      pending_step <= update_head.step;
+    end
+  end
+
+  // a sync word follows every K-th data symbol
+  assign sync_due = mode.sync_len != '0 && mode.sync_period != '0 &&
+      group_count == mode.sync_period - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (plan_state == P_IDLE) begin
+      group_count <= '0;
+    end else if (plan_state == P_RUN && fft_done && kind == KIND_DATA) begin
+      group_count <= sync_due ? '0 : group_count + 1'b1;
+    end
+  end
+
+  // clean data symbols, reported on the end marker
+  always_ff @(posedge clk) begin
+    if (plan_state == P_IDLE) begin
+      delivered <= '0;
+    end else if (plan_state == P_RUN && fft_done && !fft_done_poison && kind == KIND_DATA) begin
+      delivered <= delivered + 1'b1;
+    end
+  end
+
+  // FFT feeder commands
+  logic job_issued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_issued <= 1'b0;
+    end else if (plan_state != P_RUN) begin
+      job_issued <= 1'b0;
+    end else if (fft_cmd_valid && fft_cmd_ready) begin
+      job_issued <= 1'b1;
+    end
+  end
+
+  assign fft_cmd_valid  = (plan_state == P_RUN && !job_issued) || plan_state == P_MARKER;
+  assign fft_cmd_marker = plan_state == P_MARKER;
+  assign fft_cmd_start  = window;
+  assign fft_cmd_phase  = job_phase;
+  assign fft_cmd_freq   = anchor_freq;
+
+  always_comb begin
+    fft_cmd_header = '{
+        burst_id: burst,
+        bank: bank,
+        job_type: JOB_DATA,
+        symbol: symbol,
+        log2n: mode.log2n,
+        two_ant: mode.two_ant,
+        last: last_symbol,
+        poison: 1'b0,
+        end_kind: END_DONE
+    };
+    if (plan_state == P_MARKER) begin
+      fft_cmd_header.job_type = JOB_END;
+      fft_cmd_header.symbol = delivered;
+      fft_cmd_header.last = 1'b0;
+      fft_cmd_header.end_kind = end_kind;
+    end else if (kind == KIND_COPY1) begin
+      fft_cmd_header.job_type = JOB_LTS1;
+      fft_cmd_header.symbol   = '0;
+    end else if (kind == KIND_COPY2) begin
+      fft_cmd_header.job_type = JOB_LTS2;
+      fft_cmd_header.symbol   = '0;
+    end
+  end
+
+  // re-arm at plan end, or once a rejected or aborted burst is closed
+  assign close_ready = !fine_busy;
+  assign rearm_event = !rearm_done && ((plan_end_known && arrived(
+      fft_written, plan_end
+  )) || (plan_state == P_CLOSE && end_kind != END_DONE && close_ready));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rearm_done <= 1'b0;
+    end else if (plan_state == P_IDLE) begin
+      rearm_done <= 1'b0;
+    end else if (rearm_event) begin
+      rearm_done <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rearm <= 1'b0;
+      status.reject <= 1'b0;
+      status.overrun <= 1'b0;
+      status.timing_valid <= 1'b0;
+    end else begin
+      rearm <= rearm_event;
+      status.reject <= handoff && outcome == OUTCOME_REJECT;
+      status.overrun <= (handoff && outcome == OUTCOME_ABORT) ||
+          (plan_state == P_FINE && fine_ready && fine_poison) ||
+          (plan_state == P_RUN && fft_done && fft_done_poison);
+      status.timing_valid <= handoff && outcome == OUTCOME_GO;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handoff && outcome == OUTCOME_GO) begin
+      status.first_path <= first_path;
+    end
+  end
+
+endmodule

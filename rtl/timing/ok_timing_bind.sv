@@ -1,0 +1,21 @@
+bind ok_timing ok_timing_checker u_ok_timing_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .corr_valid(corr.valid),
+    .corr_first(corr.first),
+    .search_idle(state == IDLE),
+    .lts_valid(timing.lts_valid),
+    .accept(timing.accept),
+    .first_path(timing.first_path),
+    .peak_index(timing.peak_index),
+    .span(span_setting),
+    .poisoned(job_poison),
+    .magnitude_valid(magnitude_valid),
+    .candidate(candidate),
+    .log2n(job_log2n),
+    .scan_read(scan_read),
+    .scan_address(scan_address),
+    .peak_candidate(peak_candidate),
+    .sync_valid(timing.sync_valid),
+    .sync_taps_valid(sync_taps.valid)
+);

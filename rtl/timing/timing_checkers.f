@@ -1,0 +1,2 @@
+ok_timing_checker.sv
+ok_timing_bind.sv
