@@ -185,7 +185,7 @@
 #define OK_RX_ABORT_INFO_SYMBOLS_SHIFT 16u
 #define OK_RX_ABORT_INFO_SYMBOLS_MASK 0xFFFF0000u
 
-/* the gain index is not visible to the register file, so GAIN reads zero */
+/* current gain index and freeze, one cycle behind the outputs */
 #define OK_RX_GAIN 0x07Cu
 #define OK_RX_GAIN_INDEX_SHIFT 0u
 #define OK_RX_GAIN_INDEX_MASK 0x0000007Fu

@@ -5,6 +5,8 @@ interface ok_status_if;
   logic input_error;
   logic clip;
   logic [NANT-1:0][15:0] power;
+  logic [GAIN_W-1:0] gain_index;
+  logic gain_freeze;
 
   // detector: a burst opens on a bank at detection
   logic burst_open;
@@ -37,17 +39,19 @@ interface ok_status_if;
   logic [NSYM_W-1:0] burst_close_symbols;
 
   modport regs(
-      input input_error, clip, power,
+      input input_error, clip, power, gain_index, gain_freeze,
       input burst_open, burst_open_bank, burst_open_id, detector_busy,
       input coarse_valid, coarse_freq,
       input fine_valid, fine_freq, timing_valid, first_path, reject, overrun,
       input snr_valid, snr, noise_var,
       input burst_close, burst_close_bank, burst_close_id, burst_close_kind, burst_close_symbols
   );
-  modport frontend(output input_error, clip, power);
+  modport frontend(output input_error, clip, power, gain_index, gain_freeze);
   modport detector(output burst_open, burst_open_bank, burst_open_id, detector_busy);
   modport coarse(output coarse_valid, coarse_freq);
   modport framer(output fine_valid, fine_freq, timing_valid, first_path, reject, overrun);
   modport chest(output snr_valid, snr, noise_var);
-  modport packer(output burst_close, burst_close_bank, burst_close_id, burst_close_kind, burst_close_symbols);
+  modport packer(
+      output burst_close, burst_close_bank, burst_close_id, burst_close_kind, burst_close_symbols
+  );
 endinterface

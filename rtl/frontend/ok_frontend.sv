@@ -251,4 +251,7 @@ module ok_frontend
     end
   end
 
+  assign status.gain_index  = gain_index;
+  assign status.gain_freeze = gain_freeze;
+
 endmodule

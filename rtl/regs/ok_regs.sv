@@ -114,6 +114,7 @@ module ok_regs
   logic [31:0] last_burst;
   logic [31:0] abort_info;
   logic [NANT-1:0][15:0] power;
+  logic [31:0] gain;
 
   // protection attributes and the byte offset carry no meaning here
   logic unused_inputs;
@@ -325,8 +326,7 @@ module ok_regs
       G_ABORT_INFO: global_rdata = abort_info;
       G_POWER0: global_rdata = 32'(power[0]);
       G_POWER1: global_rdata = 32'(power[1]);
-      // the gain index does not reach the register file
-      G_GAIN: global_rdata = '0;
+      G_GAIN: global_rdata = gain;
       default: global_rdata = '0;
     endcase
   end
@@ -479,7 +479,8 @@ module ok_regs
       .noise_var(noise_var),
       .last_burst(last_burst),
       .abort_info(abort_info),
-      .power(power)
+      .power(power),
+      .gain(gain)
   );
 
 endmodule

@@ -22,7 +22,8 @@ module ok_regs_status
     output logic [FP16_W-1:0] noise_var,
     output logic [31:0] last_burst,
     output logic [31:0] abort_info,
-    output logic [NANT-1:0][15:0] power
+    output logic [NANT-1:0][15:0] power,
+    output logic [31:0] gain
 );
 
   logic closed_done;
@@ -68,8 +69,10 @@ module ok_regs_status
       last_burst <= '0;
       abort_info <= '0;
       power <= '0;
+      gain <= '0;
     end else begin
       power <= status.power;
+      gain  <= 32'({status.gain_freeze, 1'b0, status.gain_index});
       if (status.coarse_valid) begin
         coarse_cfo <= status.coarse_freq;
       end

@@ -29,6 +29,7 @@ void Model::reset() {
   input_error_count = clip_events = 0;
   coarse_cfo = fine_cfo = first_path = snr = noise_var = last_burst = abort_info = 0;
   power[0] = power[1] = 0;
+  gain = 0;
   std::memset(bank_reg, 0, sizeof(bank_reg));
   for (int b = 0; b < kBanks; b++) {
     repeat_recip[b] = lts_used_recip[b] = 0;
@@ -301,6 +302,8 @@ uint32_t Model::read_global(uint32_t offset) const {
       return last_burst;
     case OK_RX_ABORT_INFO:
       return abort_info;
+    case OK_RX_GAIN:
+      return gain;
     case OK_RX_POWER0:
       return power[0];
     case OK_RX_POWER1:
@@ -521,6 +524,7 @@ void Model::step(const ApbIn &apb, const StatusIn &st) {
   clip_events += st.clip;
   power[0] = st.power[0];
   power[1] = st.power[1];
+  gain = (st.gain_freeze ? OK_RX_GAIN_FREEZE_MASK : 0u) | ((uint32_t(st.gain_index) << OK_RX_GAIN_INDEX_SHIFT) & OK_RX_GAIN_INDEX_MASK);
   if (st.coarse_valid) coarse_cfo = st.coarse_freq;
   if (st.fine_valid) fine_cfo = st.fine_freq;
   if (st.timing_valid) first_path = st.first_path;

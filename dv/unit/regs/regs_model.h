@@ -30,6 +30,8 @@ struct StatusIn {
   bool input_error = false;
   bool clip = false;
   uint16_t power[2] = {0, 0};
+  uint8_t gain_index = 0;
+  bool gain_freeze = false;
   bool burst_open = false;
   int burst_open_bank = 0;
   bool detector_busy = false;
@@ -115,6 +117,7 @@ class Model {
   uint32_t last_burst = 0;
   uint32_t abort_info = 0;
   uint32_t power[2] = {0, 0};
+  uint32_t gain = 0;
 
   uint32_t bank_reg[kBanks][kBankWords];
   uint32_t repeat_recip[kBanks];

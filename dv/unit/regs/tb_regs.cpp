@@ -296,6 +296,8 @@ class Bench {
     dut_->clip = s.clip;
     dut_->power0 = s.power[0];
     dut_->power1 = s.power[1];
+    dut_->gain_index = s.gain_index;
+    dut_->gain_freeze = s.gain_freeze;
     dut_->burst_open = s.burst_open;
     dut_->burst_open_bank = s.burst_open_bank;
     dut_->burst_open_id = 0;
@@ -323,6 +325,8 @@ class Bench {
     StatusIn s;
     s.power[0] = static_cast<uint16_t>(rng_.u32());
     s.power[1] = static_cast<uint16_t>(rng_.u32());
+    s.gain_index = static_cast<uint8_t>(rng_.u32() & 0x7f);
+    s.gain_freeze = (rng_.u32() & 1) != 0;
     bool held = soft_reset_before_;
     if (held) {
       inflight_.clear();
@@ -620,7 +624,7 @@ void test_reset(Bench &bench) {
                                 OK_RX_DONE_COUNT,  OK_RX_ABORT_COUNT,  OK_RX_INPUT_ERROR_COUNT,
                                 OK_RX_CLIP_EVENTS, OK_RX_COARSE_CFO,   OK_RX_FINE_CFO,
                                 OK_RX_FIRST_PATH,  OK_RX_SNR,          OK_RX_NOISE_VAR,
-                                OK_RX_LAST_BURST,  OK_RX_ABORT_INFO,   OK_RX_GAIN};
+                                OK_RX_LAST_BURST,  OK_RX_ABORT_INFO};
   for (uint32_t addr : zero_regs) bench.expect_eq(bench.read_ok(addr), 0, "reset value");
   bench.expect_eq(bench.read_ok(OK_RX_BANK_STATUS), OK_RX_BANK_STATUS_RESET, "BANK_STATUS reset");
   for (int b = 0; b < 2; b++) {
@@ -659,7 +663,7 @@ void test_access_types(Bench &bench) {
   for (uint32_t addr : ro_regs) {
     uint32_t before = bench.model.read_global(addr);
     bench.write_ok(addr, ~before);
-    if (addr != OK_RX_POWER0 && addr != OK_RX_POWER1)
+    if (addr != OK_RX_POWER0 && addr != OK_RX_POWER1 && addr != OK_RX_GAIN)
       bench.expect_eq(bench.read_ok(addr), before, "RO register ignores writes");
   }
   bench.expect_eq(bench.read_ok(OK_RX_COMMIT), 0, "COMMIT reads zero");

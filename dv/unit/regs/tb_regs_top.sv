@@ -20,6 +20,8 @@ module tb_regs_top
     input logic clip,
     input logic [15:0] power0,
     input logic [15:0] power1,
+    input logic [6:0] gain_index,
+    input logic gain_freeze,
     input logic burst_open,
     input logic burst_open_bank,
     input logic [7:0] burst_open_id,
@@ -89,6 +91,8 @@ module tb_regs_top
   assign status.clip = clip;
   assign status.power[0] = power0;
   assign status.power[1] = power1;
+  assign status.gain_index = gain_index;
+  assign status.gain_freeze = gain_freeze;
   assign status.burst_open = burst_open;
   assign status.burst_open_bank = burst_open_bank;
   assign status.burst_open_id = burst_open_id;
