@@ -25,7 +25,7 @@ lint-slang:
 	slang --quiet --top $(TOP) -F $(SIM_F)
 
 lint-format:
-	verible-verilog-format --verify $(SV_FILES)
+	verible-verilog-format --inplace --verify $(SV_FILES)
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS) $(TESTS)

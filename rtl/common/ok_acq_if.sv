@@ -13,7 +13,10 @@ interface ok_acq_if;
 
   // combined repeat correlation P0 + P1, one value per sample
   logic corr_valid;
+  // the index lets a checker align the correlation with the live stream; no unit reads it
+  /* verilator lint_off UNUSEDSIGNAL */
   index_t corr_index;
+  /* verilator lint_on UNUSEDSIGNAL */
   corr_t corr;
 
   // framer: plan end, abort or rejection

@@ -13,6 +13,12 @@ interface ok_bin_if;
   logic first;
   logic last;
 
-  modport source(output valid, header, marker, kind, bin, pilot_negative, data, first, last, input ready);
-  modport sink(input valid, header, marker, kind, bin, pilot_negative, data, first, last, output ready);
+  modport source(
+      output valid, header, marker, kind, bin, pilot_negative, data, first, last,
+      input ready
+  );
+  modport sink(
+      input valid, header, marker, kind, bin, pilot_negative, data, first, last,
+      output ready
+  );
 endinterface

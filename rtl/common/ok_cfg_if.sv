@@ -30,18 +30,24 @@ interface ok_cfg_if;
 
   modport regs(
       output mode, active_valid, active_bank, bank_activate, global_cfg, soft_reset,
-      input lts_rd_en, lts_rd_bank, lts_rd_addr, output lts_rd_data,
-      input list_rd_en, list_rd_bank, list_rd_pilot, list_rd_addr, output list_rd_data,
-      input sync_rd_en, sync_rd_bank, sync_rd_addr, output sync_rd_data
+      input lts_rd_en, lts_rd_bank, lts_rd_addr,
+      output lts_rd_data,
+      input list_rd_en, list_rd_bank, list_rd_pilot, list_rd_addr,
+      output list_rd_data,
+      input sync_rd_en, sync_rd_bank, sync_rd_addr,
+      output sync_rd_data
   );
   modport reader(input mode, active_valid, active_bank, bank_activate, global_cfg, soft_reset);
   modport fft(
       input mode, active_valid, active_bank, bank_activate, global_cfg, soft_reset,
-      output list_rd_en, list_rd_bank, list_rd_pilot, list_rd_addr, input list_rd_data
+      output list_rd_en, list_rd_bank, list_rd_pilot, list_rd_addr,
+      input list_rd_data
   );
   modport chest(
       input mode, active_valid, active_bank, bank_activate, global_cfg, soft_reset,
-      output lts_rd_en, lts_rd_bank, lts_rd_addr, input lts_rd_data,
-      output sync_rd_en, sync_rd_bank, sync_rd_addr, input sync_rd_data
+      output lts_rd_en, lts_rd_bank, lts_rd_addr,
+      input lts_rd_data,
+      output sync_rd_en, sync_rd_bank, sync_rd_addr,
+      input sync_rd_data
   );
 endinterface

@@ -13,6 +13,12 @@ interface ok_job_if;
   logic first;
   logic last;
 
-  modport source(output valid, header, bubble, marker, antenna, index, sample, first, last, input ready);
-  modport sink(input valid, header, bubble, marker, antenna, index, sample, first, last, output ready);
+  modport source(
+      output valid, header, bubble, marker, antenna, index, sample, first, last,
+      input ready
+  );
+  modport sink(
+      input valid, header, bubble, marker, antenna, index, sample, first, last,
+      output ready
+  );
 endinterface

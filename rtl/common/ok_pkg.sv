@@ -205,11 +205,11 @@ package ok_pkg;
 
   function automatic int unsigned const_bits(const_e c);
     case (c)
-      CONST_BPSK:   return 1;
-      CONST_QPSK:   return 2;
-      CONST_QAM16:  return 4;
-      CONST_QAM64:  return 6;
-      default:      return 8;
+      CONST_BPSK:  return 1;
+      CONST_QPSK:  return 2;
+      CONST_QAM16: return 4;
+      CONST_QAM64: return 6;
+      default:     return 8;
     endcase
   endfunction
 

@@ -7,7 +7,7 @@ module ok_fft
     input logic rst_n,
     ok_cfg_if.fft cfg,
     ok_job_if.sink job,
-    ok_bin_if.source \bins
+    ok_bin_if.source bin_out
 );
 
   logic running;
@@ -114,7 +114,7 @@ module ok_fft
       .clk          (clk),
       .rst_n        (rst_n),
       .cfg          (cfg),
-      .bin_out      (\bins ),
+      .bin_out      (bin_out),
       .accept_job   (accepted && opens_job),
       .accept_marker(accepted && is_marker),
       .accept_poison(accepted && is_sample && job.header.poison),

@@ -7,7 +7,10 @@ package ok_fft_pkg;
   localparam logic [POSITION_W-1:0] POSITION_IDLE = '1;
 
   // RAM delay lines and their read-ahead
+  // used by the checker only
+  /* verilator lint_off UNUSEDPARAM */
   localparam int RAM_LINES = 4;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int READ_AHEAD = 4;
   localparam int READ_AHEAD_W = $clog2(READ_AHEAD + 1);
 

@@ -154,7 +154,7 @@ module ok_ofdm_rx
       .rst_n(datapath_rst_n),
       .cfg(cfg.fft),
       .job(job.sink),
-      .bins(fft_bins.source)
+      .bin_out(fft_bins.source)
   );
 
   ok_chest u_chest (

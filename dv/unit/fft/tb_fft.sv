@@ -72,7 +72,7 @@ module tb_fft #(
       .rst_n(rst_n),
       .cfg(cfg.fft),
       .job(job.sink),
-      .\bins (bin_port.source)
+      .bin_out(bin_port.source)
   );
 
   always begin
