@@ -79,7 +79,7 @@ Every port is synchronous to ``clk``. Inputs are sampled on the rising edge and 
    * - irq
      - out
      - 1
-     - Level interrupt, the OR of IRQ_STATUS and IRQ_ENABLE
+     - Level interrupt, high while a bit is set in both IRQ_STATUS and IRQ_ENABLE
    * - m_axis_tvalid, m_axis_tready
      - out, in
      - 1

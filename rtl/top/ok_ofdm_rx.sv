@@ -59,14 +59,9 @@ module ok_ofdm_rx
   logic [NANT-1:0] adc_valid;
   logic datapath_rst_n;
 
-  // the soft reset holds every unit but the register file and the stream output stage
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      datapath_rst_n <= 1'b0;
-    end else begin
-      datapath_rst_n <= !cfg.soft_reset;
-    end
-  end
+  // the soft reset holds every unit but the register file and the stream output stage; both
+  // terms are register outputs, so the datapath leaves reset in the same cycle as rst_n
+  assign datapath_rst_n = rst_n && !cfg.soft_reset;
 
   assign adc_sample[0] = '{re: ant0_i, im: ant0_q};
   assign adc_sample[1] = '{re: ant1_i, im: ant1_q};
