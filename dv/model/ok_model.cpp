@@ -1,0 +1,40 @@
+#include "ok_model.h"
+
+#include "ok_model_state.h"
+
+namespace okm {
+
+void State::accept(int i0, int q0, int i1, int q1) {
+  if (regs.ctrl & 1) return;
+  uint32_t n = frontend.index++;
+  int raw[4] = {i0, q0, i1, q1};
+  front_end(n, raw);
+  detect(n);
+  advance_plan(n);
+}
+
+Receiver::Receiver() : state_(new State()) {}
+
+Receiver::~Receiver() = default;
+
+void Receiver::apb_write(uint32_t addr, uint32_t data) { state_->write(addr, data); }
+
+uint32_t Receiver::apb_read(uint32_t addr) { return state_->read(addr); }
+
+void Receiver::sample(int i0, int q0, int i1, int q1) { state_->accept(i0, q0, i1, q1); }
+
+bool Receiver::pop_beat(Beat &beat) {
+  if (state_->beats.empty()) return false;
+  beat = state_->beats.front();
+  state_->beats.pop_front();
+  return true;
+}
+
+bool Receiver::pop_symbol(std::vector<std::complex<double>> &equalized) {
+  if (state_->symbols.empty()) return false;
+  equalized = std::move(state_->symbols.front());
+  state_->symbols.pop_front();
+  return true;
+}
+
+}  // namespace okm

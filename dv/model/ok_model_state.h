@@ -1,0 +1,133 @@
+#pragma once
+
+#include <array>
+#include <deque>
+
+#include "ok_model.h"
+#include "ok_model_units.h"
+
+namespace okm {
+
+enum BankCode { kFree = 0, kStaged = 1, kCommitted = 2, kActive = 3, kDraining = 4 };
+enum EndKind { kEndDone = 0, kEndAbort = 1, kEndReject = 2 };
+
+struct BankStore {
+  std::array<uint32_t, 0x54 / 4 + 1> regs{};
+  std::array<uint32_t, 4> lts_ref{};
+  std::array<uint32_t, 8> sync_chips{};
+  std::vector<uint8_t> lts_values = std::vector<uint8_t>(2048, 0);
+  std::vector<uint16_t> data_list = std::vector<uint16_t>(2048, 0);
+  std::vector<uint16_t> pilot_list = std::vector<uint16_t>(256, 0);
+  std::vector<uint16_t> sync_matrix = std::vector<uint16_t>(1024, 0);
+  int state = kFree;
+  int open = 0;
+  Mode decode() const;
+};
+
+struct Registers {
+  uint32_t ctrl = 0;
+  uint32_t cfg_error = 0;
+  uint32_t irq_status = 0;
+  uint32_t irq_enable = 0;
+  uint32_t dc_cfg = 0;
+  uint32_t agc_cfg = 0;
+  uint32_t agc_target = 0;
+  uint32_t agc_gain = 0;
+  uint32_t clip_cfg = 0;
+  uint32_t detect_count = 0;
+  uint32_t reject_count = 0;
+  uint32_t done_count = 0;
+  uint32_t abort_count = 0;
+  uint32_t clip_events = 0;
+  uint32_t coarse_cfo = 0;
+  uint32_t fine_cfo = 0;
+  uint32_t first_path = 0;
+  uint32_t snr = 0;
+  uint32_t noise_var = 0;
+  uint32_t last_burst = 0;
+  uint32_t abort_info = 0;
+  uint32_t power[2] = {0, 0};
+  BankStore bank[2];
+  bool active_valid = false;
+  int active_bank = 0;
+};
+
+struct Frontend {
+  uint32_t index = 0;
+  int64_t dc[4] = {0, 0, 0, 0};
+  uint64_t block_sum[2] = {0, 0};
+  uint32_t block_count = 0;
+  bool level_pending = false;
+  uint32_t pending_level[2] = {0, 0};
+  std::vector<Cint> ring[2];
+  Frontend() {
+    ring[0].assign(kDepth, Cint{});
+    ring[1].assign(kDepth, Cint{});
+  }
+  static constexpr uint32_t kDepth = 1u << 16;
+  const Cint &at(int antenna, uint32_t index) const { return ring[antenna][index & (kDepth - 1)]; }
+};
+
+enum DetectState { kSearch, kPlateau, kHold };
+
+struct Detector {
+  bool restart = true;
+  int repeat = -1;
+  bool two_ant = false;
+  int warm = 0;
+  Cint p[2];
+  int64_t r[2] = {0, 0};
+  int state = kSearch;
+  int rise = 0;
+  int fall = 0;
+  int age = 0;
+  uint8_t next_id = 0;
+};
+
+struct BurstPlan {
+  enum Phase { kWaitFall, kWaitSearch, kRunning };
+  Phase phase = kWaitFall;
+  uint8_t id = 0;
+  int bank = 0;
+  Mode mode;
+  uint32_t detect_index = 0;
+  uint32_t c0 = 0;
+  bool collecting = true;
+  std::vector<Cint> terms;
+  int32_t coarse = 0;
+  uint32_t first_path = 0;
+  bool fine_done = false;
+  int32_t fine = 0;
+  int next_job = 0;
+};
+
+struct State {
+  Registers regs;
+  Frontend frontend;
+  Detector detector;
+  bool burst_open = false;
+  BurstPlan burst;
+  ChannelEstimator chest;
+  Equalizer eq;
+  std::deque<Beat> beats;
+  std::deque<std::vector<std::complex<double>>> symbols;
+
+  // register file
+  void write(uint32_t addr, uint32_t data);
+  uint32_t read(uint32_t addr);
+  bool writable(int bank) const;
+  void commit(int bank);
+  void try_activate();
+  void close_burst(int bank, uint8_t id, int kind, int symbols);
+  void soft_reset();
+
+  // datapath
+  void accept(int i0, int q0, int i1, int q1);
+  void front_end(uint32_t n, const int raw[4]);
+  void detect(uint32_t n);
+  void advance_plan(uint32_t n);
+  void rearm();
+  void run_job(int job, uint32_t window);
+};
+
+}  // namespace okm

@@ -1,0 +1,2 @@
+module ok_model_probe;
+endmodule
