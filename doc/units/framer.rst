@@ -204,7 +204,7 @@ The FFT feeder drives ``job`` with three kinds of beat.
    * - marker
      - ``marker`` high, ``header.job_type`` = JOB_END, ``end_kind`` and ``symbol`` = the number of clean data jobs sent
 
-A job is N samples of antenna 0 in index order, then N samples of antenna 1 when ``two_ant`` is set. Every beat holds its payload until ``ready`` is high, a bubble included. The FFT raises ``ready`` for the first beat of a job once it has reserved a reorder bank and keeps it high to the job's last beat. ``valid`` can be low between beats of a job while the ring catches up, and no bubble is placed inside a job. Before a job whose ``log2n`` differs from that of the previous job, the feeder waits until 2^(previous log2n) + 64 bubbles have been accepted.
+A job is N samples of antenna 0 in index order, then N samples of antenna 1 when ``two_ant`` is set. Every beat holds its payload until ``ready`` is high, a bubble included. The FFT raises ``ready`` for the first beat of a job once it has reserved a reorder bank and keeps it high to the job's last beat. ``valid`` can be low between beats of a job while the ring catches up, but no bubble or marker is placed between the first and last beats of a job. The second beat can lag the first by several cycles while the head read is still arriving, and ``valid`` is low meanwhile. Before a job whose ``log2n`` differs from that of the previous job, the feeder waits until 2^(previous log2n) + 64 bubbles have been accepted.
 
 The header of a job carries ``burst_id``, ``bank``, ``job_type``, ``symbol`` (zero for the copies), ``log2n``, ``two_ant``, ``last`` (set on every beat of the last data symbol) and ``poison``.
 

@@ -301,12 +301,16 @@ module ok_framer_fft_feeder
 
   // output beat
   logic load;
+  logic opening;
   logic in_job;
   logic send_marker;
   logic send_bubble;
 
+  // first_sent rises only after the first beat is taken, so that beat counts as inside the job
+  // too, or a bubble slips in behind it while the head read is still arriving
   assign load = !job.valid || job.ready;
-  assign in_job = first_sent && !last_sent;
+  assign opening = job.valid && job.first;
+  assign in_job = (first_sent || opening) && !last_sent;
   assign fifo_pop = load && fifo_out_valid && state != IDLE && state != DRAIN;
   assign send_marker = load && !fifo_pop && state == MARKER && !marker_sent;
   assign send_bubble = load && !fifo_pop && !send_marker && !in_job;

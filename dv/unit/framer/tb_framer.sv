@@ -75,6 +75,7 @@ module tb_framer;
   index_t written;
   index_t written_before;
   int gap_percent;
+  int head_pause = 0;
   int granule = 1;
   int cycles = 0;
   int errors = 0;
@@ -102,6 +103,7 @@ module tb_framer;
       .rst_n(rst_n),
       .written(written),
       .gap_percent(gap_percent),
+      .first_pause(head_pause),
       .fault_enable(1'b0),
       .fault_index('0),
       .ring(fft_ring.ring)
@@ -114,6 +116,7 @@ module tb_framer;
       .rst_n(rst_n),
       .written(written),
       .gap_percent(gap_percent),
+      .first_pause(0),
       .fault_enable(fault_enable),
       .fault_index(fault_index),
       .ring(corr_ring.ring)
@@ -178,6 +181,7 @@ module tb_framer;
   logic delayed_start;
   logic bubble_ready;
   logic stall_next;
+  logic grant_at_once = 1'b0;
   int prev_log2n = -1;
   int bubbles_since_job = 0;
 
@@ -185,7 +189,7 @@ module tb_framer;
     if (in_job) begin
       job.ready = 1'b1;
     end else if (job.valid && !job.bubble && !job.marker) begin
-      job.ready = waiting && grant_count >= grant_wait;
+      job.ready = grant_at_once || (waiting && grant_count >= grant_wait);
     end else begin
       job.ready = bubble_ready;
     end
@@ -241,8 +245,10 @@ module tb_framer;
   always @(posedge clk) begin
     if (rst_n && job.valid && job.ready) begin
       if (job.bubble) begin
+        if (in_job) fail($sformatf("bubble inside job %0d after beat %0d", next_job, beat));
         bubbles_since_job++;
       end else if (job.marker) begin
+        if (in_job) fail("end marker inside a job");
         if (!burst_open) fail("end marker outside a burst");
         if (job.header.job_type != JOB_END || job.header.end_kind != expected_end ||
             job.header.burst_id != burst_id) begin
@@ -879,6 +885,18 @@ module tb_framer;
         tail_stall = 1'b0;
         run_burst(basic(6));
         run_burst(basic(6));
+      end
+      "head_gap": begin
+        // a free reorder bank takes the first beat at once while the ring pauses after it
+        grant_at_once = 1'b1;
+        head_pause = 4;
+        run_burst(basic(6));
+        run_burst(basic(6));
+        setting = basic(7);
+        setting.two_ant = 1'b0;
+        setting.repeat_len = 32;
+        setting.nsym = 3;
+        run_burst(setting);
       end
       "large": begin
         setting = basic(11);

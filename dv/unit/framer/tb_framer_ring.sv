@@ -8,6 +8,7 @@ module tb_framer_ring
     input logic rst_n,
     input index_t written,
     input int gap_percent,
+    input int first_pause,
     input logic fault_enable,
     input index_t fault_index,
     ok_ring_rd_if.ring ring
@@ -15,6 +16,7 @@ module tb_framer_ring
 
   logic busy;
   int delay;
+  int pause;
   index_t next;
   int remaining;
   logic [NANT-1:0] antennas;
@@ -36,11 +38,13 @@ module tb_framer_ring
     ring.rsp_last <= 1'b0;
     ring.rsp_overwritten <= 1'b0;
     if (!rst_n) begin
-      busy <= 1'b0;
+      busy  <= 1'b0;
+      pause <= 0;
     end else if (!busy) begin
       if (ring.req_valid) begin
         busy <= 1'b1;
         delay <= LATENCY;
+        pause <= first_pause;
         next <= ring.req_start;
         remaining <= int'(ring.req_count);
         antennas <= ring.req_antennas;
@@ -56,6 +60,8 @@ module tb_framer_ring
       end
     end else if (delay > 0) begin
       delay <= delay - 1;
+    end else if (pause > 0 && next != request_start) begin
+      pause <= pause - 1;
     end else if (($urandom % 100) >= gap_percent) begin
       ring.rsp_valid <= 1'b1;
       ring.rsp_index <= next;
