@@ -3,8 +3,8 @@ interface ok_pilot_if;
 
   localparam int unsigned SLOPE_W = 20;
 
-  // equalized pilots times their sign, frequency index -N/2 .. N/2-1, one beat a cycle;
-  // a symbol without pilots sends one beat with none set
+  // equalized pilots times their sign, frequency index -N/2 .. N/2-1, one beat a cycle
+  // and no ready, and a symbol without pilots sends one beat with none set
   logic pilot_valid;
   job_header_t header;
   logic signed [BIN_IDX_W:0] pilot_freq;

@@ -1,0 +1,171 @@
+module tb_pilot;
+  import ok_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 200_000;
+
+  typedef struct {
+    int   count;
+    logic none;
+    int   cpe;
+    int   cpe_tolerance;
+    int   slope;
+    int   slope_tolerance;
+    int   latency;
+    int   freq[$];
+    int   re[$];
+    int   im[$];
+  } symbol_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  ok_cfg_if cfg ();
+  ok_pilot_if pilots ();
+  ok_phase_if loop_update ();
+
+  ok_pilot dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg.reader),
+      .pilots(pilots.tracker),
+      .loop_update(loop_update.source)
+  );
+
+  symbol_t symbols[$];
+  int seed;
+  int checked;
+  int last_pilot_time;
+
+  task automatic read_vectors();
+    int file;
+    string kind;
+    file = $fopen("pilot_vectors.txt", "r");
+    if (file == 0) $fatal(1, "FAIL pilot: no vector file");
+    while ($fscanf(
+        file, "%s", kind
+    ) == 1) begin
+      if (kind == "symbol") begin
+        symbol_t s;
+        int index;
+        int none;
+        void'($fscanf(
+            file,
+            "%d %d %d %d %d %d %d %d",
+            index,
+            s.count,
+            none,
+            s.cpe,
+            s.cpe_tolerance,
+            s.slope,
+            s.slope_tolerance,
+            s.latency
+        ));
+        s.none = none != 0;
+        symbols.push_back(s);
+      end else begin
+        int k;
+        int re;
+        int im;
+        void'($fscanf(file, "%d %d %d", k, re, im));
+        symbols[$].freq.push_back(k);
+        symbols[$].re.push_back(re);
+        symbols[$].im.push_back(im);
+      end
+    end
+    $fclose(file);
+  endtask
+
+  function automatic int wrap16(int value);
+    return ((value + 32768) % 65536 + 65536) % 65536 - 32768;
+  endfunction
+
+  // pilots of one symbol, then wait for its post
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    read_vectors();
+    cfg.mode = '0;
+    pilots.pilot_valid = 1'b0;
+    pilots.header = '0;
+    pilots.pilot_freq = '0;
+    pilots.pilot_value = '0;
+    pilots.pilot_last = 1'b0;
+    pilots.pilot_none = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    foreach (symbols[m]) begin
+      symbol_t s;
+      int sent;
+      s = symbols[m];
+      sent = 0;
+      while (sent < s.count || (s.none && sent == 0)) begin
+        if ($urandom_range(0, 3) == 0) begin
+          pilots.pilot_valid <= 1'b0;
+        end else begin
+          pilots.pilot_valid <= 1'b1;
+          pilots.header <= '0;
+          pilots.header.burst_id <= 8'd7;
+          pilots.header.symbol <= NSYM_W'(m);
+          pilots.pilot_none <= s.none;
+          pilots.pilot_last <= s.none || sent == s.count - 1;
+          if (!s.none) begin
+            pilots.pilot_freq  <= (BIN_IDX_W + 1)'(s.freq[sent]);
+            pilots.pilot_value <= '{re: EQ_W'(s.re[sent]), im: EQ_W'(s.im[sent])};
+          end
+          sent++;
+        end
+        @(posedge clk);
+      end
+      pilots.pilot_valid <= 1'b0;
+      last_pilot_time = $time;
+      @(posedge clk iff pilots.post_valid);
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+    end
+  end
+
+  // posts against the model's ranges and latency
+  always @(posedge clk) begin
+    if (rst_n && pilots.post_valid) begin
+      symbol_t s;
+      int latency;
+      if (checked >= symbols.size()) $fatal(1, "FAIL pilot: extra post");
+      s = symbols[checked];
+      latency = ($time - last_pilot_time) / 10;
+      if (!loop_update.valid || loop_update.freq != 0 || loop_update.slip != 0 ||
+          loop_update.symbol != NSYM_W'(checked) || loop_update.burst_id != 8'd7) begin
+        $fatal(1, "FAIL pilot: symbol %0d loop update wrong", checked);
+      end
+      if (wrap16(
+              int'(pilots.cpe) - s.cpe
+          ) > s.cpe_tolerance || wrap16(
+              s.cpe - int'(pilots.cpe)
+          ) > s.cpe_tolerance) begin
+        $fatal(1, "FAIL pilot: symbol %0d cpe %0d, want %0d +- %0d", checked, pilots.cpe, s.cpe,
+               s.cpe_tolerance);
+      end
+      if (int'(pilots.slope) > s.slope + s.slope_tolerance ||
+          int'(pilots.slope) < s.slope - s.slope_tolerance) begin
+        $fatal(1, "FAIL pilot: symbol %0d slope %0d, want %0d +- %0d", checked, pilots.slope,
+               s.slope, s.slope_tolerance);
+      end
+      if (latency != s.latency) begin
+        $fatal(1, "FAIL pilot: symbol %0d posted after %0d cycles, want %0d", checked, latency,
+               s.latency);
+      end
+      checked++;
+      if (checked == symbols.size()) begin
+        $display("PASS pilot: %0d symbols", checked);
+        $finish;
+      end
+    end
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "FAIL pilot: watchdog, %0d posts", checked);
+  end
+
+endmodule

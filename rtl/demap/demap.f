@@ -1,0 +1,1 @@
+ok_demap.sv

@@ -1,0 +1,2 @@
+ok_demap_checker.sv
+ok_demap_bind.sv

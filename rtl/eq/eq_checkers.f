@@ -1,0 +1,2 @@
+ok_eq_checker.sv
+ok_eq_bind.sv

@@ -1,0 +1,19 @@
+bind ok_packer ok_packer_checker u_ok_packer_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .datapath_rst_n(datapath_rst_n),
+    .in_valid(llrs.valid),
+    .in_ready(llrs.ready),
+    .in_header(llrs.header),
+    .in_marker(llrs.marker),
+    .in_constellation(llrs.constellation),
+    .in_llr(llrs.llr),
+    .in_last(llrs.last),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tkeep(m_axis_tkeep),
+    .m_axis_tlast(m_axis_tlast),
+    .m_axis_tuser(m_axis_tuser),
+    .burst_close(status.burst_close)
+);

@@ -1,0 +1,2 @@
+ok_packer_checker.sv
+ok_packer_bind.sv

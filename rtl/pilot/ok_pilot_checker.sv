@@ -1,0 +1,49 @@
+module ok_pilot_checker
+  import ok_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic pilot_valid,
+    input logic pilot_last,
+    input logic pilot_none,
+    input logic post_valid,
+    input logic collecting,
+    input logic update_valid,
+    input logic signed [PHASE_W-1:0] update_freq,
+    input logic signed [1:0] update_slip
+);
+
+  logic symbol_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      symbol_open <= 1'b0;
+    end else if (pilot_valid && pilot_last) begin
+      symbol_open <= 1'b1;
+    end else if (post_valid) begin
+      symbol_open <= 1'b0;
+    end
+  end
+
+  // one post per symbol, and no pilots while a symbol is being worked on
+  no_pilot_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) pilot_valid |-> collecting && !symbol_open);
+
+  post_only_for_open_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid |-> symbol_open);
+
+  none_is_last :
+  assert property (@(posedge clk) disable iff (!rst_n) pilot_valid && pilot_none |-> pilot_last);
+
+  post_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(post_valid));
+
+  // one loop update with every post, zero until the loops are enabled
+  update_with_post :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid == post_valid);
+
+  update_is_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |-> update_freq == '0 && update_slip == '0);
+
+endmodule

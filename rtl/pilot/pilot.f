@@ -1,0 +1,2 @@
+ok_pilot_divide.sv
+ok_pilot.sv

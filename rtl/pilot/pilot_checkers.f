@@ -1,0 +1,2 @@
+ok_pilot_checker.sv
+ok_pilot_bind.sv
