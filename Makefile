@@ -43,3 +43,7 @@ mutants:
 
 mutants-all:
 	$(PYTHON) dv/mutants/run.py --all -j $(JOBS)
+
+.PHONY: test-extended
+test-extended:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS) --extended $(TESTS)

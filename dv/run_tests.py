@@ -5,7 +5,9 @@ A test is a folder holding sources.f (Verilator arguments, paths relative to
 the folder, read with -F). An optional file `runs` names one run a line:
 a run name followed by plusargs. An optional prepare.py is run in the build
 folder before the first run. A run passes when it exits 0, prints a line
-starting with PASS and prints no line starting with FAIL.
+starting with PASS and prints no line starting with FAIL. A folder holding a
+file named `extended` is left out of a run that names no test, and the file's
+text, its reason, is printed; name it, or give --extended, to run it.
 """
 
 import argparse
@@ -33,18 +35,22 @@ VERILATOR_FLAGS = [
 ]
 
 
-def discover(selected):
+def discover(selected, extended):
     tests = {}
+    skipped = {}
     for sources in sorted(DV.rglob("sources.f")):
         folder = sources.parent
         name = folder.relative_to(DV).as_posix().replace("/", ".")
+        if not selected and not extended and (folder / "extended").exists():
+            skipped[name] = " ".join((folder / "extended").read_text().split())
+            continue
         tests[name] = folder
     if selected:
         missing = [s for s in selected if not any(n == s or n.startswith(s + ".") for n in tests)]
         if missing:
             sys.exit(f"unknown test: {' '.join(missing)}")
         tests = {n: f for n, f in tests.items() if any(n == s or n.startswith(s + ".") for s in selected)}
-    return tests
+    return tests, skipped
 
 
 def read_runs(folder):
@@ -111,9 +117,12 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--list", action="store_true")
+    parser.add_argument("--extended", action="store_true")
     args = parser.parse_args()
 
-    tests = discover(args.tests)
+    tests, skipped = discover(args.tests, args.extended)
+    for name, reason in skipped.items():
+        print(f"SKIP   {name}: {reason}")
     if args.list:
         for name in tests:
             print(name, " ".join(r for r, _ in read_runs(tests[name])))
@@ -154,7 +163,7 @@ def main():
     failed = sum(1 for p, k in results if not p and not k)
     known_failed = sum(1 for p, k in results if not p and k)
     print(f"known issues: {known_failed} listed runs failed")
-    print(f"tests: {passed} passed, {failed} failed")
+    print(f"tests: {passed} passed, {failed} failed, {len(skipped)} skipped")
     return 0 if failed == 0 else 1
 
 
