@@ -527,7 +527,7 @@ A write to a bank that is COMMITTED, ACTIVE or DRAINING, or that is being commit
    * - 13
      - 1 <= LTS_USED <= N
    * - 14
-     - RISE >= 1 and FALL >= 1
+     - RISE >= 1, FALL >= 1 and DET_TIMEOUT >= 1
 
 The rate rule of sync-word mode is not checked at commit. Per group of K data symbols and one sync word the FFT needs 2NK cycles plus 2N for a refresh, against 4(K(N + G) + L) cycles of input at 20 MSps. A mode that breaks it overruns the ring buffer and aborts its bursts with an error, and never corrupts the output.
 
@@ -545,7 +545,9 @@ Requests that meet
    * - COMMIT completes in the cycle a burst boundary occurs
      - The bank becomes ACTIVE in that cycle, and the next detection uses it.
    * - COMMIT completes in the cycle of a detection
-     - Activation waits while a detection is being reported, so a detection never coincides with an activation. The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the next boundary.
+     - A detection is decided one cycle before it is reported, and activation waits in that cycle and while the detection is reported, so a detection never coincides with an activation. The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the next boundary.
+   * - A bank is COMMITTED at a re-arm, and the first decision after the re-arm is a detection
+     - The bank does not become ACTIVE in the deciding cycle. The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the boundary after that burst.
    * - Soft reset and COMMIT
      - A commit written while SOFT_RESET is set is carried out. A commit in progress when SOFT_RESET is set completes.
    * - Bank release and an APB write in the same cycle

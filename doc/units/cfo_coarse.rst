@@ -53,7 +53,7 @@ The first term T0 sets a block exponent for the burst. With ``m = max(|T0.re|, |
    Sre = add(Sre, fp16(Tk.re * 2^x))
    Sim = add(Sim, fp16(Tk.im * 2^x))
 
-fp16() is ``ok_fp16_from_fixed`` and add is ``ok_fp16_add``. The angle does not depend on the common scale, so the scale is not undone.
+fp16() is ``ok_fp16_from_fixed`` and add is ``ok_fp16_add``, each split over three cycles by the pipelined forms ``ok_detect_fp16_from_fixed`` and ``ok_detect_fp16_add`` (see the burst detector), with identical results. A sum takes three cycles, and terms arrive at least 16 samples apart, so the accumulator needs no forwarding. The angle does not depend on the common scale, so the scale is not undone.
 
 Angle and frequency word
 ------------------------
@@ -78,9 +78,9 @@ where ``repeat_recip`` = round(2^24 / D) is formed by the register file at commi
 Output
 ------
 
-The estimate leaves on ``coarse`` as one ``valid`` pulse with ``burst_id`` of the burst, ``symbol`` 0, ``slip`` 0 and ``freq``. It comes a fixed number of cycles after the fall (the term pipeline, the alignment, the CORDIC latency and two cycles for the scaling). ``status.coarse_valid`` and ``status.coarse_freq`` are the same signals. The fields hold their values until the next estimate, and are undefined before the first one after reset.
+The estimate leaves on ``coarse`` as one ``valid`` pulse with ``burst_id`` of the burst, ``symbol`` 0, ``slip`` 0 and ``freq``. It comes a fixed number of cycles after the fall (nine cycles from ``acq.corr_valid`` of the fall to the aligned parts, the CORDIC latency and two cycles for the scaling). ``status.coarse_valid`` and ``status.coarse_freq`` are the same signals. The fields hold their values until the next estimate, and are undefined before the first one after reset.
 
-A detection while the previous estimate is still in its pipeline (within about 30 cycles of the fall) discards that estimate. The detector stays busy until the framer re-arms it, so this does not happen in operation.
+A detection while the previous estimate is still in its pipeline (within about 34 cycles of the fall) discards that estimate. The detector stays busy until the framer re-arms it, so this does not happen in operation.
 
 Reset
 -----

@@ -3,7 +3,7 @@ Burst detector
 
 The burst detector (``ok_detect``) finds the short training field by delay-and-correlate with lag D, the repeat length of the active bank. It keeps exact integer moving sums of the repeat correlation and the energy for each antenna, combines the antennas, and compares a normalized plateau metric with a programmable threshold in binary16. A rise dwell turns the test into a detection and a fall dwell marks the end of the plateau. The sums run on every sample and never stop. Only the decision is gated while a burst is in progress.
 
-The unit takes one live beat per accepted sample and produces one decision per sample. All of its outputs for a sample appear together, 12 cycles after the sample's live beat.
+The unit takes one live beat per accepted sample and produces one decision per sample. All of its outputs for a sample appear together, 18 cycles after the sample's live beat.
 
 Ports
 -----
@@ -29,7 +29,7 @@ Ports
      - Detection, fall and timeout events, ``busy``, the combined correlation, and ``rearm`` from the framer
    * - status
      - ok_status_if.detector
-     - ``burst_open`` with bank and burst id, ``detector_busy``
+     - ``burst_open`` with bank and burst id, ``detector_busy`` and ``detector_deciding``
 
 Moving sums
 -----------
@@ -77,7 +77,7 @@ The comparison is ``4 |P|^2 >= thr R^2``, with thr = ``det_threshold``. It is sc
    lhs = add(mul(a, a), mul(b, b))
    rhs = mul(thr, mul(r, r))
 
-where fp16() is ``ok_fp16_from_fixed`` (the exact value rounded to nearest even) and add and mul are ``ok_fp16_add`` and ``ok_fp16_mul``. The comparison passes when rhs is not a NaN and either the sign bit of rhs is set or bits [14:0] of lhs are at least bits [14:0] of rhs. Because ``|2P| <= R``, the metric ``4 |P|^2 / R^2`` is at most 1, and it is 1 on a noise-free plateau. An all-zero input gives R = 0 and never passes.
+where fp16() is ``ok_fp16_from_fixed`` (the exact value rounded to nearest even) and add and mul are ``ok_fp16_add`` and ``ok_fp16_mul``. Each operator is too deep for one 80 MHz cycle, so the unit uses the pipelined forms ``ok_detect_fp16_from_fixed``, ``ok_detect_fp16_mul`` and ``ok_detect_fp16_add``. They contain the same logic in three stages, with registers after the unpacking and alignment (the product, for mul) and ahead of the final rounding increment, so every result is bit-exact with the library operator and arrives two cycles later. The metric takes 11 cycles from the combined sums to ``pass``. The comparison passes when rhs is not a NaN and either the sign bit of rhs is set or bits [14:0] of lhs are at least bits [14:0] of rhs. Because ``|2P| <= R``, the metric ``4 |P|^2 / R^2`` is at most 1, and it is 1 on a noise-free plateau. An all-zero input gives R = 0 and never passes.
 
 Decision
 --------
@@ -99,9 +99,14 @@ The decision runs in sample order in one of three states. After reset it is in S
    * - any
      - In a cycle with ``acq.rearm`` high the state becomes SEARCH and the rise count is cleared. A sample decided in that cycle changes nothing else.
 
-A dwell of 0 acts as 1, and a ``fall_timeout`` of 0 acts as 1, so without a fall the timeout comes with the sample at ``detect_index`` + max(``fall_timeout``, 1). A fall and a timeout on the same sample give the fall. The counts saturate at their register widths (10 bits for the dwells, 16 bits for the age).
+A dwell of 0 acts as 1, and a ``fall_timeout`` of 0 acts as 1 (the commit rules refuse all three), so without a fall the timeout comes with the sample at ``detect_index`` + max(``fall_timeout``, 1). A fall and a timeout on the same sample give the fall. The counts saturate at their register widths (10 bits for the dwells, 16 bits for the age).
 
 ``acq.busy`` is high in every state but SEARCH, so it rises with the detection pulse and falls in the cycle after ``acq.rearm``. No detection is made while it is high.
+
+Bank changes
+------------
+
+The detection is decided in the cycle before ``acq.detect`` is high, and ``acq.bank`` is loaded with ``active_bank`` of that cycle. ``status.detector_deciding`` is high in exactly that cycle, and the register file holds activation off while it, ``status.burst_open`` or ``status.detector_busy`` is high. The active bank therefore changes only while the unit is in SEARCH and not deciding, so the settings of a burst (D, the antenna count, the threshold, the dwells and the timeout) stay fixed from its deciding cycle until the re-arm. The front end takes D from the same bank, so its lag taps also change only between bursts. A change of D or of the antenna count restarts the sums as described above.
 
 Outputs
 -------
@@ -126,5 +131,7 @@ Outputs
      - As above
    * - status.burst_open, burst_open_bank, burst_open_id
      - Equal to ``acq.detect``, ``acq.bank`` and ``acq.burst_id``
+   * - status.detector_deciding
+     - High in the cycle before each ``acq.detect`` pulse, and in no other cycle
 
 The index fields and ``corr`` are undefined until their first pulse after reset.

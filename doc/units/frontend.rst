@@ -165,7 +165,7 @@ Thirteen of the 16 slots are used. A sequential reader needs one word per four s
 Live stream
 -----------
 
-The live beat of sample n carries ``index`` = n, ``current`` (the DC-removed sample of both antennas), ``lag_one`` (the ring sample at index n - D) and ``lag_two`` (at n - 2D). D is ``repeat_len`` of the active bank in the cycle after the sample's strobe. The taps are read through a window of two consecutive words per tap, and the next word is fetched in the tap's slots. ``lag_one`` and ``lag_two`` are undefined when the tapped index is below 0, and for up to 8 samples after D changes while the window refills. The detector never uses them in either case.
+The live beat of sample n carries ``index`` = n, ``current`` (the DC-removed sample of both antennas), ``lag_one`` (the ring sample at index n - D) and ``lag_two`` (at n - 2D). D is ``repeat_len`` of the active bank in the cycle after the sample's strobe. The taps are read through a window of two consecutive words per tap, and the next word is fetched in the tap's slots. ``lag_one`` and ``lag_two`` are undefined when the tapped index is below 0, and for up to 8 samples after D changes while the window refills. The detector never uses them in either case. The register file changes the active bank only while the detector is idle and not deciding, so D never changes during a burst that the detector has found.
 
 Burst read ports
 ----------------

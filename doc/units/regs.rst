@@ -179,11 +179,11 @@ Each bank has a state (``bank_state_e``) and a 4-bit open-burst count. ``cfg.act
 1. Open counts. A bank with ``burst_open`` for it and no ``burst_close`` for it gains one. A bank with ``burst_close`` for it and no ``burst_open`` for it loses one, unless the count is zero, in which case the close is ignored. Both in one cycle leave the count unchanged. While SOFT_RESET is 1 both counts become zero.
 2. Commit result. The bank of a commit in its last busy cycle becomes COMMITTED when accepted, or STAGED when refused.
 3. Staging. A FREE bank with an accepted write completing in this cycle becomes STAGED.
-4. Activation. The activation condition is: some bank is COMMITTED after step 2, and either SOFT_RESET is 1 or both ``status.detector_busy`` and ``status.burst_open`` are low. When it holds, the COMMITTED bank becomes ACTIVE (bank 0 first when both are COMMITTED), ``cfg.active_bank`` takes its number and ``cfg.active_valid`` is set at the end of the cycle. The bank that was ACTIVE becomes DRAINING.
+4. Activation. The activation condition is: some bank is COMMITTED after step 2, and either SOFT_RESET is 1 or ``status.detector_busy``, ``status.detector_deciding`` and ``status.burst_open`` are all low. When it holds, the COMMITTED bank becomes ACTIVE (bank 0 first when both are COMMITTED), ``cfg.active_bank`` takes its number and ``cfg.active_valid`` is set at the end of the cycle. The bank that was ACTIVE becomes DRAINING.
 5. Draining. A DRAINING bank whose count after step 1 is zero becomes FREE.
 6. Soft reset. While SOFT_RESET is 1 every bank that is not ACTIVE becomes FREE.
 
-``cfg.bank_activate`` is high for exactly the first cycle in which ``cfg.active_bank`` names the new bank, and COMMIT_APPLIED is set in IRQ_STATUS at the same clock edge. Because activation waits while ``status.burst_open`` is high, a detection never coincides with an activation and always opens its burst on the bank that was ACTIVE before. The detector must give ``burst_open_bank`` equal to ``cfg.active_bank`` of the cycle in which ``burst_open`` is high, and the checker asserts this.
+``cfg.bank_activate`` is high for exactly the first cycle in which ``cfg.active_bank`` names the new bank, and COMMIT_APPLIED is set in IRQ_STATUS at the same clock edge. The detector latches ``cfg.active_bank`` in its deciding cycle, one cycle before ``burst_open``, and reports that cycle on ``status.detector_deciding``. Because activation waits in the deciding cycle and while ``status.burst_open`` is high, a detection never coincides with an activation and always opens its burst on the bank that was ACTIVE before. This holds also when a commit completes in the deciding cycle, and when the first decision after a re-arm is a detection. The committed bank then waits for the next boundary. The detector must give ``burst_open_bank`` equal to ``cfg.active_bank`` of the cycle in which ``burst_open`` is high, and the checker asserts this.
 
 A bank stays locked from an accepted commit until it is FREE again. A detection that is rejected after a new bank was committed still closes with its end marker, so its bank drains and comes free. End markers of bursts dropped by the soft reset must not be reported, because the counts were cleared. One that arrives anyway on a zero count is ignored.
 

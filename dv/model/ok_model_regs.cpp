@@ -283,7 +283,8 @@ void State::commit(int bank) {
   if (nsym < 1) broken |= OK_RX_RULE_NSYM;
   if (weight > 5) broken |= OK_RX_RULE_AVG_WEIGHT;
   if (lts_used < 1 || lts_used > n) broken |= OK_RX_RULE_LTS_USED;
-  if ((dwell & 0x3FF) < 1 || ((dwell >> 16) & 0x3FF) < 1) broken |= OK_RX_RULE_DWELL;
+  uint32_t timeout = r[12] & 0xFFFF;
+  if ((dwell & 0x3FF) < 1 || ((dwell >> 16) & 0x3FF) < 1 || timeout < 1) broken |= OK_RX_RULE_DWELL;
 
   if (broken) {
     regs.cfg_error = broken | (uint32_t(bank) << 31);

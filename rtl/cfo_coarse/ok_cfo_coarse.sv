@@ -24,7 +24,8 @@ module ok_cfo_coarse
   localparam int PRODUCT_W = ANGLE_W + RECIP_W + 1;
   localparam int FREQ_SHIFT = ANGLE_W + 24 - PHASE_W;
   localparam logic signed [PRODUCT_W-1:0] FREQ_HALF = PRODUCT_W'(1) <<< (FREQ_SHIFT - 1);
-  localparam int DRAIN = 4;
+  localparam int DRAIN = 8;
+  localparam int OPERATOR_DELAY = 2;
 
   typedef enum logic [1:0] {
     IDLE,
@@ -59,7 +60,9 @@ module ok_cfo_coarse
   logic [FP16_W-1:0] term_im;
   logic [FP16_W-1:0] half_re;
   logic [FP16_W-1:0] half_im;
+  logic [OPERATOR_DELAY-1:0] convert_delay;
   logic half_valid;
+  logic [OPERATOR_DELAY-1:0] sum_delay;
   logic [FP16_W-1:0] sum_re;
   logic [FP16_W-1:0] sum_im;
   logic [FP16_W-1:0] acc_re;
@@ -170,17 +173,20 @@ module ok_cfo_coarse
     end
   end
 
-  ok_fp16_from_fixed #(
+  // conversions and sums take three cycles each, far less than the D samples between terms
+  ok_detect_fp16_from_fixed #(
       .IN_W(CORR_W)
   ) u_term_re (
+      .clk(clk),
       .value(scaled.re),
       .exponent(scaled_exponent),
       .y(term_re)
   );
 
-  ok_fp16_from_fixed #(
+  ok_detect_fp16_from_fixed #(
       .IN_W(CORR_W)
   ) u_term_im (
+      .clk(clk),
       .value(scaled.im),
       .exponent(scaled_exponent),
       .y(term_im)
@@ -188,37 +194,43 @@ module ok_cfo_coarse
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      convert_delay <= '0;
       half_valid <= 1'b0;
+      sum_delay <= '0;
     end else begin
-      half_valid <= scaled_valid;
+      convert_delay <= {convert_delay[OPERATOR_DELAY-2:0], scaled_valid};
+      half_valid <= convert_delay[OPERATOR_DELAY-1];
+      sum_delay <= {sum_delay[OPERATOR_DELAY-2:0], half_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (scaled_valid) begin
+    if (convert_delay[OPERATOR_DELAY-1]) begin
       half_re <= term_re;
       half_im <= term_im;
     end
   end
 
   // binary16 accumulation, restarted by the first term of a burst
-  ok_fp16_add u_sum_re (
-      .a(acc_re),
-      .b(half_re),
-      .y(sum_re)
+  ok_detect_fp16_add u_sum_re (
+      .clk(clk),
+      .a  (acc_re),
+      .b  (half_re),
+      .y  (sum_re)
   );
 
-  ok_fp16_add u_sum_im (
-      .a(acc_im),
-      .b(half_im),
-      .y(sum_im)
+  ok_detect_fp16_add u_sum_im (
+      .clk(clk),
+      .a  (acc_im),
+      .b  (half_im),
+      .y  (sum_im)
   );
 
   always_ff @(posedge clk) begin
     if (acq.detect) begin
       acc_re <= '0;
       acc_im <= '0;
-    end else if (half_valid) begin
+    end else if (sum_delay[OPERATOR_DELAY-1]) begin
       acc_re <= sum_re;
       acc_im <= sum_im;
     end

@@ -13,6 +13,7 @@ interface ok_status_if;
   logic burst_open_bank;
   burst_id_t burst_open_id;
   logic detector_busy;
+  logic detector_deciding;
 
   // coarse frequency
   logic coarse_valid;
@@ -40,14 +41,16 @@ interface ok_status_if;
 
   modport regs(
       input input_error, clip, power, gain_index, gain_freeze,
-      input burst_open, burst_open_bank, burst_open_id, detector_busy,
+      input burst_open, burst_open_bank, burst_open_id, detector_busy, detector_deciding,
       input coarse_valid, coarse_freq,
       input fine_valid, fine_freq, timing_valid, first_path, reject, overrun,
       input snr_valid, snr, noise_var,
       input burst_close, burst_close_bank, burst_close_id, burst_close_kind, burst_close_symbols
   );
   modport frontend(output input_error, clip, power, gain_index, gain_freeze);
-  modport detector(output burst_open, burst_open_bank, burst_open_id, detector_busy);
+  modport detector(
+      output burst_open, burst_open_bank, burst_open_id, detector_busy, detector_deciding
+  );
   modport coarse(output coarse_valid, coarse_freq);
   modport framer(output fine_valid, fine_freq, timing_valid, first_path, reject, overrun);
   modport chest(output snr_valid, snr, noise_var);

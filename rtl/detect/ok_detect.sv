@@ -15,7 +15,9 @@ module ok_detect
   localparam int AGE_W = 16;
   localparam int SUM_DONE = 4;
   localparam int META_HOP = 2;
-  localparam int CORR_HOP = 7;
+  localparam int HOP_COUNT = 3;
+  localparam int HOP_STEP = 3;
+  localparam int CORR_HOP = 8;
 
   typedef enum logic [1:0] {
     SEARCH,
@@ -51,9 +53,11 @@ module ok_detect
   meta_t meta_sample;
   meta_t meta_sums;
   decision_t meta_metric;
+  decision_t [HOP_COUNT-1:0] meta_hop;
   decision_t meta_decide;
   corr_t combined;
   corr_t corr_metric;
+  corr_t [HOP_COUNT-1:0] corr_hop;
   corr_t corr_decide;
   logic [CORR_W-1:0] combined_power;
   logic [CORR_HOP:0] metric_delay;
@@ -68,6 +72,8 @@ module ok_detect
   logic [DWELL_W-1:0] fall_dwell;
   logic [AGE_W-1:0] age;
   logic [AGE_W-1:0] age_next;
+  logic deciding;
+  logic falling;
   burst_id_t next_id;
 
   assign repeat_len = cfg.mode[cfg.active_bank].repeat_len;
@@ -138,10 +144,19 @@ module ok_detect
       combined_power <= CORR_W'(power[0]) + (meta_sums.two ? CORR_W'(power[1]) : '0);
     end
     if (metric_delay[META_HOP]) begin
-      meta_decide <= meta_metric;
-      corr_decide <= corr_metric;
+      meta_hop[0] <= meta_metric;
+      corr_hop[0] <= corr_metric;
+    end
+    for (int hop = 1; hop < HOP_COUNT; hop++) begin
+      if (metric_delay[META_HOP+HOP_STEP*hop]) begin
+        meta_hop[hop] <= meta_hop[hop-1];
+        corr_hop[hop] <= corr_hop[hop-1];
+      end
     end
   end
+
+  assign meta_decide = meta_hop[HOP_COUNT-1];
+  assign corr_decide = corr_hop[HOP_COUNT-1];
 
   assign combined.re = CORR_W'($signed(
       corr_re[0]
@@ -176,6 +191,8 @@ module ok_detect
       : cfg.mode[cfg.active_bank].fall_dwell;
   assign run_next = run == '1 ? run : run + 1'b1;
   assign age_next = age == '1 ? age : age + 1'b1;
+  assign deciding = metric_valid && state == SEARCH && test && run_next >= rise_dwell && !acq.rearm;
+  assign falling = metric_valid && state == PLATEAU && !test && run_next >= fall_dwell && !acq.rearm;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -229,12 +246,12 @@ module ok_detect
     if (metric_valid) begin
       acq.corr_index <= meta_decide.index;
       acq.corr <= corr_decide;
-      if (state == SEARCH && test && run_next >= rise_dwell && !acq.rearm) begin
+      if (deciding) begin
         acq.detect_index <= meta_decide.index;
         acq.burst_id <= next_id;
         acq.bank <= cfg.active_bank;
       end
-      if (state == PLATEAU && !test && run_next >= fall_dwell && !acq.rearm) begin
+      if (falling) begin
         acq.fall_index <= meta_decide.index;
       end
     end
@@ -246,5 +263,6 @@ module ok_detect
   assign status.burst_open_bank = acq.bank;
   assign status.burst_open_id = acq.burst_id;
   assign status.detector_busy = acq.busy;
+  assign status.detector_deciding = deciding;
 
 endmodule

@@ -10,5 +10,7 @@ bind ok_detect ok_detect_checker u_ok_detect_checker (
     .corr_valid(acq.corr_valid),
     .burst_id(acq.burst_id),
     .burst_open(status.burst_open),
-    .detector_busy(status.detector_busy)
+    .detector_busy(status.detector_busy),
+    .detector_deciding(status.detector_deciding),
+    .active_bank(cfg.active_bank)
 );

@@ -12,7 +12,9 @@ module ok_detect_checker
     input logic      corr_valid,
     input burst_id_t burst_id,
     input logic      burst_open,
-    input logic      detector_busy
+    input logic      detector_busy,
+    input logic      detector_deciding,
+    input logic      active_bank
 );
 
   // one decision per sample
@@ -61,6 +63,20 @@ module ok_detect_checker
   burst_id_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
       detect && seen |-> burst_id == last_id + 1'b1);
+
+  // the register file holds activation off in the deciding cycle
+  deciding_then_detect :
+  assert property (@(posedge clk) disable iff (!rst_n) detector_deciding |=> detect);
+
+  detect_after_deciding :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> $past(detector_deciding));
+
+  settings_held_in_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      busy
+  ) && busy |-> $stable(
+      active_bank
+  ));
 
   status_follows :
   assert property (@(posedge clk) disable iff (!rst_n)

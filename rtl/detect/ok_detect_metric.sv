@@ -16,7 +16,7 @@ module ok_detect_metric
     output logic                         pass
 );
 
-  localparam int LATENCY = 5;
+  localparam int LATENCY = 11;
   localparam int LEAD_W = $clog2(POWER_IN_W);
   localparam int NORM_LEAD = 6;
   localparam int EXP_W = 8;
@@ -26,6 +26,7 @@ module ok_detect_metric
   logic signed [CORR_IN_W-1:0] scale_corr_im;
   logic [POWER_IN_W-1:0] scale_power;
   logic signed [EXP_W-1:0] power_exponent;
+  logic signed [EXP_W-1:0] corr_exponent;
   logic enough_power;
 
   logic [FP16_W-1:0] half_re;
@@ -66,29 +67,33 @@ module ok_detect_metric
     scale_corr_im <= corr_im;
     scale_power <= power;
     power_exponent <= EXP_W'(NORM_LEAD) - EXP_W'(lead);
+    corr_exponent <= EXP_W'(NORM_LEAD + 1) - EXP_W'(lead);
     enough_power <= power != '0 && power >= POWER_IN_W'(min_power);
   end
 
-  // 2P and R scaled so that R lies in [64, 128)
-  ok_fp16_from_fixed #(
+  // 2P and R scaled so that R lies in [64, 128), each operator over two cycles
+  ok_detect_fp16_from_fixed #(
       .IN_W(CORR_IN_W)
   ) u_half_re (
+      .clk(clk),
       .value(scale_corr_re),
-      .exponent(power_exponent + 1'b1),
+      .exponent(corr_exponent),
       .y(half_re)
   );
 
-  ok_fp16_from_fixed #(
+  ok_detect_fp16_from_fixed #(
       .IN_W(CORR_IN_W)
   ) u_half_im (
+      .clk(clk),
       .value(scale_corr_im),
-      .exponent(power_exponent + 1'b1),
+      .exponent(corr_exponent),
       .y(half_im)
   );
 
-  ok_fp16_from_fixed #(
+  ok_detect_fp16_from_fixed #(
       .IN_W(POWER_IN_W + 1)
   ) u_half_power (
+      .clk(clk),
       .value({1'b0, scale_power}),
       .exponent(power_exponent),
       .y(half_power)
@@ -101,22 +106,25 @@ module ok_detect_metric
   end
 
   // squares
-  ok_fp16_mul u_re_square (
-      .a(half_re_q),
-      .b(half_re_q),
-      .y(re_square)
+  ok_detect_fp16_mul u_re_square (
+      .clk(clk),
+      .a  (half_re_q),
+      .b  (half_re_q),
+      .y  (re_square)
   );
 
-  ok_fp16_mul u_im_square (
-      .a(half_im_q),
-      .b(half_im_q),
-      .y(im_square)
+  ok_detect_fp16_mul u_im_square (
+      .clk(clk),
+      .a  (half_im_q),
+      .b  (half_im_q),
+      .y  (im_square)
   );
 
-  ok_fp16_mul u_power_square (
-      .a(half_power_q),
-      .b(half_power_q),
-      .y(power_square)
+  ok_detect_fp16_mul u_power_square (
+      .clk(clk),
+      .a  (half_power_q),
+      .b  (half_power_q),
+      .y  (power_square)
   );
 
   always_ff @(posedge clk) begin
@@ -126,16 +134,18 @@ module ok_detect_metric
   end
 
   // |2P|^2 against thr * R^2
-  ok_fp16_add u_corr_energy (
-      .a(re_square_q),
-      .b(im_square_q),
-      .y(corr_energy)
+  ok_detect_fp16_add u_corr_energy (
+      .clk(clk),
+      .a  (re_square_q),
+      .b  (im_square_q),
+      .y  (corr_energy)
   );
 
-  ok_fp16_mul u_bound (
-      .a(threshold),
-      .b(power_square_q),
-      .y(bound)
+  ok_detect_fp16_mul u_bound (
+      .clk(clk),
+      .a  (threshold),
+      .b  (power_square_q),
+      .y  (bound)
   );
 
   always_ff @(posedge clk) begin

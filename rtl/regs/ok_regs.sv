@@ -391,6 +391,7 @@ module ok_regs
       .burst_close(status.burst_close),
       .burst_close_bank(status.burst_close_bank),
       .detector_busy(status.detector_busy),
+      .detector_deciding(status.detector_deciding),
       .state(state),
       .open_count(open_count),
       .active_bank(active_bank),

@@ -98,7 +98,7 @@ module ok_regs_commit
     broken[11] = mode.nsym == '0;
     broken[12] = mode.avg_weight > AVG_WEIGHT_W'(AVG_WEIGHT_MAX);
     broken[13] = mode.lts_used == '0 || SIZE_W'(mode.lts_used) > size;
-    broken[14] = mode.rise_dwell == '0 || mode.fall_dwell == '0;
+    broken[14] = mode.rise_dwell == '0 || mode.fall_dwell == '0 || mode.fall_timeout == '0;
   end
 
   // results, held until the next commit

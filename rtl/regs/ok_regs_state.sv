@@ -14,6 +14,7 @@ module ok_regs_state
     input  logic                                burst_close,
     input  logic                                burst_close_bank,
     input  logic                                detector_busy,
+    input  logic                                detector_deciding,
     output bank_state_e [1:0]                   state,
     output logic        [1:0][OPEN_COUNT_W-1:0] open_count,
     output logic                                active_bank,
@@ -60,8 +61,9 @@ module ok_regs_state
     end
   end
 
-  // a detection in this cycle was made on the old bank, so activation waits a cycle
-  assign boundary = soft_reset || (!detector_busy && !burst_open);
+  // the detector latches the active bank in its deciding cycle, one cycle ahead of
+  // burst_open and busy, so activation must also wait in that cycle
+  assign boundary = soft_reset || (!detector_busy && !detector_deciding && !burst_open);
   assign activate = boundary && committed != 2'b00;
   assign activate_bank = !committed[0];
 

@@ -347,6 +347,7 @@ uint32_t Model::rules(int bank) const {
   uint64_t w = OK_RX_FIELD_GET(r[OK_RX_BANK_AVG_WEIGHT / 4], OK_RX_BANK_AVG_WEIGHT_W);
   uint64_t rise = OK_RX_FIELD_GET(r[OK_RX_BANK_DET_DWELL / 4], OK_RX_BANK_DET_DWELL_RISE);
   uint64_t fall = OK_RX_FIELD_GET(r[OK_RX_BANK_DET_DWELL / 4], OK_RX_BANK_DET_DWELL_FALL);
+  uint64_t timeout = OK_RX_FIELD_GET(r[OK_RX_BANK_DET_TIMEOUT / 4], OK_RX_BANK_DET_TIMEOUT_VALUE);
 
   uint32_t broken = 0;
   if (!(log2n >= 6 && log2n <= 11)) broken |= OK_RX_RULE_LOG2N;
@@ -363,7 +364,7 @@ uint32_t Model::rules(int bank) const {
   if (!(nsym >= 1)) broken |= OK_RX_RULE_NSYM;
   if (!(w <= 5)) broken |= OK_RX_RULE_AVG_WEIGHT;
   if (!(lts_used >= 1 && lts_used <= n)) broken |= OK_RX_RULE_LTS_USED;
-  if (!(rise >= 1 && fall >= 1)) broken |= OK_RX_RULE_DWELL;
+  if (!(rise >= 1 && fall >= 1 && timeout >= 1)) broken |= OK_RX_RULE_DWELL;
   return broken;
 }
 
@@ -483,7 +484,7 @@ void Model::step(const ApbIn &apb, const StatusIn &st) {
   }
 
   // 4: activation
-  bool boundary = soft_reset || (!st.detector_busy && !st.burst_open);
+  bool boundary = soft_reset || (!st.detector_busy && !st.detector_deciding && !st.burst_open);
   int candidate = -1;
   if (next[0] == OK_RX_BANK_STATE_COMMITTED) {
     candidate = 0;

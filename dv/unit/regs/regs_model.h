@@ -35,6 +35,7 @@ struct StatusIn {
   bool burst_open = false;
   int burst_open_bank = 0;
   bool detector_busy = false;
+  bool detector_deciding = false;
   bool coarse_valid = false;
   uint32_t coarse_freq = 0;
   bool fine_valid = false;

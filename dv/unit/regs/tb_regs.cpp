@@ -90,6 +90,7 @@ class Bench {
   uint64_t stat_pslverr = 0;
   uint64_t stat_soft_reset_cycles = 0;
   uint64_t stat_open_close = 0;
+  uint64_t stat_deciding_waits = 0;
 
   // last completed transfer
   uint32_t last_rdata = 0;
@@ -131,6 +132,7 @@ class Bench {
     inflight_.clear();
     port_checks_.clear();
     detector_busy_ = false;
+    deciding_ = false;
     dut_->rst_n = 0;
     dut_->lts_rd_en = 0;
     dut_->list_rd_en = 0;
@@ -166,6 +168,9 @@ class Bench {
     }
     if (dut_->soft_reset) stat_soft_reset_cycles++;
     if (status.burst_open && status.burst_close) stat_open_close++;
+    if (status.detector_deciding && (model.state[0] == OK_RX_BANK_STATE_COMMITTED ||
+                                     model.state[1] == OK_RX_BANK_STATE_COMMITTED))
+      stat_deciding_waits++;
     soft_reset_before_ = dut_->soft_reset;
     clock_high();
   }
@@ -242,6 +247,8 @@ class Bench {
   ApbIn apb_;
   bool access_done_ = false;
   bool detector_busy_ = false;
+  bool deciding_ = false;
+  int deciding_bank_ = 0;
   uint64_t detector_release_ = 0;
   uint8_t burst_id_ = 0;
   bool soft_reset_before_ = false;
@@ -302,6 +309,7 @@ class Bench {
     dut_->burst_open_bank = s.burst_open_bank;
     dut_->burst_open_id = 0;
     dut_->detector_busy = s.detector_busy;
+    dut_->detector_deciding = s.detector_deciding;
     dut_->coarse_valid = s.coarse_valid;
     dut_->coarse_freq = s.coarse_freq;
     dut_->fine_valid = s.fine_valid;
@@ -331,6 +339,7 @@ class Bench {
     if (held) {
       inflight_.clear();
       detector_busy_ = false;
+      deciding_ = false;
     }
     if (!auto_datapath) {
       s.detector_busy = manual_busy;
@@ -338,14 +347,20 @@ class Bench {
     }
     s.detector_busy = detector_busy_;
     if (!held) {
-      if (!detector_busy_ && dut_->active_valid && rng_.chance(detect_rate)) {
+      // like the detector, decide in one cycle on the bank active then, and open in the next
+      if (deciding_) {
+        deciding_ = false;
         s.burst_open = true;
-        s.burst_open_bank = dut_->active_bank;
+        s.burst_open_bank = deciding_bank_;
         s.detector_busy = rng_.below(2);
         detector_busy_ = true;
         detector_release_ = cycle + hold_min + rng_.below(hold_max - hold_min + 1);
         inflight_.push_back(
             {s.burst_open_bank, burst_id_++, cycle + close_min + rng_.below(close_max - close_min + 1)});
+      } else if (!detector_busy_ && dut_->active_valid && rng_.chance(detect_rate)) {
+        s.detector_deciding = true;
+        deciding_ = true;
+        deciding_bank_ = dut_->active_bank;
       } else if (detector_busy_ && cycle >= detector_release_) {
         detector_busy_ = false;
       }
@@ -550,6 +565,7 @@ struct Config {
   uint32_t avg_weight = 0;
   uint32_t rise = 8;
   uint32_t fall = 8;
+  uint32_t timeout = 600;
 };
 
 void write_config(Bench &bench, int bank, const Config &c) {
@@ -572,6 +588,7 @@ void write_config(Bench &bench, int bank, const Config &c) {
   bench.write_ok(bank_addr(bank, OK_RX_BANK_DET_DWELL),
                  OK_RX_FIELD_PUT(OK_RX_BANK_DET_DWELL_RISE, c.rise) |
                      OK_RX_FIELD_PUT(OK_RX_BANK_DET_DWELL_FALL, c.fall));
+  bench.write_ok(bank_addr(bank, OK_RX_BANK_DET_TIMEOUT), c.timeout);
 }
 
 uint32_t bank_state(Bench &bench, int bank) {
@@ -816,6 +833,7 @@ void test_commit_rules(Bench &bench) {
       {"lts_used 65", [](Config &c) { c.lts_used = 65; }, OK_RX_RULE_LTS_USED},
       {"rise", [](Config &c) { c.rise = 0; }, OK_RX_RULE_DWELL},
       {"fall", [](Config &c) { c.fall = 0; }, OK_RX_RULE_DWELL},
+      {"timeout", [](Config &c) { c.timeout = 0; }, OK_RX_RULE_DWELL},
   };
   int bank = 1;
   for (const Case &test : cases) {
@@ -1022,6 +1040,117 @@ void test_bank_sequence(Bench &bench) {
   bench.idle(2);
   expect_state(bench, 1, OK_RX_BANK_STATE_ACTIVE, "bank 1 active");
   expect_state(bench, 0, OK_RX_BANK_STATE_FREE, "bank 0 free");
+}
+
+// the detector latches the active bank in its deciding cycle, one cycle ahead of burst_open
+void test_deciding(Bench &bench) {
+  bench.test_name = "deciding commit";
+  bench.auto_datapath = false;
+  bench.set_detector_busy(false);
+  bench.hard_reset(2);
+  write_config(bench, 0, Config());
+  commit(bench, 0);
+  expect_state(bench, 0, OK_RX_BANK_STATE_ACTIVE, "bank 0 active");
+  Config other;
+  other.repeat = 32;
+  write_config(bench, 1, other);
+
+  // commit of bank 1 completes in the deciding cycle
+  int step = 0;
+  bool commit_state_ok = false;
+  bench.hook = [&bench, &step, &commit_state_ok](StatusIn &s) {
+    if (step == 0 && bench.model.commit_busy && bench.model.commit_cycle == regs::kCommitCycles) {
+      s.detector_deciding = true;
+      step = 1;
+    } else if (step == 1) {
+      commit_state_ok = bench.model.state[1] == OK_RX_BANK_STATE_COMMITTED &&
+                        bench.model.active_bank == 0;
+      s.burst_open = true;
+      s.burst_open_bank = 0;
+      s.detector_busy = true;
+      bench.manual_busy = true;
+      step = 2;
+    }
+  };
+  bench.write_ok(OK_RX_COMMIT, 1);
+  bench.idle(40);
+  bench.hook = nullptr;
+  bench.expect(step == 2, "commit met the deciding cycle");
+  bench.expect(commit_state_ok, "bank 1 still COMMITTED when the burst opens on bank 0");
+  expect_state(bench, 0, OK_RX_BANK_STATE_ACTIVE, "bank 0 stays active through the burst");
+  expect_state(bench, 1, OK_RX_BANK_STATE_COMMITTED, "bank 1 waits for the re-arm");
+  bench.expect_eq(open_count(bench, 0), 1, "burst open on bank 0");
+
+  // re-arm, then the end marker frees bank 0
+  bench.set_detector_busy(false);
+  bench.idle(1);
+  expect_state(bench, 1, OK_RX_BANK_STATE_ACTIVE, "bank 1 active after the re-arm");
+  expect_state(bench, 0, OK_RX_BANK_STATE_DRAINING, "bank 0 draining");
+  bench.hook = [](StatusIn &s) {
+    s.burst_close = true;
+    s.burst_close_bank = 0;
+    s.burst_close_kind = OK_RX_END_KIND_DONE;
+  };
+  bench.idle(1);
+  bench.hook = nullptr;
+  expect_state(bench, 0, OK_RX_BANK_STATE_FREE, "bank 0 free");
+
+  // bank 0 committed during a burst on bank 1, and the next plateau is decided in the first
+  // cycle after the re-arm
+  bench.test_name = "deciding at re-arm";
+  step = 0;
+  bench.hook = [&step](StatusIn &s) {
+    if (step == 0) {
+      s.detector_deciding = true;
+    } else if (step == 1) {
+      s.burst_open = true;
+      s.burst_open_bank = 1;
+      s.detector_busy = true;
+    }
+    step++;
+  };
+  bench.idle(2);
+  bench.hook = nullptr;
+  bench.set_detector_busy(true);
+  write_config(bench, 0, Config());
+  commit(bench, 0);
+  expect_state(bench, 0, OK_RX_BANK_STATE_COMMITTED, "bank 0 waits");
+  bench.set_detector_busy(false);
+  step = 0;
+  bool rearm_state_ok = false;
+  bench.hook = [&bench, &step, &rearm_state_ok](StatusIn &s) {
+    if (step == 0) {
+      s.detector_deciding = true;
+    } else if (step == 1) {
+      rearm_state_ok = bench.model.state[0] == OK_RX_BANK_STATE_COMMITTED &&
+                       bench.model.active_bank == 1;
+      s.burst_open = true;
+      s.burst_open_bank = 1;
+      s.detector_busy = true;
+      bench.manual_busy = true;
+    }
+    step++;
+  };
+  bench.idle(2);
+  bench.hook = nullptr;
+  bench.expect(rearm_state_ok, "no activation in the deciding cycle after the re-arm");
+  expect_state(bench, 1, OK_RX_BANK_STATE_ACTIVE, "bank 1 stays active");
+  expect_state(bench, 0, OK_RX_BANK_STATE_COMMITTED, "bank 0 waits for the next re-arm");
+  bench.expect_eq(open_count(bench, 1), 2, "both bursts open on bank 1");
+  bench.set_detector_busy(false);
+  bench.idle(1);
+  expect_state(bench, 0, OK_RX_BANK_STATE_ACTIVE, "bank 0 active at the next re-arm");
+  expect_state(bench, 1, OK_RX_BANK_STATE_DRAINING, "bank 1 draining");
+  for (int burst = 0; burst < 2; burst++) {
+    bench.hook = [](StatusIn &s) {
+      s.burst_close = true;
+      s.burst_close_bank = 1;
+      s.burst_close_kind = OK_RX_END_KIND_DONE;
+    };
+    bench.idle(1);
+  }
+  bench.hook = nullptr;
+  expect_state(bench, 1, OK_RX_BANK_STATE_FREE, "bank 1 free");
 }
 
 void test_write_after_commit(Bench &bench) {
@@ -1271,9 +1400,10 @@ void test_random(Bench &bench, uint64_t cycles) {
       const uint32_t offsets[] = {OK_RX_BANK_MODE,   OK_RX_BANK_GUARD,  OK_RX_BANK_REPEAT,
                                   OK_RX_BANK_NSYM,   OK_RX_BANK_NDATA,  OK_RX_BANK_NPILOT,
                                   OK_RX_BANK_LTS_USED, OK_RX_BANK_SYNC, OK_RX_BANK_BACKOFF,
-                                  OK_RX_BANK_DET_DWELL, OK_RX_BANK_LTS_REF + 8,
-                                  OK_RX_BANK_SYNC_CHIPS + 28, OK_RX_BANK_REPEAT_RECIP};
-      uint32_t offset = offsets[rng.below(13)];
+                                  OK_RX_BANK_DET_DWELL, OK_RX_BANK_DET_TIMEOUT,
+                                  OK_RX_BANK_LTS_REF + 8, OK_RX_BANK_SYNC_CHIPS + 28,
+                                  OK_RX_BANK_REPEAT_RECIP};
+      uint32_t offset = offsets[rng.below(14)];
       uint32_t value = rng.u32();
       // mostly legal values so that some commits pass
       if (offset == OK_RX_BANK_MODE && rng.below(4)) value = 6 + rng.below(6);
@@ -1285,6 +1415,7 @@ void test_random(Bench &bench, uint64_t cycles) {
       if (offset == OK_RX_BANK_NPILOT && rng.below(4)) value = rng.below(4);
       if ((offset == OK_RX_BANK_SYNC || offset == OK_RX_BANK_BACKOFF) && rng.below(4)) value = 0;
       if (offset == OK_RX_BANK_DET_DWELL && rng.below(4)) value = 0x00010001;
+      if (offset == OK_RX_BANK_DET_TIMEOUT && rng.below(4)) value = 1 + rng.below(4);
       bench.write(bank_addr(bank, offset), value, rng.below(8) ? 0xF : rng.below(16));
     } else if (pick < 40) {
       const uint32_t bases[] = {OK_RX_BANK_LTS_VALUES, OK_RX_BANK_DATA_LIST,
@@ -1349,6 +1480,9 @@ void report_traffic(Bench &bench) {
   bench.expect(bench.stat_frees > 4, "draining banks freed");
   bench.expect(bench.stat_soft_reset_cycles > 100, "soft reset exercised");
   bench.expect(bench.port_checks_done > 20000, "datapath reads checked");
+  printf("activations held off by a deciding cycle %llu\n",
+         static_cast<unsigned long long>(bench.stat_deciding_waits));
+  bench.expect(bench.stat_deciding_waits > 0, "activation held off by a deciding cycle");
 }
 
 }  // namespace
@@ -1373,6 +1507,7 @@ int main(int argc, char **argv) {
   test_write_after_commit(*bench);
   test_recip(*bench);
   test_bank_sequence(*bench);
+  test_deciding(*bench);
   test_soft_reset(*bench);
   test_interrupts(*bench);
   test_tables(*bench);

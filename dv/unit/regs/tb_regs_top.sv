@@ -26,6 +26,7 @@ module tb_regs_top
     input logic burst_open_bank,
     input logic [7:0] burst_open_id,
     input logic detector_busy,
+    input logic detector_deciding,
     input logic coarse_valid,
     input logic [31:0] coarse_freq,
     input logic fine_valid,
@@ -97,6 +98,7 @@ module tb_regs_top
   assign status.burst_open_bank = burst_open_bank;
   assign status.burst_open_id = burst_open_id;
   assign status.detector_busy = detector_busy;
+  assign status.detector_deciding = detector_deciding;
   assign status.coarse_valid = coarse_valid;
   assign status.coarse_freq = coarse_freq;
   assign status.fine_valid = fine_valid;
