@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+"""Compare the RTL's equalized EVM with the double-precision model on the same samples.
+
+The run folder holds bursts.json (burst placement, mode and transmitted points),
+samples.i16 (accepted ADC sample pairs, i0 q0 i1 q1 as int16) and rtl_symbols.txt
+(burst id, symbol, entry, I, Q of every equalized data subcarrier, 1.0 = 4096).
+"""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import ok_float_rx  # noqa: E402
+
+EQ_ONE = 4096.0
+
+
+def load(folder):
+    bursts = json.loads((folder / "bursts.json").read_text())
+    raw = np.fromfile(folder / "samples.i16", dtype=np.int16).reshape(-1, 4).astype(float)
+    rx = np.stack([raw[:, 0] + 1j * raw[:, 1], raw[:, 2] + 1j * raw[:, 3]])
+    rtl = {}
+    order = []
+    text = (folder / "rtl_symbols.txt").read_text().split("\n")
+    for line in text:
+        if not line.strip():
+            continue
+        burst_id, symbol, entry, re, im = (int(v) for v in line.split())
+        if burst_id not in rtl:
+            rtl[burst_id] = {}
+            order.append(burst_id)
+        rtl[burst_id].setdefault(symbol, {})[entry] = (re + 1j * im) / EQ_ONE
+    return bursts, rx, rtl, order
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folder", type=Path)
+    parser.add_argument("--gap-db", type=float, default=0.5)
+    args = parser.parse_args()
+
+    bursts, rx, rtl, order = load(args.folder)
+    if len(order) != len(bursts):
+        print(f"FAIL evm: {len(bursts)} bursts sent, RTL equalized {len(order)}")
+        return 1
+
+    float_error = rtl_error = energy = 0.0
+    count = 0
+    for number, record in enumerate(bursts):
+        mode = ok_float_rx.Mode(record)
+        points = np.array(record["points_re"]) + 1j * np.array(record["points_im"])
+        start = record["start"]
+        sts_length = mode.repeat * record["sts_repeats"]
+        result = ok_float_rx.receive(rx, mode, max(0, start - 64), start + sts_length + 2 * mode.repeat + 64)
+        if result is None:
+            print(f"FAIL evm: float model missed burst {number}")
+            return 1
+        symbols = rtl[order[number]]
+        got = np.zeros_like(points)
+        for m in range(mode.nsym):
+            if m not in symbols or len(symbols[m]) != points.shape[1]:
+                print(f"FAIL evm: burst {number} symbol {m} incomplete at the equalizer")
+                return 1
+            got[m] = [symbols[m][e] for e in range(points.shape[1])]
+        float_error += np.sum(np.abs(result - points) ** 2)
+        rtl_error += np.sum(np.abs(got - points) ** 2)
+        energy += np.sum(np.abs(points) ** 2)
+        count += points.size
+
+    float_db = 10 * np.log10(float_error / energy)
+    rtl_db = 10 * np.log10(rtl_error / energy)
+    print(f"MEASURE evm_float_db {float_db:.2f}")
+    print(f"MEASURE evm_rtl_db {rtl_db:.2f}")
+    print(f"MEASURE evm_gap_db {rtl_db - float_db:.2f}")
+    print(f"evm over {len(bursts)} bursts, {count} subcarriers")
+    if rtl_db > float_db + args.gap_db:
+        print(f"FAIL evm: RTL {rtl_db:.2f} dB is more than {args.gap_db} dB above the model's {float_db:.2f} dB")
+        return 1
+    print("PASS evm")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

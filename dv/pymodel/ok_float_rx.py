@@ -1,0 +1,138 @@
+"""Double-precision model of the receive chain, used to bound the RTL's errors."""
+
+import numpy as np
+
+
+class Mode:
+    def __init__(self, record):
+        self.log2n = record["log2n"]
+        self.n = 1 << self.log2n
+        self.guard = record["guard"]
+        self.repeat = record["repeat"]
+        self.nsym = record["nsym"]
+        self.two_ant = bool(record["two_ant"])
+        self.backoff = record.get("backoff", 0)
+        self.threshold = record.get("threshold", 0.5)
+        self.rise = record.get("rise", 16)
+        self.fall = record.get("fall", 8)
+        self.first_path_ratio = record.get("first_path_ratio", 0.5)
+        self.first_path_span = record.get("first_path_span", 8)
+        self.data_bins = np.array(record["data_bins"], dtype=int)
+        self.pilot_bins = np.array(record["pilot_bins"], dtype=int)
+        self.pilot_values = np.where(np.array(record["pilot_negative"], dtype=bool), -1.0, 1.0)
+        lts = np.array(record["lts"], dtype=float)
+        self.lts = lts[:, 0] + 1j * lts[:, 1]
+        scale = 1.0 / np.sqrt(len(self.data_bins) + len(self.pilot_bins))
+        self.lts_time = np.fft.ifft(self.lts) * self.n * scale
+
+    def freq(self, bins):
+        """Signed frequency index of FFT bins."""
+        bins = np.asarray(bins)
+        return np.where(bins < self.n // 2, bins, bins - self.n)
+
+
+def combine(h, y, bins):
+    """Maximal-ratio combination of the antennas, normalized to the channel gain."""
+    numerator = np.sum(np.conj(h[:, bins]) * y[:, bins], axis=0)
+    return numerator / np.sum(np.abs(h[:, bins]) ** 2, axis=0)
+
+
+def detect(rx, mode, start, stop):
+    """Delay-and-correlate plateau: detection index, fall index and the plateau correlations, or None."""
+    d = mode.repeat
+    segment = rx[:, start:stop]
+    product = segment[:, d:] * np.conj(segment[:, :-d])
+    energy = np.abs(segment[:, d:]) ** 2
+    kernel = np.ones(d)
+    p = sum(np.convolve(product[a], kernel)[d - 1:len(product[a])] for a in range(len(rx)))
+    r = sum(np.convolve(energy[a], kernel)[d - 1:len(energy[a])] for a in range(len(rx)))
+    metric = np.abs(p) ** 2 / np.maximum(r, 1e-30) ** 2
+    above = metric >= mode.threshold
+    offset = start + 2 * d - 1
+    run = 0
+    detection = None
+    for i, flag in enumerate(above):
+        run = run + 1 if flag else 0
+        if run >= mode.rise:
+            detection = i
+            break
+    if detection is None:
+        return None
+    run = 0
+    for i in range(detection, len(above)):
+        run = run + 1 if not above[i] else 0
+        if run >= mode.fall:
+            return detection + offset, i + offset, p[detection:i]
+    return None
+
+
+def receive(rx, mode, search_start, search_stop):
+    """Return the equalized data subcarriers of one burst, shape (nsym, ndata)."""
+    n, g, d = mode.n, mode.guard, mode.repeat
+    antennas = 2 if mode.two_ant else 1
+    rx = rx[:antennas]
+    found = detect(rx, mode, search_start, search_stop)
+    if found is None:
+        return None
+    _, fall, plateau = found
+
+    # coarse frequency, turns per sample
+    coarse = np.angle(np.sum(plateau)) / (2 * np.pi * d)
+    index = np.arange(rx.shape[1])
+    rotated = rx * np.exp(-2j * np.pi * coarse * index)
+
+    # LTS timing and first path
+    first = fall - d - mode.fall
+    # the correlator reference is sign-quantized, as loaded into LTS_REF
+    start = mode.lts_time[np.arange(64) % n]
+    reference = np.where(start.real < 0, -1.0, 1.0) + 1j * np.where(start.imag < 0, -1.0, 1.0)
+    magnitude = np.zeros(n)
+    for c in range(n):
+        window = rotated[:, first + c:first + c + 64]
+        magnitude[c] = np.sum(np.abs(window @ np.conj(reference)) ** 2)
+    peak = int(np.argmax(magnitude))
+    s1 = peak
+    for c in range(max(0, peak - mode.first_path_span), peak):
+        if magnitude[c] >= mode.first_path_ratio * magnitude[peak]:
+            s1 = c
+            break
+    s1 += first
+
+    # fine frequency from the lag-N product over copy 2
+    copy2 = rotated[:, s1 + n:s1 + 2 * n]
+    copy1 = rotated[:, s1:s1 + n]
+    fine = np.angle(np.sum(copy2 * np.conj(copy1))) / (2 * np.pi * n)
+    rotated = rx * np.exp(-2j * np.pi * (coarse + fine) * index)
+
+    # least squares on each copy, averaged
+    used = np.abs(mode.lts) > 0
+    start1 = s1 - mode.backoff
+    y1 = np.fft.fft(rotated[:, start1:start1 + n], axis=1)
+    y2 = np.fft.fft(rotated[:, start1 + n:start1 + 2 * n], axis=1)
+    h = np.zeros((antennas, n), dtype=complex)
+    h[:, used] = (y1[:, used] + y2[:, used]) / 2 / mode.lts[used]
+
+    out = []
+    for m in range(mode.nsym):
+        begin = s1 + 2 * n + m * (n + g) + g - mode.backoff
+        y = np.fft.fft(rotated[:, begin:begin + n], axis=1)
+
+        # common phase and slope from the equalized pilots, neighbours in list order
+        pb = mode.pilot_bins
+        pilots = combine(h, y, pb) * mode.pilot_values
+        cpe = slope = 0.0
+        if len(pb):
+            cpe = np.angle(np.sum(pilots))
+        if len(pb) >= 2 and mode.freq(pb[-1]) != mode.freq(pb[0]):
+            neighbours = np.sum(pilots[1:] * np.conj(pilots[:-1]))
+            slope = np.angle(neighbours) * (len(pb) - 1) / (mode.freq(pb[-1]) - mode.freq(pb[0]))
+            cpe -= slope * np.mean(mode.freq(pb))
+
+        db = mode.data_bins
+        out.append(combine(h, y, db) * np.exp(-1j * (cpe + slope * mode.freq(db))))
+    return np.array(out)
+
+
+def evm_db(received, reference):
+    error = np.mean(np.abs(received - reference) ** 2)
+    return 10 * np.log10(error / np.mean(np.abs(reference) ** 2))

@@ -1,0 +1,237 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vok_ofdm_rx.h"
+#include "tb_record.h"
+#include "tb_signal.h"
+
+#ifdef TB_MODEL
+#include "../model/ok_model.h"
+#endif
+
+namespace tb {
+
+uint16_t to_half(double value);
+
+// receiver settings written to a bank next to the burst mode
+struct RxConfig : RxSettings {
+  uint32_t min_power = 4096;
+  int timeout = 2000;
+  uint32_t peak_quality = 0x0400;
+  int first_path_ratio_u8 = 128;
+  int llr_scale = 0x100;
+};
+
+class Env;
+
+class ApbMaster {
+ public:
+  explicit ApbMaster(Env &env) : env_(env) {}
+  uint32_t read(uint32_t addr, bool *error = nullptr);
+  bool write(uint32_t addr, uint32_t data, uint32_t strobes = 0xF);
+  long transfers = 0;
+
+ private:
+  uint32_t transfer(uint32_t addr, bool write, uint32_t data, uint32_t strobes, bool *error);
+  Env &env_;
+};
+
+struct OutBeat {
+  uint64_t data;
+  uint8_t keep;
+  bool last;
+  uint32_t user;
+  uint64_t cycle;
+};
+
+enum class Backpressure { kNone, kRandom, kLong, kHold };
+
+class AxisSink {
+ public:
+  AxisSink(const std::string &name, uint64_t seed) : rng_(name, seed) {}
+  void set_policy(Backpressure policy, double ready_ratio = 0.5) {
+    policy_ = policy;
+    ready_ratio_ = ready_ratio;
+  }
+  void drive(Vok_ofdm_rx &top);
+  void observe(Vok_ofdm_rx &top, uint64_t cycle);
+  std::deque<OutBeat> beats;
+  long protocol_errors = 0;
+  long valid_in_reset = 0;
+
+ private:
+  Rng rng_;
+  Backpressure policy_ = Backpressure::kNone;
+  double ready_ratio_ = 0.5;
+  int run_ = 0;
+  bool ready_ = true;
+  bool pending_ = false;
+  bool in_reset_ = false;
+  OutBeat held_{};
+};
+
+// drives the ADC pairs from a Stream through the RF model, one pair per period
+class SampleSource {
+ public:
+  explicit SampleSource(Env &env) : env_(env) {}
+  void attach(const Stream *stream) { stream_ = stream; }
+  void drive(Vok_ofdm_rx &top, uint64_t cycle);
+  void observe(Vok_ofdm_rx &top, uint64_t cycle, bool in_reset);
+  size_t position() const { return position_; }
+  bool done() const { return stream_ == nullptr || position_ >= stream_->size(); }
+  void strobe_next_cycle() { force_ = true; }
+
+  int period = 4;
+  // injected faults: a lone strobe on either antenna or an early pair, at this rate per sample
+  double error_rate = 0.0;
+  long errors_injected = 0;
+  long accepted = 0;  // pairs accepted since the last reset, as the DUT counts them
+  std::vector<uint64_t> strobe_cycle;
+  RfAdc rf;
+  std::unique_ptr<SampleRecorder> recorder;
+  bool two_ant = true;
+
+ private:
+  Env &env_;
+  const Stream *stream_ = nullptr;
+  size_t position_ = 0;
+  int countdown_ = 0;
+  bool force_ = false;
+  bool driven_valid_ = false;
+  bool driven_error_ = false;
+  int driven_[4] = {0, 0, 0, 0};
+  long since_accept_ = 1000;
+};
+
+struct SymbolBeat {
+  int burst_id;
+  int symbol;
+  int re;
+  int im;
+  bool last;
+  uint64_t cycle;
+};
+
+struct BurstResult {
+  int burst_id = -1;
+  int matched = -1;  // index into the generated bursts
+  bool match_tried = false;
+  int symbols = 0;
+  bool last_seen = false;
+  int constellation = -1;
+  long bit_errors = 0;
+  long bits = 0;
+  int ndata = 0;
+  bool closed_out = false;
+  std::vector<long> symbol_errors;
+  uint64_t first_cycle = 0;
+};
+
+struct LatencyStats {
+  long count = 0;
+  uint64_t max_cycles = 0;
+  uint64_t max_symbol0 = 0;
+  uint64_t max_later = 0;
+  double sum = 0;
+};
+
+// checks the stream against the generated bursts (and the reference model when linked)
+class Scoreboard {
+ public:
+  explicit Scoreboard(Env &env) : env_(env) {}
+  void process(const OutBeat &beat);
+  void fail(const std::string &message);
+  bool mid_symbol() const { return !symbol_.empty(); }
+  void reset();
+  std::vector<PlacedBurst> *generated = nullptr;
+  std::vector<BurstResult> results;
+  LatencyStats latency;
+  bool measure_latency = false;
+  int backoff = 0;
+  long errors = 0;
+  long model_mismatches = 0;
+  long model_compared = 0;
+  long model_dropped = 0;
+  bool allow_model_resync = false;
+  long close_outs = 0;
+  bool allow_close_out = false;
+  double match_ber_limit = 0.25;
+  bool quiet_unmatched = false;  // low-SNR runs count payloads instead of failing them
+  long unmatched = 0;
+
+ private:
+  void end_symbol();
+  void match_burst(BurstResult &result);
+  Env &env_;
+  std::vector<OutBeat> symbol_;
+  std::vector<bool> taken_;
+  std::vector<std::vector<uint64_t>> pending_;  // symbols of the current burst until it is matched
+};
+
+class Env {
+ public:
+  Env(int argc, char **argv, const std::string &test);
+  ~Env();
+
+  void tick();
+  void run(uint64_t cycles);
+  void run_until_position(size_t position);
+  void hard_reset(int cycles);
+  void finish_checks();
+  void compare_symbols_with_model(bool partial_tail);
+  void compare_status_with_model();
+  void model_soft_reset_begin();
+  void model_soft_reset_end();
+  bool model_paused = false;
+  int finish();
+
+  void program_globals(const RxConfig &rx);
+  void program_bank(int bank, const BurstMode &mode, const RxConfig &rx);
+  bool commit(int bank);
+  bool wait_bank_state(int bank, uint32_t state, uint64_t timeout);
+  void check(bool condition, const std::string &message);
+
+  uint64_t plusarg(const std::string &name, uint64_t fallback) const;
+  double plusarg_double(const std::string &name, double fallback) const;
+  bool has_plusarg(const std::string &name) const;
+  Rng &misc_rng();
+
+  std::unique_ptr<Vok_ofdm_rx> top;
+  VerilatedContext *context;
+  uint64_t cycle = 0;
+  uint64_t watchdog = 0;
+  bool in_reset = false;
+  bool soft_reset = false;
+  uint64_t seed;
+  std::string test;
+  ApbMaster apb;
+  AxisSink sink;
+  SampleSource source;
+  Scoreboard scoreboard;
+  std::vector<SymbolBeat> symbol_beats;
+  std::vector<size_t> freeze_rises;  // stream position at each rising edge of gain_freeze
+  size_t symbol_beats_model_start = 0;
+  size_t symbols_compared = 0;
+  bool apb_active = false;
+  bool freeze_ = false;
+  bool apb_done = false;
+  uint32_t apb_rdata = 0;
+  bool apb_error = false;
+  long failures = 0;
+  std::vector<std::string> measures;
+#ifdef TB_MODEL
+  std::unique_ptr<okm::Receiver> model;
+#endif
+
+ private:
+  std::vector<std::string> args_;
+  Rng misc_rng_;
+};
+
+}  // namespace tb

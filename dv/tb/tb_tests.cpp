@@ -1,0 +1,738 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <map>
+
+#include "../../sw/ok_ofdm_rx_regs.h"
+#include "tb_env.h"
+#include "verilated.h"
+
+using namespace tb;
+
+namespace {
+
+uint32_t field(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
+
+struct Traffic {
+  std::vector<BurstMode> modes;  // one per burst
+  std::vector<int> gaps;         // samples of noise before each burst
+  int lead = 400;
+  int tail = 3000;
+};
+
+class Bench {
+ public:
+  Bench(Env &env) : env(env), rng(env.test + ".traffic", env.seed) {
+    spec.cfo = env.plusarg_double("cfo", 0.0);
+    spec.sco_ppm = env.plusarg_double("sco", 0.0);
+    rx.backoff = static_cast<int>(env.plusarg("backoff", 0));
+  }
+
+  BurstMode base_mode() {
+    BurstMode mode;
+    mode.layout = default_layout(static_cast<int>(env.plusarg("log2n", 6)), rng);
+    mode.constellation = static_cast<int>(env.plusarg("const", 4));
+    mode.guard = static_cast<int>(env.plusarg("guard", 16));
+    mode.repeat = static_cast<int>(env.plusarg("repeat", 16));
+    mode.nsym = static_cast<int>(env.plusarg("nsym", 8));
+    mode.sts_repeats = static_cast<int>(env.plusarg("sts", 10));
+    mode.two_ant = env.plusarg("antennas", 2) == 2;
+    return mode;
+  }
+
+  void build(const Traffic &traffic) {
+    size_t length = traffic.lead;
+    for (size_t b = 0; b < traffic.modes.size(); b++) {
+      length += traffic.gaps[b];
+      BurstMode mode = traffic.modes[b];
+      length += mode.sts_repeats * mode.repeat + mode.guard + 2 * mode.n() + mode.nsym * (mode.n() + mode.guard);
+    }
+    length += traffic.tail;
+    stream = std::make_unique<Stream>(length, spec);
+    sts_by_repeat.clear();
+    size_t position = traffic.lead;
+    for (size_t b = 0; b < traffic.modes.size(); b++) {
+      position += traffic.gaps[b];
+      const BurstMode &mode = traffic.modes[b];
+      if (!sts_by_repeat.count(mode.repeat)) sts_by_repeat[mode.repeat] = sts_pattern(mode.repeat, rng);
+      PlacedBurst placed;
+      placed.start = position;
+      placed.burst = make_burst(mode, sts_by_repeat[mode.repeat], rng);
+      if (cfo_limit > 0.0) {
+        cfos.push_back((2.0 * rng.uniform() - 1.0) * cfo_limit);
+        stream->add_burst(placed.burst, position, rng, cfos.back());
+      } else {
+        stream->add_burst(placed.burst, position, rng);
+      }
+      position += placed.burst.tx.size();
+      bursts.push_back(std::move(placed));
+    }
+    stream->add_noise(rng);
+    env.scoreboard.generated = &bursts;
+    env.scoreboard.backoff = rx.backoff;
+  }
+
+  // reset, program bank 0 and start the samples
+  void start(const BurstMode &mode) {
+    env.hard_reset(8);
+    uint32_t id = env.apb.read(OK_RX_ID);
+    env.check(id == OK_RX_ID_RESET, "ID after reset");
+    env.program_globals(rx);
+    env.program_bank(0, mode, rx);
+    env.commit(0);
+    env.check(env.wait_bank_state(0, OK_RX_BANK_STATE_ACTIVE, 2000), "bank 0 never became ACTIVE");
+    env.source.two_ant = mode.two_ant;
+    env.source.attach(stream.get());
+    std::printf("samples start at cycle %llu, bursts at", static_cast<unsigned long long>(env.cycle));
+    for (size_t b = 0; b < bursts.size() && b < 12; b++) std::printf(" %zu", bursts[b].start);
+    std::printf("\n");
+  }
+
+  void drain(uint64_t cycles) {
+    while (!env.source.done()) env.tick();
+    env.run(cycles);
+    env.compare_status_with_model();
+  }
+
+  uint32_t read(uint32_t addr) { return env.apb.read(addr); }
+
+  // every sent burst complete, in order, with few bit errors
+  void check_all_received(double ber_limit, bool check_counters = true) {
+    auto &results = env.scoreboard.results;
+    size_t complete = 0;
+    long bits = 0, wrong = 0;
+    for (const auto &result : results) {
+      if (result.matched >= 0 && result.last_seen &&
+          result.symbols == bursts[result.matched].burst.mode.nsym) {
+        complete++;
+      }
+      bits += result.bits;
+      wrong += result.bit_errors;
+    }
+    env.check(complete == bursts.size(),
+              "bursts received complete: " + std::to_string(complete) + " of " + std::to_string(bursts.size()));
+    if (complete != bursts.size()) report();
+    double ber = bits ? static_cast<double>(wrong) / bits : 1.0;
+    char text[96];
+    std::snprintf(text, sizeof(text), "ber %.3g over %ld bits", ber, bits);
+    std::printf("%s\n", text);
+    env.check(ber <= ber_limit, std::string("hard-decision ") + text);
+    for (size_t i = 1; i < results.size(); i++) {
+      if (results[i].matched >= 0 && results[i - 1].matched >= 0) {
+        env.check(results[i].matched > results[i - 1].matched, "bursts left out of order");
+      }
+    }
+    if (!check_counters) return;
+    uint32_t detect = read(OK_RX_DETECT_COUNT);
+    uint32_t done = read(OK_RX_DONE_COUNT);
+    env.check(done == complete, "DONE_COUNT " + std::to_string(done) + ", stream completed " + std::to_string(complete));
+    env.check(read(OK_RX_ABORT_COUNT) == 0, "ABORT_COUNT not zero");
+    if (detect == bursts.size()) {
+      for (size_t i = 0; i < results.size(); i++) {
+        env.check(results[i].burst_id == static_cast<int>(i & 0xFF), "burst id of burst " + std::to_string(i));
+      }
+    }
+  }
+
+  void report() {
+    for (const auto &result : env.scoreboard.results) {
+      std::printf("  burst id %d matched %d symbols %d last %d constellation %d bit errors %ld of %ld\n",
+                  result.burst_id, result.matched, result.symbols, result.last_seen, result.constellation,
+                  result.bit_errors, result.bits);
+    }
+    std::printf("  DETECT_COUNT %u REJECT_COUNT %u DONE_COUNT %u ABORT_COUNT %u LAST_BURST 0x%08x\n",
+                read(OK_RX_DETECT_COUNT), read(OK_RX_REJECT_COUNT), read(OK_RX_DONE_COUNT), read(OK_RX_ABORT_COUNT),
+                read(OK_RX_LAST_BURST));
+  }
+
+  void check_last_burst(int burst_id, uint32_t end_kind, int symbols, int bank) {
+    uint32_t last = read(OK_RX_LAST_BURST);
+    char text[160];
+    std::snprintf(text, sizeof(text), "LAST_BURST 0x%08x, expected id %d kind %u symbols %d bank %d", last, burst_id,
+                  end_kind, symbols, bank);
+    env.check(field(last, OK_RX_LAST_BURST_BURST_ID_MASK, OK_RX_LAST_BURST_BURST_ID_SHIFT) ==
+                      static_cast<uint32_t>(burst_id) &&
+                  field(last, OK_RX_LAST_BURST_END_KIND_MASK, OK_RX_LAST_BURST_END_KIND_SHIFT) == end_kind &&
+                  field(last, OK_RX_LAST_BURST_SYMBOLS_MASK, OK_RX_LAST_BURST_SYMBOLS_SHIFT) ==
+                      static_cast<uint32_t>(symbols) &&
+                  field(last, OK_RX_LAST_BURST_BANK_MASK, OK_RX_LAST_BURST_BANK_SHIFT) == static_cast<uint32_t>(bank),
+              text);
+  }
+
+  // S1 is the first sample of LTS copy 1, counted from the first sample accepted after the last reset
+  void check_first_path(size_t burst, size_t reset_position, int tolerance) {
+    uint32_t first_path = read(OK_RX_FIRST_PATH);
+    long expected = static_cast<long>(bursts[burst].start + bursts[burst].burst.lts_start - reset_position);
+    long delta = static_cast<int32_t>(first_path - static_cast<uint32_t>(expected));
+    long model_value = -1;
+#ifdef TB_MODEL
+    if (env.model) model_value = env.model->apb_read(OK_RX_FIRST_PATH);
+#endif
+    char text[160];
+    std::snprintf(text, sizeof(text), "FIRST_PATH %u, expected %ld (+%d), reference model %ld", first_path, expected,
+                  tolerance, model_value);
+    env.check(delta >= 0 && delta <= tolerance, text);
+  }
+
+  Env &env;
+  Rng rng;
+  RxConfig rx;
+  ChannelSpec spec;
+  std::vector<PlacedBurst> bursts;
+  std::unique_ptr<Stream> stream;
+  std::map<int, std::vector<cd>> sts_by_repeat;
+  double cfo_limit = 0.0;  // per-burst offsets drawn from +-cfo_limit subcarriers when set
+  std::vector<double> cfos;
+};
+
+Traffic repeat_traffic(const BurstMode &mode, int count, int gap_min, int gap_max, Rng &rng) {
+  Traffic traffic;
+  for (int i = 0; i < count; i++) {
+    traffic.modes.push_back(mode);
+    traffic.gaps.push_back(i == 0 ? 0 : gap_min + rng.below(gap_max - gap_min + 1));
+  }
+  return traffic;
+}
+
+// coarse bound for faded subcarriers at high SNR, a wrong map or order gives about 0.5
+double ber_limit_for(int constellation) { return constellation >= 4 ? 5e-2 : constellation == 3 ? 1e-2 : 2e-3; }
+
+// single bursts of one constellation at high SNR
+int test_single(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = env.plusarg_double("snr", 35.0);
+  bench.spec.taps = static_cast<int>(env.plusarg("taps", 4));
+  BurstMode mode = bench.base_mode();
+  int count = static_cast<int>(env.plusarg("bursts", 3));
+  bench.build(repeat_traffic(mode, count, 300, 600, bench.rng));
+  bench.start(mode);
+  bench.drain(6000);
+  bench.check_all_received(ber_limit_for(mode.constellation));
+
+  bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, mode.nsym, 0);
+  bench.check_first_path(count - 1, 0, bench.spec.taps - 1);
+  uint32_t irq_status = bench.read(OK_RX_IRQ_STATUS);
+  env.check((irq_status & (OK_RX_IRQ_BURST_DONE | OK_RX_IRQ_COMMIT_APPLIED)) ==
+                (OK_RX_IRQ_BURST_DONE | OK_RX_IRQ_COMMIT_APPLIED),
+            "IRQ_STATUS lacks BURST_DONE or COMMIT_APPLIED");
+  env.check(env.top->irq == 1, "irq low with enabled status bits set");
+  env.check(bench.read(OK_RX_REJECT_COUNT) == 0, "REJECT_COUNT not zero");
+
+  // W1C, then the pin follows
+  env.apb.write(OK_RX_IRQ_STATUS, OK_RX_IRQ_ALL);
+  env.check(bench.read(OK_RX_IRQ_STATUS) == 0, "IRQ_STATUS not cleared by W1C");
+  env.run(2);
+  env.check(env.top->irq == 0, "irq high after clearing IRQ_STATUS");
+
+  // gain status mirrors the port
+  if (!env.has_plusarg("gain")) return 0;
+  uint32_t gain = bench.read(OK_RX_GAIN);
+  char text[96];
+  std::snprintf(text, sizeof(text), "GAIN 0x%08x, port gain_index %u freeze %u", gain, env.top->gain_index,
+                env.top->gain_freeze);
+  env.check(field(gain, OK_RX_GAIN_INDEX_MASK, OK_RX_GAIN_INDEX_SHIFT) == env.top->gain_index &&
+                field(gain, OK_RX_GAIN_FREEZE_MASK, OK_RX_GAIN_FREEZE_SHIFT) == env.top->gain_freeze,
+            text);
+  return 0;
+}
+
+// back-to-back bursts, or each new burst starting in the tail of the last
+int test_back_to_back(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 35.0;
+  BurstMode mode = bench.base_mode();
+  bool tail = env.has_plusarg("tail");
+  int count = static_cast<int>(env.plusarg("bursts", 8));
+  bench.build(tail ? repeat_traffic(mode, count, 0, 0, bench.rng) : repeat_traffic(mode, count, 0, 120, bench.rng));
+  bench.start(mode);
+  bench.drain(8000);
+  bench.check_all_received(ber_limit_for(mode.constellation));
+  bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, mode.nsym, 0);
+  return 0;
+}
+
+int test_backpressure(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 35.0;
+  BurstMode mode = bench.base_mode();
+  bool long_holds = env.has_plusarg("long");
+  env.sink.set_policy(long_holds ? Backpressure::kLong : Backpressure::kRandom,
+                      env.plusarg_double("ready", 0.5));
+  int count = static_cast<int>(env.plusarg("bursts", 6));
+  bench.build(repeat_traffic(mode, count, 100, 400, bench.rng));
+  bench.start(mode);
+  while (!env.source.done()) env.tick();
+  env.run(6000);
+  env.sink.set_policy(Backpressure::kNone);
+  env.run(6000);
+  bench.check_all_received(ber_limit_for(mode.constellation));
+  return 0;
+}
+
+// tready held low long enough that the ring overruns inside the first burst
+int test_overrun(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 35.0;
+  BurstMode mode = bench.base_mode();
+  mode.nsym = static_cast<int>(env.plusarg("nsym", 40));
+  int hold = static_cast<int>(env.plusarg("hold", 30000));
+  Traffic traffic = repeat_traffic(mode, 2, 0, 0, bench.rng);
+  traffic.gaps[1] = hold / 4 + 3000;
+  bench.build(traffic);
+  bench.start(mode);
+  env.scoreboard.allow_model_resync = true;
+
+  auto &results = env.scoreboard.results;
+  uint64_t limit = env.cycle + 200000;
+  while (results.empty() || results[0].symbols < 2) {
+    env.tick();
+    if (env.cycle > limit) break;
+  }
+  env.check(!results.empty(), "no output before the hold");
+  env.sink.set_policy(Backpressure::kHold);
+  env.run(hold);
+  env.sink.set_policy(Backpressure::kNone);
+  bench.drain(8000);
+
+  env.check(results.size() == 2, "bursts on the stream: " + std::to_string(results.size()) + ", expected 2");
+  if (results.size() >= 1) {
+    const BurstResult &aborted = results[0];
+    env.check(!aborted.last_seen && aborted.symbols < mode.nsym, "first burst was not cut short");
+    for (size_t s = 0; s < aborted.symbol_errors.size(); s++) {
+      // a poisoned symbol decodes to about half its bits wrong, a faded one to a few
+      env.check(aborted.symbol_errors[s] * 20 <= aborted.ndata * constellation_bits(mode.constellation),
+                "aborted burst symbol " + std::to_string(s) + " left with " + std::to_string(aborted.symbol_errors[s]) +
+                    " bit errors");
+    }
+    uint32_t info = bench.read(OK_RX_ABORT_INFO);
+    char text[128];
+    std::snprintf(text, sizeof(text), "ABORT_INFO 0x%08x, stream delivered %d symbols of burst %d", info,
+                  aborted.symbols, aborted.burst_id);
+    env.check(field(info, OK_RX_ABORT_INFO_BURST_ID_MASK, OK_RX_ABORT_INFO_BURST_ID_SHIFT) ==
+                      static_cast<uint32_t>(aborted.burst_id) &&
+                  field(info, OK_RX_ABORT_INFO_SYMBOLS_MASK, OK_RX_ABORT_INFO_SYMBOLS_SHIFT) ==
+                      static_cast<uint32_t>(aborted.symbols),
+              text);
+    env.measures.push_back("overrun_symbols_delivered " + std::to_string(aborted.symbols));
+  }
+  if (results.size() >= 2) {
+    env.check(results[1].last_seen && results[1].symbols == mode.nsym && results[1].matched == 1,
+              "burst after the abort incomplete");
+    env.check(results[1].bit_errors * 100 <= results[1].bits, "bit errors in the burst after the abort");
+  }
+  env.check(bench.read(OK_RX_ABORT_COUNT) == 1, "ABORT_COUNT not 1");
+  env.check(bench.read(OK_RX_DONE_COUNT) == 1, "DONE_COUNT not 1");
+  uint32_t irq_status = bench.read(OK_RX_IRQ_STATUS);
+  env.check(irq_status & OK_RX_IRQ_BURST_ABORTED, "BURST_ABORTED not set");
+  env.check(env.top->irq == 1, "irq low after an abort");
+  if (results.size() >= 2) bench.check_last_burst(results[1].burst_id, OK_RX_END_KIND_DONE, mode.nsym, 0);
+  return 0;
+}
+
+// rst_n or the soft reset in mid-traffic, then an access and a strobe in the first cycle after
+int test_reset(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 35.0;
+  bench.spec.taps = 1;
+  BurstMode mode = bench.base_mode();
+  bool soft = env.has_plusarg("soft");
+  Traffic traffic = repeat_traffic(mode, 4, 300, 300, bench.rng);
+  traffic.gaps[2] = 3000;
+  bench.build(traffic);
+  if (soft) env.sink.set_policy(Backpressure::kRandom, 0.3);
+  bench.start(mode);
+  env.scoreboard.allow_close_out = soft;
+
+  // wait for burst 1 to be part way out
+  auto &results = env.scoreboard.results;
+  uint64_t limit = env.cycle + 100000;
+  while (!(results.size() >= 2 && results[1].symbols >= 2 && env.scoreboard.mid_symbol()) && env.cycle < limit) {
+    env.tick();
+  }
+  env.check(env.cycle < limit, "burst 1 never reached the stream");
+  uint32_t detections = bench.read(OK_RX_DETECT_COUNT);
+
+  size_t reset_position;
+  if (soft) {
+    env.sink.set_policy(Backpressure::kHold);
+    env.check(env.apb.write(OK_RX_CTRL, OK_RX_CTRL_SOFT_RESET_MASK), "CTRL write");
+    env.run(40);
+    env.check(env.top->gain_freeze == 0, "gain_freeze high during the soft reset");
+    env.sink.set_policy(Backpressure::kNone);
+    env.run(60);
+    env.check(env.apb.write(OK_RX_CTRL, 0), "CTRL write");
+    env.check(!env.scoreboard.mid_symbol(), "partial symbol left open after the soft reset");
+  } else {
+    env.hard_reset(5);
+  }
+  // first cycle after the reset: a strobe and the setup phase of a read
+  reset_position = env.source.position();
+  env.source.strobe_next_cycle();
+  bool error = false;
+  uint32_t id = env.apb.read(OK_RX_ID, &error);
+  env.check(id == OK_RX_ID_RESET && !error, "ID read in the first cycle after the reset");
+  env.check(env.source.accepted >= 1, "strobe in the first cycle after the reset not counted");
+
+  uint32_t status = bench.read(OK_RX_BANK_STATUS);
+  if (soft) {
+    env.check(bench.read(OK_RX_DETECT_COUNT) == detections, "DETECT_COUNT changed by the soft reset");
+    env.check(field(status, OK_RX_BANK_STATUS_BANK0_STATE_MASK, OK_RX_BANK_STATUS_BANK0_STATE_SHIFT) ==
+                      OK_RX_BANK_STATE_ACTIVE &&
+                  (status & OK_RX_BANK_STATUS_ACTIVE_VALID_MASK) &&
+                  field(status, OK_RX_BANK_STATUS_BANK0_OPEN_MASK, OK_RX_BANK_STATUS_BANK0_OPEN_SHIFT) == 0,
+              "BANK_STATUS after the soft reset: " + std::to_string(status));
+    env.check(env.scoreboard.close_outs <= 1, "more than one close-out beat");
+  } else {
+    env.check(bench.read(OK_RX_DETECT_COUNT) == 0, "DETECT_COUNT not cleared by rst_n");
+    env.check((status & (OK_RX_BANK_STATUS_ACTIVE_VALID_MASK | OK_RX_BANK_STATUS_BANK0_STATE_MASK |
+                         OK_RX_BANK_STATUS_BANK1_STATE_MASK)) == 0,
+              "BANK_STATUS after rst_n: " + std::to_string(status));
+    env.program_globals(bench.rx);
+    env.program_bank(0, mode, bench.rx);
+    env.commit(0);
+    env.check(env.wait_bank_state(0, OK_RX_BANK_STATE_ACTIVE, 2000), "bank 0 never became ACTIVE");
+  }
+  env.check(env.source.position() < bench.bursts[2].start, "reprogramming ran into burst 2");
+
+  // bursts 2 and 3 must come through whole
+  bench.drain(6000);
+  int complete_after = 0;
+  for (const auto &result : results) {
+    if (result.matched >= 2 && result.last_seen && result.symbols == mode.nsym) complete_after++;
+  }
+  env.check(complete_after == 2, "bursts after the reset received: " + std::to_string(complete_after));
+  env.check(results.size() >= 4 && results[0].last_seen, "burst 0 incomplete");
+  // the soft reset may restart the burst count or not, rst_n must
+  if (!soft && !results.empty()) {
+    env.check(results.back().burst_id == 1, "burst id after rst_n " + std::to_string(results.back().burst_id));
+  }
+  bench.check_first_path(3, reset_position, 0);
+  return 0;
+}
+
+// bank 1 staged and committed while a burst runs on bank 0
+int test_mode_change(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 35.0;
+  BurstMode first = bench.base_mode();
+  first.constellation = 2;
+  first.nsym = 12;
+  BurstMode second = first;
+  second.constellation = 1;
+  second.nsym = 6;
+  std::reverse(second.layout.data_bins.begin(), second.layout.data_bins.end());
+  second.layout.data_bins.resize(second.layout.data_bins.size() - 8);
+
+  Traffic traffic;
+  traffic.modes = {first, second, second};
+  traffic.gaps = {0, 400, 400};
+  bench.build(traffic);
+  bench.start(first);
+
+  // stage and commit during burst 0
+  env.run_until_position(bench.bursts[0].start + bench.bursts[0].burst.lts_start);
+  env.check(env.top->gain_freeze == 1, "burst 0 not detected before the commit");
+  env.program_bank(1, second, bench.rx);
+  env.commit(1);
+  env.check(env.source.position() < bench.bursts[0].start + bench.bursts[0].burst.tx.size() - 200,
+            "commit finished too late to land inside burst 0");
+  uint32_t status = bench.read(OK_RX_BANK_STATUS);
+  env.check(field(status, OK_RX_BANK_STATUS_BANK1_STATE_MASK, OK_RX_BANK_STATUS_BANK1_STATE_SHIFT) ==
+                OK_RX_BANK_STATE_COMMITTED,
+            "bank 1 not COMMITTED during burst 0, BANK_STATUS " + std::to_string(status));
+  bool error = false;
+  env.apb.read(OK_RX_BANK1_BASE + OK_RX_BANK_NSYM, &error);
+  env.check(!error, "register read of a committed bank refused");
+  env.check(!env.apb.write(OK_RX_BANK1_BASE + OK_RX_BANK_NSYM, 99), "write to a committed bank accepted");
+  env.apb.read(OK_RX_BANK1_BASE + OK_RX_BANK_DATA_LIST_ENTRY(0), &error);
+  env.check(error, "table read of a committed bank accepted");
+
+  bench.drain(8000);
+  bench.check_all_received(1e-3);
+  auto &results = env.scoreboard.results;
+  if (results.size() == 3) {
+    env.check(results[0].constellation == first.constellation && results[0].symbols == first.nsym,
+              "burst 0 did not keep the mode it started with");
+    env.check(results[1].constellation == second.constellation && results[1].symbols == second.nsym,
+              "burst 1 did not take the committed mode");
+  }
+  status = bench.read(OK_RX_BANK_STATUS);
+  env.check(field(status, OK_RX_BANK_STATUS_BANK1_STATE_MASK, OK_RX_BANK_STATUS_BANK1_STATE_SHIFT) ==
+                    OK_RX_BANK_STATE_ACTIVE &&
+                field(status, OK_RX_BANK_STATUS_BANK0_STATE_MASK, OK_RX_BANK_STATUS_BANK0_STATE_SHIFT) ==
+                    OK_RX_BANK_STATE_FREE &&
+                field(status, OK_RX_BANK_STATUS_ACTIVE_BANK_MASK, OK_RX_BANK_STATUS_ACTIVE_BANK_SHIFT) == 1,
+            "BANK_STATUS at the end " + std::to_string(status));
+  bench.check_last_burst(results.empty() ? 0 : results.back().burst_id, OK_RX_END_KIND_DONE, second.nsym, 1);
+  env.check(bench.read(OK_RX_IRQ_STATUS) & OK_RX_IRQ_COMMIT_APPLIED, "COMMIT_APPLIED not set");
+  return 0;
+}
+
+// lone and early strobes between the real ones are dropped and counted
+int test_input_errors(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 35.0;
+  BurstMode mode = bench.base_mode();
+  bench.build(repeat_traffic(mode, 4, 200, 400, bench.rng));
+  env.source.error_rate = env.plusarg_double("rate", 0.05);
+  bench.start(mode);
+  bench.drain(6000);
+  env.source.error_rate = 0.0;
+  env.run(20);
+  bench.check_all_received(ber_limit_for(mode.constellation));
+  uint32_t counted = bench.read(OK_RX_INPUT_ERROR_COUNT);
+  env.check(counted == static_cast<uint32_t>(env.source.errors_injected),
+            "INPUT_ERROR_COUNT " + std::to_string(counted) + ", injected " + std::to_string(env.source.errors_injected));
+  env.check(env.source.errors_injected > 0, "no input errors injected");
+  env.check(bench.read(OK_RX_IRQ_STATUS) & OK_RX_IRQ_INPUT_ERROR, "INPUT_ERROR not set");
+  env.measures.push_back("input_errors_injected " + std::to_string(env.source.errors_injected));
+  return 0;
+}
+
+// last sample of a symbol to its last LLR, no backpressure
+int test_latency(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 35.0;
+  bench.spec.taps = static_cast<int>(env.plusarg("taps", 4));
+  BurstMode mode = bench.base_mode();
+  bench.build(repeat_traffic(mode, static_cast<int>(env.plusarg("bursts", 6)), 100, 400, bench.rng));
+  env.scoreboard.measure_latency = true;
+  bench.start(mode);
+  bench.drain(6000);
+  bench.check_all_received(ber_limit_for(mode.constellation));
+
+  uint64_t target = 2 * 4 * static_cast<uint64_t>(mode.n() + mode.guard);
+  const LatencyStats &latency = env.scoreboard.latency;
+  std::string tag = "g" + std::to_string(mode.guard);
+  env.measures.push_back("latency_max_cycles_" + tag + " " + std::to_string(latency.max_cycles));
+  env.measures.push_back("latency_symbol0_max_cycles_" + tag + " " + std::to_string(latency.max_symbol0));
+  env.measures.push_back("latency_later_symbols_max_cycles_" + tag + " " + std::to_string(latency.max_later));
+  if (latency.count) {
+    env.measures.push_back("latency_mean_cycles_" + tag + " " +
+                           std::to_string(static_cast<long>(latency.sum / latency.count)));
+  }
+  env.check(latency.count > 0, "no latency measured");
+  env.check(latency.max_cycles <= target, "latency " + std::to_string(latency.max_cycles) + " cycles over the " +
+                                              std::to_string(target) + "-cycle target");
+  return 0;
+}
+
+std::string pymodel_folder() {
+  std::ifstream in("pymodel_path");
+  std::string path;
+  std::getline(in, path);
+  return path;
+}
+
+// equalized EVM against the double-precision model on the same samples
+int test_evm(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = env.plusarg_double("snr", 30.0);
+  BurstMode mode = bench.base_mode();
+  bench.build(repeat_traffic(mode, static_cast<int>(env.plusarg("bursts", 8)), 200, 400, bench.rng));
+  env.source.recorder = std::make_unique<SampleRecorder>("samples.i16");
+  bench.start(mode);
+  bench.drain(6000);
+  env.source.recorder.reset();
+  bench.check_all_received(ber_limit_for(mode.constellation));
+
+  write_bursts_json("bursts.json", bench.bursts, bench.rx);
+  std::ofstream out("rtl_symbols.txt");
+  std::map<std::pair<int, int>, int> entries;
+  for (const auto &beat : env.symbol_beats) {
+    int entry = entries[{beat.burst_id, beat.symbol}]++;
+    out << beat.burst_id << " " << beat.symbol << " " << entry << " " << beat.re << " " << beat.im << "\n";
+  }
+  out.close();
+
+  std::string folder = pymodel_folder();
+  env.check(!folder.empty(), "pymodel_path missing, prepare.py did not run");
+  if (folder.empty()) return 0;
+  std::string command = "python3 " + folder + "/evm_check.py . 2>&1";
+  FILE *pipe = popen(command.c_str(), "r");
+  char line[512];
+  bool passed = false;
+  while (pipe && std::fgets(line, sizeof(line), pipe)) {
+    std::string text(line);
+    if (text.rfind("MEASURE ", 0) == 0) {
+      text.erase(0, 8);
+      if (!text.empty() && text.back() == '\n') text.pop_back();
+      env.measures.push_back(text);
+      continue;
+    }
+    if (text.rfind("PASS", 0) == 0) {
+      passed = true;
+      continue;
+    }
+    std::printf("  %s", line);
+  }
+  int status = pipe ? pclose(pipe) : -1;
+  env.check(passed && status == 0, "EVM check against the float model failed");
+  return 0;
+}
+
+// detection rate at low SNR over four taps
+int test_detection(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = env.plusarg_double("snr", 6.0);
+  BurstMode mode = bench.base_mode();
+  mode.constellation = 1;
+  mode.nsym = static_cast<int>(env.plusarg("nsym", 2));
+  int count = static_cast<int>(env.plusarg("bursts", 40));
+  bench.build(repeat_traffic(mode, count, 300, 800, bench.rng));
+  env.scoreboard.match_ber_limit = 0.3;
+  env.scoreboard.quiet_unmatched = true;
+  if (env.has_plusarg("record")) env.source.recorder = std::make_unique<SampleRecorder>("samples.i16");
+  bench.start(mode);
+  bench.drain(6000);
+  env.source.recorder.reset();
+  if (env.has_plusarg("record")) write_bursts_json("bursts.json", bench.bursts, bench.rx);
+
+  // a burst is detected when gain_freeze rises during its training
+  int detected = 0;
+  int stray = 0;
+  std::vector<bool> hit(count, false);
+  for (size_t position : env.freeze_rises) {
+    bool inside = false;
+    for (int b = 0; b < count; b++) {
+      const PlacedBurst &placed = bench.bursts[b];
+      if (position >= placed.start && position <= placed.start + placed.burst.lts_start + 2 * mode.n()) {
+        inside = true;
+        if (!hit[b]) detected++;
+        hit[b] = true;
+      }
+    }
+    if (!inside) stray++;
+  }
+  int accepted = 0;
+  for (const auto &result : env.scoreboard.results) {
+    if (result.matched >= 0 && result.last_seen) accepted++;
+  }
+  for (int b = 0; b < count; b++) {
+    if (!hit[b]) std::printf("  burst %d at sample %zu not detected\n", b, bench.bursts[b].start);
+  }
+  double rate = 100.0 * detected / count;
+  char text[64];
+  std::snprintf(text, sizeof(text), "detection_rate_percent %.2f", rate);
+  env.measures.push_back(text);
+  env.measures.push_back("detection_bursts " + std::to_string(count));
+  env.measures.push_back("detection_missed " + std::to_string(count - detected));
+  env.measures.push_back("detection_outside_bursts " + std::to_string(stray));
+  env.measures.push_back("detection_payload_received " + std::to_string(accepted));
+  uint32_t detections = bench.read(OK_RX_DETECT_COUNT);
+  uint32_t rejects = bench.read(OK_RX_REJECT_COUNT);
+  env.measures.push_back("detection_detect_count " + std::to_string(detections));
+  env.measures.push_back("detection_reject_count " + std::to_string(rejects));
+  // at least 99%, so at most floor(count / 100) misses
+  env.check(count - detected <= count / 100, std::string("detection rate ") + text);
+  return 0;
+}
+
+// false detections on noise only
+int test_noise(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 6.0;
+  BurstMode mode = bench.base_mode();
+  Traffic traffic;
+  traffic.lead = 0;
+  traffic.tail = static_cast<int>(env.plusarg("samples", 100000));
+  bench.build(traffic);
+  bench.start(mode);
+  bench.drain(2000);
+  uint32_t detections = bench.read(OK_RX_DETECT_COUNT);
+  uint32_t rejects = bench.read(OK_RX_REJECT_COUNT);
+  env.measures.push_back("false_detections " + std::to_string(detections));
+  env.measures.push_back("false_detection_samples " + std::to_string(env.source.position()));
+  env.measures.push_back("false_rejects " + std::to_string(rejects));
+  env.check(env.scoreboard.results.empty(), "stream output on noise only");
+  // two per million samples, prorated and rounded up
+  uint32_t allowed = static_cast<uint32_t>(std::ceil(2.0 * env.source.position() / 1e6));
+  env.check(detections <= allowed, "false detections " + std::to_string(detections) + ", allowed " +
+                                       std::to_string(allowed));
+  return 0;
+}
+
+// carrier offset left after the long training, from COARSE_CFO + FINE_CFO of every burst
+int test_residual_cfo(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = env.plusarg_double("snr", 10.0);
+  BurstMode mode = bench.base_mode();
+  mode.constellation = 1;
+  mode.nsym = 2;
+  int count = static_cast<int>(env.plusarg("bursts", 30));
+  // the coarse estimator is unambiguous to +-fs/(2D), which is N/(2D) subcarriers
+  bench.cfo_limit = env.plusarg_double("span", 0.95) * mode.n() / (2.0 * mode.repeat);
+  bench.build(repeat_traffic(mode, count, 600, 900, bench.rng));
+  bench.start(mode);
+
+  double sum = 0.0;
+  int measured = 0;
+  bool freeze = false;
+  size_t rise = 0;
+  while (!env.source.done()) {
+    env.tick();
+    bool now = env.top->gain_freeze;
+    if (now && !freeze) rise = env.source.position();
+    if (!now && freeze) {
+      uint32_t coarse = bench.read(OK_RX_COARSE_CFO);
+      uint32_t fine = bench.read(OK_RX_FINE_CFO);
+      uint32_t last = bench.read(OK_RX_LAST_BURST);
+      for (int b = 0; b < count; b++) {
+        const PlacedBurst &placed = bench.bursts[b];
+        if (rise < placed.start || rise > placed.start + placed.burst.lts_start) continue;
+        if (field(last, OK_RX_LAST_BURST_END_KIND_MASK, OK_RX_LAST_BURST_END_KIND_SHIFT) != OK_RX_END_KIND_DONE) break;
+        double word = static_cast<double>(static_cast<int32_t>(coarse + fine));
+        double estimate = word / 4294967296.0 * mode.n();
+        double error = estimate - bench.cfos[b];
+        sum += error * error;
+        measured++;
+        if (std::fabs(error) > 0.05) {
+          std::printf("  burst %d offset %.4f estimate %.4f (coarse 0x%08x fine 0x%08x)\n", b, bench.cfos[b],
+                      estimate, coarse, fine);
+        }
+      }
+    }
+    freeze = now;
+  }
+  env.run(4000);
+
+  double rms = measured ? std::sqrt(sum / measured) : 1.0;
+  char text[96];
+  std::snprintf(text, sizeof(text), "residual_cfo_rms_percent_n%d %.3f", mode.n(), 100.0 * rms);
+  env.measures.push_back(text);
+  env.measures.push_back("residual_cfo_bursts " + std::to_string(measured));
+  env.check(measured >= count * 9 / 10, "bursts measured " + std::to_string(measured) + " of " + std::to_string(count));
+  env.check(rms < 0.01, std::string("residual frequency error ") + text);
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  std::string name = "single";
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) name = arg.substr(6);
+  }
+  static const std::map<std::string, std::function<int(Env &)>> tests = {
+      {"single", test_single},         {"back_to_back", test_back_to_back}, {"backpressure", test_backpressure},
+      {"overrun", test_overrun},       {"reset", test_reset},               {"mode_change", test_mode_change},
+      {"input_errors", test_input_errors}, {"latency", test_latency},       {"evm", test_evm},
+      {"detection", test_detection},   {"noise", test_noise},               {"residual_cfo", test_residual_cfo},
+  };
+  auto found = tests.find(name);
+  if (found == tests.end()) {
+    std::printf("FAIL unknown test %s\n", name.c_str());
+    return 1;
+  }
+  Env env(argc, argv, name);
+  env.watchdog = env.plusarg("watchdog", 2000000);
+  found->second(env);
+  int code = env.finish();
+  std::fflush(stdout);
+  return code;
+}
