@@ -21,4 +21,5 @@ Okotoks-OFDM receiver
    units/packer
    units/regs
    verification
+   implementation
    design_review

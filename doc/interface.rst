@@ -603,6 +603,6 @@ Resets
 
 ``rst_n`` resets every register to the value in the tables, clears every counter, sets both banks FREE with no ACTIVE bank, empties the datapath and drives ``m_axis_tvalid`` low while it is low. Table contents are left undefined.
 
-SOFT_RESET in CTRL resets the datapath while it is set: every burst in flight is dropped, the sample index restarts at zero, the detector's history is cleared and the input strobes are ignored. The register file keeps every register and table, and the counters and IRQ_STATUS keep their values. In every cycle while SOFT_RESET is set the open counts are cleared, the ACTIVE bank stays ACTIVE, and every other bank returns to FREE, so staging writes made meanwhile leave their bank FREE. A COMMITTED bank becomes ACTIVE at once because the detector is idle. The stream output stage is not reset by SOFT_RESET. A beat that is waiting with ``m_axis_tvalid`` high stays until it is accepted. If a symbol was partly sent, the output then sends one close-out beat with ``m_axis_tlast`` set, ``m_axis_tkeep`` and ``m_axis_tdata`` zero and ABORTED set in ``m_axis_tuser``, and goes idle. The ``gain_index`` output returns to GAIN_INIT and ``gain_freeze`` falls.
+SOFT_RESET in CTRL resets the datapath while it is set: every burst in flight is dropped, the sample index and the burst id restart at zero, the detector's history is cleared and the input strobes are ignored. The register file keeps every register and table, and the counters and IRQ_STATUS keep their values. In every cycle while SOFT_RESET is set the open counts are cleared, the ACTIVE bank stays ACTIVE, and every other bank returns to FREE, so staging writes made meanwhile leave their bank FREE. A COMMITTED bank becomes ACTIVE at once because the detector is idle. The stream output stage is not reset by SOFT_RESET. A beat that is waiting with ``m_axis_tvalid`` high stays until it is accepted. If a symbol was partly sent, the output then sends one close-out beat with ``m_axis_tlast`` set, ``m_axis_tkeep`` and ``m_axis_tdata`` zero and ABORTED set in ``m_axis_tuser``, and goes idle. The ``gain_index`` output returns to GAIN_INIT and ``gain_freeze`` falls.
 
 An APB access in the first cycle after either reset ends is carried out normally. A sample strobe in the first cycle after either reset ends is accepted.

@@ -3,7 +3,7 @@ Derotator and symbol framer
 
 The framer (``ok_framer``) turns a detection into the timing plan of a burst and cuts the plan's jobs from the ring buffers. It has a plan sequencer and two read engines. The correlator feeder reads both antennas at once for the LTS search and for the fine frequency estimate. The FFT feeder reads the FFT jobs, antenna 0 then antenna 1, and is the only source of FFT input. Each engine has a derotator that evaluates the one NCO phase function of the burst, so every job of a burst shares one phase reference.
 
-The sequencer has two halves. The acquisition half follows the detector, starts the LTS search and, once the burst is accepted, forms the fine frequency estimate. The plan half issues the FFT jobs and the end marker. A burst moves from the first half to the second when the plan half is idle, so the acquisition of a new burst can overlap the last job of the previous one.
+The sequencer has two halves. The acquisition half follows the detector, starts the LTS search and, once the burst is accepted, forms the fine frequency estimate. The plan half issues the FFT jobs and the end marker. A burst moves from the first half to the second when the plan half is idle, so the acquisition of a new burst can overlap the remaining jobs of the previous one.
 
 Ports
 -----
@@ -97,7 +97,13 @@ The plan is anchored at S1. Each FFT job reads a window of N samples per antenna
 
 Here sigma(m) is the sum of the slips that apply to symbol m, and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 2 also waits for the fine estimate, and data symbol m waits for loop update m - 2 when a loop is enabled. After the last data symbol comes an end marker with ``END_DONE``.
 
-The plan ends at E = W + B + N for the last data symbol's window W, one past the last sample of that symbol. ``acq.rearm`` pulses once, in the cycle after the first cycle in which the last data job has been issued and sample E - 1 has arrived. The plan leaves room for a sync word of L samples after every K-th data symbol, but no sync job is issued yet.
+The plan ends at E = W + B + N for the last data symbol's window W, one past the last sample of that symbol. E is worked out at the hand-over from the layout above,
+
+.. math::
+
+   E = S1 + 2N + N_{sym}(N + G) + \lfloor (N_{sym} - 1) / K \rfloor L + \Sigma
+
+where the sync term is zero when Nsym, L or K is zero and Σ is the sum of the slips applied to windows so far. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent. The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. With a timing loop enabled, a slip that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given. The plan leaves room for a sync word of L samples after every K-th data symbol, but no sync job is issued yet.
 
 NCO phase function
 ------------------
@@ -222,7 +228,7 @@ A job is read only if its first sample will still be in the ring when its last r
 
    (\mathtt{wr\_index} - W) + \lfloor (R + 64) / 4 \rfloor > 4092
 
-where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. No further job is issued, an end marker with ``END_ABORT`` follows, and ``status.overrun`` and ``acq.rearm`` pulse. A poisoned search or fine read aborts the burst in the same way without further FFT jobs. Jobs already sent are not affected.
+where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. No further job is issued, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search or fine read aborts the burst in the same way without further FFT jobs. Jobs already sent are not affected.
 
 Loop updates
 ------------
@@ -232,7 +238,7 @@ When neither ``freq_loop_en`` nor ``time_loop_en`` is set, loop updates are igno
 End of a burst
 --------------
 
-Every burst handed to the plan half gets exactly one end marker.
+Every burst handed to the plan half gets exactly one end marker, and ``acq.rearm`` pulses once per burst.
 
 .. list-table::
    :header-rows: 1
@@ -247,11 +253,16 @@ Every burst handed to the plan half gets exactly one end marker.
    * - timeout before the fall, or search rejected
      - END_REJECT
      - ``status.reject`` at hand-over, ``acq.rearm`` after the marker is accepted
-   * - overrun
+   * - overrun, not yet re-armed
      - END_ABORT
      - ``status.overrun`` at the decision, ``acq.rearm`` after the marker is accepted
+   * - overrun after the re-arm at the plan end
+     - END_ABORT
+     - ``status.overrun`` at the decision, no further ``acq.rearm``
 
 The re-arm after a rejection or an abort also waits until any fine estimate in progress has finished.
+
+A burst keeps the plan half until its end marker has been accepted. After the re-arm at the plan end, the acquisition half can take the next detection, run its LTS search and hold the result at the hand-over while the FFT still holds jobs of the old burst. FFT jobs therefore stay in sample order, and the next burst's jobs follow the old burst's end marker. The next burst's fine pass and copy 1 job wait for the hand-over, so a long hold can push them out of the ring. The next burst is then aborted by the rules in Overrun.
 
 Status
 ------

@@ -36,8 +36,13 @@ UNIT_TESTS = {
 }
 
 CONTROL_WORDS = re.compile(
-    r"\b(state|valid|ready|count|counter|busy|start|done|last|first|enable|en|we|"
-    r"rd_en|wr_en|req|grant|full|empty|pending|armed|marker|poison|bank|pointer|ptr)\w*\b")
+    r"(?<![A-Za-z0-9])(state|valid|ready|count|counter|busy|start|done|last|first|enable|en|we|"
+    r"rd_en|wr_en|req|grant|full|empty|pending|armed|marker|poison|bank|pointer|ptr|slot|write|"
+    r"read|rst_n|reset|flush|abort|open|close|fetch|credit|take|send|pop|push)(?![A-Za-z0-9])")
+
+SKIP_STARTS = ("module", "input", "output", "import", "localparam", "parameter", "typedef", "logic",
+               "end", "begin", "for", "function", "task", "case", "default", "generate", "genvar",
+               "always", "assert", "bind", "`")
 
 # (name, pattern, replacement): the first match on the line is replaced
 OPERATORS = [
@@ -66,8 +71,7 @@ def candidates():
                 continue
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 code = text.split("//", 1)[0]
-                if not code.strip() or code.strip().startswith(("module", "input", "output", "import", "localparam",
-                                                              "parameter", "typedef", "logic", "end", "begin")):
+                if not code.strip() or code.strip().startswith(SKIP_STARTS):
                     continue
                 if "=" not in code and "if" not in code and "?" not in code:
                     continue
@@ -76,9 +80,19 @@ def candidates():
     return rows
 
 
+def outside_brackets(code, position):
+    depth = 0
+    for character in code[:position]:
+        if character == "[":
+            depth += 1
+        elif character == "]":
+            depth -= 1
+    return depth == 0
+
+
 def mutate(code):
     for name, pattern, replacement in OPERATORS:
-        match = re.search(pattern, code)
+        match = next((m for m in re.finditer(pattern, code) if outside_brackets(code, m.start())), None)
         if not match:
             continue
         if name == "shift-right-less":

@@ -35,6 +35,7 @@ bind ok_framer ok_framer_checker u_ok_framer_checker (
     .head_ready(u_fft_feeder.fifo_in_ready),
     .update_push(u_plan.update_push),
     .update_ready(u_plan.update_in_ready),
+    .handoff(u_plan.handoff),
     .rearm(acq.rearm),
     .fine_valid(fine.valid),
     .reject(status.reject),

@@ -43,6 +43,7 @@ module ok_framer_checker
     input logic update_push,
     input logic update_ready,
 
+    input logic handoff,
     input logic rearm,
     input logic fine_valid,
     input logic reject,
@@ -229,6 +230,22 @@ module ok_framer_checker
 
   overrun_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) overrun |=> !overrun);
+
+  // one re-arm per burst, even when the burst aborts after its plan end
+  logic rearm_given;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rearm_given <= 1'b0;
+    end else if (handoff) begin
+      rearm_given <= 1'b0;
+    end else if (rearm) begin
+      rearm_given <= 1'b1;
+    end
+  end
+
+  rearm_once_per_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) rearm |-> !rearm_given);
 
   timing_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) timing_valid |=> !timing_valid);

@@ -220,12 +220,10 @@ module ok_framer_plan
       kind <= KIND_COPY1;
       symbol <= '0;
       end_kind <= END_DONE;
-      plan_end_known <= 1'b0;
     end else begin
       case (plan_state)
         P_IDLE: begin
-          plan_end_known <= 1'b0;
-          kind <= KIND_COPY1;
+          kind   <= KIND_COPY1;
           symbol <= '0;
           if (handoff) begin
             if (outcome == OUTCOME_GO) begin
@@ -299,10 +297,6 @@ module ok_framer_plan
               end_kind   <= END_DONE;
               plan_state <= P_MARKER;
             end
-          end
-          if (fft_cmd_valid && fft_cmd_ready && (last_symbol ||
-              (kind == KIND_COPY2 && mode.nsym == '0))) begin
-            plan_end_known <= 1'b1;
           end
         end
         P_MARKER: begin
@@ -402,9 +396,6 @@ module ok_framer_plan
     if (plan_state == P_EVAL_JOB && eval_valid) begin
       job_phase <= eval_phase;
     end
-    if (plan_state == P_RUN && fft_cmd_valid && fft_cmd_ready) begin
-      plan_end <= window + index_t'(mode.backoff) + length_of(mode.log2n);
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -479,9 +470,75 @@ module ok_framer_plan
     end
   end
 
-  // re-arm at plan end, or once a rejected or aborted burst is closed
+  // the back-off cancels out of the plan end
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic backoff_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign backoff_unused = |mode.backoff;
+
+  // plan end, walked one data symbol per cycle after the hand-over
+  logic plan_go;
+  logic [1:0] walk_hold;
+  logic [NSYM_W-1:0] walk_left;
+  logic [SYNC_PERIOD_W-1:0] walk_group;
+  logic walk_sync;
+  index_t walk_end;
+  index_t slip_sum;
+
+  assign walk_sync = mode.sync_len != '0 && mode.sync_period != '0 &&
+      walk_group == mode.sync_period - 1'b1 && walk_left != NSYM_W'(1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_go   <= 1'b0;
+      walk_hold <= '0;
+      walk_left <= '0;
+    end else if (handoff) begin
+      plan_go   <= outcome == OUTCOME_GO;
+      walk_hold <= 2'd3;
+      walk_left <= acq_mode.nsym;
+    end else if (walk_hold != '0) begin
+      walk_hold <= walk_hold - 1'b1;
+    end else if (walk_left != '0) begin
+      walk_left <= walk_left - 1'b1;
+    end
+  end
+
+  // the hold covers the two register stages of the symbol steps
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      walk_group <= '0;
+      walk_end   <= first_path + (length_of(acq_mode.log2n) << 1);
+    end else if (walk_hold == '0 && walk_left != '0) begin
+      walk_group <= walk_sync ? '0 : walk_group + 1'b1;
+      walk_end   <= walk_sync ? walk_end + sync_step : walk_end + symbol_step;
+    end
+  end
+
+  // slips move the end once they are applied to a window
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      slip_sum <= '0;
+    end else if (plan_state == P_UPDATE && needs_update && update_match) begin
+      slip_sum <= slip_sum + index_t'(update_head.slip);
+    end
+    plan_end <= walk_end + slip_sum;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_end_known <= 1'b0;
+    end else if (plan_state == P_IDLE) begin
+      plan_end_known <= 1'b0;
+    end else begin
+      plan_end_known <= plan_go && walk_hold == '0 && walk_left == '0;
+    end
+  end
+
+  // re-arm at plan end even with jobs still queued, or once a rejected or aborted burst is closed
   assign close_ready = !fine_busy;
-  assign rearm_event = !rearm_done && ((plan_end_known && arrived(
+  assign rearm_event = !rearm_done && ((plan_end_known && fine_sent && arrived(
       fft_written, plan_end
   )) || (plan_state == P_CLOSE && end_kind != END_DONE && close_ready));
 

@@ -139,6 +139,9 @@ module tb_framer;
   logic acq_open = 1'b0;
   logic acq_search_seen;
   logic tail_stall = 1'b0;
+  int tail_stall_cycles;
+  burst_id_t held_burst;
+  logic expect_held = 1'b0;
 
   // burst whose jobs are checked, and its model state
   burst_t b;
@@ -181,6 +184,7 @@ module tb_framer;
   logic delayed_start;
   logic bubble_ready;
   logic stall_next;
+  int stall_length;
   logic grant_at_once = 1'b0;
   int prev_log2n = -1;
   int bubbles_since_job = 0;
@@ -207,8 +211,7 @@ module tb_framer;
         if (!waiting) begin
           waiting <= 1'b1;
           grant_count <= 0;
-          grant_wait <= stall_next ? (tail_stall ? TAIL_STALL_CYCLES : STALL_CYCLES) :
-              int'($urandom % 24);
+          grant_wait <= stall_next ? stall_length : int'($urandom % 24);
         end else begin
           grant_count <= grant_count + 1;
         end
@@ -344,8 +347,11 @@ module tb_framer;
         if (job.last) begin
           job_overwritten = u_fft_ring.overwritten_reads != overwritten_before;
           overwritten_before = u_fft_ring.overwritten_reads;
+          // a held burst waits for the FFT on its last two jobs
           stall_next = (b.overrun == OVERRUN_MID && next_job + 1 == b.overrun_symbol + 2) ||
-              (tail_stall && next_job + 1 == b.nsym + 1);
+              (tail_stall && burst_id == held_burst && next_job + 1 >= b.nsym);
+          stall_length = b.overrun == OVERRUN_MID && next_job + 1 == b.overrun_symbol + 2 ?
+              STALL_CYCLES : tail_stall_cycles;
           if (job_overwritten && !job.header.poison) begin
             fail($sformatf("job %0d read overwritten samples and left clean", next_job));
           end
@@ -570,7 +576,21 @@ module tb_framer;
             ) < 0) begin
           fail($sformatf("re-arm before the plan end %0d (written %0d)", plan_end, written_before));
         end
-        if (expected_end != END_DONE && !marker_seen) fail("re-arm before the end marker");
+        // an aborted burst can have been re-armed at its plan end before the abort
+        if (expected_end != END_DONE && !marker_seen && (expected_end == END_REJECT ||
+            !fine_seen || $signed(
+                written_before - plan_end - index_t'(slip_total + sync_total)
+            ) < 0)) begin
+          fail("re-arm before the end marker");
+        end
+        if (expect_held) begin
+          if (next_job > b.nsym + 1 || (next_job == b.nsym + 1 && in_job)) begin
+            fail("re-arm waited for the last job");
+          end
+          if ($signed(written_before - plan_end - index_t'(slip_total + sync_total)) > 2) begin
+            fail($sformatf("re-arm late: plan end %0d, written %0d", plan_end, written_before));
+          end
+        end
         // the last job is issued within a few jobs' time of its window
         if (expected_end == END_DONE && bubble_percent >= 85 && !delayed_start && $signed(
                 written_before - plan_end - index_t'(slip_total + sync_total)
@@ -641,6 +661,12 @@ module tb_framer;
     acq.bank <= acq_bank;
     @(posedge clk);
     acq.detect <= 1'b0;
+    if (overlap && expect_held) begin
+      if (next_job > b.nsym + 1 || (next_job == b.nsym + 1 && in_job)) begin
+        fail("last job of the previous burst not held");
+      end
+      expect_held = 1'b0;
+    end
 
     if (acq_b.timeout) begin
       repeat (200) @(posedge clk);
@@ -766,6 +792,7 @@ module tb_framer;
     if (!$value$plusargs("gaps=%d", gap_percent)) gap_percent = 0;
     if (!$value$plusargs("granule=%d", granule)) granule = 1;
     if (!$value$plusargs("bubble_ready=%d", bubble_percent)) bubble_percent = 85;
+    if (!$value$plusargs("tail_stall=%d", tail_stall_cycles)) tail_stall_cycles = TAIL_STALL_CYCLES;
     if (!$value$plusargs("start=%d", start_index)) start_index = 1000;
     void'($urandom(seed));
     stream_seed = seed;
@@ -874,15 +901,37 @@ module tb_framer;
         run_burst(basic(6));
       end
       "tail": begin
-        // the next detection arrives while the last job of a burst waits for the FFT
+        // the next detection arrives while the last two jobs of a burst wait for the FFT
         setting = basic(6);
         setting.nsym = 4;
+        // with loops the last slip is applied after the re-arm
+        setting.freq_loop = $test$plusargs("loops");
+        setting.time_loop = $test$plusargs("loops");
         tail_stall = 1'b1;
+        held_burst = acq_id + 8'd1;
+        expect_held = 1'b1;
         fork
           run_burst(setting);
         join_none
         wait (burst_open && rearms > 0);
-        tail_stall = 1'b0;
+        run_burst(basic(6));
+        run_burst(basic(6));
+      end
+      "tail_overrun": begin
+        // the held last job is overwritten after the re-arm
+        setting = basic(6);
+        setting.nsym = 4;
+        setting.overrun = OVERRUN_MID;
+        setting.overrun_symbol = 3;
+        tail_stall = 1'b1;
+        held_burst = acq_id + 8'd1;
+        expect_held = 1'b1;
+        fork
+          run_burst(setting);
+        join_none
+        wait (burst_open && rearms > 0);
+        // the next burst lands late enough to stay in the ring behind the held job
+        repeat (2000 * CYCLES_PER_SAMPLE) @(posedge clk);
         run_burst(basic(6));
         run_burst(basic(6));
       end
