@@ -47,3 +47,27 @@ mutants-all:
 .PHONY: test-extended
 test-extended:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS) --extended $(TESTS)
+
+.PHONY: formal coverage mutant-proofs
+formal:
+	$(PYTHON) dv/formal/run.py -j $(JOBS)
+
+coverage:
+	$(PYTHON) dv/coverage/run.py -j $(JOBS)
+
+mutant-proofs:
+	$(PYTHON) dv/mutants/prove.py M30
+
+# implementation in the IHP SG13G2 reference flow, outside CI
+SYN_WORK := $(abspath $(BUILD))/syn
+NUM_CORES ?= 2
+FLOW := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(SYN_WORK) NUM_CORES=$(NUM_CORES)
+
+.PHONY: synth pnr
+synth:
+	TMPDIR=/tmp $(FLOW) synth-report
+	$(PYTHON) syn/summary.py $(SYN_WORK)
+
+pnr:
+	TMPDIR=/tmp $(FLOW) finish

@@ -65,6 +65,7 @@ def main():
     parser.add_argument("--all", action="store_true")
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("ids", nargs="*")
     args = parser.parse_args()
 
     rows = load("mutants.tsv")
@@ -75,7 +76,9 @@ def main():
     if (HERE / "ci_units.txt").exists():
         units = {line.split("#")[0].strip() for line in (HERE / "ci_units.txt").read_text().splitlines()}
         units.discard("")
-    if not args.all:
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    elif not args.all:
         rows = [row for row in rows if row["test"] in units]
     waivers = {row["id"]: row["reason"] for row in load("waivers.tsv")}
     build = Path(args.build).resolve()

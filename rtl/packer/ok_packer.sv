@@ -166,17 +166,18 @@ module ok_packer
 
   // burst close, in stream order behind the burst's last beat
   logic [NSYM_W-1:0] symbol_count;
+  logic close_pulse;
 
   always_ff @(posedge clk) begin
     if (!datapath_rst_n) begin
       symbol_count <= '0;
-      status.burst_close <= 1'b0;
+      close_pulse <= 1'b0;
       status.burst_close_bank <= 1'b0;
       status.burst_close_id <= '0;
       status.burst_close_kind <= END_DONE;
       status.burst_close_symbols <= '0;
     end else begin
-      status.burst_close <= take_marker;
+      close_pulse <= take_marker;
       if (take_marker) begin
         status.burst_close_bank <= head.bank;
         status.burst_close_id <= head.beat.user.burst_id;
@@ -188,5 +189,9 @@ module ok_packer
       end
     end
   end
+
+  // a marker taken in the cycle before a soft reset must not close its burst during the reset,
+  // because the register file has already dropped the burst's count
+  assign status.burst_close = close_pulse && datapath_rst_n;
 
 endmodule

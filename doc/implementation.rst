@@ -1,0 +1,166 @@
+Implementation
+==============
+
+The block is taken from RTL to layout by the stock OpenROAD flow on IHP SG13G2 at one 80 MHz clock. The design is flattened in synthesis, and the arrays above 4,096 bits are IHP SG13G2 SRAM macros placed by the flow's macro placer. The files that drive the flow are in ``syn/``. The flow and the PDK are used where they are installed (``$FLOW_HOME`` and ``$PDK_ROOT``), and the repository holds none of their files.
+
+.. list-table:: Flow files
+   :header-rows: 1
+   :widths: 26 74
+
+   * - File
+     - Contents
+   * - ``syn/config.mk``
+     - Flow settings: design, sources, SRAM macros, corners, floorplan and power grid
+   * - ``syn/constraints.sdc``
+     - Clock, port delays, driving cell and load
+   * - ``syn/pdn.tcl``
+     - Power grid of the standard cells and of the SRAM macros
+   * - ``syn/filelist.sh``
+     - Expands ``rtl/ok_ofdm_rx.f`` into the flat source list that the flow passes to slang
+   * - ``syn/summary.py``
+     - Prints the synthesis figures from the flow's own reports
+
+Flow settings
+-------------
+
+Synthesis reads the sources with the slang front end (``SYNTH_HDL_FRONTEND = slang``) and defines ``SYNTHESIS``, so the RAM wrappers instantiate the macros. The flow gives slang every source at once, so ``syn/filelist.sh`` expands the nested ``-F`` lists of ``rtl/ok_ofdm_rx.f`` each time the flow is started, and a file added to a unit list is picked up without a change in ``syn/``. ``SYNTH_ARGS = -noabc`` keeps the coarse synthesis from turning adders into ripple chains.
+
+The flow refuses any array above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits by default). The sine tables of the framer derotators and the equalizer and the FFT twiddle tables are constant arrays of up to 1,024 x 15 bits, which synthesis maps to gates, so the limit is raised to 16,384 bits. ``make synth`` checks the flow's memory list and fails if any writable array above 4,096 bits is found outside the RAM wrappers.
+
+Every macro of the SRAM library is given to the flow as LEF, GDS and Liberty at the slow, typical and fast corners, so a change in the wrappers' macro choice needs no change in ``syn/``. The slow corner is 1.08 V at 125 °C. The fast corner is 1.32 V, at -40 °C for the standard cells and -55 °C for the macros, which are the temperatures of the PDK's Liberty files. The Liberty files are also listed in ``ADDITIONAL_LIBS``, because the slang front end treats only those cells as black boxes. Timing is analyzed at the slow and the fast corner (``CORNERS = slow fast``). Hold repair works to a margin of 0.2 ns (``HOLD_SLACK_MARGIN``).
+
+The power grid is the platform's grid (TopMetal1 and TopMetal2 ring and stripes, Metal1 rails) with a macro grid added. The macro pins ``VDD!`` and ``VDDARRAY!`` are joined to ``VDD`` and ``VSS!`` to ``VSS``. Every macro gets Metal5 stripes at a 24 um pitch across its Metal4 supply pins, and the Metal5 stripes are joined to the TopMetal1 stripes of the core grid. The pitch is below the 64 um height of the smallest macro, so every macro has at least two crossings of each supply.
+
+Constraints
+-----------
+
+The clock ``clk`` has a period of 12.5 ns. The setup uncertainty is 0.25 ns, for the jitter of the on-chip clock source, and the hold uncertainty is 0.05 ns. Every input except ``clk`` is driven by ``sg13g2_buf_4``, and every output drives 20 fF.
+
+Every port faces another block on the same chip, clocked by ``clk``. The maximum delay is the part of the period that the other block uses outside this one. The minimum input delay (0.3 ns) is the fastest clock-to-output of the launching register in the other block. The minimum output delay (-0.2 ns) is the hold time of the capturing register in the other block, so every output must stay stable for 0.2 ns after the clock edge.
+
+.. list-table:: Port delays (ns)
+   :header-rows: 1
+   :widths: 34 12 10 10 34
+
+   * - Ports
+     - Direction
+     - Max
+     - Min
+     - Other side
+   * - ``ant0_i``, ``ant0_q``, ``ant0_valid``, ``ant1_i``, ``ant1_q``, ``ant1_valid``
+     - input
+     - 3.75
+     - 0.3
+     - Output registers of the digital down-converter and the route across the chip
+   * - ``rst_n``
+     - input
+     - 3.75
+     - 0.3
+     - Register of the chip reset synchronizer
+   * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``, ``pprot``
+     - input
+     - 6.25
+     - 0.3
+     - APB bridge, which decodes ``psel`` from the address in the same cycle
+   * - ``prdata``, ``pready``, ``pslverr``
+     - output
+     - 6.25
+     - -0.2
+     - APB bridge, whose read-data multiplexer sits in front of the capturing register
+   * - ``irq``
+     - output
+     - 3.75
+     - -0.2
+     - Register in the interrupt controller
+   * - ``gain_index``, ``gain_freeze``
+     - output
+     - 5.0
+     - -0.2
+     - Gain control registers of the RF gain stages, at the far side of the chip
+   * - ``m_axis_tready``
+     - input
+     - 5.0
+     - 0.3
+     - FEC decoder, which forms ``tready`` from its input buffer level through logic
+   * - ``m_axis_tvalid``, ``m_axis_tdata``, ``m_axis_tkeep``, ``m_axis_tlast``, ``m_axis_tuser``
+     - output
+     - 3.75
+     - -0.2
+     - Input buffer registers of the FEC decoder
+
+The reset is a synchronous data input and is timed like the other inputs in every stage. It reaches the datapath through one AND gate with the soft reset, and that net has no buffer tree until placement builds one, so the slack that ``make synth`` reports for reset paths is far worse than it will be after placement.
+
+Running the flow
+----------------
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Target
+     - Action
+   * - ``make synth``
+     - Synthesizes the full-size design and prints the area, the cell and macro counts and the worst setup slack of the flow's post-synthesis report
+   * - ``make pnr``
+     - Runs the whole flow on the full-size design, from synthesis to the final layout and its reports
+
+Both targets work in ``build/syn`` and take ``NUM_CORES`` (2 by default). ``TMPDIR`` is set to ``/tmp``, because Yosys's ABC hangs with a long ``TMPDIR``. The flow's reports are in ``build/syn/reports/ihp-sg13g2/ok_ofdm_rx/base`` and its logs in ``build/syn/logs/ihp-sg13g2/ok_ofdm_rx/base``. ``RTL_FILELIST`` can name another file list, such as that of a copy of ``rtl/`` taken so that a long run is not disturbed by edits to the tree.
+
+``make pnr`` takes the whole design from one config and one SDC. At 1.3 million cells the design is far above 40,000 cells, which would allow reduced sizes or a run unit by unit. Neither can come from the same config and SDC, because the sizes are constants of ``ok_pkg`` rather than top-level parameters, and the units connect through SystemVerilog interfaces, which the flow cannot take as top-level ports.
+
+Results
+-------
+
+``make elab`` elaborates the same sources and counts the SRAM macros. The mapping follows the tiling rule of the RAM wrappers.
+
+.. list-table:: SRAM macros (``make elab``)
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Macro
+     - Count
+     - Size (um)
+   * - ``RM_IHPSG13_1P_1024x16_c2_bm_bist``
+     - 30
+     - 236.8 x 336.5
+   * - ``RM_IHPSG13_1P_1024x32_c2_bm_bist``
+     - 8
+     - 416.6 x 336.5
+   * - ``RM_IHPSG13_1P_2048x64_c2_bm_bist``
+     - 2
+     - 784.5 x 626.7
+   * - ``RM_IHPSG13_1P_512x16_c2_bm_bist``
+     - 2
+     - 236.8 x 191.3
+   * - ``RM_IHPSG13_2P_1024x16_c2_bm_bist``
+     - 3
+     - 402.6 x 385.4
+   * - ``RM_IHPSG13_2P_256x16_c2_bm_bist``
+     - 6
+     - 420.0 x 137.0
+   * - ``RM_IHPSG13_2P_512x16_c2_bm_bist``
+     - 3
+     - 402.6 x 219.8
+
+The 54 macros cover 5.66 mm2, or 7.13 mm2 with the 20 um placement halo.
+
+In ``make synth`` the flow's memory check passed, and every array above 4,096 bits was one of the 17 read-only tables. ABC mapped 786,161 generic gates, and synthesis took 98 minutes on one core.
+
+.. list-table:: Synthesis (``make synth``)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,300,781 (1,300,727 standard cells and 54 macros)
+   * - Area
+     - 19.72 mm2 (14.06 mm2 standard cells, of which 2.94 mm2 sequential, and 5.66 mm2 macros)
+   * - Worst setup slack, slow corner
+     - -216.0 ns (TNS -2,459,497 ns), from ``u_timing.in_valid`` to ``u_timing.cell_im[3064]``
+
+The worst path has two cells between its registers. Its delay comes from the unbuffered fanout of ``u_timing.in_valid``, which placement will buffer, so the slack says nothing yet about logic depth. The fast corner and the worst ten paths have not been analyzed.
+
+The core in ``syn/config.mk`` (5,760 um square, 33.2 mm2) leaves 26.0 mm2 beside the macros and their halos, so the standard cells fill 54% of it. ``make pnr`` has not been run, so the core size, the macro placement and the power grid above are untried.
+
+Hierarchical synthesis (``SYNTH_HIERARCHICAL = 1``) was tried as a way to shorten the mapping. It stops at Yosys's hierarchy check, because ``ok_frontend_port`` holds the ring side of ``ok_ring_rd_if`` with ``wr_index`` as an output, but ``ok_frontend_ring`` drives ``corr_ring.wr_index`` itself. Flat synthesis accepts the design.

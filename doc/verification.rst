@@ -1,0 +1,158 @@
+Verification
+============
+
+The block has one transaction-level reference model, ``dv/model``, written from this manual without reading the RTL. Every LLR beat of every top-level test is compared with it bit for bit. Unit tests check each unit against a model of its own chapter, and the FFT, binary16 operators and CORDIC also against independent double-precision or NumPy arithmetic. Expected values never come from the design. Every test runs under Verilator with assertions on, random initial state (``+verilator+rand+reset+2``) and a cycle watchdog, on fixed seeds.
+
+Simulation tests
+----------------
+
+``make test`` runs every folder under ``dv`` that holds a ``sources.f``. A run passes when it exits with zero, prints a line starting with PASS and prints no line starting with FAIL. Runs listed in ``dv/known_issues.txt`` still run and are reported, but do not fail the target. Folders holding a file named ``extended`` run under ``make test-extended`` only, and the runner prints the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Tests
+     - What they check
+   * - unit.cmul, unit.cordic, unit.fp16, unit.fifo, unit.ram
+     - Library modules against independent models, with random stalls and backpressure. The binary16 operators against NumPy float16 bit for bit.
+   * - unit.frontend, unit.detect, unit.detect.bank, unit.detect_chain, unit.cfo_coarse
+     - DC steps, AGC settling with clipping, ring reads on both ports, input errors, the detector metric and dwell bit for bit, D switched between bursts, all-zero input, fall timeout, bank activation in the deciding cycle, coarse CFO over the full range and at the wrap
+   * - unit.framer, unit.timing
+     - Every sample index read against the plan, derotator phase across the 32-bit wrap, overrun at start and mid-job, size-change drain, markers, re-arm at the plan end under a held FFT, the LTS correlator and first path bit for bit
+   * - unit.fft, unit.fft.three_slots
+     - Every size bit for bit against the model and within stated bounds of a long-double DFT, saturation, size changes, backpressure, lists, markers, poison
+   * - unit.chest, unit.eq, unit.pilot, unit.demap, unit.packer, unit.eq_chain
+     - LS estimate with rotation and smoothing at back-off G/2, noise and SNR, data-job hold, MRC and Newton reciprocal, pilot phase and slope, every LLR decision boundary, stream rules, soft-reset close-out
+   * - unit.regs
+     - Every register through the C header against a cycle model of the register map, each commit rule and PSLVERR case, bank states including a detection rejected after a new commit, interrupts, accesses in the first cycle after each reset
+   * - top.*
+     - Whole receiver at 64 points: every constellation, carrier and sampling-clock offsets, back-to-back bursts and a burst in the tail of the last, random and long backpressure, overrun aborts, rst_n and soft reset in mid-traffic, a commit during a burst, input errors, latency, EVM against the float64 model, residual CFO, detection and false-detection rates
+   * - formal.*
+     - The SVA versions of the formal properties on random stimulus
+   * - model.test
+     - The reference model alone on noise-free bursts against the transmitted bits
+
+Formal proofs
+-------------
+
+The proofs run in SymbiYosys at small sizes and cover what simulation reaches least easily: ordering, ownership of the configuration banks, loss or duplication of data, and progress within a bound. Each proof has a wrapper module under ``dv/formal/<name>`` that instantiates the RTL with every input left free, constrains the inputs only by the rules of the neighboring unit, and holds a small reference model with its assertions. The same model carries each property twice: as an immediate assertion for Yosys (compiled with ``FORMAL`` defined) and as a concurrent SVA property for Verilator. The SVA version is bound into the module in a test folder of the same name, which ``dv/run_tests.py`` runs on the random stimulus of the unit testbench (tests ``formal.fifo``, ``formal.packer``, ``formal.regs`` and ``formal.fft``). Every wrapper starts in reset.
+
+Every proof also has a ``reach`` task, a cover run that shows the checked situations can occur under the assumptions, so no proof passes vacuously.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 20 16
+
+   * - Proof
+     - Property
+     - Engine
+     - Depth
+   * - fifo
+     - ``ok_fifo`` at DEPTH 1 to 5: ``count`` equals an independent occupancy count, no write when full and no read when empty, ready and valid follow the occupancy, and a word chosen at random at its write (the chosen-element method) is at the head, unchanged, exactly when every word written before it has left. Order, loss and duplication are covered by the last rule.
+     - abc pdr
+     - unbounded
+   * - packer stream
+     - ``ok_packer`` output rules: ``m_axis_tvalid`` and the payload hold until ``m_axis_tready``, ``m_axis_tvalid`` is low after a cycle with ``rst_n`` low, ``llrs.ready`` is low in soft reset, and after a soft reset with a symbol half sent exactly one close-out beat (``m_axis_tlast`` set, zero data and keep, the open symbol's ``tuser`` with ABORTED) follows the waiting beat, with at most one idle cycle in between and before any new beat.
+     - abc pdr
+     - unbounded
+   * - packer order
+     - A randomly chosen LLR beat leaves as the next stream beat after those accepted before it, with the expected ``tdata``, ``tkeep``, ``tlast`` and ``tuser``. A chosen end marker closes its burst only after all earlier beats have left and before any later one, with its bank, burst id, end kind and symbol count.
+     - smtbmc bitwuzla
+     - bounded, 15 cycles
+   * - packer close
+     - ``status.burst_close`` is low while ``datapath_rst_n`` is low, as the packer chapter states.
+     - abc pdr
+     - unbounded
+   * - regs
+     - ``ok_regs_state`` with ``ok_regs_commit``: each open-burst count equals an independent count of detections less end markers (a marker on a zero count is ignored), so it never wraps, a bank with bursts open is ACTIVE or DRAINING and never FREE, a DRAINING bank has bursts open, at most one bank is ACTIVE and it is the one that ``active_bank`` names, ``active_valid`` never falls, a bank becomes ACTIVE only from COMMITTED and only after a cycle with the detector idle and no detection or with the soft reset set, and after a soft reset cycle the counts are zero and every bank is ACTIVE or FREE.
+     - abc pdr
+     - unbounded
+   * - fft
+     - ``ok_fft`` at N = 64 and 128 with two antennas or one: once a job's first sample is accepted, ``job.ready`` is high in every cycle that ``job.valid`` is high until the job's last sample, with a size change between jobs allowed.
+     - abc pdr
+     - unbounded
+
+The regs proof assumes that a detection is made only on the ACTIVE bank and that no more than 15 bursts are open on one bank. The first is asserted in simulation by the register file checker. The second is the system bound that the 4-bit count relies on, and it is checked as an assumption in ``formal.regs``. The commit request is refused, as the register file refuses it, while a commit runs or when the target bank is not FREE or STAGED. The packer wrapper ties ``datapath_rst_n`` low in any cycle after a cycle with ``rst_n`` low, as the top level does. The fft wrapper follows the FFT feeder's framing: a job opens with ``first``, carries 2N samples (N with one antenna) of one size with only bubbles between them, and ends with ``last``.
+
+``make formal`` runs ``dv/formal/run.py``, which runs every task of every ``.sby`` file under ``dv/formal`` in ``build/formal`` and prints one line per task and a closing count. A task passes only when sby reports PASS. A failure, an error, an undecided proof or a time-out fails the target.
+
+.. list-table:: Results of ``python3 dv/formal/run.py -j 4`` (1 min 19 s)
+   :header-rows: 1
+   :widths: 22 18 14 46
+
+   * - Task
+     - Mode
+     - Result
+     - Note
+   * - fifo depth1 to depth5
+     - prove
+     - pass
+     -
+   * - packer stream
+     - prove
+     - pass
+     -
+   * - packer order
+     - bmc, 15 cycles
+     - pass
+     - No failure within 15 cycles of reset
+   * - packer close
+     - prove
+     - fail
+     - See below
+   * - regs prove
+     - prove
+     - pass
+     -
+   * - fft prove
+     - prove
+     - pass
+     -
+   * - all reach tasks
+     - cover
+     - pass
+     - Every cover reached
+
+The packer close proof fails at step 6. A marker reaches the head of the buffer and is taken in the last cycle before ``datapath_rst_n`` falls, so ``status.burst_close`` is high in the first cycle of the soft reset. The register file clears the open counts while the soft reset is set, so the count is not corrupted at the top level as long as SOFT_RESET stays set for that cycle, but the RTL and the packer chapter disagree. The property stays in the suite until one of them is changed.
+
+Coverage
+--------
+
+``make coverage`` runs ``dv/coverage/run.py``. It builds and runs the whole test suite through ``dv/run_tests.py`` with ``--coverage-line --coverage-user`` added, in ``build/coverage``. Tests that share a ``sources.f`` share one build. Testbenches with their own C++ main never write the coverage data, so a small module bound to ``ok_regs`` writes it from a final block. The data of all runs are merged with ``verilator_coverage`` and counted per unit folder under ``rtl/``. Checkers, bind files and testbenches are not counted. Verilator line points count as lines and its branch points (each arm of an ``if`` or ``case``) as branches. The target is 90% of lines and 90% of branches over the whole RTL. A run that leaves no coverage data fails the target.
+
+Exclusions are read only from ``dv/coverage/exclusions.txt``, one a line, as a path under the repository with an optional line or line range, followed by the reason. A line without a reason fails the target.
+
+The test plan's cover points are SVA cover properties in checkers under ``dv/coverage``, bound by module name into ``ok_regs``, ``ok_regs_state``, ``ok_fft`` and ``ok_packer`` in every test that contains them. A cover point counts as hit if any run hits it. The target fails if any of them is never hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - detection_rejected
+     - ``status.reject``, a detection rejected by the LTS quality check
+   * - overrun_abort
+     - ``status.overrun``, a burst aborted by a ring overrun
+   * - done_marker_at_packer, abort_marker_at_packer, reject_marker_at_packer
+     - An end marker of each kind closes its burst at the packer
+   * - size_change_drained
+     - ``clear`` in ``ok_fft``, the engine cleared after a drain for a new size
+   * - soft_reset_mid_symbol, close_out_sent
+     - A soft reset with a symbol half sent, and the close-out beat that follows
+   * - commit_refused
+     - A COMMIT that fails the mode rules
+   * - bank_drained_to_free[0], [1]
+     - A DRAINING bank becoming FREE
+
+The full ``make coverage`` run has not yet completed, so no suite-wide figure is given here. Its build of the top level alone took more than 15 minutes on a shared machine. A run of three tests (``python3 dv/coverage/run.py -j 2 unit.fifo unit.regs top.single_burst``, 15 min 3 s) measured 77.9% of lines and 90.4% of branches, with one of the ten cover points (done_marker_at_packer) hit, so that run failed the target.
+
+Results of ``python3 dv/coverage/run.py -j 4`` over the whole suite (18 min 25 s): lines 96.1% (1,448 of 1,506), branches 97.4% (1,360 of 1,396), with no exclusions, and 9 of the 10 cover points hit. The point ``detection_rejected`` was never hit, because no top-level test makes the LTS quality check reject a detection, and the ``model.test`` build fails with the coverage flags because it has no RTL. ``make coverage`` is not part of CI yet, because a full run takes about 18 minutes on four jobs.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn once by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the units' RTL, 15 by its control-logic rule and 15 others, each with its old text, new text and the unit test that must catch it. A fault is applied to a copy of the tree, never to the product, by ``dv/mutants/run.py``. A mutant is killed when its test fails through a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. ``make mutants`` runs the rows of the units listed in ``dv/mutants/ci_units.txt`` and fails on a survivor that ``dv/mutants/waivers.tsv`` does not explain.
+
+Of the 30, 26 were killed on the first run. M13 survived because the correlator feeder started on its own condition instead of the handshake; the new checker ``ok_framer_feeder_checker`` now kills it. M30 is proved equivalent by eqy (``make mutant-proofs``). M19 and M29 are waived with the reasons given in the waiver file.

@@ -1,0 +1,31 @@
+bind ok_regs ok_cover_regs u_ok_cover_regs (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reject(status.reject),
+    .overrun(status.overrun),
+    .burst_close(status.burst_close),
+    .burst_close_kind(status.burst_close_kind),
+    .commit_done(commit_done),
+    .commit_passed(commit_passed)
+);
+
+bind ok_regs_state ok_cover_banks u_ok_cover_banks (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state(state),
+    .state_next(state_next)
+);
+
+bind ok_fft ok_cover_fft u_ok_cover_fft (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .clear(clear)
+);
+
+bind ok_packer ok_cover_packer u_ok_cover_packer (
+    .clk(clk),
+    .rst_n(rst_n),
+    .datapath_rst_n(datapath_rst_n),
+    .symbol_open(symbol_open),
+    .close_out(close_out)
+);

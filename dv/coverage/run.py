@@ -1,0 +1,253 @@
+#!/usr/bin/env python3
+"""Run the test suite with Verilator line, branch and user coverage and report
+the coverage of rtl/ against the target, and which cover points were hit.
+
+Exclusions come only from exclusions.txt beside this script, one a line:
+a path under the repository, optionally :LINE or :FIRST-LAST, then the reason.
+"""
+
+import argparse
+import collections
+import importlib.util
+import re
+import shutil
+import subprocess
+import sys
+import threading
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+HERE = Path(__file__).resolve().parent
+TARGET = 90.0
+COVER_PREFIX = "dv/coverage/ok_cover_"
+
+
+def load_runner():
+    spec = importlib.util.spec_from_file_location("run_tests", ROOT / "dv" / "run_tests.py")
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+def read_exclusions():
+    entries = []
+    bad = []
+    path = HERE / "exclusions.txt"
+    if not path.exists():
+        return entries, bad
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 1)
+        match = re.match(r"^([^:]+)(?::(\d+)(?:-(\d+))?)?$", fields[0])
+        if len(fields) < 2 or not fields[1].strip() or not match:
+            bad.append(f"exclusions.txt line {number}: needs a path and a reason")
+            continue
+        first = int(match.group(2)) if match.group(2) else None
+        last = int(match.group(3)) if match.group(3) else first
+        entries.append((match.group(1), first, last, fields[1].strip()))
+    return entries, bad
+
+
+def excluded(entries, path, line):
+    for file, first, last, _ in entries:
+        if file == path and (first is None or first <= line <= last):
+            return True
+    return False
+
+
+def parse(merged):
+    points = collections.defaultdict(int)
+    for text in merged.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", text)
+        if not match:
+            continue
+        keys = dict(re.findall(r"\x01(\w+)\x02([^\x01]*)", match.group(1)))
+        file = Path(keys.get("f", ""))
+        try:
+            relative = file.resolve().relative_to(ROOT).as_posix()
+        except ValueError:
+            relative = file.as_posix()
+        kind = keys.get("t", "")
+        hierarchy = keys.get("h", "") if kind == "user" else ""
+        point = (relative, int(keys.get("l", 0)), keys.get("n", ""), kind, keys.get("o", ""),
+                 hierarchy)
+        points[point] += int(match.group(2))
+    return points
+
+
+def in_scope(path):
+    return (path.startswith("rtl/") and not path.endswith("_checker.sv")
+            and not path.endswith("_bind.sv"))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("tests", nargs="*")
+    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--report-only", action="store_true",
+                        help="report from the data of the previous run")
+    args = parser.parse_args()
+
+    build_root = Path(args.build).resolve()
+    entries, bad = read_exclusions()
+    for message in bad:
+        print(f"FAIL {message}")
+    if bad:
+        return 1
+
+    tests_failed = 0
+    if not args.report_only:
+        runner = load_runner()
+        runner.VERILATOR_FLAGS.extend(["--coverage-line", "--coverage-user"])
+        plain_build = runner.build
+        plain_run = runner.run
+
+        built = {}
+        locks = collections.defaultdict(threading.Lock)
+
+        # tests with the same sources.f share one build, because a coverage build of the top
+        # level takes many minutes
+        def build(name, folder, root, extra):
+            sources = (folder / "sources.f").read_text()
+            key = (folder.parent, sources)
+            with locks[key]:
+                if key in built:
+                    first_ok, first_out = built[key]
+                    out = root / name
+                    out.mkdir(parents=True, exist_ok=True)
+                    log = out / "build.log"
+                    if not first_ok:
+                        log.write_text(f"shared build in {first_out} failed\n")
+                        return False, log
+                    shutil.copy2(first_out / "sim", out / "sim")
+                    log.write_text(f"sim copied from {first_out}\n")
+                    if (folder / "prepare.py").exists():
+                        with open(log, "a") as handle:
+                            result = subprocess.run([sys.executable, str(folder / "prepare.py")],
+                                                    cwd=out, stdout=handle, stderr=subprocess.STDOUT)
+                        return result.returncode == 0, log
+                    return True, log
+                ok, log = fresh_build(name, folder, root, extra, sources)
+                built[key] = (ok, root / name)
+                return ok, log
+
+        def fresh_build(name, folder, root, extra, sources):
+            # the checkers are found by module name, so they are read after the packages
+            added = ["-y", str(HERE), "+libext+.sv", str(HERE / "ok_cover_bind.sv")]
+            if "--exe" in sources and ("ok_ofdm_rx" in sources or "regs.f" in sources):
+                added += [str(HERE / "ok_coverage_dump_bind.sv"), str(HERE / "ok_coverage_dump.cpp")]
+            return plain_build(name, folder, root, [*extra, *added])
+
+        def run(name, out, run_name, plusargs, timeout):
+            data = out / f"coverage_{run_name}.dat"
+            dump = out / "coverage_dump.dat"
+            data.unlink(missing_ok=True)
+            dump.unlink(missing_ok=True)
+            result = plain_run(name, out, run_name, [*plusargs, f"+verilator+coverage+file+{data}"],
+                               timeout)
+            if dump.exists():
+                dump.rename(data)
+            return result
+
+        plain_discover = runner.discover
+
+        # the first test of each shared build goes first, so the others overlap with it
+        def discover(*arguments):
+            found = plain_discover(*arguments)
+            tests = found[0] if isinstance(found, tuple) else found
+            seen = set()
+            leaders = []
+            for name, folder in tests.items():
+                key = (folder.parent, (folder / "sources.f").read_text())
+                if key not in seen:
+                    seen.add(key)
+                    leaders.append(name)
+            leaders.sort(key=lambda name: not name.startswith("top."))
+            order = leaders + [name for name in tests if name not in leaders]
+            ordered = {name: tests[name] for name in order}
+            return (ordered, *found[1:]) if isinstance(found, tuple) else ordered
+
+        runner.discover = discover
+        runner.build = build
+        runner.run = run
+        sys.argv = ["run_tests.py", "--build", str(build_root), "-j", str(args.jobs),
+                    "--timeout", str(args.timeout), *args.tests]
+        tests_failed = runner.main()
+
+    # every run must have left its data
+    missing = []
+    for log in sorted(build_root.glob("*/*.log")):
+        if log.name == "build.log":
+            continue
+        if not (log.parent / f"coverage_{log.stem}.dat").exists():
+            missing.append(f"{log.parent.name}/{log.stem}")
+    files = sorted(build_root.glob("*/coverage_*.dat"))
+    if not files:
+        print("FAIL no coverage data")
+        return 1
+    merged = build_root / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, files)], check=True,
+                   stdout=subprocess.DEVNULL)
+    points = parse(merged)
+
+    # line and branch coverage per unit
+    table = collections.defaultdict(lambda: collections.Counter())
+    skipped = 0
+    for (path, line, _, kind, _, _), count in points.items():
+        if kind not in ("line", "branch") or not in_scope(path):
+            continue
+        if excluded(entries, path, line):
+            skipped += 1
+            continue
+        unit = path.split("/")[1]
+        for key in (unit, "total"):
+            table[key][kind] += 1
+            table[key][kind + "_hit"] += count > 0
+
+    def percent(counter, kind):
+        return 100.0 * counter[kind + "_hit"] / counter[kind] if counter[kind] else 0.0
+
+    print(f"\n{'unit':12} {'lines':>16} {'branches':>16}")
+    for unit in sorted(u for u in table if u != "total") + ["total"]:
+        counter = table[unit]
+        print(f"{unit:12} {counter['line_hit']:6}/{counter['line']:<6} {percent(counter, 'line'):5.1f}%"
+              f" {counter['branch_hit']:6}/{counter['branch']:<6} {percent(counter, 'branch'):5.1f}%")
+    print(f"excluded points: {skipped} ({len(entries)} exclusions)")
+
+    # cover points of the test plan
+    covers = sorted((hierarchy, comment, count) for (path, _, _, kind, comment, hierarchy), count
+                    in points.items() if kind == "user" and path.startswith(COVER_PREFIX))
+    named = collections.defaultdict(int)
+    for hierarchy, comment, count in covers:
+        label = comment
+        bank = re.search(r"g_bank(?:\[|__BRA__)(\d+)", hierarchy)
+        if bank:
+            label += f"[{bank.group(1)}]"
+        named[label] += count
+    print()
+    for label, count in sorted(named.items()):
+        print(f"{'HIT ' if count else 'MISS'} {label:28} {count}")
+    unhit = [label for label, count in named.items() if not count]
+
+    total = table["total"]
+    line_ok = percent(total, "line") >= TARGET
+    branch_ok = percent(total, "branch") >= TARGET
+    print()
+    for run_name in missing:
+        print(f"FAIL no coverage data from {run_name}")
+    if not named:
+        print("FAIL no cover point data")
+    print(f"coverage: lines {percent(total, 'line'):.1f}%, branches {percent(total, 'branch'):.1f}%"
+          f" (target {TARGET:.0f}%), cover points {len(named) - len(unhit)} of {len(named)} hit,"
+          f" test runs failed: {'yes' if tests_failed else 'no'}")
+    ok = line_ok and branch_ok and not unhit and named and not missing
+    print("coverage: PASS" if ok else "coverage: FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,15 @@
+bind ok_fifo ok_fifo_order #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_ok_fifo_order (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count),
+    .pick     (1'b0)
+);
