@@ -130,16 +130,16 @@ def main():
     rows = candidates()
     keyed = {f"{file}:{number}": (file, number, code, kind, unit) for file, number, code, kind, unit in rows}
     picked = {"control": [], "datapath": []}
-    want = args.count // 2
+    want = {kind: args.count // 2 - sum(1 for row in existing if row["kind"] == kind) for kind in picked}
     for key in shuffled(sorted(keyed)):
         file, number, code, kind, unit = keyed[key]
-        if (file, number) in taken or len(picked[kind]) >= want:
+        if (file, number) in taken or len(picked[kind]) >= want[kind]:
             continue
         result = mutate(code)
         if result:
             picked[kind].append((file, number, code, kind, unit, *result))
 
-    next_id = len(existing) + 1
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     fields = ["id", "file", "line", "kind", "operator", "old", "new", "test"]
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
