@@ -151,7 +151,7 @@ def main():
                              "operator": operator, "old": code.strip(), "new": new.strip(),
                              "test": UNIT_TESTS[unit]})
             next_id += 1
-    print(f"{next_id - 1} rows in {TABLE.relative_to(ROOT)}")
+    print(f"{len(existing) + len(picked['control']) + len(picked['datapath'])} rows in {TABLE.relative_to(ROOT)}")
 
 
 if __name__ == "__main__":
