@@ -104,3 +104,4 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt`, which k
 | `make pnr` | not run | A flat run of 1.3 million cells takes many hours. Hierarchical synthesis stops because the front end's ring port module leaves the `wr_index` of its interface instance undriven. |
 | Mutants M19 and M29 survive | waived | Both are equivalent in use, with the reasons in `dv/mutants/waivers.tsv`. Neither is proved by a tool yet. |
 | The packer's order proof is bounded at 15 cycles | bounded proof | abc pdr did not converge. |
+| The detector's three-stage binary16 operators copy the library operators' logic | duplication | A pipelined form of the library operators would serve the detector, the coarse estimator and the channel estimator alike. |
