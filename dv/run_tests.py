@@ -35,6 +35,10 @@ VERILATOR_FLAGS = [
 ]
 
 
+def chosen(name, selected):
+    return any(name == s or name.startswith(s + ".") for s in selected)
+
+
 def discover(selected, extended):
     tests = {}
     skipped = {}
@@ -46,10 +50,10 @@ def discover(selected, extended):
             continue
         tests[name] = folder
     if selected:
-        missing = [s for s in selected if not any(n == s or n.startswith(s + ".") for n in tests)]
+        missing = [s for s in selected if not any(chosen(n, [s]) for n in tests)]
         if missing:
             sys.exit(f"unknown test: {' '.join(missing)}")
-        tests = {n: f for n, f in tests.items() if any(n == s or n.startswith(s + ".") for s in selected)}
+        tests = {n: f for n, f in tests.items() if chosen(n, selected)}
     return tests, skipped
 
 

@@ -6,7 +6,7 @@ tree, and equivalence/<id>.eqy is run with {root} (this tree), {gold} (the
 original) and {gate} (the copy) filled in. It fails unless eqy reports PASS.
 """
 
-import csv
+import os
 import subprocess
 import sys
 from pathlib import Path
@@ -14,11 +14,11 @@ from pathlib import Path
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 sys.path.insert(0, str(HERE))
-from run import apply  # noqa: E402
+from run import apply, load  # noqa: E402
 
 
 def main():
-    rows = {row["id"]: row for row in csv.DictReader(open(HERE / "mutants.tsv"), delimiter="\t")}
+    rows = {row["id"]: row for row in load("mutants.tsv")}
     build = ROOT / "build" / "mutant_proofs"
     failed = 0
     for mutant in sys.argv[1:]:
@@ -31,7 +31,7 @@ def main():
         config = config.format(root=ROOT, gold=ROOT, gate=work / "tree")
         (work / f"{mutant}.eqy").write_text(config)
         result = subprocess.run(["eqy", "-f", f"{mutant}.eqy", "-d", "eqy"], cwd=work,
-                                capture_output=True, text=True, env={**__import__("os").environ, "TMPDIR": "/tmp"})
+                                capture_output=True, text=True, env={**os.environ, "TMPDIR": "/tmp"})
         (work / "eqy.log").write_text(result.stdout + result.stderr)
         verdict = "PASS" if result.returncode == 0 and "DONE (PASS" in result.stdout else "FAIL"
         failed += verdict != "PASS"
