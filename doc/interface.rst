@@ -431,6 +431,10 @@ Offsets are from the bank's base (0x08000 or 0x10000). Every bank register reset
      - LTS_USED_RECIP
      - RO
      - [24:0] round(2^24 / LTS_USED), formed at commit
+   * - 0x054
+     - SYNC_QUALITY
+     - RW
+     - [15:0] sync-word quality ratio, unsigned U8.8
    * - 0x080 to 0x08C
      - LTS_REF
      - RW

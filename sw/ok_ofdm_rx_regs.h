@@ -319,6 +319,11 @@
 #define OK_RX_RECIP_VALUE_MASK 0x01FFFFFFu
 #define OK_RX_RECIP_ONE 0x01000000u
 
+/* U8.8 ratio of a sync-word peak to its neighbourhood, below which the word is not found */
+#define OK_RX_BANK_SYNC_QUALITY 0x054u
+#define OK_RX_BANK_SYNC_QUALITY_VALUE_SHIFT 0u
+#define OK_RX_BANK_SYNC_QUALITY_VALUE_MASK 0x0000FFFFu
+
 /* 64 entries of two bits, sixteen to a word */
 #define OK_RX_BANK_LTS_REF 0x080u
 #define OK_RX_BANK_LTS_REF_WORDS 4u

@@ -160,6 +160,7 @@ package ok_pkg;
     logic [SYNC_LEN_W-1:0] sync_len;
     logic [SYNC_PERIOD_W-1:0] sync_period;
     logic [REFRESH_W-1:0] refresh_period;
+    logic [15:0] sync_quality;
     logic [GUARD_W-1:0] backoff;
     logic [FP16_W-1:0] det_threshold;
     logic [9:0] rise_dwell;

@@ -26,6 +26,16 @@ interface ok_status_if;
   index_t first_path;
   logic reject;
   logic overrun;
+  index_t peak_index;
+  logic [31:0] peak_magnitude;
+  logic signed [1:0] slip;
+  logic sync_valid;
+  logic sync_found;
+  logic signed [7:0] sync_shift;
+
+  // pilot tracker: loop frequency after each posted update
+  logic loop_valid;
+  logic signed [PHASE_W-1:0] loop_freq;
 
   // channel estimator
   logic snr_valid;
@@ -44,6 +54,8 @@ interface ok_status_if;
       input burst_open, burst_open_bank, burst_open_id, detector_busy, detector_deciding,
       input coarse_valid, coarse_freq,
       input fine_valid, fine_freq, timing_valid, first_path, reject, overrun,
+      input peak_index, peak_magnitude, slip, sync_valid, sync_found, sync_shift,
+      input loop_valid, loop_freq,
       input snr_valid, snr, noise_var,
       input burst_close, burst_close_bank, burst_close_id, burst_close_kind, burst_close_symbols
   );
@@ -52,7 +64,11 @@ interface ok_status_if;
       output burst_open, burst_open_bank, burst_open_id, detector_busy, detector_deciding
   );
   modport coarse(output coarse_valid, coarse_freq);
-  modport framer(output fine_valid, fine_freq, timing_valid, first_path, reject, overrun);
+  modport framer(
+      output fine_valid, fine_freq, timing_valid, first_path, reject, overrun,
+      output peak_index, peak_magnitude, slip, sync_valid, sync_found, sync_shift
+  );
+  modport pilot(output loop_valid, loop_freq);
   modport chest(output snr_valid, snr, noise_var);
   modport packer(
       output burst_close, burst_close_bank, burst_close_id, burst_close_kind, burst_close_symbols

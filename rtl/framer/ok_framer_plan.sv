@@ -574,4 +574,12 @@ module ok_framer_plan
     end
   end
 
+  // peak report, slips and sync words are not built into the plan yet
+  assign status.peak_index = '0;
+  assign status.peak_magnitude = '0;
+  assign status.slip = '0;
+  assign status.sync_valid = 1'b0;
+  assign status.sync_found = 1'b0;
+  assign status.sync_shift = '0;
+
 endmodule

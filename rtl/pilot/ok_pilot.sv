@@ -5,7 +5,8 @@ module ok_pilot
     input logic rst_n,
     ok_cfg_if.reader cfg,
     ok_pilot_if.tracker pilots,
-    ok_phase_if.source loop_update
+    ok_phase_if.source loop_update,
+    ok_status_if.pilot status
 );
 
   localparam int SLOPE_W = 20;
@@ -285,5 +286,8 @@ module ok_pilot
   assign loop_update.symbol = symbol;
   assign loop_update.freq = '0;
   assign loop_update.slip = '0;
+
+  assign status.loop_valid = loop_update.valid;
+  assign status.loop_freq = '0;
 
 endmodule

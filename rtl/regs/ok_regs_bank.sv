@@ -116,6 +116,7 @@ module ok_regs_bank
     mode.sync_len = words[B_SYNC][7:0];
     mode.sync_period = words[B_SYNC][14:8];
     mode.refresh_period = words[B_SYNC][20:16];
+    mode.sync_quality = words[B_SYNC_QUALITY][15:0];
     mode.backoff = words[B_BACKOFF][GUARD_W-1:0];
     mode.det_threshold = words[B_DET_THRESHOLD][FP16_W-1:0];
     mode.rise_dwell = words[B_DET_DWELL][9:0];

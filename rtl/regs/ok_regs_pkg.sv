@@ -80,12 +80,13 @@ package ok_regs_pkg;
   localparam logic [WORD_INDEX_W-1:0] B_LOOP_GAIN = 6'd18;
   localparam logic [WORD_INDEX_W-1:0] B_REPEAT_RECIP = 6'd19;
   localparam logic [WORD_INDEX_W-1:0] B_LTS_USED_RECIP = 6'd20;
+  localparam logic [WORD_INDEX_W-1:0] B_SYNC_QUALITY = 6'd21;
   localparam logic [WORD_INDEX_W-1:0] B_LTS_REF = 6'd32;
   localparam logic [WORD_INDEX_W-1:0] B_SYNC_CHIPS = 6'd40;
 
   localparam int unsigned LTS_REF_WORDS = 4;
 
-  localparam logic [63:0] BANK_MAPPED = 64'h0000_FF0F_001F_FFFF;
+  localparam logic [63:0] BANK_MAPPED = 64'h0000_FF0F_003F_FFFF;
 
   // stored bits of the bank registers, zero for read-only and unmapped words
   localparam logic [31:0] BANK_RW_MASK[BANK_WORDS] = '{
@@ -110,7 +111,7 @@ package ok_regs_pkg;
       32'h0000_FFFF,
       32'h0000_0000,
       32'h0000_0000,
-      32'h0000_0000,
+      32'h0000_FFFF,
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0000,

@@ -33,10 +33,23 @@ module ok_regs_status
 
   // rejections and aborts are counted from the end markers, and the burst id from the close
   logic unused_status;
+  logic unused_pending;
   assign unused_status = ^{status.burst_open_id, status.reject, status.overrun};
 
-  assign closed_done   = status.burst_close && status.burst_close_kind == END_DONE;
-  assign closed_abort  = status.burst_close && status.burst_close_kind == END_ABORT;
+  // peak, slip, sync and loop reports have no register yet
+  assign unused_pending = ^{
+    status.peak_index,
+    status.peak_magnitude,
+    status.slip,
+    status.sync_valid,
+    status.sync_found,
+    status.sync_shift,
+    status.loop_valid,
+    status.loop_freq
+  };
+
+  assign closed_done = status.burst_close && status.burst_close_kind == END_DONE;
+  assign closed_abort = status.burst_close && status.burst_close_kind == END_ABORT;
   assign closed_reject = status.burst_close && status.burst_close_kind == END_REJECT;
 
   // counters

@@ -170,7 +170,8 @@ module ok_ofdm_rx
       .rst_n(datapath_rst_n),
       .cfg(cfg.reader),
       .pilots(pilots.tracker),
-      .loop_update(loop_phase.source)
+      .loop_update(loop_phase.source),
+      .status(status.pilot)
   );
 
   ok_eq u_eq (

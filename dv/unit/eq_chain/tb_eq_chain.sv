@@ -46,7 +46,8 @@ module tb_eq_chain;
       .rst_n(rst_n),
       .cfg(cfg.reader),
       .pilots(pilots.tracker),
-      .loop_update(loop_phase.source)
+      .loop_update(loop_phase.source),
+      .status(status.pilot)
   );
 
   ok_eq u_eq (

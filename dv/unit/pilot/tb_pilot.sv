@@ -22,6 +22,7 @@ module tb_pilot;
   always #5 clk = !clk;
 
   ok_cfg_if cfg ();
+  ok_status_if status ();
   ok_pilot_if pilots ();
   ok_phase_if loop_update ();
 
@@ -30,7 +31,8 @@ module tb_pilot;
       .rst_n(rst_n),
       .cfg(cfg.reader),
       .pilots(pilots.tracker),
-      .loop_update(loop_update.source)
+      .loop_update(loop_update.source),
+      .status(status.pilot)
   );
 
   symbol_t symbols[$];

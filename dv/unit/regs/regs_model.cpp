@@ -115,7 +115,7 @@ uint32_t Model::global_rw_mask(uint32_t offset) {
 }
 
 bool Model::bank_reg_mapped(uint32_t offset) {
-  if (offset <= OK_RX_BANK_LTS_USED_RECIP) return true;
+  if (offset <= OK_RX_BANK_SYNC_QUALITY) return true;
   if (offset >= OK_RX_BANK_LTS_REF && offset < OK_RX_BANK_LTS_REF + 4 * OK_RX_BANK_LTS_REF_WORDS)
     return true;
   if (offset >= OK_RX_BANK_SYNC_CHIPS &&
@@ -165,6 +165,8 @@ uint32_t Model::bank_rw_mask(uint32_t offset) {
       return OK_RX_BANK_AVG_WEIGHT_W_MASK;
     case OK_RX_BANK_LLR_SCALE:
       return OK_RX_BANK_LLR_SCALE_VALUE_MASK;
+    case OK_RX_BANK_SYNC_QUALITY:
+      return OK_RX_BANK_SYNC_QUALITY_VALUE_MASK;
     case OK_RX_BANK_LOOP_GAIN:
       return OK_RX_BANK_LOOP_GAIN_FREQ_KP_MASK | OK_RX_BANK_LOOP_GAIN_FREQ_KI_MASK |
              OK_RX_BANK_LOOP_GAIN_TIME_KP_MASK | OK_RX_BANK_LOOP_GAIN_TIME_KI_MASK;

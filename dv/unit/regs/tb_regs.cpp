@@ -743,8 +743,8 @@ void test_strobes(Bench &bench) {
 void test_slverr(Bench &bench) {
   bench.test_name = "pslverr";
   const uint32_t unmapped[] = {0x00030, 0x0003C, 0x00058, 0x0005C, 0x00088, 0x000FC,
-                               0x00100, 0x07FFC, 0x08054, 0x0807C, 0x08090, 0x0809C,
-                               0x080C0, 0x08100, 0x09FFC, 0x0E400, 0x0EFFC, 0x10054,
+                               0x00100, 0x07FFC, 0x08058, 0x0807C, 0x08090, 0x0809C,
+                               0x080C0, 0x08100, 0x09FFC, 0x0E400, 0x0EFFC, 0x10058,
                                0x16400, 0x18000, 0x1C000, 0x1FFFC};
   for (uint32_t addr : unmapped) {
     bench.read_refused(addr);

@@ -175,6 +175,7 @@ module tb_regs_top
       };
       mode_words[b][19] = 32'(m.repeat_recip);
       mode_words[b][20] = 32'(m.lts_used_recip);
+      mode_words[b][21] = 32'(m.sync_quality);
       for (int w = 0; w < 4; w++) begin
         mode_words[b][32+w] = m.lts_ref[w*16+:16];
       end
