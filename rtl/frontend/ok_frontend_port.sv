@@ -7,6 +7,7 @@ module ok_frontend_port
     input  logic                                             clk,
     input  logic                                             rst_n,
            ok_ring_rd_if.ring                                port,
+    input  index_t                                           wr_index,
     input  index_t                                           wr_index_next,
     input  logic                                             slot,
     output logic                                             fetch,
@@ -160,6 +161,8 @@ module ok_frontend_port
       port.rsp_valid <= head_valid;
     end
   end
+
+  assign port.wr_index = wr_index;
 
   // the overwrite test uses wr_index as it will read in the response cycle
   always_ff @(posedge clk) begin

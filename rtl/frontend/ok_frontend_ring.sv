@@ -110,9 +110,6 @@ module ok_frontend_ring
     end
   end
 
-  assign fft_ring.wr_index  = wr_index;
-  assign corr_ring.wr_index = wr_index;
-
   // RAM access for the slot owner
   always_comb begin
     ram_en   = '0;
@@ -180,6 +177,7 @@ module ok_frontend_ring
       .clk(clk),
       .rst_n(rst_n),
       .port(fft_ring),
+      .wr_index(wr_index),
       .wr_index_next(wr_index_next),
       .slot(slot[1:0] == FFT_PHASE),
       .fetch(fft_fetch),
@@ -192,6 +190,7 @@ module ok_frontend_ring
       .clk(clk),
       .rst_n(rst_n),
       .port(corr_ring),
+      .wr_index(wr_index),
       .wr_index_next(wr_index_next),
       .slot(slot[1:0] == CORR_PHASE),
       .fetch(corr_fetch),
