@@ -111,7 +111,7 @@ Sample rates from 1.25 to 20 MSps per antenna are supported. Every window, delay
 APB
 ~~~
 
-The register port is an APB4 completer with a 32-bit data bus. Register accesses complete with no wait state. Accesses to the table regions of a bank take up to three wait states. A write to a read-only register is ignored and completes without error. ``pstrb`` selects the bytes written in registers. A write to a table region must have all four strobes set, and any other strobe pattern is refused with PSLVERR. An access to an address outside the map completes with PSLVERR, reads zero and changes nothing.
+The register port is an APB4 completer with a 32-bit data bus. Register accesses complete with no wait state. Accesses to the table regions of a bank take up to three wait states. A write to a read-only register is ignored and completes without error. ``pstrb`` selects the bytes written in registers. A write to a table region must have all four strobes set, and any other strobe pattern is refused with PSLVERR. An access to an address outside the map completes with PSLVERR, reads zero and changes nothing. The behavior of the port in reset is given in Resets.
 
 Stream output
 ~~~~~~~~~~~~~
@@ -184,7 +184,7 @@ Global registers
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 10 12 50
+   :widths: 10 20 8 12 50
 
    * - Offset
      - Name
@@ -200,7 +200,7 @@ Global registers
      - CTRL
      - RW
      - 0x0
-     - [0] SOFT_RESET
+     - [0] SOFT_RESET, [1] COUNTER_CLEAR (writing 1 clears every counter, reads 0)
    * - 0x008
      - COMMIT
      - WO
@@ -220,7 +220,7 @@ Global registers
      - IRQ_STATUS
      - W1C
      - 0x0
-     - [0] COMMIT_APPLIED, [1] COMMIT_REFUSED, [2] BURST_DONE, [3] BURST_ABORTED, [4] BURST_REJECTED, [5] INPUT_ERROR
+     - Raw interrupt status, one bit per source (see Interrupts)
    * - 0x018
      - IRQ_ENABLE
      - RW
@@ -251,6 +251,11 @@ Global registers
      - RW
      - 0x0
      - [10:0] CLIP_LEVEL, [19:16] CLIP_COUNT, [27:24] CLIP_STEP
+   * - 0x030
+     - IRQ_MASKED
+     - RO
+     - 0x0
+     - IRQ_STATUS and IRQ_ENABLE, bit by bit
    * - 0x040
      - DETECT_COUNT
      - RO
@@ -281,6 +286,11 @@ Global registers
      - RO
      - 0x0
      - Clipped input samples
+   * - 0x058
+     - OVERRUN_COUNT
+     - RO
+     - 0x0
+     - Bursts aborted on a ring buffer overrun
    * - 0x060
      - COARSE_CFO
      - RO
@@ -320,7 +330,7 @@ Global registers
      - GAIN
      - RO
      - 0x0
-     - [6:0] current gain index, [8] freeze
+     - [6:0] INDEX, the gain index, [8] FREEZE
    * - 0x080
      - POWER0
      - RO
@@ -331,8 +341,87 @@ Global registers
      - RO
      - 0x0
      - [15:0] last power measurement of antenna 1, in the format of TARGET
+   * - 0x088
+     - PEAK_INDEX
+     - RO
+     - 0x0
+     - Sample index of the LTS correlation peak of the last accepted burst
+   * - 0x08C
+     - PEAK_MAGNITUDE
+     - RO
+     - 0x0
+     - Combined squared magnitude of that peak
+   * - 0x090
+     - LOOP_FREQ
+     - RO
+     - 0x0
+     - Frequency word of the pilot frequency loop after its last update, signed
+   * - 0x094
+     - BURST_SLIPS
+     - RO
+     - 0x0
+     - [15:0] LATE, [31:16] EARLY, sample slips of the last accepted burst
+   * - 0x098
+     - BURST_SYNC
+     - RO
+     - 0x0
+     - [15:0] FOUND, [31:16] MISSED, sync words of the last accepted burst
+   * - 0x09C
+     - SYNC_LAST
+     - RO
+     - 0x0
+     - [7:0] SHIFT, signed timing correction of the last sync word, [8] FOUND
+   * - 0x0A0
+     - SLIP_LATE_COUNT
+     - RO
+     - 0x0
+     - Sample slips that moved the windows one sample later
+   * - 0x0A4
+     - SLIP_EARLY_COUNT
+     - RO
+     - 0x0
+     - Sample slips that moved the windows one sample earlier
+   * - 0x0A8
+     - SYNC_FOUND_COUNT
+     - RO
+     - 0x0
+     - Sync words found
+   * - 0x0AC
+     - SYNC_MISSED_COUNT
+     - RO
+     - 0x0
+     - Sync words missed
 
-Counters are 32 bits wide, wrap, and are cleared by ``rst_n`` only. DONE_COUNT, ABORT_COUNT and REJECT_COUNT count end markers as they leave the packer. END_KIND is 0 for completion, 1 for an abort and 2 for a rejection.
+Counters
+~~~~~~~~
+
+DETECT_COUNT to OVERRUN_COUNT and SLIP_LATE_COUNT to SYNC_MISSED_COUNT are running counters of 32 bits. Each adds one per event and stops at 0xFFFFFFFF. Reads never clear them. They are cleared by ``rst_n`` and by a CTRL write with COUNTER_CLEAR set, which clears all of them at the end of its completing cycle. An event in that same cycle is counted after the clear, so its counter reads 1. The soft reset leaves them unchanged.
+
+DONE_COUNT, ABORT_COUNT and REJECT_COUNT count end markers as they leave the packer, so a burst aborted or rejected is counted once whatever the cause. END_KIND is 0 for completion, 1 for an abort and 2 for a rejection. OVERRUN_COUNT counts the overrun decisions of the framer, which come before the end marker of the same burst. An abort with another cause is counted in ABORT_COUNT only.
+
+Status values
+~~~~~~~~~~~~~
+
+Every status register is loaded when the unit behind it reports a new value, and holds it until the next report or a hard reset. A register read in the cycle of a report returns the value before it. Values of a burst are reported in this order: COARSE_CFO after the plateau fall, then FIRST_PATH, PEAK_INDEX and PEAK_MAGNITUDE together when the burst is accepted and handed to the symbol plan (the hand-over), then FINE_CFO, then SNR and NOISE_VAR after the long training, and during the data symbols LOOP_FREQ, the slips and the sync words. A rejected detection reports COARSE_CFO at most and leaves the others as they were.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Register
+     - Value
+   * - PEAK_INDEX, PEAK_MAGNITUDE
+     - Absolute sample index c0 + p of the strongest candidate of the LTS search and its combined squared magnitude P, as defined in the fine timing chapter. The earliest candidate wins a tie.
+   * - LOOP_FREQ
+     - The frequency word of the pilot tracker's frequency loop, loaded after every loop update that the tracker posts. The word is defined in the pilot tracker chapter. The register is not cleared between bursts.
+   * - BURST_SLIPS
+     - Slips applied to the windows of the burst now in the symbol plan, or of the last one when none is. LATE counts slips of +1 (every later window starts one sample later) and EARLY slips of -1. Both fields restart from zero at the hand-over of the next accepted burst and stop at 0xFFFF.
+   * - BURST_SYNC
+     - Sync words of that same burst that were found (peak at or above SYNC_QUALITY of the burst's bank) and missed. Both fields restart at the hand-over and stop at 0xFFFF. A missed word applies no timing correction.
+   * - SYNC_LAST
+     - Loaded at every sync word. SHIFT is the integer timing correction that the word applies, from -128 to 127 samples, and zero for a missed word. FOUND is set for a found word.
+
+A slip or a sync word reported in the cycle of a hand-over is counted in the new burst. The hand-over of burst n + 1 comes after the end marker of burst n has left the framer, so no slip or sync word of burst n follows it.
 
 Bank registers
 ~~~~~~~~~~~~~~
@@ -538,6 +627,8 @@ The rate rule of sync-word mode is not checked at commit. Per group of K data sy
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
+A transfer is checked against the bank states of its setup cycle and takes effect at the end of the cycle in which ``pready`` is high. Read data is the value of the register in that same cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 35 65
@@ -552,35 +643,69 @@ Requests that meet
      - A detection is decided one cycle before it is reported, and activation waits in that cycle and while the detection is reported, so a detection never coincides with an activation. The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the next boundary.
    * - A bank is COMMITTED at a re-arm, and the first decision after the re-arm is a detection
      - The bank does not become ACTIVE in the deciding cycle. The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the boundary after that burst.
+   * - Table or register write to a bank while the datapath uses it
+     - A bank in use is COMMITTED, ACTIVE or DRAINING, so the write is refused with PSLVERR and the datapath reads the bank unchanged. Writes to the other bank, when FREE or STAGED, go ahead in parallel with the datapath's reads, because each bank has its own memories.
+   * - Table read of a bank in use
+     - Refused with PSLVERR, as above. Bank registers can always be read.
    * - Soft reset and COMMIT
      - A commit written while SOFT_RESET is set is carried out. A commit in progress when SOFT_RESET is set completes.
    * - Bank release and an APB write in the same cycle
      - The write is checked against the state before the release and is refused with PSLVERR. Software polls BANK_STATUS for a FREE bank.
    * - End marker and detection on one bank in the same cycle
      - The open count changes by the sum of both, so it is unchanged. An end marker for a bank whose open count is zero (a burst dropped by the soft reset) is ignored.
+   * - IRQ_STATUS clear and an event of the same bit in the same cycle
+     - The event wins and the bit stays set. Bits whose events do not occur in that cycle are cleared.
+   * - IRQ_ENABLE write and an event in the same cycle
+     - Both take effect at the end of the cycle, and ``irq`` follows from the next cycle.
+   * - COUNTER_CLEAR and a counted event in the same cycle
+     - The counter is cleared and then counts the event, so it reads 1.
+   * - Read of a counter, status value or IRQ_STATUS in the cycle of an event
+     - The read returns the value before the event.
+   * - Hand-over of a new burst and a slip or sync word in the same cycle
+     - The per-burst fields restart and count the event, so the field reads 1.
+   * - Soft reset and an APB transfer
+     - The register file is outside the soft reset, so every transfer is carried out as usual, the write that sets or clears SOFT_RESET included.
+   * - Hard reset and an APB transfer
+     - The transfer is dropped (see Resets).
 
 Interrupts
 ----------
 
-IRQ_STATUS bits are set by their events and cleared by writing one. An event in the cycle of a clearing write sets the bit. ``irq`` is high while any bit of IRQ_STATUS and IRQ_ENABLE is set in both.
+Each interrupt source sets its bit in IRQ_STATUS, the raw status, at the end of the cycle of its event, whatever IRQ_ENABLE holds. A bit stays set until software writes one to it in IRQ_STATUS. Bits written with zero, and bytes whose strobe is low, are left as they are. An event in the cycle of a clearing write sets the bit, so the event wins. IRQ_MASKED reads IRQ_STATUS and IRQ_ENABLE bit by bit, and ``irq`` is high while IRQ_MASKED is not zero. ``irq`` is a level that follows both registers without a further cycle of delay.
 
 .. list-table::
    :header-rows: 1
+   :widths: 8 22 70
 
    * - Bit
+     - Name
      - Event
    * - 0
+     - COMMIT_APPLIED
      - A committed bank became ACTIVE
    * - 1
+     - COMMIT_REFUSED
      - A commit was refused
    * - 2
+     - BURST_DONE
      - A burst completed (its end marker left the packer)
    * - 3
-     - A burst was aborted
+     - BURST_ABORTED
+     - A burst was aborted (its end marker left the packer)
    * - 4
-     - A detection was rejected (LTS peak quality or fall timeout)
+     - BURST_REJECTED
+     - A detection was rejected (its end marker left the packer)
    * - 5
+     - INPUT_ERROR
      - An input strobe was dropped
+   * - 6
+     - SYNC_MISSED
+     - A sync word was missed
+   * - 7
+     - OVERRUN
+     - The framer aborted a burst on a ring buffer overrun
+
+Bits 31 to 8 of IRQ_STATUS, IRQ_ENABLE and IRQ_MASKED read zero and are ignored on write.
 
 Errors
 ------
@@ -594,7 +719,9 @@ Errors
    * - LTS peak below the quality threshold, or no plateau fall within DET_TIMEOUT
      - Detection rejected, REJECT_COUNT and BURST_REJECTED, gain released, back to search
    * - Ring buffer overrun at a job start or on any read
-     - Burst aborted. Clean symbols already in the back end leave complete, poisoned symbols never leave, ABORT_INFO and BURST_ABORTED are set and the detector re-arms.
+     - Burst aborted. Clean symbols already in the back end leave complete, poisoned symbols never leave, OVERRUN_COUNT and OVERRUN are set at the decision, and ABORT_INFO, ABORT_COUNT and BURST_ABORTED when the end marker leaves. The detector re-arms.
+   * - Sync word below SYNC_QUALITY
+     - No timing correction, SYNC_MISSED_COUNT and SYNC_MISSED
    * - Invalid staged mode at commit
      - Commit refused, CFG_ERROR and COMMIT_REFUSED
    * - APB write to a locked bank, bad table strobes, or an unmapped address
@@ -605,8 +732,50 @@ Errors
 Resets
 ------
 
-``rst_n`` resets every register to the value in the tables, clears every counter, sets both banks FREE with no ACTIVE bank, empties the datapath and drives ``m_axis_tvalid`` low while it is low. Table contents are left undefined.
+The block has two resets. ``rst_n`` is the hard reset of everything. SOFT_RESET in CTRL resets the datapath only and keeps the register file. No port accepts a transfer while the logic behind it is in reset.
 
-SOFT_RESET in CTRL resets the datapath while it is set: every burst in flight is dropped, the sample index and the burst id restart at zero, the detector's history is cleared and the input strobes are ignored. The register file keeps every register and table, and the counters and IRQ_STATUS keep their values. In every cycle while SOFT_RESET is set the open counts are cleared, the ACTIVE bank stays ACTIVE, and every other bank returns to FREE, so staging writes made meanwhile leave their bank FREE. A COMMITTED bank becomes ACTIVE at once because the detector is idle. The stream output stage is not reset by SOFT_RESET. A beat that is waiting with ``m_axis_tvalid`` high stays until it is accepted. If a symbol was partly sent, the output then sends one close-out beat with ``m_axis_tlast`` set, ``m_axis_tkeep`` and ``m_axis_tdata`` zero and ABORTED set in ``m_axis_tuser``, and goes idle. The ``gain_index`` output returns to GAIN_INIT and ``gain_freeze`` falls.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
 
-An APB access in the first cycle after either reset ends is carried out normally. A sample strobe in the first cycle after either reset ends is accepted.
+   * - State
+     - ``rst_n`` low
+     - SOFT_RESET set
+   * - Registers, CFG_ERROR, IRQ_STATUS, IRQ_ENABLE
+     - Reset values of the tables
+     - Kept
+   * - Counters and status values
+     - Zero
+     - Kept, and events still counted
+   * - Bank tables
+     - Undefined
+     - Kept
+   * - Bank states
+     - Both FREE, no ACTIVE bank, no commit running
+     - Open counts zero, ACTIVE bank kept, a COMMITTED bank becomes ACTIVE, every other bank FREE
+   * - Datapath, bursts in flight, sample index, burst id
+     - Cleared
+     - Cleared
+   * - Sample inputs
+     - Ignored
+     - Ignored
+   * - APB port
+     - ``pready`` and ``pslverr`` low, nothing written
+     - Carried out as usual
+   * - Stream output
+     - ``m_axis_tvalid`` low
+     - A waiting beat holds until accepted, then at most one close-out beat, then ``m_axis_tvalid`` low
+   * - ``gain_index``, ``gain_freeze``
+     - Zero, low
+     - GAIN_INIT, low
+   * - ``irq``
+     - Low
+     - Follows IRQ_STATUS and IRQ_ENABLE
+
+``rst_n`` acts in the cycles in which it is sampled low. Outputs that could complete a transfer (``pready``, ``pslverr`` and ``m_axis_tvalid``) are forced low in the same cycles, the first one included, so a transfer in progress when ``rst_n`` falls is dropped and never completes, and the write it carried has no effect. A stream beat that was waiting is lost. A requester that keeps ``psel`` high across the end of the reset starts a new transfer in the first cycle after it: the completer takes that cycle as the setup cycle whatever ``penable`` is, and completes the transfer in a later cycle by the usual rules. Table contents are undefined after the hard reset.
+
+SOFT_RESET in CTRL resets the datapath while it is set: every burst in flight is dropped, the sample index and the burst id restart at zero, the detector's history is cleared and the input strobes are ignored. It takes effect from the cycle after the write that sets it and ends in the cycle after the write that clears it. The register file keeps every register and table, and the counters, status values and IRQ_STATUS keep their values. In every cycle while SOFT_RESET is set the open counts are cleared, the ACTIVE bank stays ACTIVE, and every other bank returns to FREE, so staging writes made meanwhile leave their bank FREE. A COMMITTED bank becomes ACTIVE at once because the detector is idle. End markers of dropped bursts are never reported, so no counter or interrupt follows from them.
+
+The stream output stage is not reset by SOFT_RESET, to keep the AXI4-Stream rule that a valid beat holds until it is accepted. A beat that is waiting with ``m_axis_tvalid`` high stays until it is accepted. If a symbol was partly sent, the output then sends one close-out beat with ``m_axis_tlast`` set, ``m_axis_tkeep`` and ``m_axis_tdata`` zero, ABORTED set in ``m_axis_tuser`` and the other ``m_axis_tuser`` fields of the open symbol, and goes idle. No other beat is sent while SOFT_RESET is set. The ``gain_index`` output returns to GAIN_INIT and ``gain_freeze`` falls.
+
+An APB access in the first cycle after either reset ends is carried out normally. A sample strobe in the first cycle after either reset ends is accepted and gets sample index zero. The stream output can take ``m_axis_tready`` in that cycle, and its first beat after a reset is the first beat of the first burst detected after it.
