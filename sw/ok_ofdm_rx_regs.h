@@ -23,6 +23,9 @@
 #define OK_RX_CTRL_RESET 0x00000000u
 #define OK_RX_CTRL_SOFT_RESET_SHIFT 0u
 #define OK_RX_CTRL_SOFT_RESET_MASK 0x00000001u
+/* write 1 to clear every counter, reads 0 */
+#define OK_RX_CTRL_COUNTER_CLEAR_SHIFT 1u
+#define OK_RX_CTRL_COUNTER_CLEAR_MASK 0x00000002u
 
 #define OK_RX_COMMIT 0x008u
 #define OK_RX_COMMIT_RESET 0x00000000u
@@ -88,17 +91,23 @@
 #define OK_RX_RULE_LTS_USED 0x00002000u
 #define OK_RX_RULE_DWELL 0x00004000u /* RISE, FALL and DET_TIMEOUT at least 1 */
 
+/* raw status, write one to clear, an event in the clearing cycle wins */
 #define OK_RX_IRQ_STATUS 0x014u
 #define OK_RX_IRQ_STATUS_RESET 0x00000000u
 #define OK_RX_IRQ_ENABLE 0x018u
 #define OK_RX_IRQ_ENABLE_RESET 0x00000000u
+/* IRQ_STATUS and IRQ_ENABLE, read only */
+#define OK_RX_IRQ_MASKED 0x030u
+#define OK_RX_IRQ_MASKED_RESET 0x00000000u
 #define OK_RX_IRQ_COMMIT_APPLIED 0x00000001u
 #define OK_RX_IRQ_COMMIT_REFUSED 0x00000002u
 #define OK_RX_IRQ_BURST_DONE 0x00000004u
 #define OK_RX_IRQ_BURST_ABORTED 0x00000008u
 #define OK_RX_IRQ_BURST_REJECTED 0x00000010u
 #define OK_RX_IRQ_INPUT_ERROR 0x00000020u
-#define OK_RX_IRQ_ALL 0x0000003Fu
+#define OK_RX_IRQ_SYNC_MISSED 0x00000040u
+#define OK_RX_IRQ_OVERRUN 0x00000080u
+#define OK_RX_IRQ_ALL 0x000000FFu
 
 #define OK_RX_DC_CFG 0x01Cu
 #define OK_RX_DC_CFG_RESET 0x00000000u
@@ -143,14 +152,21 @@
 #define OK_RX_CLIP_CFG_CLIP_STEP_SHIFT 24u
 #define OK_RX_CLIP_CFG_CLIP_STEP_MASK 0x0F000000u
 
-/* counters, 32 bits, wrapping, cleared by the hard reset only */
+/* running counters, 32 bits, saturating, kept by reads, cleared by the hard reset and
+   CTRL.COUNTER_CLEAR */
 #define OK_RX_DETECT_COUNT 0x040u
 #define OK_RX_REJECT_COUNT 0x044u
 #define OK_RX_DONE_COUNT 0x048u
 #define OK_RX_ABORT_COUNT 0x04Cu
 #define OK_RX_INPUT_ERROR_COUNT 0x050u
 #define OK_RX_CLIP_EVENTS 0x054u
+#define OK_RX_OVERRUN_COUNT 0x058u
+#define OK_RX_SLIP_LATE_COUNT 0x0A0u
+#define OK_RX_SLIP_EARLY_COUNT 0x0A4u
+#define OK_RX_SYNC_FOUND_COUNT 0x0A8u
+#define OK_RX_SYNC_MISSED_COUNT 0x0ACu
 #define OK_RX_COUNTER_RESET 0x00000000u
+#define OK_RX_COUNTER_MAX 0xFFFFFFFFu
 
 /* status */
 #define OK_RX_COARSE_CFO 0x060u
@@ -185,7 +201,7 @@
 #define OK_RX_ABORT_INFO_SYMBOLS_SHIFT 16u
 #define OK_RX_ABORT_INFO_SYMBOLS_MASK 0xFFFF0000u
 
-/* current gain index and freeze, one cycle behind the outputs */
+/* gain index and freeze, one cycle behind the outputs */
 #define OK_RX_GAIN 0x07Cu
 #define OK_RX_GAIN_INDEX_SHIFT 0u
 #define OK_RX_GAIN_INDEX_MASK 0x0000007Fu
@@ -196,6 +212,35 @@
 #define OK_RX_POWER1 0x084u
 #define OK_RX_POWER_VALUE_SHIFT 0u
 #define OK_RX_POWER_VALUE_MASK 0x0000FFFFu
+
+/* LTS peak of the last accepted burst */
+#define OK_RX_PEAK_INDEX 0x088u
+#define OK_RX_PEAK_MAGNITUDE 0x08Cu
+
+/* signed frequency word of the pilot frequency loop after its last update */
+#define OK_RX_LOOP_FREQ 0x090u
+
+/* per burst, restarted at the hand-over of an accepted burst, fields saturate */
+#define OK_RX_BURST_SLIPS 0x094u
+#define OK_RX_BURST_SLIPS_LATE_SHIFT 0u
+#define OK_RX_BURST_SLIPS_LATE_MASK 0x0000FFFFu
+#define OK_RX_BURST_SLIPS_EARLY_SHIFT 16u
+#define OK_RX_BURST_SLIPS_EARLY_MASK 0xFFFF0000u
+
+#define OK_RX_BURST_SYNC 0x098u
+#define OK_RX_BURST_SYNC_FOUND_SHIFT 0u
+#define OK_RX_BURST_SYNC_FOUND_MASK 0x0000FFFFu
+#define OK_RX_BURST_SYNC_MISSED_SHIFT 16u
+#define OK_RX_BURST_SYNC_MISSED_MASK 0xFFFF0000u
+
+#define OK_RX_BURST_FIELD_MAX 0xFFFFu
+
+/* last sync word, SHIFT is signed and zero for a missed word */
+#define OK_RX_SYNC_LAST 0x09Cu
+#define OK_RX_SYNC_LAST_SHIFT_SHIFT 0u
+#define OK_RX_SYNC_LAST_SHIFT_MASK 0x000000FFu
+#define OK_RX_SYNC_LAST_FOUND_SHIFT 8u
+#define OK_RX_SYNC_LAST_FOUND_MASK 0x00000100u
 
 #define OK_RX_STATUS_RESET 0x00000000u
 

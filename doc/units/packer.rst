@@ -82,7 +82,7 @@ A marker at the head of the buffer is taken only when the output register is emp
 Resets
 ------
 
-While ``rst_n`` is low the output register is empty, so ``m_axis_tvalid`` is low from the first clock edge with ``rst_n`` low. ``rst_n`` also clears the open-symbol state described below.
+While ``rst_n`` is low ``m_axis_tvalid`` is low. It is gated with ``rst_n`` so that no beat is taken in the first cycle of a reset, and the output register is empty from the first clock edge with ``rst_n`` low. ``rst_n`` also clears the open-symbol state described below.
 
 While ``datapath_rst_n`` is low the buffer and the symbol count are cleared, ``status.burst_close`` is low and ``llrs.ready`` is low. The output stage is not reset. A beat waiting with ``m_axis_tvalid`` high stays until it is accepted. The output stage keeps track of whether a symbol is open, meaning a beat without ``m_axis_tlast`` has been accepted and the beat with ``m_axis_tlast`` has not. After the waiting beat, if any, has been accepted, a symbol that is still open is closed with one close-out beat, and the output stage then goes idle.
 
@@ -104,4 +104,4 @@ The close-out beat is presented in the cycle after the waiting beat's handshake,
 Checks
 ------
 
-The bound checker ``ok_packer_checker`` asserts the AXI4-Stream rules: ``m_axis_tvalid`` is never unknown after reset and is low in every cycle that follows a cycle with ``rst_n`` low, it never falls before the handshake, and no payload signal changes while ``m_axis_tvalid`` is high and ``m_axis_tready`` is low. It also asserts that reserved ``tuser`` bits are zero, that ``tkeep`` matches the constellation code, that bytes outside ``tkeep`` are zero, that ``tuser`` is the same on every beat of a symbol, that a close-out beat has the shape above and follows an open symbol, that the LLR handshake holds its payload while stalled, that ``llrs.ready`` is low while ``datapath_rst_n`` is low, and that a burst closes only when the output register was empty. The buffer carries the library's own checker.
+The bound checker ``ok_packer_checker`` asserts the AXI4-Stream rules: ``m_axis_tvalid`` is never unknown after reset, is low in every cycle with ``rst_n`` low and in every cycle that follows one, it never falls before the handshake, and no payload signal changes while ``m_axis_tvalid`` is high and ``m_axis_tready`` is low. It also asserts that reserved ``tuser`` bits are zero, that ``tkeep`` matches the constellation code, that bytes outside ``tkeep`` are zero, that ``tuser`` is the same on every beat of a symbol, that a close-out beat has the shape above and follows an open symbol, that the LLR handshake holds its payload while stalled, that ``llrs.ready`` is low while ``datapath_rst_n`` is low, and that a burst closes only when the output register was empty. The buffer carries the library's own checker.

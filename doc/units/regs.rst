@@ -20,7 +20,7 @@ The register file (``ok_regs``) is the APB4 completer of the block. It holds the
    * - ok_regs_state
      - Bank states, open-burst counts and activation
    * - ok_regs_status
-     - Counters, captured status values and IRQ_STATUS
+     - Counters, per-burst counts, captured status values, IRQ_STATUS and their read-back
 
 Ports
 -----
@@ -54,7 +54,7 @@ Ports
 APB transfers
 -------------
 
-Every transfer is decoded in its setup cycle (``psel`` high, ``penable`` low). The refusal (PSLVERR) is decided from ``paddr``, ``pwrite``, ``pstrb``, ``pwdata[0]`` and the bank states of that cycle, and is held for the transfer. The access cycles then follow.
+Every transfer is decoded in its setup cycle, which is any cycle with ``psel`` high while no transfer is in progress. For a requester that keeps to the APB rules that is the cycle with ``penable`` low. The refusal (PSLVERR) is decided from ``paddr``, ``pwrite``, ``pstrb``, ``pwdata[0]`` and the bank states of that cycle, and is held for the transfer. The access cycles then follow. ``pready`` and ``pslverr`` are low outside the access cycles of a transfer and in every cycle with ``rst_n`` low.
 
 .. list-table::
    :header-rows: 1
@@ -195,6 +195,8 @@ CTRL.SOFT_RESET drives ``cfg.soft_reset`` directly from its register. The bank r
 Status and counters
 -------------------
 
+The running counters and the per-burst counts each add one in a cycle with their event and hold at their largest value. A CTRL write that completes with COUNTER_CLEAR set in a written byte sets every running counter to the value of its event in that cycle, zero or one. ``status.timing_valid`` does the same for the per-burst counts.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -202,35 +204,45 @@ Status and counters
    * - Register
      - Source
    * - DETECT_COUNT
-     - +1 in every cycle with ``burst_open``
+     - ``burst_open``
    * - REJECT_COUNT, DONE_COUNT, ABORT_COUNT
-     - +1 in every cycle with ``burst_close`` of kind END_REJECT, END_DONE or END_ABORT
-   * - INPUT_ERROR_COUNT, CLIP_EVENTS
-     - +1 in every cycle with ``input_error`` or ``clip``
-   * - COARSE_CFO, FINE_CFO, FIRST_PATH
-     - ``coarse_freq``, ``fine_freq`` and ``first_path``, loaded when ``coarse_valid``, ``fine_valid`` and ``timing_valid`` are high
+     - ``burst_close`` of kind END_REJECT, END_DONE or END_ABORT
+   * - INPUT_ERROR_COUNT, CLIP_EVENTS, OVERRUN_COUNT
+     - ``input_error``, ``clip`` and ``overrun``
+   * - SLIP_LATE_COUNT, SLIP_EARLY_COUNT
+     - ``slip`` equal to +1 and to -1
+   * - SYNC_FOUND_COUNT, SYNC_MISSED_COUNT
+     - ``sync_valid`` with ``sync_found`` high and low
+   * - BURST_SLIPS, BURST_SYNC
+     - The same four events, counted from the last ``timing_valid``
+   * - COARSE_CFO, FINE_CFO
+     - ``coarse_freq`` and ``fine_freq``, loaded when ``coarse_valid`` and ``fine_valid`` are high
+   * - FIRST_PATH, PEAK_INDEX, PEAK_MAGNITUDE
+     - ``first_path``, ``peak_index`` and ``peak_magnitude``, loaded when ``timing_valid`` is high
+   * - LOOP_FREQ
+     - ``loop_freq``, loaded when ``loop_valid`` is high
+   * - SYNC_LAST
+     - Loaded when ``sync_valid`` is high, with ``sync_shift`` for a found word and zero for a missed one
    * - SNR, NOISE_VAR
      - ``snr`` and ``noise_var``, both loaded when ``snr_valid`` is high
    * - LAST_BURST
      - Loaded at every ``burst_close`` from its id, kind, bank and symbol count
    * - ABORT_INFO
      - Loaded at every ``burst_close`` of kind END_ABORT
-   * - POWER0, POWER1
-     - ``power[0]`` and ``power[1]``, registered in every cycle
-   * - GAIN
-     - Reads zero. The gain index and freeze are top-level outputs of the front end and do not reach the register file.
+   * - POWER0, POWER1, GAIN
+     - ``power[0]``, ``power[1]``, ``gain_index`` and ``gain_freeze``, registered in every cycle
 
-A value reported in cycle t is read from cycle t + 1. ``status.reject`` and ``status.overrun`` are not used, because rejections and aborts are counted from the end markers.
+A value reported in cycle t is read from cycle t + 1. ``status.reject`` is not used, because rejections are counted from the end markers. The signals of ``ok_status_if`` that carry a strobe are sampled only with it, and ``slip`` is an event in every cycle in which it is not zero.
 
 Interrupts
 ----------
 
-In every cycle IRQ_STATUS becomes (IRQ_STATUS and not C) or E, where C is the set of bits cleared by a write completing in this cycle (``pwdata`` bits one in written bytes) and E is the set of events of this cycle. The events are an activation (bit 0), a refused commit in its last busy cycle (bit 1), ``burst_close`` of each kind (bits 2 to 4) and ``input_error`` (bit 5). ``irq`` follows IRQ_STATUS and IRQ_ENABLE in the same cycle.
+In every cycle IRQ_STATUS becomes (IRQ_STATUS and not C) or E, where C is the set of bits cleared by a write completing in this cycle (``pwdata`` bits one in written bytes) and E is the set of events of this cycle. The events are an activation (bit 0), a refused commit in its last busy cycle (bit 1), ``burst_close`` of each kind (bits 2 to 4), ``input_error`` (bit 5), ``sync_valid`` with ``sync_found`` low (bit 6) and ``overrun`` (bit 7). IRQ_MASKED and ``irq`` are formed from IRQ_STATUS and IRQ_ENABLE through gates only.
 
 Reset
 -----
 
-After ``rst_n`` every register holds the reset value of :doc:`../interface`, both banks are FREE with zero counts and no ACTIVE bank, no commit is running and no transfer is in progress. BANK_STATUS therefore reads 0x00003000, with BANK0_FREE and BANK1_FREE set, rather than the 0x0 given in the register table. An APB setup cycle in the first cycle after ``rst_n`` rises is decoded normally.
+After ``rst_n`` every register holds the reset value of :doc:`../interface`, both banks are FREE with zero counts and no ACTIVE bank, no commit is running and no transfer is in progress. BANK_STATUS reads 0x00003000, with BANK0_FREE and BANK1_FREE set. ``pready`` and ``pslverr`` are gated with ``rst_n``, so no transfer completes in the first cycle of a reset, before the flip-flops have taken their reset values. A cycle with ``psel`` high in the first cycle after ``rst_n`` rises is a setup cycle, whatever ``penable`` is.
 
 Settled points
 --------------
@@ -246,7 +258,8 @@ These points are not fixed by :doc:`../interface` and are settled here as descri
 * Activation waits while ``status.burst_open`` is high.
 * The soft reset bank rule applies in every cycle that SOFT_RESET is set.
 * An end marker on a bank whose count is zero is ignored.
-* GAIN reads zero.
+* Reads never clear a counter. Counters saturate, and COUNTER_CLEAR clears them with an event in the clearing cycle counted.
+* An access phase held through a hard reset is taken as a new transfer after it.
 * Bit 31 of the last SYNC_CHIPS word (chip 255) is reserved, because L is at most 255.
 
 Verification
@@ -262,6 +275,8 @@ The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB a
      - Checks
    * - Reset
      - Reset value of every register, and an access in the first cycle after ``rst_n`` rises
+   * - Resets in traffic
+     - No response while ``rst_n`` is low, with random pins and with a transfer cut in its access phase, a write so cut leaving no trace, an access phase held through the reset completing in the second cycle after it, transfers during the soft reset and in the first cycle after it
    * - Access types
      - RW, RO and WO behavior and reserved bits of every register, RO bank registers not staging
    * - Byte lanes
@@ -279,6 +294,10 @@ The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB a
    * - Tables
      - Full write and read-back of both banks, every entry of both banks through the read ports with the banks interleaved every cycle
    * - Interrupts
-     - Each event, enable, clear, and an event in the cycle of a clearing write
+     - Each of the eight events, enable, IRQ_MASKED, clear, and an event in the cycle of a clearing write
+   * - Status values
+     - Peak, loop frequency, sync word and slip registers, per-burst counts restarting at the hand-over with an event in that cycle, a read in the cycle of an event, per-burst saturation at 0xFFFF
+   * - Counters
+     - Every counter, COUNTER_CLEAR with and without its byte strobe, a clear with events in the same cycle, and saturation of every counter after a preload two below the limit
    * - Random traffic
      - 150,000 cycles of random transfers, detections, end markers, soft resets and datapath reads, with a hard reset in mid-traffic, on three seeds

@@ -158,7 +158,8 @@ module ok_packer
     end
   end
 
-  assign m_axis_tvalid = out_valid;
+  // gated by rst_n so that no beat is taken in the first cycle of a hard reset
+  assign m_axis_tvalid = out_valid && rst_n;
   assign m_axis_tdata  = out_beat.data;
   assign m_axis_tkeep  = out_beat.keep;
   assign m_axis_tlast  = out_beat.last;

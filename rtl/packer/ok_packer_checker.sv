@@ -51,6 +51,9 @@ module ok_packer_checker
   tvalid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(m_axis_tvalid));
 
+  tvalid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+
   tvalid_low_after_reset :
   assert property (@(posedge clk) $past(!rst_n) |-> !m_axis_tvalid);
 

@@ -100,28 +100,17 @@ module ok_regs
   logic [CFG_DELAY-1:0] sync_bank_delay;
 
   // status
-  logic [COUNTER_W-1:0] detect_count;
-  logic [COUNTER_W-1:0] reject_count;
-  logic [COUNTER_W-1:0] done_count;
-  logic [COUNTER_W-1:0] abort_count;
-  logic [COUNTER_W-1:0] input_error_count;
-  logic [COUNTER_W-1:0] clip_events;
-  logic [PHASE_W-1:0] coarse_cfo;
-  logic [PHASE_W-1:0] fine_cfo;
-  index_t first_path;
-  logic [FP16_W-1:0] snr;
-  logic [FP16_W-1:0] noise_var;
-  logic [31:0] last_burst;
-  logic [31:0] abort_info;
-  logic [NANT-1:0][15:0] power;
-  logic [31:0] gain;
+  logic counter_clear;
+  logic [31:0] status_rdata;
 
   // protection attributes and the byte offset carry no meaning here
   logic unused_inputs;
   assign unused_inputs = ^{pprot, paddr[1:0]};
 
   // address decode
-  assign setup = psel && !penable;
+  // a transfer starts in any cycle with psel and none in progress, so an access phase held
+  // across a hard reset is taken as a new setup cycle
+  assign setup = psel && !in_transfer;
   assign region = paddr[16:15];
   assign word = paddr[7:2];
   assign target_bank = region == REGION_BANK1;
@@ -217,8 +206,9 @@ module ok_regs
 
   // table reads and the read-modify-write of an LTS entry wait for the RAM
   assign table_wait = access_q == ACCESS_TABLE && !error_q && (!write_q || table_q == TABLE_LTS);
-  assign pready = !table_wait || wait_q == 2'(TABLE_READ_WAIT);
-  assign pslverr = in_transfer && error_q;
+  // rst_n gates the response so that nothing completes in the first cycle of a reset
+  assign pready = rst_n && in_transfer && (!table_wait || wait_q == 2'(TABLE_READ_WAIT));
+  assign pslverr = rst_n && in_transfer && error_q;
   assign done = in_transfer && psel && penable && pready;
   assign write_done = done && write_q && !error_q;
   assign table_en = in_transfer && psel && penable && access_q == ACCESS_TABLE && !error_q
@@ -264,6 +254,7 @@ module ok_regs
   end
 
   assign commit_start = global_write && word_q == G_COMMIT;
+  assign counter_clear = global_write && word_q == G_CTRL && pstrb[0] && pwdata[CTRL_COUNTER_CLEAR];
 
   always_comb begin
     irq_clear = '0;
@@ -298,11 +289,11 @@ module ok_regs
   };
 
   always_comb begin
-    global_rdata = '0;
     case (word_q)
       G_ID: global_rdata = BLOCK_ID;
       G_CTRL: global_rdata = ctrl;
       G_IRQ_ENABLE: global_rdata = irq_enable;
+      G_IRQ_MASKED: global_rdata = 32'(irq_status & irq_enable[IRQ_BITS-1:0]);
       G_DC_CFG: global_rdata = dc_cfg;
       G_AGC_CFG: global_rdata = agc_cfg;
       G_AGC_TARGET: global_rdata = agc_target;
@@ -310,24 +301,7 @@ module ok_regs
       G_CLIP_CFG: global_rdata = clip_cfg;
       G_BANK_STATUS: global_rdata = bank_status;
       G_CFG_ERROR: global_rdata = cfg_error;
-      G_IRQ_STATUS: global_rdata = 32'(irq_status);
-      G_DETECT_COUNT: global_rdata = detect_count;
-      G_REJECT_COUNT: global_rdata = reject_count;
-      G_DONE_COUNT: global_rdata = done_count;
-      G_ABORT_COUNT: global_rdata = abort_count;
-      G_INPUT_ERROR_COUNT: global_rdata = input_error_count;
-      G_CLIP_EVENTS: global_rdata = clip_events;
-      G_COARSE_CFO: global_rdata = coarse_cfo;
-      G_FINE_CFO: global_rdata = fine_cfo;
-      G_FIRST_PATH: global_rdata = first_path;
-      G_SNR: global_rdata = 32'(snr);
-      G_NOISE_VAR: global_rdata = 32'(noise_var);
-      G_LAST_BURST: global_rdata = last_burst;
-      G_ABORT_INFO: global_rdata = abort_info;
-      G_POWER0: global_rdata = 32'(power[0]);
-      G_POWER1: global_rdata = 32'(power[1]);
-      G_GAIN: global_rdata = gain;
-      default: global_rdata = '0;
+      default: global_rdata = status_rdata;
     endcase
   end
 
@@ -465,23 +439,11 @@ module ok_regs
       .status(status),
       .commit_applied(activate),
       .commit_refused(commit_done && !commit_passed),
+      .counter_clear(counter_clear),
       .irq_clear(irq_clear),
       .irq_status(irq_status),
-      .detect_count(detect_count),
-      .reject_count(reject_count),
-      .done_count(done_count),
-      .abort_count(abort_count),
-      .input_error_count(input_error_count),
-      .clip_events(clip_events),
-      .coarse_cfo(coarse_cfo),
-      .fine_cfo(fine_cfo),
-      .first_path(first_path),
-      .snr(snr),
-      .noise_var(noise_var),
-      .last_burst(last_burst),
-      .abort_info(abort_info),
-      .power(power),
-      .gain(gain)
+      .read_word(word_q),
+      .read_data(status_rdata)
   );
 
 endmodule

@@ -65,6 +65,9 @@ module ok_regs_checker
   end
 
   // APB transfer rules
+  apb_no_response_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr);
+
   apb_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
 

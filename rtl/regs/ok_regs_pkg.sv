@@ -4,11 +4,12 @@ package ok_regs_pkg;
   localparam int unsigned WORD_INDEX_W = 6;
   localparam int unsigned BANK_WORDS = 48;
   localparam int unsigned COMMIT_RULES = 15;
-  localparam int unsigned IRQ_BITS = 6;
+  localparam int unsigned IRQ_BITS = 8;
   localparam int unsigned TABLE_INDEX_W = BIN_IDX_W;
   localparam int unsigned TABLE_DATA_W = 16;
   localparam int unsigned TABLE_READ_WAIT = 2;
   localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned BURST_COUNT_W = 16;
 
   localparam logic [31:0] BLOCK_ID = 32'h4F4B_0100;
 
@@ -30,12 +31,14 @@ package ok_regs_pkg;
   localparam logic [WORD_INDEX_W-1:0] G_AGC_TARGET = 6'd9;
   localparam logic [WORD_INDEX_W-1:0] G_AGC_GAIN = 6'd10;
   localparam logic [WORD_INDEX_W-1:0] G_CLIP_CFG = 6'd11;
+  localparam logic [WORD_INDEX_W-1:0] G_IRQ_MASKED = 6'd12;
   localparam logic [WORD_INDEX_W-1:0] G_DETECT_COUNT = 6'd16;
   localparam logic [WORD_INDEX_W-1:0] G_REJECT_COUNT = 6'd17;
   localparam logic [WORD_INDEX_W-1:0] G_DONE_COUNT = 6'd18;
   localparam logic [WORD_INDEX_W-1:0] G_ABORT_COUNT = 6'd19;
   localparam logic [WORD_INDEX_W-1:0] G_INPUT_ERROR_COUNT = 6'd20;
   localparam logic [WORD_INDEX_W-1:0] G_CLIP_EVENTS = 6'd21;
+  localparam logic [WORD_INDEX_W-1:0] G_OVERRUN_COUNT = 6'd22;
   localparam logic [WORD_INDEX_W-1:0] G_COARSE_CFO = 6'd24;
   localparam logic [WORD_INDEX_W-1:0] G_FINE_CFO = 6'd25;
   localparam logic [WORD_INDEX_W-1:0] G_FIRST_PATH = 6'd26;
@@ -46,12 +49,23 @@ package ok_regs_pkg;
   localparam logic [WORD_INDEX_W-1:0] G_GAIN = 6'd31;
   localparam logic [WORD_INDEX_W-1:0] G_POWER0 = 6'd32;
   localparam logic [WORD_INDEX_W-1:0] G_POWER1 = 6'd33;
+  localparam logic [WORD_INDEX_W-1:0] G_PEAK_INDEX = 6'd34;
+  localparam logic [WORD_INDEX_W-1:0] G_PEAK_MAGNITUDE = 6'd35;
+  localparam logic [WORD_INDEX_W-1:0] G_LOOP_FREQ = 6'd36;
+  localparam logic [WORD_INDEX_W-1:0] G_BURST_SLIPS = 6'd37;
+  localparam logic [WORD_INDEX_W-1:0] G_BURST_SYNC = 6'd38;
+  localparam logic [WORD_INDEX_W-1:0] G_SYNC_LAST = 6'd39;
+  localparam logic [WORD_INDEX_W-1:0] G_SLIP_LATE_COUNT = 6'd40;
+  localparam logic [WORD_INDEX_W-1:0] G_SLIP_EARLY_COUNT = 6'd41;
+  localparam logic [WORD_INDEX_W-1:0] G_SYNC_FOUND_COUNT = 6'd42;
+  localparam logic [WORD_INDEX_W-1:0] G_SYNC_MISSED_COUNT = 6'd43;
 
-  localparam logic [63:0] GLOBAL_MAPPED = 64'h0000_0003_FF3F_0FFF;
+  localparam logic [63:0] GLOBAL_MAPPED = 64'h0000_0FFF_FF7F_1FFF;
 
   // stored bits of the read-write global registers
   localparam logic [31:0] CTRL_MASK = 32'h0000_0001;
-  localparam logic [31:0] IRQ_ENABLE_MASK = 32'h0000_003F;
+  localparam int unsigned CTRL_COUNTER_CLEAR = 1;
+  localparam logic [31:0] IRQ_ENABLE_MASK = 32'h0000_00FF;
   localparam logic [31:0] DC_CFG_MASK = 32'h0000_00F1;
   localparam logic [31:0] AGC_CFG_MASK = 32'h0FFF_FFF1;
   localparam logic [31:0] AGC_TARGET_MASK = 32'h0000_FFFF;
@@ -173,6 +187,8 @@ package ok_regs_pkg;
   localparam int unsigned IRQ_BURST_ABORTED = 3;
   localparam int unsigned IRQ_BURST_REJECTED = 4;
   localparam int unsigned IRQ_INPUT_ERROR = 5;
+  localparam int unsigned IRQ_SYNC_MISSED = 6;
+  localparam int unsigned IRQ_OVERRUN = 7;
 
   function automatic logic [31:0] strobe_mask(logic [3:0] strobe);
     return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};

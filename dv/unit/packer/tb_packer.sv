@@ -70,6 +70,8 @@ module tb_packer;
   int close_outs;
   int soft_reset_count;
   int hard_reset_count;
+  int first_cycle_takes;
+  logic datapath_low_before;
   int symbols_in_burst;
   logic symbol_open;
   logic [31:0] open_user;
@@ -135,11 +137,22 @@ module tb_packer;
     datapath_rst_n <= 1'b1;
   end
 
-  // llr source
+  // llr source; in reset it may already offer the first beat of a new burst, which must not be
+  // taken before the first cycle after the reset
   always @(posedge clk) begin
     if (!datapath_rst_n) begin
       llrs.valid <= 1'b0;
       pending.delete();
+      if (burst_count < BURSTS && $urandom_range(0, 1) == 0) begin
+        make_burst();
+        llrs.valid <= 1'b1;
+        llrs.header <= pending[0].header;
+        llrs.marker <= pending[0].marker;
+        llrs.constellation <= pending[0].constellation;
+        llrs.llr <= pending[0].llr;
+        llrs.last <= pending[0].last;
+        void'(pending.pop_front());
+      end
     end else if (!llrs.valid || llrs.ready) begin
       if (pending.size() == 0 && burst_count < BURSTS) make_burst();
       if (pending.size() != 0 && $urandom_range(0, 4) != 0) begin
@@ -175,11 +188,13 @@ module tb_packer;
       while (!done) begin
         repeat ($urandom_range(100, 1500)) @(posedge clk);
         if ($urandom_range(0, 9) == 0) begin
+          // the top level releases both resets in one cycle, a one-cycle gap is also tried
+          hard_reset_count++;
           rst_n <= 1'b0;
           datapath_rst_n <= 1'b0;
           repeat ($urandom_range(1, 3)) @(posedge clk);
           rst_n <= 1'b1;
-          @(posedge clk);
+          if ($urandom_range(0, 1) == 0) @(posedge clk);
           datapath_rst_n <= 1'b1;
         end else begin
           datapath_rst_n <= 1'b0;
@@ -190,6 +205,8 @@ module tb_packer;
     end
   end
 
+  always @(posedge clk) datapath_low_before <= !datapath_rst_n;
+
   // scoreboard
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -198,7 +215,8 @@ module tb_packer;
       symbol_open <= 1'b0;
       symbols_in_burst = 0;
       datapath_was_low <= 1'b1;
-      if (m_axis_tvalid && $past(!rst_n)) $fatal(1, "FAIL packer: tvalid high in reset");
+      if (m_axis_tvalid) $fatal(1, "FAIL packer: tvalid high in reset");
+      if (llrs.ready) $fatal(1, "FAIL packer: llr beat taken in reset");
     end else begin
       // a soft reset drops what has not reached the output register
       if (!datapath_rst_n && !datapath_was_low) begin
@@ -222,6 +240,8 @@ module tb_packer;
       datapath_was_low <= !datapath_rst_n;
 
       // accepted llr beats become expected stream beats or closes
+      if (!datapath_rst_n && llrs.ready) $fatal(1, "FAIL packer: llr beat taken in soft reset");
+      if (datapath_rst_n && llrs.valid && llrs.ready && datapath_low_before) first_cycle_takes++;
       if (datapath_rst_n && llrs.valid && llrs.ready) begin
         if (llrs.marker) begin
           closes.push_back('{bank: llrs.header.bank, id: llrs.header.burst_id,
@@ -290,8 +310,12 @@ module tb_packer;
     done = 1'b1;
     if (beats_checked == 0 || closes_checked == 0) $fatal(1, "FAIL packer: nothing checked");
     if (soft_resets && close_outs == 0) $fatal(1, "FAIL packer: no close-out beat was seen");
-    $display("PASS packer: %0d beats, %0d closes, %0d soft resets, %0d close-outs", beats_checked,
-             closes_checked, soft_reset_count, close_outs);
+    if (soft_resets && (first_cycle_takes == 0 || hard_reset_count == 0))
+      $fatal(1, "FAIL packer: no hard reset, or no beat taken in the first cycle after a reset");
+    $display("PASS packer: %0d beats, %0d closes, %0d soft resets, %0d hard resets, %s",
+             beats_checked, closes_checked, soft_reset_count, hard_reset_count,
+             $sformatf("%0d close-outs, %0d beats taken in the first cycle after a reset",
+                       close_outs, first_cycle_takes));
     $finish;
   end
 

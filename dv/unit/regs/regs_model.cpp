@@ -27,6 +27,9 @@ void Model::reset() {
   cfg_error = irq_status = 0;
   detect_count = reject_count = done_count = abort_count = 0;
   input_error_count = clip_events = 0;
+  overrun_count = slip_late_count = slip_early_count = sync_found_count = sync_missed_count = 0;
+  burst_slip_late = burst_slip_early = burst_sync_found = burst_sync_missed = 0;
+  peak_index = peak_magnitude = loop_freq = sync_last = 0;
   coarse_cfo = fine_cfo = first_path = snr = noise_var = last_burst = abort_info = 0;
   power[0] = power[1] = 0;
   gain = 0;
@@ -84,6 +87,18 @@ bool Model::global_mapped(uint32_t offset) {
     case OK_RX_GAIN:
     case OK_RX_POWER0:
     case OK_RX_POWER1:
+    case OK_RX_IRQ_MASKED:
+    case OK_RX_OVERRUN_COUNT:
+    case OK_RX_PEAK_INDEX:
+    case OK_RX_PEAK_MAGNITUDE:
+    case OK_RX_LOOP_FREQ:
+    case OK_RX_BURST_SLIPS:
+    case OK_RX_BURST_SYNC:
+    case OK_RX_SYNC_LAST:
+    case OK_RX_SLIP_LATE_COUNT:
+    case OK_RX_SLIP_EARLY_COUNT:
+    case OK_RX_SYNC_FOUND_COUNT:
+    case OK_RX_SYNC_MISSED_COUNT:
       return true;
     default:
       return false;
@@ -310,6 +325,32 @@ uint32_t Model::read_global(uint32_t offset) const {
       return power[0];
     case OK_RX_POWER1:
       return power[1];
+    case OK_RX_IRQ_MASKED:
+      return irq_status & irq_enable;
+    case OK_RX_OVERRUN_COUNT:
+      return overrun_count;
+    case OK_RX_PEAK_INDEX:
+      return peak_index;
+    case OK_RX_PEAK_MAGNITUDE:
+      return peak_magnitude;
+    case OK_RX_LOOP_FREQ:
+      return loop_freq;
+    case OK_RX_BURST_SLIPS:
+      return OK_RX_FIELD_PUT(OK_RX_BURST_SLIPS_LATE, burst_slip_late) |
+             OK_RX_FIELD_PUT(OK_RX_BURST_SLIPS_EARLY, burst_slip_early);
+    case OK_RX_BURST_SYNC:
+      return OK_RX_FIELD_PUT(OK_RX_BURST_SYNC_FOUND, burst_sync_found) |
+             OK_RX_FIELD_PUT(OK_RX_BURST_SYNC_MISSED, burst_sync_missed);
+    case OK_RX_SYNC_LAST:
+      return sync_last;
+    case OK_RX_SLIP_LATE_COUNT:
+      return slip_late_count;
+    case OK_RX_SLIP_EARLY_COUNT:
+      return slip_early_count;
+    case OK_RX_SYNC_FOUND_COUNT:
+      return sync_found_count;
+    case OK_RX_SYNC_MISSED_COUNT:
+      return sync_missed_count;
     default:
       return 0;
   }
@@ -407,7 +448,8 @@ void Model::step(const ApbIn &apb, const StatusIn &st) {
   bool soft_reset = ctrl & OK_RX_CTRL_SOFT_RESET_MASK;
 
   // a refusal is decided from the state of the setup cycle
-  bool setup = apb.psel && !apb.penable;
+  // a transfer starts with psel in any cycle without one in progress
+  bool setup = apb.psel && !in_transfer;
   Decoded setup_decoded = decode(apb.paddr);
   bool setup_error = false;
   if (setup) {
@@ -438,6 +480,7 @@ void Model::step(const ApbIn &apb, const StatusIn &st) {
   bool stage[kBanks] = {false, false};
   bool commit_start = false;
   uint32_t irq_clear = 0;
+  bool counter_clear = false;
   if (write_done) {
     if (xfer.access == kBankReg) {
       if (xfer.offset != OK_RX_BANK_REPEAT_RECIP && xfer.offset != OK_RX_BANK_LTS_USED_RECIP)
@@ -448,6 +491,8 @@ void Model::step(const ApbIn &apb, const StatusIn &st) {
       commit_start = true;
     } else if (xfer.offset == OK_RX_IRQ_STATUS) {
       irq_clear = apb.pwdata & mask & OK_RX_IRQ_ALL;
+    } else if (xfer.offset == OK_RX_CTRL) {
+      counter_clear = (apb.pwdata & mask & OK_RX_CTRL_COUNTER_CLEAR_MASK) != 0;
     }
   }
 
@@ -517,14 +562,48 @@ void Model::step(const ApbIn &apb, const StatusIn &st) {
   if (close_abort) events |= OK_RX_IRQ_BURST_ABORTED;
   if (close_reject) events |= OK_RX_IRQ_BURST_REJECTED;
   if (st.input_error) events |= OK_RX_IRQ_INPUT_ERROR;
+  bool sync_found = st.sync_valid && st.sync_found;
+  bool sync_missed = st.sync_valid && !st.sync_found;
+  if (sync_missed) events |= OK_RX_IRQ_SYNC_MISSED;
+  if (st.overrun) events |= OK_RX_IRQ_OVERRUN;
   irq_status = (irq_status & ~irq_clear) | events;
 
-  detect_count += st.burst_open;
-  reject_count += close_reject;
-  done_count += close_done;
-  abort_count += close_abort;
-  input_error_count += st.input_error;
-  clip_events += st.clip;
+  // running counters: cleared first, then the event, then saturation
+  auto count = [counter_clear](uint32_t &counter, bool event) {
+    if (counter_clear) counter = 0;
+    if (event && counter != OK_RX_COUNTER_MAX) counter++;
+  };
+  count(detect_count, st.burst_open);
+  count(reject_count, close_reject);
+  count(done_count, close_done);
+  count(abort_count, close_abort);
+  count(input_error_count, st.input_error);
+  count(clip_events, st.clip);
+  count(overrun_count, st.overrun);
+  count(slip_late_count, st.slip == 1);
+  count(slip_early_count, st.slip == -1);
+  count(sync_found_count, sync_found);
+  count(sync_missed_count, sync_missed);
+
+  // per-burst fields restart at the hand-over
+  auto burst_count = [&st](uint32_t &field, bool event) {
+    if (st.timing_valid) field = 0;
+    if (event && field != OK_RX_BURST_FIELD_MAX) field++;
+  };
+  burst_count(burst_slip_late, st.slip == 1);
+  burst_count(burst_slip_early, st.slip == -1);
+  burst_count(burst_sync_found, sync_found);
+  burst_count(burst_sync_missed, sync_missed);
+  if (st.timing_valid) {
+    peak_index = st.peak_index;
+    peak_magnitude = st.peak_magnitude;
+  }
+  if (st.loop_valid) loop_freq = st.loop_freq;
+  if (st.sync_valid) {
+    uint32_t shift = st.sync_found ? static_cast<uint8_t>(st.sync_shift) : 0u;
+    sync_last = OK_RX_FIELD_PUT(OK_RX_SYNC_LAST_SHIFT, shift) |
+                OK_RX_FIELD_PUT(OK_RX_SYNC_LAST_FOUND, st.sync_found);
+  }
   power[0] = st.power[0];
   power[1] = st.power[1];
   gain = (st.gain_freeze ? OK_RX_GAIN_FREEZE_MASK : 0u) | ((uint32_t(st.gain_index) << OK_RX_GAIN_INDEX_SHIFT) & OK_RX_GAIN_INDEX_MASK);

@@ -42,6 +42,15 @@ struct StatusIn {
   uint32_t fine_freq = 0;
   bool timing_valid = false;
   uint32_t first_path = 0;
+  uint32_t peak_index = 0;
+  uint32_t peak_magnitude = 0;
+  bool overrun = false;
+  int slip = 0;
+  bool sync_valid = false;
+  bool sync_found = false;
+  int8_t sync_shift = 0;
+  bool loop_valid = false;
+  uint32_t loop_freq = 0;
   bool snr_valid = false;
   uint16_t snr = 0;
   uint16_t noise_var = 0;
@@ -62,7 +71,7 @@ struct ApbIn {
 };
 
 struct ApbOut {
-  bool pready = true;
+  bool pready = false;
   bool pslverr = false;
   bool check_data = false;
   uint32_t prdata = 0;
@@ -110,6 +119,19 @@ class Model {
   uint32_t abort_count = 0;
   uint32_t input_error_count = 0;
   uint32_t clip_events = 0;
+  uint32_t overrun_count = 0;
+  uint32_t slip_late_count = 0;
+  uint32_t slip_early_count = 0;
+  uint32_t sync_found_count = 0;
+  uint32_t sync_missed_count = 0;
+  uint32_t burst_slip_late = 0;
+  uint32_t burst_slip_early = 0;
+  uint32_t burst_sync_found = 0;
+  uint32_t burst_sync_missed = 0;
+  uint32_t peak_index = 0;
+  uint32_t peak_magnitude = 0;
+  uint32_t loop_freq = 0;
+  uint32_t sync_last = 0;
   uint32_t coarse_cfo = 0;
   uint32_t fine_cfo = 0;
   uint32_t first_path = 0;

@@ -8,6 +8,7 @@
 #include <string>
 
 #include "Vtb_regs_top.h"
+#include "Vtb_regs_top___024root.h"
 #include "regs_model.h"
 #include "verilated.h"
 
@@ -129,6 +130,12 @@ class Bench {
 
   void hard_reset(int cycles) {
     apb_ = ApbIn();
+    reset_cycles(cycles, false);
+  }
+
+  // rst_n low for some cycles; with hold the APB pins in apb_ stay driven through the reset, and
+  // otherwise the requester drives random pins, so the port is checked to complete nothing
+  void reset_cycles(int cycles, bool hold) {
     inflight_.clear();
     port_checks_.clear();
     detector_busy_ = false;
@@ -138,14 +145,57 @@ class Bench {
     dut_->list_rd_en = 0;
     dut_->sync_rd_en = 0;
     for (int i = 0; i < cycles; i++) {
-      drive_idle_noise();
+      if (hold) {
+        drive_apb();
+      } else {
+        drive_idle_noise();
+        dut_->psel = rng_.below(2);
+        dut_->penable = rng_.below(2);
+      }
       clear_status_pins();
-      clock();
+      dut_->clk = 0;
+      dut_->eval();
+      if (dut_->pready || dut_->pslverr) fail("APB response while rst_n is low");
+      if (i > 0 && dut_->irq) fail("irq high in reset");
+      clock_high();
+      stat_reset_checks++;
     }
     model.reset();
     dut_->rst_n = 1;
     soft_reset_before_ = false;
   }
+
+  // an APB transfer cut by a hard reset in its access phase; with hold the requester keeps the
+  // access phase through the reset, and the port must take it as a new transfer afterwards
+  int transfer_across_reset(bool write, uint32_t addr, uint32_t data, int reset_length, bool hold) {
+    apb_.psel = true;
+    apb_.penable = false;
+    apb_.pwrite = write;
+    apb_.paddr = addr;
+    apb_.pwdata = data;
+    apb_.pstrb = write ? 0xF : 0;
+    cycle_once();
+    apb_.penable = true;
+    reset_cycles(reset_length, hold);
+    int cycles = 0;
+    if (hold) {
+      for (;;) {
+        access_done_ = false;
+        cycle_once();
+        cycles++;
+        if (access_done_) break;
+        if (cycles > kMaxWait) {
+          fail("held transfer to 0x%05x never completed after reset", addr);
+          break;
+        }
+      }
+    }
+    apb_.psel = false;
+    apb_.penable = false;
+    return cycles;
+  }
+
+  uint64_t stat_reset_checks = 0;
 
   // one clock cycle with the APB pins in apb_
   void cycle_once() {
@@ -241,6 +291,11 @@ class Bench {
 
   void set_detector_busy(bool busy) { manual_busy = busy; }
 
+  // load one running counter of the design, in the order of its counter enumeration
+  void preload_counter(int index, uint32_t value) {
+    dut_->rootp->tb_regs_top__DOT__u_regs__DOT__u_status__DOT__counter[index] = value;
+  }
+
  private:
   VerilatedContext context_;
   Vtb_regs_top *dut_ = nullptr;
@@ -316,8 +371,16 @@ class Bench {
     dut_->fine_freq = s.fine_freq;
     dut_->timing_valid = s.timing_valid;
     dut_->first_path = s.first_path;
+    dut_->peak_index = s.peak_index;
+    dut_->peak_magnitude = s.peak_magnitude;
+    dut_->slip = static_cast<uint8_t>(s.slip) & 3u;
+    dut_->sync_valid = s.sync_valid;
+    dut_->sync_found = s.sync_found;
+    dut_->sync_shift = static_cast<uint8_t>(s.sync_shift);
+    dut_->loop_valid = s.loop_valid;
+    dut_->loop_freq = s.loop_freq;
     dut_->reject = 0;
-    dut_->overrun = 0;
+    dut_->overrun = s.overrun;
     dut_->snr_valid = s.snr_valid;
     dut_->snr = s.snr;
     dut_->noise_var = s.noise_var;
@@ -384,6 +447,23 @@ class Bench {
       if (rng_.chance(event_rate)) {
         s.timing_valid = true;
         s.first_path = rng_.u32();
+        s.peak_index = rng_.u32();
+        s.peak_magnitude = rng_.u32();
+      }
+      s.overrun = rng_.chance(event_rate);
+      if (rng_.chance(event_rate)) s.slip = rng_.below(2) ? 1 : -1;
+      if (rng_.chance(event_rate)) {
+        s.sync_valid = true;
+        s.sync_found = rng_.below(2);
+        s.sync_shift = static_cast<int8_t>(rng_.u32());
+      } else if (rng_.chance(0.01)) {
+        // fields without their strobe must be ignored
+        s.sync_found = true;
+        s.sync_shift = static_cast<int8_t>(rng_.u32());
+      }
+      if (rng_.chance(event_rate)) {
+        s.loop_valid = true;
+        s.loop_freq = rng_.u32();
       }
       if (rng_.chance(event_rate)) {
         s.snr_valid = true;
@@ -641,7 +721,11 @@ void test_reset(Bench &bench) {
                                 OK_RX_DONE_COUNT,  OK_RX_ABORT_COUNT,  OK_RX_INPUT_ERROR_COUNT,
                                 OK_RX_CLIP_EVENTS, OK_RX_COARSE_CFO,   OK_RX_FINE_CFO,
                                 OK_RX_FIRST_PATH,  OK_RX_SNR,          OK_RX_NOISE_VAR,
-                                OK_RX_LAST_BURST,  OK_RX_ABORT_INFO};
+                                OK_RX_LAST_BURST,  OK_RX_ABORT_INFO,   OK_RX_IRQ_MASKED,
+                                OK_RX_OVERRUN_COUNT, OK_RX_PEAK_INDEX, OK_RX_PEAK_MAGNITUDE,
+                                OK_RX_LOOP_FREQ,   OK_RX_BURST_SLIPS,  OK_RX_BURST_SYNC,
+                                OK_RX_SYNC_LAST,   OK_RX_SLIP_LATE_COUNT, OK_RX_SLIP_EARLY_COUNT,
+                                OK_RX_SYNC_FOUND_COUNT, OK_RX_SYNC_MISSED_COUNT};
   for (uint32_t addr : zero_regs) bench.expect_eq(bench.read_ok(addr), 0, "reset value");
   bench.expect_eq(bench.read_ok(OK_RX_BANK_STATUS), OK_RX_BANK_STATUS_RESET, "BANK_STATUS reset");
   for (int b = 0; b < 2; b++) {
@@ -742,7 +826,7 @@ void test_strobes(Bench &bench) {
 
 void test_slverr(Bench &bench) {
   bench.test_name = "pslverr";
-  const uint32_t unmapped[] = {0x00030, 0x0003C, 0x00058, 0x0005C, 0x00088, 0x000FC,
+  const uint32_t unmapped[] = {0x00034, 0x0003C, 0x0005C, 0x000B0, 0x000FC,
                                0x00100, 0x07FFC, 0x08058, 0x0807C, 0x08090, 0x0809C,
                                0x080C0, 0x08100, 0x09FFC, 0x0E400, 0x0EFFC, 0x10058,
                                0x16400, 0x18000, 0x1C000, 0x1FFFC};
@@ -1342,6 +1426,12 @@ void test_interrupts(Bench &bench) {
          s.burst_close_kind = OK_RX_END_KIND_REJECT;
        }},
       {OK_RX_IRQ_INPUT_ERROR, [](StatusIn &s) { s.input_error = true; }},
+      {OK_RX_IRQ_SYNC_MISSED,
+       [](StatusIn &s) {
+         s.sync_valid = true;
+         s.sync_found = false;
+       }},
+      {OK_RX_IRQ_OVERRUN, [](StatusIn &s) { s.overrun = true; }},
   };
   for (const Event &event : events) {
     bench.hook = event.raise;
@@ -1349,8 +1439,10 @@ void test_interrupts(Bench &bench) {
     bench.hook = nullptr;
     bench.expect_eq(bench.read_ok(OK_RX_IRQ_STATUS), event.bit, "event sets its bit only");
     bench.expect(!bench.model.irq(), "irq low while disabled");
+    bench.expect_eq(bench.read_ok(OK_RX_IRQ_MASKED), 0, "masked status while disabled");
     bench.write_ok(OK_RX_IRQ_ENABLE, event.bit);
     bench.expect(bench.model.irq(), "irq high when enabled");
+    bench.expect_eq(bench.read_ok(OK_RX_IRQ_MASKED), event.bit, "masked status when enabled");
     bench.write_ok(OK_RX_IRQ_ENABLE, OK_RX_IRQ_ALL & ~event.bit);
     bench.expect(!bench.model.irq(), "irq follows the enable");
     bench.write_ok(OK_RX_IRQ_STATUS, event.bit);
@@ -1378,6 +1470,313 @@ void test_interrupts(Bench &bench) {
   bench.expect(bench.model.irq(), "irq still high");
   bench.write_ok(OK_RX_IRQ_STATUS, OK_RX_IRQ_ALL);
   bench.expect(!bench.model.irq(), "irq low after the clear");
+}
+
+// addresses of the running counters, in the order of the design's counter enumeration
+const uint32_t kCounters[] = {OK_RX_DETECT_COUNT,     OK_RX_REJECT_COUNT,     OK_RX_DONE_COUNT,
+                              OK_RX_ABORT_COUNT,      OK_RX_INPUT_ERROR_COUNT, OK_RX_CLIP_EVENTS,
+                              OK_RX_OVERRUN_COUNT,    OK_RX_SLIP_LATE_COUNT,  OK_RX_SLIP_EARLY_COUNT,
+                              OK_RX_SYNC_FOUND_COUNT, OK_RX_SYNC_MISSED_COUNT};
+constexpr int kCounterCount = sizeof(kCounters) / sizeof(kCounters[0]);
+
+// one event of every running counter in one cycle
+void raise_all_counted(StatusIn &s, int bank) {
+  s.burst_open = false;
+  s.burst_close = true;
+  s.burst_close_bank = bank;
+  s.burst_close_kind = OK_RX_END_KIND_DONE;
+  s.input_error = true;
+  s.clip = true;
+  s.overrun = true;
+  s.slip = 1;
+  s.sync_valid = true;
+  s.sync_found = true;
+}
+
+uint32_t *model_counter(Model &m, int index) {
+  uint32_t *counters[] = {&m.detect_count,      &m.reject_count,     &m.done_count,
+                          &m.abort_count,       &m.input_error_count, &m.clip_events,
+                          &m.overrun_count,     &m.slip_late_count,  &m.slip_early_count,
+                          &m.sync_found_count,  &m.sync_missed_count};
+  return counters[index];
+}
+
+void test_status_values(Bench &bench) {
+  bench.test_name = "status";
+  bench.auto_datapath = false;
+  bench.set_detector_busy(false);
+  bench.hard_reset(2);
+
+  // hand-over loads the peak and restarts the per-burst counts
+  bench.hook = [](StatusIn &s) {
+    s.timing_valid = true;
+    s.first_path = 0x1000;
+    s.peak_index = 0x1003;
+    s.peak_magnitude = 0xABCDE;
+  };
+  bench.idle(1);
+  bench.hook = nullptr;
+  bench.expect_eq(bench.read_ok(OK_RX_PEAK_INDEX), 0x1003, "PEAK_INDEX at the hand-over");
+  bench.expect_eq(bench.read_ok(OK_RX_PEAK_MAGNITUDE), 0xABCDE, "PEAK_MAGNITUDE");
+  bench.expect_eq(bench.read_ok(OK_RX_FIRST_PATH), 0x1000, "FIRST_PATH");
+
+  // slips of both signs, sync words found and missed, loop updates
+  const int late = 5, early = 3, found = 4, missed = 2;
+  for (int i = 0; i < late; i++) {
+    bench.hook = [](StatusIn &s) { s.slip = 1; };
+    bench.idle(1);
+  }
+  for (int i = 0; i < early; i++) {
+    bench.hook = [](StatusIn &s) { s.slip = -1; };
+    bench.idle(1);
+    bench.hook = nullptr;
+    bench.idle(1);
+  }
+  for (int i = 0; i < found; i++) {
+    bench.hook = [i](StatusIn &s) {
+      s.sync_valid = true;
+      s.sync_found = true;
+      s.sync_shift = static_cast<int8_t>(-2 - i);
+    };
+    bench.idle(1);
+  }
+  bench.hook = nullptr;
+  bench.expect_eq(bench.read_ok(OK_RX_SYNC_LAST),
+                  OK_RX_FIELD_PUT(OK_RX_SYNC_LAST_SHIFT, 0xFBu) | OK_RX_SYNC_LAST_FOUND_MASK,
+                  "SYNC_LAST of a found word, shift -5");
+  for (int i = 0; i < missed; i++) {
+    bench.hook = [](StatusIn &s) {
+      s.sync_valid = true;
+      s.sync_found = false;
+      s.sync_shift = 7;
+    };
+    bench.idle(1);
+  }
+  bench.hook = [](StatusIn &s) {
+    s.loop_valid = true;
+    s.loop_freq = 0xFFFFF123u;
+  };
+  bench.idle(1);
+  bench.hook = nullptr;
+  bench.expect_eq(bench.read_ok(OK_RX_SYNC_LAST), 0, "SYNC_LAST of a missed word");
+  bench.expect_eq(bench.read_ok(OK_RX_LOOP_FREQ), 0xFFFFF123u, "LOOP_FREQ");
+  bench.expect_eq(bench.read_ok(OK_RX_BURST_SLIPS),
+                  OK_RX_FIELD_PUT(OK_RX_BURST_SLIPS_LATE, late) |
+                      OK_RX_FIELD_PUT(OK_RX_BURST_SLIPS_EARLY, early),
+                  "BURST_SLIPS");
+  bench.expect_eq(bench.read_ok(OK_RX_BURST_SYNC),
+                  OK_RX_FIELD_PUT(OK_RX_BURST_SYNC_FOUND, found) |
+                      OK_RX_FIELD_PUT(OK_RX_BURST_SYNC_MISSED, missed),
+                  "BURST_SYNC");
+  bench.expect_eq(bench.read_ok(OK_RX_SLIP_LATE_COUNT), late, "SLIP_LATE_COUNT");
+  bench.expect_eq(bench.read_ok(OK_RX_SLIP_EARLY_COUNT), early, "SLIP_EARLY_COUNT");
+  bench.expect_eq(bench.read_ok(OK_RX_SYNC_FOUND_COUNT), found, "SYNC_FOUND_COUNT");
+  bench.expect_eq(bench.read_ok(OK_RX_SYNC_MISSED_COUNT), missed, "SYNC_MISSED_COUNT");
+  bench.expect_eq(bench.read_ok(OK_RX_IRQ_STATUS), OK_RX_IRQ_SYNC_MISSED, "SYNC_MISSED raised");
+
+  // the next hand-over with a slip in the same cycle: the new burst counts it
+  bench.hook = [](StatusIn &s) {
+    s.timing_valid = true;
+    s.peak_index = 7;
+    s.slip = -1;
+    s.sync_valid = true;
+    s.sync_found = false;
+  };
+  bench.idle(1);
+  bench.hook = nullptr;
+  bench.expect_eq(bench.read_ok(OK_RX_BURST_SLIPS), OK_RX_FIELD_PUT(OK_RX_BURST_SLIPS_EARLY, 1),
+                  "per-burst slips restart and count the event of the hand-over");
+  bench.expect_eq(bench.read_ok(OK_RX_BURST_SYNC), OK_RX_FIELD_PUT(OK_RX_BURST_SYNC_MISSED, 1),
+                  "per-burst sync restart and count the event of the hand-over");
+  bench.expect_eq(bench.read_ok(OK_RX_SLIP_EARLY_COUNT), early + 1, "running count goes on");
+
+  // a read in the cycle of an event returns the value before it
+  bool raised = false;
+  bench.hook = [&bench, &raised](StatusIn &s) {
+    if (bench.model.in_transfer && !bench.model.xfer_write &&
+        bench.model.xfer.offset == OK_RX_SLIP_LATE_COUNT) {
+      s.slip = 1;
+      raised = true;
+    }
+  };
+  uint32_t before = bench.read_ok(OK_RX_SLIP_LATE_COUNT);
+  bench.hook = nullptr;
+  bench.expect(raised, "slip raised in the reading cycle");
+  bench.expect_eq(before, late, "read returns the value before the event");
+  bench.expect_eq(bench.read_ok(OK_RX_SLIP_LATE_COUNT), late + 1, "then the event");
+
+  // per-burst fields stop at 0xFFFF
+  bench.hook = [](StatusIn &s) { s.timing_valid = true; };
+  bench.idle(1);
+  bench.hook = [](StatusIn &s) {
+    s.slip = 1;
+    s.sync_valid = true;
+    s.sync_found = true;
+  };
+  bench.idle(OK_RX_BURST_FIELD_MAX + 5);
+  bench.hook = nullptr;
+  uint32_t slips = bench.read_ok(OK_RX_BURST_SLIPS);
+  bench.expect_eq(OK_RX_FIELD_GET(slips, OK_RX_BURST_SLIPS_LATE), OK_RX_BURST_FIELD_MAX,
+                  "BURST_SLIPS.LATE saturates");
+  bench.expect_eq(OK_RX_FIELD_GET(bench.read_ok(OK_RX_BURST_SYNC), OK_RX_BURST_SYNC_FOUND),
+                  OK_RX_BURST_FIELD_MAX, "BURST_SYNC.FOUND saturates");
+  bench.expect_eq(bench.read_ok(OK_RX_SLIP_LATE_COUNT), late + 1 + OK_RX_BURST_FIELD_MAX + 5,
+                  "running count does not stop at 0xFFFF");
+}
+
+void test_counters(Bench &bench) {
+  bench.test_name = "counters";
+  bench.auto_datapath = false;
+  bench.set_detector_busy(false);
+  bench.hard_reset(2);
+  write_config(bench, 0, Config());
+  commit(bench, 0);
+
+  // every counter once, then a clear with events in the clearing cycle
+  bench.hook = [](StatusIn &s) {
+    raise_all_counted(s, 0);
+    s.burst_open = true;
+    s.burst_open_bank = 0;
+  };
+  bench.idle(1);
+  bench.hook = [](StatusIn &s) {
+    s.sync_valid = true;
+    s.sync_found = false;
+    s.slip = -1;
+    s.burst_open = true;
+    s.burst_open_bank = 0;
+    s.burst_close = true;
+    s.burst_close_bank = 0;
+    s.burst_close_kind = OK_RX_END_KIND_ABORT;
+  };
+  bench.idle(1);
+  bench.hook = [](StatusIn &s) {
+    s.burst_open = true;
+    s.burst_open_bank = 0;
+    s.burst_close = true;
+    s.burst_close_bank = 0;
+    s.burst_close_kind = OK_RX_END_KIND_REJECT;
+  };
+  bench.idle(1);
+  bench.hook = nullptr;
+  for (int c = 0; c < kCounterCount; c++) {
+    uint32_t want = kCounters[c] == OK_RX_DETECT_COUNT ? 3 : 1;
+    bench.expect_eq(bench.read_ok(kCounters[c]), want, "counter counts its events");
+  }
+  bench.write_ok(OK_RX_CTRL, OK_RX_CTRL_COUNTER_CLEAR_MASK);
+  for (int c = 0; c < kCounterCount; c++)
+    bench.expect_eq(bench.read_ok(kCounters[c]), 0, "counter cleared");
+  bench.expect_eq(bench.read_ok(OK_RX_CTRL), 0, "COUNTER_CLEAR reads zero");
+
+  // a clear written with the byte strobe low does nothing
+  bench.hook = [](StatusIn &s) { s.clip = true; };
+  bench.idle(1);
+  bench.hook = nullptr;
+  bench.write_ok(OK_RX_CTRL, OK_RX_CTRL_COUNTER_CLEAR_MASK, 0xE);
+  bench.expect_eq(bench.read_ok(OK_RX_CLIP_EVENTS), 1, "clear needs its byte strobe");
+
+  bool raised = false;
+  bench.hook = [&bench, &raised](StatusIn &s) {
+    if (bench.model.in_transfer && bench.model.xfer_write &&
+        bench.model.xfer.offset == OK_RX_CTRL) {
+      raise_all_counted(s, 0);
+      s.burst_open = true;
+      s.burst_open_bank = 0;
+      raised = true;
+    }
+  };
+  bench.write_ok(OK_RX_CTRL, OK_RX_CTRL_COUNTER_CLEAR_MASK);
+  bench.hook = nullptr;
+  bench.expect(raised, "events raised in the clearing cycle");
+  for (int c = 0; c < kCounterCount; c++) {
+    uint32_t want = (kCounters[c] == OK_RX_SLIP_EARLY_COUNT ||
+                     kCounters[c] == OK_RX_SYNC_MISSED_COUNT || kCounters[c] == OK_RX_ABORT_COUNT ||
+                     kCounters[c] == OK_RX_REJECT_COUNT)
+                        ? 0
+                        : 1;
+    bench.expect_eq(bench.read_ok(kCounters[c]), want, "an event in the clearing cycle counts");
+  }
+
+  // saturation: each counter preloaded two below its limit in design and model
+  for (int c = 0; c < kCounterCount; c++) {
+    bench.preload_counter(c, OK_RX_COUNTER_MAX - 2);
+    *model_counter(bench.model, c) = OK_RX_COUNTER_MAX - 2;
+  }
+  bench.hook = [](StatusIn &s) {
+    raise_all_counted(s, 0);
+    s.burst_open = true;
+    s.burst_open_bank = 0;
+  };
+  bench.idle(2);
+  bench.hook = [](StatusIn &s) {
+    s.burst_open = true;
+    s.burst_open_bank = 0;
+    s.burst_close = true;
+    s.burst_close_bank = 0;
+    s.burst_close_kind = OK_RX_END_KIND_ABORT;
+    s.slip = -1;
+    s.sync_valid = true;
+  };
+  bench.idle(3);
+  bench.hook = [](StatusIn &s) {
+    s.burst_open = true;
+    s.burst_open_bank = 0;
+    s.burst_close = true;
+    s.burst_close_bank = 0;
+    s.burst_close_kind = OK_RX_END_KIND_REJECT;
+  };
+  bench.idle(3);
+  bench.hook = [](StatusIn &s) {
+    raise_all_counted(s, 0);
+    s.burst_open = true;
+    s.burst_open_bank = 0;
+  };
+  bench.idle(3);
+  bench.hook = nullptr;
+  for (int c = 0; c < kCounterCount; c++)
+    bench.expect_eq(bench.read_ok(kCounters[c]), OK_RX_COUNTER_MAX, "counter saturates");
+  bench.write_ok(OK_RX_CTRL, OK_RX_CTRL_COUNTER_CLEAR_MASK);
+  for (int c = 0; c < kCounterCount; c++)
+    bench.expect_eq(bench.read_ok(kCounters[c]), 0, "saturated counter cleared");
+  bench.hard_reset(2);
+}
+
+void test_reset_access(Bench &bench) {
+  bench.test_name = "reset_access";
+  bench.auto_datapath = false;
+  bench.set_detector_busy(false);
+  bench.hard_reset(2);
+
+  // a write cut by the reset in its access phase never completes and changes nothing
+  bench.write_ok(OK_RX_DC_CFG, 0x31);
+  bench.transfer_across_reset(true, OK_RX_DC_CFG, 0x51, 3, false);
+  bench.expect_eq(bench.read_ok(OK_RX_DC_CFG), OK_RX_DC_CFG_RESET, "DC_CFG after reset");
+
+  // the same with a one-cycle reset and a table read
+  bench.write_ok(bank_addr(0, OK_RX_BANK_DATA_LIST_ENTRY(3)), 0x12);
+  bench.transfer_across_reset(false, bank_addr(0, OK_RX_BANK_DATA_LIST_ENTRY(3)), 0, 1, false);
+  bench.expect_eq(bench.read_ok(OK_RX_BANK_STATUS), OK_RX_BANK_STATUS_RESET, "BANK_STATUS");
+
+  // an access phase held through the reset is a new transfer after it: a setup cycle, then
+  // completion in the next cycle for a register
+  int cycles = bench.transfer_across_reset(true, OK_RX_DC_CFG, 0x51, 2, true);
+  bench.expect_eq(cycles, 2, "held register write completes in the second cycle after reset");
+  bench.expect_eq(bench.read_ok(OK_RX_DC_CFG), 0x51, "held write carried out after reset");
+  cycles = bench.transfer_across_reset(false, OK_RX_ID, 0, 4, true);
+  bench.expect_eq(cycles, 2, "held read completes in the second cycle after reset");
+  bench.expect_eq(bench.last_rdata, OK_RX_ID_RESET, "held read data");
+  cycles = bench.transfer_across_reset(true, bank_addr(1, OK_RX_BANK_NSYM), 5, 1, true);
+  bench.expect_eq(bench.read_ok(bank_addr(1, OK_RX_BANK_NSYM)), 5, "held bank write");
+  cycles = bench.transfer_across_reset(true, OK_RX_CTRL, OK_RX_CTRL_SOFT_RESET_MASK, 2, true);
+  bench.expect(bench.model.ctrl == OK_RX_CTRL_SOFT_RESET_MASK, "held CTRL write");
+
+  // soft reset: transfers go on, and the first one after it ends is served at once
+  bench.write_ok(OK_RX_DC_CFG, 0x21);
+  bench.write_ok(bank_addr(0, OK_RX_BANK_NSYM), 6);
+  bench.write_ok(OK_RX_CTRL, 0);
+  bench.expect_eq(bench.read_ok(OK_RX_DC_CFG), 0x21, "access in the first cycle after soft reset");
+  bench.hard_reset(2);
+  bench.expect_eq(bench.read_ok(OK_RX_ID), OK_RX_ID_RESET, "access in the first cycle after reset");
 }
 
 void test_random(Bench &bench, uint64_t cycles) {
@@ -1435,14 +1834,20 @@ void test_random(Bench &bench, uint64_t cycles) {
                                   OK_RX_ABORT_COUNT, OK_RX_INPUT_ERROR_COUNT, OK_RX_CLIP_EVENTS,
                                   OK_RX_COARSE_CFO,  OK_RX_FINE_CFO,   OK_RX_FIRST_PATH,
                                   OK_RX_SNR,         OK_RX_NOISE_VAR,  OK_RX_LAST_BURST,
-                                  OK_RX_ABORT_INFO,  OK_RX_POWER0,     OK_RX_POWER1};
-      bench.read(globals[rng.below(18)]);
+                                  OK_RX_ABORT_INFO,  OK_RX_POWER0,     OK_RX_POWER1,
+                                  OK_RX_IRQ_MASKED,  OK_RX_OVERRUN_COUNT, OK_RX_PEAK_INDEX,
+                                  OK_RX_PEAK_MAGNITUDE, OK_RX_LOOP_FREQ, OK_RX_BURST_SLIPS,
+                                  OK_RX_BURST_SYNC,  OK_RX_SYNC_LAST,  OK_RX_SLIP_LATE_COUNT,
+                                  OK_RX_SLIP_EARLY_COUNT, OK_RX_SYNC_FOUND_COUNT,
+                                  OK_RX_SYNC_MISSED_COUNT, OK_RX_GAIN};
+      bench.read(globals[rng.below(sizeof(globals) / sizeof(globals[0]))]);
     } else if (pick < 78) {
       bench.read(bank_addr(bank, 4 * rng.below(48)));
     } else if (pick < 84) {
       bench.write(rng.below(2) ? OK_RX_IRQ_STATUS : OK_RX_IRQ_ENABLE, rng.u32(), rng.below(16));
     } else if (pick < 86) {
-      bench.write(OK_RX_CTRL, rng.below(5) == 0 ? 1 : 0);
+      bench.write(OK_RX_CTRL, (rng.below(5) == 0 ? 1u : 0u) | (rng.below(4) == 0 ? 2u : 0u),
+                  rng.below(8) ? 0xF : rng.below(16));
     } else if (pick < 88) {
       bench.read(rng.u32() & 0x1FFFF);
     } else if (pick < 92) {
@@ -1454,7 +1859,7 @@ void test_random(Bench &bench, uint64_t cycles) {
     if (!did_hard_reset && bench.cycle > end - cycles / 2) {
       // hard reset in mid-traffic, then an access in the first cycle after it
       did_hard_reset = true;
-      bench.hard_reset(3);
+      bench.reset_cycles(3, false);
       bench.expect_eq(bench.read_ok(OK_RX_BANK_STATUS), OK_RX_BANK_STATUS_RESET,
                       "BANK_STATUS after a hard reset in traffic");
     }
@@ -1480,6 +1885,7 @@ void report_traffic(Bench &bench) {
   bench.expect(bench.stat_frees > 4, "draining banks freed");
   bench.expect(bench.stat_soft_reset_cycles > 100, "soft reset exercised");
   bench.expect(bench.port_checks_done > 20000, "datapath reads checked");
+  bench.expect(bench.stat_reset_checks > 10, "APB checked in reset");
   printf("activations held off by a deciding cycle %llu\n",
          static_cast<unsigned long long>(bench.stat_deciding_waits));
   bench.expect(bench.stat_deciding_waits > 0, "activation held off by a deciding cycle");
@@ -1510,6 +1916,9 @@ int main(int argc, char **argv) {
   test_deciding(*bench);
   test_soft_reset(*bench);
   test_interrupts(*bench);
+  test_status_values(*bench);
+  test_counters(*bench);
+  test_reset_access(*bench);
   test_tables(*bench);
   test_random(*bench, random_cycles);
   report_traffic(*bench);

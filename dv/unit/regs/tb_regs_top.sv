@@ -33,6 +33,14 @@ module tb_regs_top
     input logic [31:0] fine_freq,
     input logic timing_valid,
     input logic [31:0] first_path,
+    input logic [31:0] peak_index,
+    input logic [31:0] peak_magnitude,
+    input logic [1:0] slip,
+    input logic sync_valid,
+    input logic sync_found,
+    input logic [7:0] sync_shift,
+    input logic loop_valid,
+    input logic [31:0] loop_freq,
     input logic reject,
     input logic overrun,
     input logic snr_valid,
@@ -105,6 +113,14 @@ module tb_regs_top
   assign status.fine_freq = fine_freq;
   assign status.timing_valid = timing_valid;
   assign status.first_path = first_path;
+  assign status.peak_index = peak_index;
+  assign status.peak_magnitude = peak_magnitude;
+  assign status.slip = slip;
+  assign status.sync_valid = sync_valid;
+  assign status.sync_found = sync_found;
+  assign status.sync_shift = sync_shift;
+  assign status.loop_valid = loop_valid;
+  assign status.loop_freq = loop_freq;
   assign status.reject = reject;
   assign status.overrun = overrun;
   assign status.snr_valid = snr_valid;
