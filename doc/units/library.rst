@@ -1,7 +1,7 @@
 Library
 =======
 
-The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic``, the binary16 operators ``ok_fp16_add``, ``ok_fp16_mul``, ``ok_fp16_from_fixed`` and ``ok_fp16_to_fixed``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
+The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic``, the binary16 operators (pipelined ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their package ``ok_fp16_pkg``, and combinational ``ok_fp16_add``, ``ok_fp16_mul``, ``ok_fp16_from_fixed`` and ``ok_fp16_to_fixed``), and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
 
 Every clocked module samples on the rising edge of ``clk``. A latency of n cycles means that inputs sampled at one edge (with the enable high, where there is one) appear on the outputs after the n-th such edge, counting the sampling edge as the first.
 
@@ -218,19 +218,94 @@ FIFO
 Binary16 operators
 ------------------
 
-The four binary16 operators are combinational, so their users place registers around them. An addition, a multiplication or a conversion from a wide integer is close to a full clock period of logic at the slow corner, so its inputs should come straight from registers and its result should go straight into one. They follow IEEE 754 binary16 with rounding to nearest, ties to even. Subnormal inputs are used at their value, and subnormal results are produced, never flushed to zero. A result too large for binary16 becomes an infinity of the right sign. Every NaN result is the quiet NaN 0x7E00, whatever the sign or payload of a NaN input.
+The binary16 operators follow IEEE 754 binary16 with rounding to nearest, ties to even. Subnormal inputs are used at their value, and subnormal results are produced, never flushed to zero. A result too large for binary16 becomes an infinity of the right sign. Every NaN result is the quiet NaN 0x7E00, whatever the sign or payload of a NaN input.
 
-``ok_fp16_add`` (ports a, b, y)
+Each operator exists in a pipelined form, with a register after every stage, and in a combinational form. New logic uses the pipelined form. The combinational form gives bit for bit the same results and is kept for the channel estimator until it moves to the pipelined operators. Its logic is close to a full clock period at the slow corner, so its inputs must come straight from registers and its result must go straight into one.
+
+The results of the operators are defined as follows. ``ok_fp16_add`` has the ports a, b and y, ``ok_fp16_mul`` a, b and y, ``ok_fp16_from_fixed`` #(IN_W) value, exponent and y, and ``ok_fp16_to_fixed`` #(OUT_W, FRAC) a and y. The pipelined forms have the same ports and parameters plus ``clk`` and ``en``.
+
+Addition
    y is a + b rounded once. Either input NaN, or infinities of opposite signs, gives 0x7E00. Otherwise an infinite input gives that infinity. An exact zero sum is +0, except that -0 + -0 is -0.
 
-``ok_fp16_mul`` (ports a, b, y)
+Multiplication
    y is a x b rounded once. Either input NaN, or an infinity times a zero, gives 0x7E00. The sign of every other result, zeros and infinities included, is the exclusive OR of the input signs.
 
-``ok_fp16_from_fixed`` #(IN_W) (ports value, exponent, y)
+Conversion from fixed point
    ``value`` is a signed IN_W-bit integer and ``exponent`` a signed 8-bit integer. y is value x 2^exponent rounded once. A zero value gives +0, and a negative value whose result rounds to zero gives -0.
 
-``ok_fp16_to_fixed`` #(OUT_W, FRAC) (ports a, y)
+Conversion to fixed point
    y is the signed OUT_W-bit integer nearest a x 2^FRAC, ties to even, saturated to -2^(OUT_W-1) to 2^(OUT_W-1) - 1. FRAC may be negative. Infinities saturate to the limit of their sign, and a NaN gives 0.
+
+Comparison
+   ``ok_fp16_compare_pipe`` (ports clk, en, a, b, less, equal, greater, unordered) orders a against b as IEEE 754 does. ``unordered`` is set when either input is a NaN, and then the other three are clear. Otherwise exactly one of ``less``, ``equal`` and ``greater`` is set, and +0 equals -0. There is no combinational form.
+
+Pipelined operators
+~~~~~~~~~~~~~~~~~~~
+
+A pipelined operator samples its inputs at every rising edge of ``clk`` with ``en`` high, and its latency counts enabled edges only. With ``en`` low the whole pipeline, output included, holds still and the inputs are ignored. There is no reset and no valid signal, so the user delays its own valid flag by LATENCY enabled cycles. The latencies are fixed, and ``ok_fp16_pkg`` gives them as the constants in the table.
+
+.. list-table:: Pipelined binary16 operators
+   :header-rows: 1
+   :widths: 30 32 10 28
+
+   * - Module
+     - Constant in ``ok_fp16_pkg``
+     - Latency
+     - Deepest stage (gates)
+   * - ``ok_fp16_add_pipe``
+     - ``FP16_ADD_LATENCY``
+     - 5
+     - 26
+   * - ``ok_fp16_mul_pipe``
+     - ``FP16_MUL_LATENCY``
+     - 7
+     - 31
+   * - ``ok_fp16_from_fixed_pipe``
+     - ``FP16_FROM_FIXED_LATENCY``
+     - 5
+     - 21 (IN_W 36 and 37)
+   * - ``ok_fp16_to_fixed_pipe``
+     - ``FP16_TO_FIXED_LATENCY``
+     - 3
+     - 29 (OUT_W 36, FRAC 24), 16 (OUT_W 16, FRAC 14)
+   * - ``ok_fp16_compare_pipe``
+     - ``FP16_COMPARE_LATENCY``
+     - 1
+     - 19
+
+The stages split the combinational algorithm without changing it. The adder orders the operands by exponent, then aligns the smaller one with a sticky bit and forms the near-path differences, then adds and normalizes the near path, then picks the path and decides the rounding, and finally rounds and packs. The multiplier unpacks, forms two partial products of 11 x 6 and 11 x 5 bits, adds them with the upper half formed for both carries, normalizes in two stages, decides the rounding and packs. The conversion from fixed point forms the magnitude, normalizes in two stages, decides the rounding and packs. The conversion to fixed point places the significand, rounds, and then saturates and restores the sign. Negations and increments use log-depth prefix OR and AND trees (``below_any`` and ``below_all`` in ``ok_fp16_pkg``) instead of carry chains.
+
+Logic depth
+~~~~~~~~~~~
+
+The depth of every stage was measured in generic gates after ``synth -flatten`` in Yosys 0.69, with enables and synchronous resets turned into logic ahead of plain flip-flops (``dffunmap``). For each stage the input cone of that stage's registers, cut at the previous registers, goes to ``ltp -noff``. The script runs from the repository root:
+
+.. code-block:: text
+
+   TMPDIR=/tmp yosys -c dv/unit/fp16/depth.tcl
+
+.. list-table:: Gates on the longest path of each stage
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Operator
+     - Stages in order
+   * - ``ok_fp16_add_pipe``
+     - 20, 26, 26, 10, 19
+   * - ``ok_fp16_mul_pipe``
+     - 14, 31, 25, 15, 22, 11, 19
+   * - ``ok_fp16_from_fixed_pipe``, IN_W 37
+     - 21, 21, 21, 16, 18
+   * - ``ok_fp16_from_fixed_pipe``, IN_W 36
+     - 21, 20, 21, 16, 18
+   * - ``ok_fp16_to_fixed_pipe``, OUT_W 36, FRAC 24
+     - 12, 1, 29
+   * - ``ok_fp16_to_fixed_pipe``, OUT_W 16, FRAC 14
+     - 12, 15, 16
+   * - ``ok_fp16_compare_pipe``
+     - 19
+
+Generic mapping builds adders as ripple chains of about two gates per bit, so these figures overstate the depth that the stock flow reaches with its own adder structures. The three-stage operators that the detector and the coarse frequency estimator used before measured 54 (add), 41 (multiply) and 53 (conversion, IN_W 36) gates in their deepest stage with the same script steps.
 
 CORDIC
 ------
@@ -357,5 +432,7 @@ Each module has a unit test under ``dv/unit``. Expected values come from models 
      - Depths 1, 2, 4, 5 and 16 under random valid and ready rates and resets in mid-traffic, against a queue model
    * - unit.fp16
      - Addition and multiplication of 233,188 operand pairs (special values crossed with each other, all 1,024 exponent pairs with random signs and fractions, near cancellations and random pairs), all 65,536 inputs of five ``ok_fp16_to_fixed`` formats, and 18,874 cases of each of three ``ok_fp16_from_fixed`` widths covering every exponent, bit for bit
+   * - unit.fp16.pipe
+     - The five pipelined operators on the same operand pairs plus 4,000 pairs whose exact sum or product is a rounding tie, every compare outcome of those pairs, the three conversion widths plus IN_W 37 and the five output formats, bit for bit against NumPy float16. Operands are fed with the enable high 75% of the time, with random operands in disabled cycles, and one lane of each kind runs with the enable always high. Every result is checked exactly at its documented latency in enabled cycles, and must hold while the enable is low
    * - unit.cordic
      - The axes, the half-turn wrap, extremes, every output angle code of a full-circle sweep and random vectors of every magnitude, with random stalls, bit for bit against a C++ model, against atan2 within the stated bound, and with the latency counted in enabled cycles
