@@ -3,7 +3,7 @@ Fine timing
 
 The fine timing unit (``ok_timing``) finds the start of the first long training copy. It correlates the derotated samples of the LTS search job against the sign-quantized start of the long training sequence, forms a combined magnitude across the antennas for each candidate position, keeps the magnitudes in a buffer, and then decides whether the peak is good enough and where the first path lies. The framer sends the search job on ``corr`` and receives the result on ``timing``.
 
-The correlator is a bank of 64 complex add/subtract cells per antenna in transposed form. Each cell adds one signed term to the partial sum of its neighbour, so the bank needs adders only. The same cells are meant to serve as the 64-lag bank of the sync words, which is not built yet.
+The correlator is a bank of 64 complex add/subtract cells per antenna. For the LTS search the cells form a transposed filter, and each cell adds one signed term to the partial sum of its neighbour. For a sync word the same cells form a bank of 64 lags, and each cell accumulates the correlation of its own lag while the chips of the word pass along the bank. Every term is a sum or difference of sample parts, so the bank needs adders only. The sync-word results go to the framer on ``timing`` and the correlations of the word to the channel estimator on ``sync_taps``.
 
 Ports
 -----
@@ -20,19 +20,21 @@ Ports
      - Clock and synchronous active-low reset
    * - cfg
      - ok_cfg_if.reader
-     - ``lts_ref``, ``peak_quality``, ``first_path_ratio`` and ``first_path_span`` of the job's bank (``header.bank``)
+     - ``lts_ref``, ``peak_quality``, ``sync_len``, ``sync_chips``, ``sync_quality``, ``first_path_ratio`` and ``first_path_span`` of the job's bank (``header.bank``)
    * - corr
      - ok_corr_if.sink
-     - The LTS search job, one sample per antenna per beat, never stalled
+     - LTS search and sync jobs, one sample per antenna per beat, never stalled
    * - timing
      - ok_timing_if.source
-     - Search result. The sync-word fields are not driven yet (``sync_valid`` is low).
+     - Search result and sync-word result
    * - sync_taps
      - ok_tap_if.source
-     - Not built yet. ``valid`` is held low.
+     - Correlations of a found sync word, from its first path on
 
 Search job
 ----------
+
+A job on ``corr`` is the run of beats from one with ``first`` set to the one with ``last`` set. A job whose ``header.job_type`` is JOB_SYNC_CORR is a sync job (see Sync words). Every other job is an LTS search job. The unit takes one job at a time. A new job must not start before the result of the previous one has been given (``lts_valid`` for a search, ``sync_valid`` for a sync job).
 
 A search job is the run of beats from one with ``first`` set to the one with ``last`` set. The index of the first beat is the position c0 of candidate 0. The job carries N + 63 beats, where N = 2^``header.log2n``, and beat n holds the sample x_a(n) = x_a at index c0 + n for each antenna a. When ``header.two_ant`` is clear, antenna 1 is taken as zero. A job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps (``valid`` low), which only delay the result.
 
@@ -108,14 +110,105 @@ Result
    * - peak_magnitude
      - P
 
-The result follows the last beat of the job by at most S + 30 cycles. The unit handles one search at a time, and a new job must not start before the result of the previous one has been given.
+The result follows the last beat of the job by at most S + 30 cycles.
+
+Sync words
+----------
+
+A sync word of L chips follows every K-th data symbol. The framer sends one sync job for each word, and the unit correlates both antennas against the word over 64 lags, decides whether the word was found, measures its first path and hands the correlations from the first path on to the channel estimator. A word that is not found is reported and sends no correlations. It never stops the burst.
+
+The settings are read from ``cfg.mode[header.bank]`` of the job: ``sync_len`` (L, 31 to 255), ``sync_chips``, ``sync_quality`` (Q, unsigned U8.8), ``first_path_ratio`` (R, U0.8) and ``first_path_span`` (S). Chip k, for k = 0 to L - 1, is c_k = -1 when bit k of ``sync_chips`` is set and +1 otherwise.
+
+Sync job
+~~~~~~~~
+
+The job carries L + 63 beats, and beat n holds x_a(n), the derotated sample of antenna a at index j0 + n, where j0 is ``index`` of the first beat. When ``header.two_ant`` is clear, antenna 1 is taken as zero. ``header.log2n`` is not used. The job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps.
+
+Lag l places the word's first chip at index j0 + l. The nominal lag is ``SYNC_NOMINAL_LAG`` = 16. The framer starts the job 16 samples before the index at which the plan expects the word's first chip through the first path, which is one past the last sample of the data symbol that the word follows, W + B + N for that symbol's window start W and back-off B. A word that arrives as planned then has its first path at lag 16. The job reads the word with 16 samples before it and 47 after it. The framer sets ``header.symbol`` to the index m of the data symbol that the word follows, and the unit returns it as ``sync_word``.
+
+Correlation
+~~~~~~~~~~~
+
+For each lag l = 0 to 63 and each antenna the correlation is
+
+.. math::
+
+   z_a(l) = \sum_{k=0}^{L-1} c_k \, x_a(l + k)
+
+where x_a(n) is zero for n past the job's last beat. Both parts are exact integers with magnitude below 2^23 (24 bits signed). Lag l is accumulated in cell 63 - l, and the cell adds or subtracts the sample of every beat whose chip c_(n - l) exists. After the last beat the bank is rotated through the end of the chain, so the lags come out in increasing order. The unit reads them three times: once for the peak and the mean, once for the first path and once for the correlations that it sends.
+
+Magnitude, peak and quality
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The combined magnitude of lag l is formed as for the search,
+
+.. math::
+
+   M_s(l) = \sum_{a=0}^{1} \left( \lfloor \mathrm{Re}\, z_a(l) / 256 \rfloor^2 + \lfloor \mathrm{Im}\, z_a(l) / 256 \rfloor^2 \right)
+
+which is below 2^32. The peak P_s is the largest M_s(l) and q its lag, the earliest on ties. The mean is floor(sum of M_s(l) over the 64 lags / 64). The word is found when the job is not poisoned, P_s is not zero and
+
+.. math::
+
+   256 \cdot P_s \ge Q \cdot \mathrm{mean}
+
+compared as exact integers.
+
+First path and shift
+~~~~~~~~~~~~~~~~~~~~
+
+The first path of a found word is the earliest lag f from max(0, q - S) to q with
+
+.. math::
+
+   256 \cdot M_s(f) \ge R \cdot P_s
+
+which is the rule of the search, so the word is measured the way the plan was anchored. A stronger later path does not move the timing. The shift is f - 16, from -16 to +47. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+
+Correlations to the channel estimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag f + t, unscaled:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - header
+     - ``header`` of the job's first beat
+   * - tap
+     - t
+   * - value[a][0], value[a][1]
+     - Re z_a(f + t) and Im z_a(f + t), ``SYNC_CORR_W`` = 24 bits signed, zero when f + t > 63
+   * - last
+     - 1 on tap 31
+
+Antenna 1 is zero in a one-antenna job. A beat holds its payload while ``valid`` is high and ``ready`` is low. No beat is sent for a word that is not found, so the channel estimator counts found words only.
+
+Sync result
+~~~~~~~~~~~
+
+``sync_valid`` is high for one cycle with the fields below, which hold until the next sync result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - sync_word
+     - ``header.symbol`` of the job
+   * - sync_found
+     - 1 when the word is found
+   * - sync_shift
+     - f - 16 for a found word, otherwise 0
+
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, the result follows the job's last beat by at most 270 cycles, and a word that is not found takes at most 110 cycles. A low ``ready`` delays a found word's result by the cycles it holds a tap. Note that the channel estimator holds ``ready`` low for about 1,030 cycles after the last tap of a channel word, and the framer's next correlator job waits for the result.
 
 Reset
 -----
 
-Reset returns the unit to idle with ``lts_valid`` low. The magnitude buffer is not cleared. Every search writes all N candidates before it reads any of them.
+Reset returns the unit to idle with ``lts_valid``, ``sync_valid`` and ``sync_taps.valid`` low. A job in progress is dropped with no result, and a set of correlations that was partly sent is not completed. The magnitude buffer and the cells are not cleared. Every search writes all N candidates before it reads any of them, and every job clears the cells at its first beat. A job may start in the first cycle after reset.
 
-Not built yet
--------------
-
-The sync-word lag bank and its outputs are a later step. Until then ``timing.sync_valid`` and ``sync_taps.valid`` are held low.
