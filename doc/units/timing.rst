@@ -58,7 +58,7 @@ The combined magnitude of candidate c is
 
    M(c) = \sum_{a=0}^{1} \left( \lfloor \mathrm{Re}\, C_a(c) / 256 \rfloor^2 + \lfloor \mathrm{Im}\, C_a(c) / 256 \rfloor^2 \right)
 
-The division is an arithmetic shift (rounding toward minus infinity). M(c) is an unsigned integer of at most 2^30 and is stored as 32 bits in the magnitude buffer, one ``ok_ram_sp`` of ``NMAX`` = 2,048 words of 32 bits. Candidate c is complete when beat c + 63 has been taken.
+The division is an arithmetic shift (rounding toward minus infinity). M(c) is an unsigned integer of at most 2^30 and is kept as 31 bits in the magnitude buffer. Candidate c is complete when beat c + 63 has been taken.
 
 Peak and quality
 ----------------
@@ -80,18 +80,25 @@ compared as exact integers. Otherwise it is rejected.
 First path
 ----------
 
-On an accepted search the buffer is scanned once, in increasing candidate order, from candidate max(0, p - S) to p, where S is ``first_path_span``. The ratio R is ``first_path_ratio`` read as U0.8. The first path f is the first scanned candidate with
+On an accepted search the first path f is the earliest candidate from max(0, p - S) to p with
 
 .. math::
 
    256 \cdot M(f) \ge R \cdot P
 
-compared as exact integers. The peak itself always satisfies the rule, so f lies between p - S and p. No candidate is read twice, and reading stops at the first hit. On a rejected search f is taken equal to p.
+compared as exact integers, where S is ``first_path_span`` and R is ``first_path_ratio`` read as U0.8. The peak itself always satisfies the rule, so f lies between p - S and p. On a rejected search f is taken equal to p.
+
+The search takes the same number of cycles whatever p, S, R and the data are, and it reads the buffer exactly eight times. The candidates are grouped in blocks of 32, block b holding candidates 32b to 32b + 31. The buffer is one ``ok_ram_sp`` of 256 words of 248 bits, each holding eight consecutive magnitudes of 31 bits, written once every eight candidates. While the magnitudes are written, the unit also keeps the maximum of each block after block 0 in registers. Because 256 M >= R P holds exactly when M >= T with T = ceil(R P / 256), every compare is made against the threshold T. With s0 = max(0, p - S), b0 = floor(s0 / 32) and bp = floor(p / 32) the search runs in two steps.
+
+#. The block maxima of blocks b0 + 1 to bp are compared with T in parallel, and a priority encoder gives q, the first of them that holds a candidate at T or above. When there is none, q = b0.
+#. The four words of block b0 are read, then the four words of block q. The eight magnitudes of each word are compared with T in parallel, candidates below s0 or above p are masked, and a priority encoder keeps the first hit in read order.
+
+Every block strictly between b0 and q lies inside the span and holds no candidate at T or above, so the first hit is f. Block b0 is always read in full, because its maximum may lie before s0.
 
 Result
 ------
 
-``lts_valid`` is high for one cycle with the fields below, which hold until the next result.
+``lts_valid`` is high for one cycle with the fields below, which hold until the next result. ``burst_id`` is shared with the sync result and takes the burst id of whichever result was given last.
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +117,7 @@ Result
    * - peak_magnitude
      - P
 
-The result follows the last beat of the job by at most S + 30 cycles.
+``lts_valid`` is high exactly 35 cycles after the cycle that carries the job's last beat, for an accepted and a rejected search alike. Of these, 18 cycles form the products Q mean and R P one bit at a time, and the first-path search takes 11.
 
 Sync words
 ----------
@@ -124,7 +131,7 @@ Sync job
 
 The job carries L + 63 beats, and beat n holds x_a(n), the derotated sample of antenna a at index j0 + n, where j0 is ``index`` of the first beat. When ``header.two_ant`` is clear, antenna 1 is taken as zero. ``header.log2n`` is not used. The job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps.
 
-Lag l places the word's first chip at index j0 + l. The nominal lag is ``SYNC_NOMINAL_LAG`` = 16. The framer starts the job 16 samples before the index at which the plan expects the word's first chip through the first path, which is one past the last sample of the data symbol that the word follows, W + B + N for that symbol's window start W and back-off B. A word that arrives as planned then has its first path at lag 16. The job reads the word with 16 samples before it and 47 after it. The framer sets ``header.symbol`` to the index m of the data symbol that the word follows, and the unit returns it as ``sync_word``.
+Lag l places the word's first chip at index j0 + l. The nominal lag is ``SYNC_NOMINAL_LAG`` = 16. The framer starts the job 16 samples before the index at which the plan expects the word's first chip through the first path, which is one past the last sample of the data symbol that the word follows, W + B + N for that symbol's window start W and back-off B. A word that arrives as planned then has its first path at lag 16. The job reads the word with 16 samples before it and 47 after it. The framer sets ``header.symbol`` to the number of the word within the burst, and the unit returns it as ``sync_word``.
 
 Correlation
 ~~~~~~~~~~~
@@ -198,6 +205,8 @@ Sync result
 
    * - Field
      - Value
+   * - burst_id
+     - ``header.burst_id`` of the job
    * - sync_word
      - ``header.symbol`` of the job
    * - sync_found
@@ -205,10 +214,19 @@ Sync result
    * - sync_shift
      - f - 16 for a found word, otherwise 0
 
-For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, the result follows the job's last beat by at most 270 cycles, and a word that is not found takes at most 110 cycles. A low ``ready`` delays a found word's result by the cycles it holds a tap. Note that the channel estimator holds ``ready`` low for about 1,030 cycles after the last tap of a channel word, and the framer's next correlator job waits for the result.
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 200 + s cycles after the cycle that carries the job's last beat, for a shift s, so at most 247 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 86 cycles after the last beat. Note that the channel estimator holds ``ready`` low for about 1,030 cycles after the last tap of a channel word, and the framer's next correlator job waits for the result.
+
+Limits of the sync-word correlations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The correlation at lag f + t sums L samples from the word's first path on shifted by t, so its last t samples lie past the word's end through the first path, in the guard of the next data symbol. The word has no guard of its own either, so delayed paths of the previous data symbol overlap the word's first chips. Neither is part of the word's aperiodic autocorrelation, so both reach the channel estimate as interference that grows with t and with the data power relative to the chip power. The refresh is accurate only when L times the chip power is well above t times the data power for the taps that matter, which favours long words (L = 255) and chips at or above the data level.
 
 Reset
 -----
 
 Reset returns the unit to idle with ``lts_valid``, ``sync_valid`` and ``sync_taps.valid`` low. A job in progress is dropped with no result, and a set of correlations that was partly sent is not completed. The magnitude buffer and the cells are not cleared. Every search writes all N candidates before it reads any of them, and every job clears the cells at its first beat. A job may start in the first cycle after reset.
 
+Checker
+-------
+
+The bound checker ``ok_timing_checker`` asserts that ``lts_valid`` and ``sync_valid`` are single-cycle pulses, that a job starts only while the unit is idle, that a sync job carries L + 63 beats, that magnitudes are written only for candidates below N, that the first-path search ends exactly 11 cycles after it starts, never reads the buffer in a cycle that writes it and always finds a candidate on an accepted search, that the first path lies within the span before the peak, that a poisoned search is never accepted, that ``sync_taps`` holds its payload while stalled, carries its taps in order with ``last`` on tap 31 and only for a found word, that a found result follows the handshake of tap 31, and that a shift lies between -16 and +47 and is zero for a word that is not found.

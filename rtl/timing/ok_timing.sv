@@ -10,11 +10,14 @@ module ok_timing
 );
 
   localparam int TAPS = LTS_REF_TAPS;
+  localparam int LAG_W = $clog2(TAPS);
   localparam int TERM_W = DERO_W + 1;
-  localparam int ACC_W = TERM_W + $clog2(TAPS) + 1;
-  localparam int MAG_SHIFT = ACC_W - DERO_W;
-  localparam int SQUARE_W = 2 * DERO_W;
+  localparam int ACC_W = SYNC_CORR_W;
+  localparam int SQUARE_IN_W = DERO_W;
+  localparam int MAG_SHIFT = ACC_W - SQUARE_IN_W;
+  localparam int SQUARE_W = 2 * SQUARE_IN_W;
   localparam int MAG_W = 32;
+  localparam int LTS_MAG_W = 31;
   localparam int SUM_W = MAG_W + LOG2N_MAX;
   localparam int CAND_W = LOG2N_MAX + 1;
   localparam int BEAT_W = CAND_W + 1;
@@ -23,15 +26,20 @@ module ok_timing
   localparam int QUALITY_FRAC = 8;
   localparam int RATIO_FRAC = 8;
   localparam int PRODUCT_W = MAG_W + QUALITY_W;
+  localparam int RATIO_PRODUCT_W = MAG_W + RATIO_W;
   localparam int STEP_W = $clog2(QUALITY_W + 2);
-  localparam int RAM_AW = $clog2(NMAX);
-  localparam int RAM_LATENCY = 2;
+  localparam int TURN_W = LAG_W + 1;
+  localparam int TAP_W = $clog2(CIR_TAPS);
+  localparam int NOMINAL_LAG = 16;
 
   typedef enum logic [2:0] {
     IDLE,
-    SEARCH,
+    BEATS,
+    READOUT,
     QUALITY,
-    SCAN,
+    PATH,
+    LAGS,
+    SEND,
     REPORT
   } state_e;
 
@@ -40,31 +48,32 @@ module ok_timing
 
   state_e state;
 
-  // the job type, symbol and end fields do not steer the search
+  // the end fields of the header do not steer the unit
   /* verilator lint_off UNUSEDSIGNAL */
   job_header_t header;
-  logic taps_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign header = corr.header;
-  assign taps_ready = sync_taps.ready;
 
   // input stage
+  logic beat_sync;
   logic in_valid;
   logic in_first;
   logic in_last;
-  term_t [NANT-1:0] sum_parts;
-  term_t [NANT-1:0] diff_parts;
-  logic [TAPS-1:0][1:0] reference;
   logic [BEAT_W-1:0] beat;
+  logic [BEAT_W-1:0] chip_index;
+  logic [SYNC_LEN_MAX:0] chips;
+  logic chip_enable;
+  logic chip_negative;
+  term_t [NANT-1:0] part_a;
+  term_t [NANT-1:0] part_b;
 
-  logic job_poison;
-  burst_id_t job_burst;
-  logic job_bank;
-  logic [LOG2N_W-1:0] job_log2n;
-  index_t job_start;
+  assign beat_sync = header.job_type == JOB_SYNC_CORR;
+  assign chip_index = corr.first ? '0 : beat;
+  assign chips = {1'b0, cfg.mode[header.bank].sync_chips};
+  assign chip_enable = chip_index < BEAT_W'(cfg.mode[header.bank].sync_len);
+  assign chip_negative = chip_enable && chips[chip_index[SYNC_LEN_W-1:0]];
 
-  // ref_k = (+-1 +-j) and x conj(ref_k) needs only x_re + x_im and x_re - x_im
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
@@ -76,96 +85,100 @@ module ok_timing
       in_first <= corr.valid && corr.first;
       in_last  <= corr.valid && corr.last;
       if (corr.valid) begin
-        beat <= corr.first ? BEAT_W'(1) : beat + 1'b1;
+        beat <= chip_index + 1'b1;
       end
     end
   end
 
+  // LTS terms use u = re + im and v = re - im, sync terms re and im
   always_ff @(posedge clk) begin
-    if (corr.valid) begin
-      for (int a = 0; a < NANT; a++) begin
-        if (a == 0 || header.two_ant) begin
-          sum_parts[a]  <= TERM_W'(corr.sample[a].re) + TERM_W'(corr.sample[a].im);
-          diff_parts[a] <= TERM_W'(corr.sample[a].re) - TERM_W'(corr.sample[a].im);
+    for (int a = 0; a < NANT; a++) begin
+      if (corr.valid && (a == 0 || header.two_ant)) begin
+        if (beat_sync) begin
+          part_a[a] <= TERM_W'(corr.sample[a].re);
+          part_b[a] <= TERM_W'(corr.sample[a].im);
         end else begin
-          sum_parts[a]  <= '0;
-          diff_parts[a] <= '0;
+          part_a[a] <= TERM_W'(corr.sample[a].re) + TERM_W'(corr.sample[a].im);
+          part_b[a] <= TERM_W'(corr.sample[a].re) - TERM_W'(corr.sample[a].im);
         end
+      end else begin
+        part_a[a] <= '0;
+        part_b[a] <= '0;
       end
-      reference <= cfg.mode[header.bank].lts_ref;
     end
   end
+
+  // job settings
+  logic job_poison;
+  logic sync_job;
+  job_header_t job_header;
+  logic [LOG2N_W-1:0] job_log2n;
+  index_t job_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_poison <= 1'b0;
+      sync_job   <= 1'b0;
     end else if (corr.valid) begin
       job_poison <= (corr.first ? 1'b0 : job_poison) || corr.poison || header.poison;
+      if (corr.first) begin
+        sync_job <= beat_sync;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (corr.valid && corr.first) begin
-      job_burst <= header.burst_id;
-      job_bank  <= header.bank;
-      job_log2n <= header.log2n;
-      job_start <= corr.index;
+      job_header <= header;
+      job_log2n  <= header.log2n;
+      job_start  <= corr.index;
     end
   end
 
-  // correlator cells
-  acc_t [NANT-1:0][TAPS-1:0] cell_re;
-  acc_t [NANT-1:0][TAPS-1:0] cell_im;
-  logic corr_valid;
-  logic corr_last;
+  // shared cells
+  logic rotate;
+  acc_t [NANT-1:0] tail_re;
+  acc_t [NANT-1:0] tail_im;
 
-  function automatic term_t term_re(logic [1:0] code, term_t sum_part, term_t diff_part);
-    case (code)
-      2'b00:   return sum_part;
-      2'b01:   return -diff_part;
-      2'b10:   return diff_part;
-      default: return -sum_part;
-    endcase
-  endfunction
+  ok_timing_bank #(
+      .TERM_W(TERM_W),
+      .ACC_W (ACC_W)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync_mode(sync_job),
+      .beat_valid(corr.valid),
+      .beat_first(corr.first),
+      .beat_sync(beat_sync),
+      .lts_ref(cfg.mode[header.bank].lts_ref),
+      .chip_enable(chip_enable),
+      .chip_negative(chip_negative),
+      .part_a(part_a),
+      .part_b(part_b),
+      .rotate(rotate),
+      .tail_re(tail_re),
+      .tail_im(tail_im)
+  );
 
-  function automatic term_t term_im(logic [1:0] code, term_t sum_part, term_t diff_part);
-    case (code)
-      2'b00:   return -diff_part;
-      2'b01:   return -sum_part;
-      2'b10:   return sum_part;
-      default: return diff_part;
-    endcase
-  endfunction
+  // lags leave the bank in increasing order while it rotates
+  logic [TURN_W-1:0] turn;
+  logic lag_pass;
+  logic search_valid;
+  logic search_last;
+  logic tail_valid;
+  logic tail_last;
 
-  for (genvar a = 0; a < NANT; a++) begin : g_antenna
-    for (genvar k = 0; k < TAPS; k++) begin : g_cell
-      acc_t previous_re;
-      acc_t previous_im;
-
-      if (k == 0) begin : g_head
-        assign previous_re = '0;
-        assign previous_im = '0;
-      end else begin : g_chain
-        assign previous_re = cell_re[a][k-1];
-        assign previous_im = cell_im[a][k-1];
-      end
-
-      always_ff @(posedge clk) begin
-        if (in_valid) begin
-          cell_re[a][k] <= previous_re + ACC_W'(term_re(reference[k], sum_parts[a], diff_parts[a]));
-          cell_im[a][k] <= previous_im + ACC_W'(term_im(reference[k], sum_parts[a], diff_parts[a]));
-        end
-      end
-    end
-  end
+  assign lag_pass   = (state == READOUT || state == LAGS) && !turn[LAG_W];
+  assign tail_valid = search_valid || lag_pass;
+  assign tail_last  = search_last || (lag_pass && turn[LAG_W-1:0] == LAG_W'(TAPS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      corr_valid <= 1'b0;
-      corr_last  <= 1'b0;
+      search_valid <= 1'b0;
+      search_last  <= 1'b0;
     end else begin
-      corr_valid <= in_valid && beat >= BEAT_W'(TAPS) && state == SEARCH;
-      corr_last  <= in_last && state == SEARCH;
+      search_valid <= in_valid && beat >= BEAT_W'(TAPS) && state == BEATS && !sync_job;
+      search_last  <= in_last && state == BEATS && !sync_job;
     end
   end
 
@@ -180,14 +193,14 @@ module ok_timing
   always_ff @(posedge clk) begin
     for (int a = 0; a < NANT; a++) begin
       squares[a][0] <= SQUARE_W'($signed(
-          cell_re[a][TAPS-1][ACC_W-1:MAG_SHIFT]
+          tail_re[a][ACC_W-1:MAG_SHIFT]
       ) * $signed(
-          cell_re[a][TAPS-1][ACC_W-1:MAG_SHIFT]
+          tail_re[a][ACC_W-1:MAG_SHIFT]
       ));
       squares[a][1] <= SQUARE_W'($signed(
-          cell_im[a][TAPS-1][ACC_W-1:MAG_SHIFT]
+          tail_im[a][ACC_W-1:MAG_SHIFT]
       ) * $signed(
-          cell_im[a][TAPS-1][ACC_W-1:MAG_SHIFT]
+          tail_im[a][ACC_W-1:MAG_SHIFT]
       ));
     end
     magnitude <= MAG_W'(squares[0][0]) + MAG_W'(squares[0][1]) + MAG_W'(squares[1][0]) +
@@ -201,23 +214,26 @@ module ok_timing
       magnitude_valid <= 1'b0;
       magnitude_last <= 1'b0;
     end else begin
-      square_valid <= corr_valid;
-      square_last <= corr_last;
+      square_valid <= tail_valid;
+      square_last <= tail_valid && tail_last;
       magnitude_valid <= square_valid;
       magnitude_last <= square_last;
     end
   end
 
-  // magnitude buffer, peak and sum
+  // peak and sum over the candidates or lags
+  logic peak_pass;
   logic [CAND_W-1:0] candidate;
   logic [CAND_W-1:0] peak_candidate;
-  logic [ MAG_W-1:0] peak;
-  logic [ SUM_W-1:0] total;
+  logic [MAG_W-1:0] peak;
+  logic [SUM_W-1:0] total;
+
+  assign peak_pass = state == BEATS || state == READOUT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       candidate <= '0;
-    end else if (state == IDLE) begin
+    end else if (state == IDLE || state == QUALITY) begin
       candidate <= '0;
     end else if (magnitude_valid) begin
       candidate <= candidate + 1'b1;
@@ -229,7 +245,7 @@ module ok_timing
       peak <= '0;
       peak_candidate <= '0;
       total <= '0;
-    end else if (magnitude_valid) begin
+    end else if (magnitude_valid && peak_pass) begin
       total <= total + SUM_W'(magnitude);
       if (candidate == '0 || magnitude > peak) begin
         peak <= magnitude;
@@ -240,28 +256,34 @@ module ok_timing
 
   // quality and first-path threshold, one bit per cycle
   logic [STEP_W-1:0] step;
+  logic quality_done;
   logic [PRODUCT_W-1:0] quality_product;
-  logic [MAG_W+RATIO_W-1:0] ratio_product;
+  logic [RATIO_PRODUCT_W-1:0] ratio_product;
   logic [PRODUCT_W-1:0] mean_addend;
-  logic [MAG_W+RATIO_W-1:0] peak_addend;
+  logic [RATIO_PRODUCT_W-1:0] peak_addend;
   logic [QUALITY_W-1:0] quality_bits;
   logic [RATIO_W-1:0] ratio_bits;
   logic [QUALITY_W-1:0] quality_setting;
   logic [RATIO_W-1:0] ratio_setting;
   logic [GUARD_W-1:0] span_setting;
+  logic [SUM_W-1:0] mean;
+  logic [MAG_W-1:0] threshold;
   logic accepted;
 
-  assign quality_setting = cfg.mode[job_bank].peak_quality;
-  assign ratio_setting = cfg.mode[job_bank].first_path_ratio;
-  assign span_setting = cfg.mode[job_bank].first_path_span;
+  assign quality_setting = sync_job ? cfg.mode[job_header.bank].sync_quality :
+      cfg.mode[job_header.bank].peak_quality;
+  assign ratio_setting = cfg.mode[job_header.bank].first_path_ratio;
+  assign span_setting = cfg.mode[job_header.bank].first_path_span;
+  assign mean = sync_job ? total >> LAG_W : total >> job_log2n;
+  assign quality_done = state == QUALITY && step == STEP_W'(QUALITY_W + 1);
 
   always_ff @(posedge clk) begin
     if (state == QUALITY) begin
       if (step == '0) begin
         quality_product <= '0;
         ratio_product <= '0;
-        mean_addend <= PRODUCT_W'(total >> job_log2n);
-        peak_addend <= (MAG_W + RATIO_W)'(peak);
+        mean_addend <= PRODUCT_W'(mean);
+        peak_addend <= RATIO_PRODUCT_W'(peak);
         quality_bits <= quality_setting;
         ratio_bits <= ratio_setting;
       end else begin
@@ -279,71 +301,93 @@ module ok_timing
     end
   end
 
+  // 256 M >= R P holds exactly when M >= ceil(R P / 256)
+  assign threshold = MAG_W'((ratio_product + RATIO_PRODUCT_W'((1 << RATIO_FRAC) - 1)) >> RATIO_FRAC);
   assign accepted = !job_poison && peak != '0 &&
       (PRODUCT_W'(peak) << QUALITY_FRAC) >= quality_product;
 
-  // first-path scan
-  logic [CAND_W-1:0] scan_address;
-  logic [CAND_W-1:0] scan_end;
-  logic scan_read;
-  logic [RAM_LATENCY-1:0] read_pending;
-  logic [RAM_LATENCY-1:0][CAND_W-1:0] read_candidate;
-  logic [MAG_W-1:0] buffer_rdata;
-  logic scan_hit;
-  logic hit_found;
-  logic [CAND_W-1:0] first_candidate;
-  logic scan_done;
+  // LTS first path in a fixed number of cycles
+  logic path_done;
+  logic path_hit;
+  logic [LOG2N_MAX-1:0] path_candidate;
+  logic decision;
 
-  assign scan_read = state == SCAN && !hit_found && !scan_hit && $signed(
-      scan_end - scan_address
-  ) >= 0;
-  assign scan_hit = read_pending[RAM_LATENCY-1] &&
-      ((MAG_W + RATIO_W)'(buffer_rdata) << RATIO_FRAC) >= ratio_product;
-  assign scan_done = read_pending == '0 && (hit_found || $signed(scan_end - scan_address) < 0);
+  ok_timing_path #(
+      .MAG_W(LTS_MAG_W)
+  ) u_path (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(magnitude_valid && state == BEATS),
+      .candidate(candidate[LOG2N_MAX-1:0]),
+      .magnitude(magnitude[LTS_MAG_W-1:0]),
+      .start(quality_done && !sync_job),
+      .threshold(threshold[LTS_MAG_W-1:0]),
+      .peak_candidate(peak_candidate[LOG2N_MAX-1:0]),
+      .span(span_setting),
+      .done(path_done),
+      .hit(path_hit),
+      .first_candidate(path_candidate)
+  );
 
   always_ff @(posedge clk) begin
-    if (state == QUALITY) begin
-      scan_address <= peak_candidate > CAND_W'(span_setting) ?
-          peak_candidate - CAND_W'(span_setting) : '0;
-      scan_end <= peak_candidate;
-      first_candidate <= peak_candidate;
-      hit_found <= 1'b0;
-    end else if (state == SCAN) begin
-      if (scan_read) begin
-        scan_address <= scan_address + 1'b1;
-      end
-      if (scan_hit && !hit_found) begin
-        hit_found <= 1'b1;
-        first_candidate <= read_candidate[RAM_LATENCY-1];
-      end
+    if (quality_done) begin
+      decision <= accepted;
     end
   end
+
+  // sync first path on the second pass over the lags
+  logic [MAG_W-1:0] lag_limit;
+  logic [LAG_W-1:0] lag_start;
+  logic lag_hit;
+  logic [LAG_W-1:0] first_lag;
+
+  always_ff @(posedge clk) begin
+    if (quality_done) begin
+      lag_limit <= threshold;
+      lag_start <= peak_candidate > CAND_W'(span_setting) ?
+          LAG_W'(peak_candidate - CAND_W'(span_setting)) : '0;
+      lag_hit <= 1'b0;
+      first_lag <= LAG_W'(peak_candidate);
+    end else if (state == LAGS && magnitude_valid && !lag_hit && magnitude >= lag_limit &&
+                 LAG_W'(candidate) >= lag_start && LAG_W'(candidate) <= LAG_W'(peak_candidate)) begin
+      lag_hit   <= 1'b1;
+      first_lag <= LAG_W'(candidate);
+    end
+  end
+
+  // third pass: taps from the first path on
+  logic send_valid;
+  logic [TURN_W-1:0] send_offset;
+  logic send_done;
+
+  assign send_valid = state == SEND && turn >= {1'b0, first_lag};
+  assign send_offset = turn - {1'b0, first_lag};
+  assign send_done = send_valid && sync_taps.ready && send_offset == TURN_W'(CIR_TAPS - 1);
+  assign rotate = lag_pass || (state == SEND && (!send_valid || sync_taps.ready));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_pending <= '0;
-    end else begin
-      read_pending <= {read_pending[RAM_LATENCY-2:0], scan_read};
+      turn <= '0;
+    end else if (!(state == READOUT || state == LAGS || state == SEND) || magnitude_last) begin
+      turn <= '0;
+    end else if (rotate) begin
+      turn <= turn + 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    read_candidate <= {read_candidate[RAM_LATENCY-2:0], scan_address};
+  assign sync_taps.valid = send_valid;
+  assign sync_taps.header = job_header;
+  assign sync_taps.tap = TAP_W'(send_offset);
+  assign sync_taps.last = send_offset == TURN_W'(CIR_TAPS - 1);
+
+  always_comb begin
+    for (int a = 0; a < NANT; a++) begin
+      sync_taps.value[a][0] = turn[LAG_W] ? '0 : tail_re[a];
+      sync_taps.value[a][1] = turn[LAG_W] ? '0 : tail_im[a];
+    end
   end
 
-  ok_ram_sp #(
-      .DEPTH(NMAX),
-      .WIDTH(MAG_W)
-  ) u_magnitudes (
-      .clk  (clk),
-      .en   (magnitude_valid || scan_read),
-      .we   (magnitude_valid),
-      .addr (magnitude_valid ? RAM_AW'(candidate) : RAM_AW'(scan_address)),
-      .wdata(magnitude),
-      .rdata(buffer_rdata)
-  );
-
-  // search sequence
+  // sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= IDLE;
@@ -352,10 +396,16 @@ module ok_timing
       case (state)
         IDLE: begin
           if (in_valid && in_first) begin
-            state <= SEARCH;
+            state <= BEATS;
           end
         end
-        SEARCH: begin
+        BEATS: begin
+          step <= '0;
+          if (sync_job ? in_last : magnitude_last) begin
+            state <= sync_job ? READOUT : QUALITY;
+          end
+        end
+        READOUT: begin
           step <= '0;
           if (magnitude_last) begin
             state <= QUALITY;
@@ -363,13 +413,27 @@ module ok_timing
         end
         QUALITY: begin
           step <= step + 1'b1;
-          if (step == STEP_W'(QUALITY_W + 1)) begin
-            state <= accepted ? SCAN : REPORT;
+          if (quality_done) begin
+            if (!sync_job) begin
+              state <= PATH;
+            end else begin
+              state <= accepted ? LAGS : IDLE;
+            end
           end
         end
-        SCAN: begin
-          if (scan_done) begin
+        PATH: begin
+          if (path_done) begin
             state <= REPORT;
+          end
+        end
+        LAGS: begin
+          if (magnitude_last) begin
+            state <= SEND;
+          end
+        end
+        SEND: begin
+          if (send_done) begin
+            state <= IDLE;
           end
         end
         default: begin
@@ -379,7 +443,11 @@ module ok_timing
     end
   end
 
-  // result
+  // LTS result
+  logic [CAND_W-1:0] report_candidate;
+
+  assign report_candidate = decision && path_hit ? {1'b0, path_candidate} : peak_candidate;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timing.lts_valid <= 1'b0;
@@ -390,23 +458,38 @@ module ok_timing
 
   always_ff @(posedge clk) begin
     if (state == REPORT) begin
-      timing.burst_id <= job_burst;
-      timing.accept <= accepted;
-      timing.first_path <= job_start + index_t'(first_candidate);
+      timing.accept <= decision;
+      timing.first_path <= job_start + index_t'(report_candidate);
       timing.peak_index <= job_start + index_t'(peak_candidate);
       timing.peak_magnitude <= peak;
     end
   end
 
-  // sync-word lag bank not built yet
-  assign timing.sync_valid = 1'b0;
-  assign timing.sync_word = '0;
-  assign timing.sync_found = 1'b0;
-  assign timing.sync_shift = '0;
-  assign sync_taps.valid = 1'b0;
-  assign sync_taps.header = '0;
-  assign sync_taps.tap = '0;
-  assign sync_taps.value = '0;
-  assign sync_taps.last = 1'b0;
+  // sync result
+  logic sync_report;
+
+  assign sync_report = send_done || (quality_done && sync_job && !accepted);
+
+  always_ff @(posedge clk) begin
+    if (state == REPORT || sync_report) begin
+      timing.burst_id <= job_header.burst_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      timing.sync_valid <= 1'b0;
+    end else begin
+      timing.sync_valid <= sync_report;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sync_report) begin
+      timing.sync_word  <= job_header.symbol;
+      timing.sync_found <= send_done;
+      timing.sync_shift <= send_done ? 8'($signed({1'b0, first_lag}) - NOMINAL_LAG) : '0;
+    end
+  end
 
 endmodule

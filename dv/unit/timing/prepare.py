@@ -4,6 +4,9 @@
 import numpy as np
 
 TAPS = 64
+LAGS = 64
+CIR_TAPS = 32
+NOMINAL_LAG = 16
 FIRST = 0
 LAST = 1
 
@@ -13,22 +16,23 @@ def reference_codes(lts):
     return [(1 if s.real < 0 else 0) | (2 if s.imag < 0 else 0) for s in start]
 
 
+def correlate_lts(samples, codes, n, two_ant):
+    ref_re = np.array([-1 if c & 1 else 1 for c in codes], dtype=np.int64)
+    ref_im = np.array([-1 if c & 2 else 1 for c in codes], dtype=np.int64)
+    data = np.array(samples, dtype=np.int64)
+    magnitudes = np.zeros(n, dtype=np.int64)
+    for a in range(2 if two_ant else 1):
+        xr = np.lib.stride_tricks.sliding_window_view(data[:, a, 0], TAPS)[:n]
+        xi = np.lib.stride_tricks.sliding_window_view(data[:, a, 1], TAPS)[:n]
+        re = xr @ ref_re + xi @ ref_im
+        im = xi @ ref_re - xr @ ref_im
+        magnitudes += (re >> 8) ** 2 + (im >> 8) ** 2
+    return [int(m) for m in magnitudes]
+
+
 def search_model(samples, codes, log2n, two_ant, quality, ratio, span, poisoned):
     n = 1 << log2n
-    ref = np.array([(-1 if c & 1 else 1) + 1j * (-1 if c & 2 else 1) for c in codes])
-    magnitudes = []
-    for c in range(n):
-        total = 0
-        for a in range(2 if two_ant else 1):
-            re = 0
-            im = 0
-            for k in range(TAPS):
-                xr, xi = samples[c + k][a]
-                rr, ri = int(ref[k].real), int(ref[k].imag)
-                re += xr * rr + xi * ri
-                im += xi * rr - xr * ri
-            total += (re >> 8) ** 2 + (im >> 8) ** 2
-        magnitudes.append(total)
+    magnitudes = correlate_lts(samples, codes, n, two_ant)
     peak = max(magnitudes)
     p = magnitudes.index(peak)
     mean = sum(magnitudes) >> log2n
@@ -71,6 +75,199 @@ def quantize(values):
     return re, im
 
 
+def place_paths(log2n, codes, paths, rng, noise, turn=True):
+    """Copies of the reference pattern at the given candidates, with a little noise."""
+    count = (1 << log2n) + TAPS - 1
+    ref = [((-1 if c & 1 else 1), (-1 if c & 2 else 1)) for c in codes]
+    antennas = []
+    for a in range(2):
+        x = np.zeros(count, dtype=complex)
+        for delay, gain in paths:
+            phase = np.exp(2j * np.pi * rng.random()) if a and turn else 1.0
+            for k in range(TAPS):
+                if delay + k < count:
+                    x[delay + k] += gain * phase * complex(*ref[k])
+        x += noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        antennas.append(quantize(x))
+    return [[(int(antennas[a][0][i]), int(antennas[a][1][i])) for a in range(2)]
+            for i in range(count)]
+
+
+def crafted_cases(rng, quality):
+    """First-path cases that fall on the edges of the block search."""
+    codes = [int(c) for c in rng.integers(0, 4, TAPS)]
+    cases = []
+    # name, log2n, paths (candidate, amplitude), span, ratio, expected first path, expected peak
+    plans = [
+        ("span_inside_block", 8, [(85, 0.8), (100, 1.0)], 20, 128, 85, 100),
+        ("block_max_before_span", 8, [(70, 0.85), (88, 0.8), (100, 1.0)], 20, 128, 88, 100),
+        ("hit_in_next_block", 8, [(70, 0.85), (96, 0.8), (100, 1.0)], 10, 128, 96, 100),
+        ("peak_in_block0", 6, [(6, 0.8), (10, 1.0)], 5, 128, 6, 10),
+        ("span_zero", 7, [(90, 0.9), (100, 1.0)], 0, 64, 100, 100),
+        ("span_past_start", 7, [(3, 0.8), (40, 1.0)], 1023, 128, 3, 40),
+        ("ratio_zero", 8, [(150, 0.7), (200, 1.0)], 30, 0, 170, 200),
+        ("ratio_full", 8, [(150, 0.99), (200, 1.0)], 100, 255, 200, 200),
+        ("pre_echo_above", 7, [(20, 0.75), (24, 1.0)], 12, 128, 20, 24),
+        ("pre_echo_below", 7, [(20, 0.6), (24, 1.0)], 12, 128, 24, 24),
+        ("first_path_tie", 8, [(10, 0.8), (74, 0.8), (138, 1.0)], 200, 128, 10, 138),
+        ("far_block_2048", 11, [(1000, 0.8), (1300, 0.9), (2000, 1.0)], 1023, 128, 1000, 2000),
+        ("first_block_2048", 11, [(980, 0.8), (1000, 1.0)], 25, 128, 980, 1000),
+        ("last_candidate_2048", 11, [(2040, 0.8), (2047, 1.0)], 1023, 128, 2040, 2047),
+        ("late_path_64", 6, [(30, 0.8), (63, 1.0)], 40, 128, 30, 63),
+    ]
+    for name, log2n, paths, span, ratio, first, peak_at in plans:
+        noise = 0.0 if name == "first_path_tie" else 20.0
+        samples = place_paths(log2n, codes, [(d, 4000.0 * g) for d, g in paths], rng, noise,
+                              name != "first_path_tie")
+        accept, f, p, peak, magnitudes = search_model(samples, codes, log2n, 1, quality, ratio,
+                                                      span, False)
+        assert accept and f == first and p == peak_at, (name, accept, f, p)
+        if name == "first_path_tie":
+            assert magnitudes[10] == magnitudes[74], name
+        cases.append((name, log2n, 1, int(rng.integers(2)), int(rng.integers(256)),
+                      int(rng.integers(1 << 32)), quality, ratio, span, codes, -1, samples,
+                      accept, f, p, peak))
+        # the ratio exactly at the first path's level, and one step above it
+        if 0 < ratio < 255 and f != p:
+            edge = (256 * magnitudes[f]) // peak
+            for r in (edge, edge + 1):
+                result = search_model(samples, codes, log2n, 1, quality, r, span, False)
+                assert (result[1] == f) == (r == edge), name
+                cases.append((f"{name}_ratio{r}", log2n, 1, 0, 9, 77, quality, r, span, codes, -1,
+                              samples, *result[:4]))
+    # random channels over every size and random settings
+    for number in range(8):
+        log2n = int(rng.integers(6, 12))
+        n = 1 << log2n
+        paths = [(int(rng.integers(0, n)), float(rng.uniform(0.2, 1.0)))
+                 for _ in range(int(rng.integers(1, 6)))]
+        samples = place_paths(log2n, codes, [(d, 3000.0 * g) for d, g in paths], rng, 200.0)
+        span = int(rng.integers(0, 1024))
+        ratio = int(rng.integers(0, 256))
+        result = search_model(samples, codes, log2n, 1, 512, ratio, span, False)
+        cases.append((f"random{number}", log2n, 1, int(rng.integers(2)), number,
+                      int(rng.integers(1 << 32)), 512, ratio, span, codes, -1, samples,
+                      *result[:4]))
+    return cases
+
+
+def sync_model(samples, chips, two_ant, quality, ratio, span, poisoned):
+    """Lag bank result: found, shift and the 32 taps from the first path."""
+    beats = len(samples)
+    lags = []
+    for lag in range(LAGS):
+        row = []
+        for a in range(2):
+            re = 0
+            im = 0
+            if a == 0 or two_ant:
+                for k, chip in enumerate(chips):
+                    if lag + k < beats:
+                        re += chip * samples[lag + k][a][0]
+                        im += chip * samples[lag + k][a][1]
+            row += [re, im]
+        lags.append(row)
+    magnitudes = [sum((v >> 8) ** 2 for v in row) for row in lags]
+    peak = max(magnitudes)
+    q = magnitudes.index(peak)
+    mean = sum(magnitudes) >> 6
+    found = (not poisoned) and peak != 0 and 256 * peak >= quality * mean
+    if not found:
+        return (False, 0, []), magnitudes
+    f = next(lag for lag in range(max(0, q - span), q + 1) if 256 * magnitudes[lag] >= ratio * peak)
+    taps = [lags[f + t] if f + t < LAGS else [0, 0, 0, 0] for t in range(CIR_TAPS)]
+    return (True, f - NOMINAL_LAG, taps), magnitudes
+
+
+def sync_samples(rng, chips, paths, arrival, amplitude, noise, data_level):
+    """Data around a word whose first chip arrives at lag 16 + arrival."""
+    count = len(chips) + LAGS - 1
+    antennas = []
+    for a in range(2):
+        x = data_level * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        start = NOMINAL_LAG + arrival
+        for delay, gain in paths:
+            phase = np.exp(2j * np.pi * rng.random())
+            for k, chip in enumerate(chips):
+                n = start + delay + k
+                if 0 <= n < count:
+                    x[n] += amplitude * gain * phase * chip
+        x += noise * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+        antennas.append(quantize(x))
+    return [[(int(antennas[a][0][i]), int(antennas[a][1][i])) for a in range(2)]
+            for i in range(count)]
+
+
+def sync_cases(rng):
+    cases = []
+    quality = 8 * 256
+    # name, L, two_ant, channel, arrival, ratio, span, kind
+    plans = [
+        ("word31", 31, 1, [(0, 1.0), (2, 0.4)], 0, 64, 8, "found"),
+        ("word127", 127, 1, [(0, 1.0), (3, 0.5), (7, 0.2)], 0, 64, 8, "found"),
+        ("word255", 255, 1, [(0, 1.0), (1, 0.6)], 0, 64, 8, "found"),
+        ("early31", 31, 1, [(0, 1.0)], -5, 64, 8, "found"),
+        ("late127", 127, 1, [(0, 1.0), (4, 0.3)], 9, 64, 8, "found"),
+        ("earliest255", 255, 1, [(0, 1.0)], -16, 64, 8, "found"),
+        ("late_past_taps127", 127, 1, [(0, 1.0), (2, 0.5)], 30, 64, 8, "found"),
+        ("latest31", 31, 1, [(0, 1.0)], 47, 64, 8, "found"),
+        ("one_antenna127", 127, 0, [(0, 1.0), (5, 0.4)], -3, 64, 8, "found"),
+        ("one_antenna31", 31, 0, [(0, 1.0)], 4, 64, 8, "found"),
+        ("pre_echo_above127", 127, 1, [(0, 0.7), (4, 1.0)], 0, 64, 8, "first_path"),
+        ("pre_echo_below127", 127, 1, [(0, 0.3), (4, 1.0)], 0, 128, 8, "peak"),
+        ("noise31", 31, 1, [], 0, 64, 8, "missing"),
+        ("noise255", 255, 1, [], 0, 64, 8, "missing"),
+        ("wrong_word127", 127, 1, [(0, 1.0)], 0, 64, 8, "wrong"),
+        ("poisoned127", 127, 1, [(0, 1.0)], 0, 64, 8, "poison"),
+    ]
+    for name, length, two_ant, channel, arrival, ratio, span, kind in plans:
+        chips = [int(c) for c in 1 - 2 * rng.integers(0, 2, length)]
+        sent = chips
+        if kind == "wrong":
+            sent = [int(c) for c in 1 - 2 * rng.integers(0, 2, length)]
+        level = 1500.0 if length == 31 else 600.0
+        samples = sync_samples(rng, sent, channel, arrival, 6000.0, 300.0, level)
+        poisoned = kind == "poison"
+        result, magnitudes = sync_model(samples, chips, two_ant, quality, ratio, span, poisoned)
+        found, shift, _ = result
+        # the scenarios must mean what they say under the specified rule
+        if kind in ("missing", "wrong", "poison"):
+            assert not found, name
+        else:
+            assert found, name
+            delay = 0 if kind != "peak" else 4
+            assert shift == arrival + delay, (name, shift, arrival)
+        case = dict(name=name, bank=int(rng.integers(2)), burst_id=int(rng.integers(256)),
+                    symbol=int(rng.integers(1 << 16)), two_ant=two_ant,
+                    index0=int(rng.integers(1 << 32)), chips=chips, quality=quality, ratio=ratio,
+                    span=span, poison_beat=40 if poisoned else -1, samples=samples, result=result)
+        cases.append(case)
+        # quality exactly at the found rule's edge, and one step past it
+        if kind == "found" and length != 31:
+            mean = sum(magnitudes) >> 6
+            edge = (256 * max(magnitudes)) // mean
+            for q in (edge, edge + 1):
+                result, _ = sync_model(samples, chips, two_ant, q, ratio, span, False)
+                assert result[0] == (q == edge), name
+                cases.append(dict(case, name=f"{name}_quality{q}", quality=q, result=result))
+    # full-scale samples reach the widest correlation and magnitude
+    chips = [int(c) for c in 1 - 2 * rng.integers(0, 2, 255)]
+    count = 255 + LAGS - 1
+    for name, level in (("full_scale_low", -32768), ("full_scale_high", 32767)):
+        samples = []
+        for n in range(count):
+            k = n - NOMINAL_LAG
+            value = level * chips[k] if 0 <= k < 255 else 0
+            value = max(-32768, min(32767, value))
+            samples.append([(value, value), (value, value)])
+        result, magnitudes = sync_model(samples, chips, 1, 256, 128, 8, False)
+        assert result[0] and result[1] == 0 and max(magnitudes) >= 1 << 31, name
+        cases.append(dict(name=name, bank=0, burst_id=3, symbol=1, two_ant=1, index0=5,
+                          chips=chips, quality=256, ratio=128, span=8, poison_beat=-1,
+                          samples=samples, result=result))
+    return cases
+
+
 def main():
     rng = np.random.default_rng(20261220)
     cases = []
@@ -101,7 +298,8 @@ def main():
         c0 = start - offset
         count = n + TAPS - 1
         parts = [quantize(x[c0:c0 + count]) for x in antennas]
-        samples = [[(int(parts[a][0][i]), int(parts[a][1][i])) for a in range(2)] for i in range(count)]
+        samples = [[(int(parts[a][0][i]), int(parts[a][1][i])) for a in range(2)]
+                   for i in range(count)]
         codes = reference_codes(lts)
         poison_beat = 37 if kind == "poison" else -1
         accept, f, p, peak, magnitudes = search_model(samples, codes, log2n, two_ant, quality,
@@ -154,19 +352,37 @@ def main():
         cases.append((name, log2n, 1, 0, 7, 1000, quality, ratio, span, codes, -1, stereo, accept,
                       f, p, peak))
 
+    cases += crafted_cases(rng, quality)
+    syncs = sync_cases(rng)
+
     with open("timing_cases.txt", "w") as out:
-        out.write(f"{len(cases)}\n")
+        out.write(f"{len(cases) + len(syncs)}\n")
         for (name, log2n, two_ant, bank, burst_id, index0, quality, ratio, span, codes,
              poison_beat, samples, accept, f, p, peak) in cases:
             word = 0
             for k, c in enumerate(codes):
                 word |= c << (2 * k)
-            out.write(f"{name} {log2n} {two_ant} {bank} {burst_id} {index0} {quality} {ratio} {span} "
-                      f"{poison_beat} {word:032x} {len(samples)}\n")
+            out.write(f"lts {name} {log2n} {two_ant} {bank} {burst_id} {index0} {quality} {ratio} "
+                      f"{span} {poison_beat} {word:032x} {len(samples)}\n")
             for s in samples:
                 out.write(f"{s[0][0]} {s[0][1]} {s[1][0]} {s[1][1]}\n")
             out.write(f"{int(accept)} {(index0 + f) % (1 << 32)} {(index0 + p) % (1 << 32)} {peak}\n")
-    print(f"wrote {len(cases)} cases")
+        for case in syncs:
+            word = sum(1 << k for k, c in enumerate(case["chips"]) if c < 0)
+            out.write(f"sync {case['name']} {case['bank']} {case['burst_id']} {case['symbol']} "
+                      f"{case['two_ant']} {case['index0']} {len(case['chips'])} {word:064x} "
+                      f"{case['quality']} {case['ratio']} {case['span']} {case['poison_beat']} "
+                      f"{len(case['samples'])}\n")
+            for s in case["samples"]:
+                out.write(f"{s[0][0]} {s[0][1]} {s[1][0]} {s[1][1]}\n")
+            found, shift, taps = case["result"]
+            out.write(f"{int(found)} {shift}\n")
+            for t in taps:
+                out.write(" ".join(str(v) for v in t) + "\n")
+    print(f"wrote {len(cases)} search cases and {len(syncs)} sync cases")
+    for index, case in enumerate(syncs):
+        print(f"sync case {case['name']}: found {int(case['result'][0])} "
+              f"shift {case['result'][1]}")
 
 
 if __name__ == "__main__":

@@ -1,0 +1,111 @@
+module ok_timing_bank
+  import ok_pkg::*;
+#(
+    parameter int unsigned TERM_W = DERO_W + 1,
+    parameter int unsigned ACC_W  = SYNC_CORR_W
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sync_mode,
+    input logic beat_valid,
+    input logic beat_first,
+    input logic beat_sync,
+    input logic [LTS_REF_TAPS-1:0][1:0] lts_ref,
+    input logic chip_enable,
+    input logic chip_negative,
+    input logic signed [NANT-1:0][TERM_W-1:0] part_a,
+    input logic signed [NANT-1:0][TERM_W-1:0] part_b,
+    input logic rotate,
+    output logic signed [NANT-1:0][ACC_W-1:0] tail_re,
+    output logic signed [NANT-1:0][ACC_W-1:0] tail_im
+);
+
+  localparam int unsigned CELLS = LTS_REF_TAPS;
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  // per-cell codes: the LTS reference, or the chip window of a sync word
+  logic [CELLS-1:0][1:0] code;
+  logic cells_valid;
+  logic [CELLS-1:0] cell_enable;
+  logic [CELLS-1:0] swap;
+  logic [CELLS-1:0] negate_re;
+  logic [CELLS-1:0] negate_im;
+
+  // cell 63 - l holds lag l, so the window shifts toward cell 0
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
+      if (!beat_sync) begin
+        code <= lts_ref;
+      end else if (beat_first) begin
+        code <= '0;
+        code[CELLS-1] <= {chip_enable, chip_negative};
+      end else begin
+        code <= {chip_enable, chip_negative, code[CELLS-1:1]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cells_valid <= 1'b0;
+    end else begin
+      cells_valid <= beat_valid;
+    end
+  end
+
+  // LTS: re = +-(u or v), im = +-(v or u); sync: re = +-re, im = +-im, or hold
+  // while rotating the parts are zero, so every cell takes its neighbour
+  for (genvar k = 0; k < CELLS; k++) begin : g_control
+    assign swap[k] = !sync_mode && (code[k][0] ^ code[k][1]);
+    assign negate_re[k] = code[k][0];
+    assign negate_im[k] = sync_mode ? code[k][0] : !code[k][1];
+    assign cell_enable[k] = rotate || (cells_valid && (!sync_mode || code[k][1]));
+  end
+
+  acc_t [NANT-1:0][CELLS-1:0] cell_re;
+  acc_t [NANT-1:0][CELLS-1:0] cell_im;
+
+  for (genvar a = 0; a < NANT; a++) begin : g_antenna
+    for (genvar k = 0; k < CELLS; k++) begin : g_cell
+      acc_t  previous_re;
+      acc_t  previous_im;
+      acc_t  base_re;
+      acc_t  base_im;
+      term_t pick_re;
+      term_t pick_im;
+      term_t addend_re;
+      term_t addend_im;
+
+      if (k == 0) begin : g_head
+        assign previous_re = rotate ? cell_re[a][CELLS-1] : '0;
+        assign previous_im = rotate ? cell_im[a][CELLS-1] : '0;
+      end else begin : g_chain
+        assign previous_re = cell_re[a][k-1];
+        assign previous_im = cell_im[a][k-1];
+      end
+
+      assign base_re   = sync_mode && !rotate ? cell_re[a][k] : previous_re;
+      assign base_im   = sync_mode && !rotate ? cell_im[a][k] : previous_im;
+      assign pick_re   = swap[k] ? part_b[a] : part_a[a];
+      assign pick_im   = swap[k] ? part_a[a] : part_b[a];
+      assign addend_re = negate_re[k] ? -pick_re : pick_re;
+      assign addend_im = negate_im[k] ? -pick_im : pick_im;
+
+      always_ff @(posedge clk) begin
+        if (beat_valid && beat_first) begin
+          cell_re[a][k] <= '0;
+          cell_im[a][k] <= '0;
+        end else if (cell_enable[k]) begin
+          cell_re[a][k] <= base_re + ACC_W'(addend_re);
+          cell_im[a][k] <= base_im + ACC_W'(addend_im);
+        end
+      end
+    end
+
+    assign tail_re[a] = cell_re[a][CELLS-1];
+    assign tail_im[a] = cell_im[a][CELLS-1];
+  end
+
+endmodule
