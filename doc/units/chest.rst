@@ -228,7 +228,7 @@ Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on
 
 Words are counted per burst from the first word whose burst id differs from that of the word before. REFRESH_PERIOD = R and AVG_WEIGHT = w are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
 
-For a channel word the unit forms the CIR with the word's matrix M, read through ``cfg.sync_rd_*`` from the bank of the word's header, one element a cycle at address 32 r + c. Each element is split into its sign, its 11-bit magnitude m (the fraction with the hidden bit, or the fraction alone when the exponent field E is zero) and E' = max(E, 1). An element with E = 31 is taken as zero. Each product is truncated to 8 fraction bits and the sum of the row is exact:
+For a channel word the unit forms the CIR with the word's matrix M, read through ``cfg.sync_rd_*`` from the bank of the word's header. The port returns ``SYNC_LANES`` = 4 elements per read, so read address 8 r + j holds elements (r, 4 j + l) for l = 0 to 3, with element (r, 4 j + l) in bits [16 l + 15 : 16 l]. The rows are read in order, one read a cycle, and the four products of a read are formed in parallel. Each element is split into its sign, its 11-bit magnitude m (the fraction with the hidden bit, or the fraction alone when the exponent field E is zero) and E' = max(E, 1). An element with E = 31 is taken as zero. Each product is truncated to 8 fraction bits and the sum of the row is exact:
 
 .. math::
 
@@ -257,7 +257,7 @@ A refresh job carries N bins in frequency order, and each part of each antenna o
 
 where 2^8 H is the stored value converted by ``ok_fp16_to_fixed`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
 
-The matrix product of a channel word takes 1,031 cycles from the cycle after its last tap, and the first change of a refresh is offered on ``cir`` in the next cycle. ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
+The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
 
 Store reads
 -----------
@@ -282,4 +282,25 @@ The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes 
 Limits
 ------
 
-The sync matrix is read through the one-element configuration port for every channel word, so a word's CIR is ready about 1,030 cycles after its last tap. At 20 MSps the data symbol between a word and its refresh job lasts 4(N + G) cycles, so the framer has to wait for the CIR when that is shorter, which is the case at N = 64 and 128 and at N = 256 with G below 2. ``sync_taps`` holds off the next word for the same time, so at those sizes channel words must also be at least 1,030 cycles apart.
+The refresh of word w must be in the store before data symbol m + 2 is equalized, where m is the data symbol before the word. The tightest case is N = 64, G = 0, K = 1 and L = 255 at 20 MSps, counted in cycles from the word's last sample:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - End
+   * - correlation job issued (47 samples later) and read (318 beats)
+     - 506
+   * - last tap on ``sync_taps`` (fine timing, at most 270 cycles)
+     - 776
+   * - matrix product
+     - 1,040
+   * - CIR set on ``cir`` (32 beats)
+     - 1,073
+   * - refresh job through the FFT (2N beats)
+     - about 1,300
+   * - last sample of data symbol m + 2 arrives
+     - 1,532
+
+The refresh therefore delays no data symbol. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
