@@ -1,7 +1,10 @@
 module ok_chest
   import ok_pkg::*;
   import ok_chest_pkg::*;
-(
+#(
+    // matrix elements per sync_rd read, which must match the width of cfg.sync_rd_data
+    parameter int SYNC_LANES = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -444,7 +447,9 @@ module ok_chest
     end
   end
 
-  ok_chest_sync u_sync (
+  ok_chest_sync #(
+      .LANES(SYNC_LANES)
+  ) u_sync (
       .clk(clk),
       .rst_n(rst_n),
       .tap_valid(sync_taps.valid),

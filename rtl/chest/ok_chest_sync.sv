@@ -1,7 +1,9 @@
 module ok_chest_sync
   import ok_pkg::*;
   import ok_chest_pkg::*;
-(
+#(
+    parameter int LANES = 1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,10 +17,10 @@ module ok_chest_sync
     input logic [REFRESH_W-1:0] refresh_period[2],
     input logic [AVG_WEIGHT_W-1:0] avg_weight[2],
 
-    output logic                                matrix_rd_en,
-    output logic                                matrix_rd_bank,
-    output logic [$clog2(SYNC_MATRIX_SIZE)-1:0] matrix_rd_addr,
-    input  logic [                  FP16_W-1:0] matrix_rd_data,
+    output logic                                                  matrix_rd_en,
+    output logic                                                  matrix_rd_bank,
+    output logic [$clog2(SYNC_MATRIX_SIZE/LANES)-1:0]             matrix_rd_addr,
+    input  logic [                         LANES-1:0][FP16_W-1:0] matrix_rd_data,
 
     output logic                                                cir_valid,
     input  logic                                                cir_ready,
@@ -29,13 +31,16 @@ module ok_chest_sync
 );
 
   localparam int TAP_W = $clog2(CIR_TAPS);
-  localparam int ADDR_W = $clog2(SYNC_MATRIX_SIZE);
+  localparam int ADDR_W = $clog2(SYNC_MATRIX_SIZE / LANES);
+  localparam int LANE_W = $clog2(LANES);
+  localparam int CHUNK_W = TAP_W - LANE_W;
   localparam int PARTS = 2 * NANT;
   localparam int MANT_BITS = 11;
   localparam int PRODUCT_W = SYNC_CORR_W + MANT_BITS + 1;
   localparam int TERM_W = PRODUCT_W + 14;
+  localparam int LANE_SUM_W = TERM_W + LANE_W;
   localparam int SUM_BITS = TERM_W + TAP_W;
-  localparam int MAC_STAGES = 6;
+  localparam int MAC_STAGES = 7;
   localparam int EXP_BIAS = 17;
   localparam logic signed [SUM_BITS-1:0] TAP_MAX = SUM_BITS'((64'(1) << (CIR_W - 1)) - 1);
   localparam logic signed [SUM_BITS-1:0] TAP_MIN = -TAP_MAX - 1;
@@ -73,13 +78,14 @@ module ok_chest_sync
   logic issued;
   logic [MAC_STAGES:1] mac_valid;
   logic [ADDR_W-1:0] mac_address[MAC_STAGES:1];
-  logic [FP16_W-1:0] element;
-  logic signed [SYNC_CORR_W-1:0] operand[PARTS];
-  logic signed [MANT_BITS:0] mantissa;
-  logic [4:0] exponent;
-  logic signed [PRODUCT_W-1:0] product[PARTS];
-  logic [4:0] exponent_s3;
-  logic signed [TERM_W-1:0] term[PARTS];
+  logic [FP16_W-1:0] element[LANES];
+  logic signed [SYNC_CORR_W-1:0] operand[LANES][PARTS];
+  logic signed [MANT_BITS:0] mantissa[LANES];
+  logic [4:0] exponent[LANES];
+  logic signed [PRODUCT_W-1:0] product[LANES][PARTS];
+  logic [4:0] exponent_s3[LANES];
+  logic signed [TERM_W-1:0] term[LANES][PARTS];
+  logic signed [LANE_SUM_W-1:0] lane_sum[PARTS];
   logic signed [SUM_BITS-1:0] sum[PARTS];
 
   // averaged taps and what has been sent
@@ -120,6 +126,10 @@ module ok_chest_sync
       difference = DELTA_MIN;
     end
     return DERO_W'(difference >>> CIR_FRAC);
+  endfunction
+
+  function automatic logic [TAP_W-1:0] column(logic [CHUNK_W-1:0] read_chunk, int lane);
+    return TAP_W'(int'(read_chunk) * LANES + lane);
   endfunction
 
   // word capture
@@ -184,7 +194,7 @@ module ok_chest_sync
     end
   end
 
-  // matrix rows, one element a cycle
+  // matrix rows, one read a cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       address <= '0;
@@ -216,49 +226,69 @@ module ok_chest_sync
     end
   end
 
-  // element and operands, matrix data arrives two cycles after the request
+  // elements and operands, matrix data arrives two cycles after the request
   always_ff @(posedge clk) begin
-    element <= matrix_rd_data;
-    for (int p = 0; p < PARTS; p++) begin
-      operand[p] <= corr[mac_address[2][TAP_W-1:0]][p];
-    end
-  end
-
-  assign exponent = element[14:10] == 5'h1f ? 5'd0 : element[14:10];
-  always_comb begin
-    logic [MANT_BITS-1:0] magnitude;
-    if (element[14:10] == 5'h1f) begin
-      magnitude = '0;
-    end else if (element[14:10] == 5'd0) begin
-      magnitude = {1'b0, element[9:0]};
-    end else begin
-      magnitude = {1'b1, element[9:0]};
-    end
-    mantissa = element[15] ? -(MANT_BITS + 1)'(magnitude) : (MANT_BITS + 1)'(magnitude);
-  end
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < PARTS; p++) begin
-      product[p] <= PRODUCT_W'(operand[p]) * PRODUCT_W'(mantissa);
-    end
-    exponent_s3 <= exponent == 5'd0 ? 5'd1 : exponent;
-  end
-
-  // scale to CIR_FRAC fraction bits, truncating
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < PARTS; p++) begin
-      if (exponent_s3 >= 5'(EXP_BIAS)) begin
-        term[p] <= TERM_W'(product[p]) <<< (exponent_s3 - 5'(EXP_BIAS));
-      end else begin
-        term[p] <= TERM_W'(product[p]) >>> (5'(EXP_BIAS) - exponent_s3);
+    for (int l = 0; l < LANES; l++) begin
+      element[l] <= matrix_rd_data[l];
+      for (int p = 0; p < PARTS; p++) begin
+        operand[l][p] <= corr[column(mac_address[2][CHUNK_W-1:0], l)][p];
       end
     end
   end
 
+  always_comb begin
+    logic [MANT_BITS-1:0] magnitude;
+    for (int l = 0; l < LANES; l++) begin
+      exponent[l] = element[l][14:10] == 5'h1f ? 5'd0 : element[l][14:10];
+      if (element[l][14:10] == 5'h1f) begin
+        magnitude = '0;
+      end else if (element[l][14:10] == 5'd0) begin
+        magnitude = {1'b0, element[l][9:0]};
+      end else begin
+        magnitude = {1'b1, element[l][9:0]};
+      end
+      mantissa[l] = element[l][15] ? -(MANT_BITS + 1)'(magnitude) : (MANT_BITS + 1)'(magnitude);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (mac_valid[5]) begin
+    for (int l = 0; l < LANES; l++) begin
       for (int p = 0; p < PARTS; p++) begin
-        sum[p] <= (mac_address[5][TAP_W-1:0] == '0 ? '0 : sum[p]) + SUM_BITS'(term[p]);
+        product[l][p] <= PRODUCT_W'(operand[l][p]) * PRODUCT_W'(mantissa[l]);
+      end
+      exponent_s3[l] <= exponent[l] == 5'd0 ? 5'd1 : exponent[l];
+    end
+  end
+
+  // scale to CIR_FRAC fraction bits, truncating
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int p = 0; p < PARTS; p++) begin
+        if (exponent_s3[l] >= 5'(EXP_BIAS)) begin
+          term[l][p] <= TERM_W'(product[l][p]) <<< (exponent_s3[l] - 5'(EXP_BIAS));
+        end else begin
+          term[l][p] <= TERM_W'(product[l][p]) >>> (5'(EXP_BIAS) - exponent_s3[l]);
+        end
+      end
+    end
+  end
+
+  // lanes of one read, then the row
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PARTS; p++) begin
+      logic signed [LANE_SUM_W-1:0] total;
+      total = '0;
+      for (int l = 0; l < LANES; l++) begin
+        total = total + LANE_SUM_W'(term[l][p]);
+      end
+      lane_sum[p] <= total;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mac_valid[6]) begin
+      for (int p = 0; p < PARTS; p++) begin
+        sum[p] <= (mac_address[6][CHUNK_W-1:0] == '0 ? '0 : sum[p]) + SUM_BITS'(lane_sum[p]);
       end
     end
   end
@@ -268,12 +298,12 @@ module ok_chest_sync
     if (!rst_n) begin
       row_ready <= 1'b0;
     end else begin
-      row_ready <= mac_valid[MAC_STAGES] && mac_address[MAC_STAGES][TAP_W-1:0] == '1;
+      row_ready <= mac_valid[MAC_STAGES] && mac_address[MAC_STAGES][CHUNK_W-1:0] == '1;
     end
   end
 
   always_ff @(posedge clk) begin
-    row <= mac_address[MAC_STAGES][ADDR_W-1:TAP_W];
+    row <= mac_address[MAC_STAGES][ADDR_W-1:CHUNK_W];
     for (int p = 0; p < PARTS; p++) begin
       row_value[p] <= clamp_tap(sum[p]);
     end

@@ -104,7 +104,8 @@ module tb_chest;
   cir_t cir_queue[$];
   int cir_received;
   logic [15:0] sync_matrix[2][SYNC_MATRIX_SIZE];
-  logic [15:0] sync_stage;
+  localparam int SYNC_LANES = $bits(cfg.sync_rd_data) / FP16_W;
+  logic [SYNC_LANES-1:0][FP16_W-1:0] sync_stage;
   int read_due;
   int read_delay_max;
   int resets;
@@ -128,7 +129,9 @@ module tb_chest;
   // sync matrix port, two cycles
   always_ff @(posedge clk) begin
     if (cfg.sync_rd_en) begin
-      sync_stage <= sync_matrix[cfg.sync_rd_bank][cfg.sync_rd_addr];
+      for (int l = 0; l < SYNC_LANES; l++) begin
+        sync_stage[l] <= sync_matrix[cfg.sync_rd_bank][SYNC_LANES*int'(cfg.sync_rd_addr)+l];
+      end
     end
     cfg.sync_rd_data <= sync_stage;
   end
