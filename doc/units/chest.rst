@@ -298,8 +298,8 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
      - 1,040
    * - CIR set on ``cir`` (32 beats)
      - 1,073
-   * - refresh job through the FFT (2N beats)
-     - about 1,300
+   * - refresh job into the FFT (2N beats), out of it at one bin every other cycle, into the store
+     - about 1,350
    * - last sample of data symbol m + 2 arrives
      - 1,532
 
