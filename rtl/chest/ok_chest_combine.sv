@@ -12,11 +12,12 @@ module ok_chest_combine
     input logic [BIN_IDX_W-1:0] in_bin,
     input bin_t [     NANT-1:0] in_data,
 
-    input logic [LOG2N_W-1:0] log2n,
-    input logic [GUARD_W-1:0] backoff,
-    input logic               smooth_en,
-    input logic [        3:0] lts_code,
-    input logic [STORE_W-1:0] copy_word,
+    input logic    [LOG2N_W-1:0] log2n,
+    input logic    [GUARD_W-1:0] backoff,
+    input logic                  smooth_en,
+    input logic    [        3:0] lts_code,
+    input logic    [STORE_W-1:0] copy_word,
+    input phasor_t               copy_phasor,
 
     output logic                 copy_write,
     output logic [BIN_IDX_W-1:0] copy_addr,
@@ -36,7 +37,7 @@ module ok_chest_combine
     output logic busy
 );
 
-  localparam int STAGES = 4;
+  localparam int STAGES = 7;
   localparam int PRODUCT_W = BIN_IDX_W + GUARD_W;
   localparam int FP16_PARTS = 2 * NANT;
 
@@ -54,21 +55,32 @@ module ok_chest_combine
   bin_t        [      NANT-1:0] data_s2;
   logic        [ PRODUCT_W-1:0] ramp_product;
   logic        [PHASE_BITS-1:0] phase_s3;
+  logic        [PHASE_BITS-1:0] phase_s4;
+  logic        [PHASE_BITS-1:0] phase_s5;
+  logic        [PHASE_BITS-1:0] phase_s6;
 
   // least squares
   logic signed [           1:0] code_re;
   logic signed [           1:0] code_im;
   v_t          [      NANT-1:0] ls_s3;
   logic        [           1:0] weight_s3;
+  logic        [           1:0] weight_s4;
+  logic        [           1:0] weight_s5;
+  logic        [           1:0] weight_s6;
   logic signed [    COPY_W-1:0] copy_fixed    [FP16_PARTS];
   logic signed [    COPY_W-1:0] copy_s3       [FP16_PARTS];
+  logic signed [    COPY_W-1:0] copy_s4       [FP16_PARTS];
+  logic signed [    COPY_W-1:0] copy_s5       [FP16_PARTS];
+  logic signed [    COPY_W-1:0] copy_s6       [FP16_PARTS];
 
   // copy 1 conversion
   logic signed [           7:0] copy_exponent;
   logic        [    FP16_W-1:0] copy_half     [FP16_PARTS];
 
-  // copy 2 at the copy-1 scale
+  // copy 2 rotation
   sum_t        [      NANT-1:0] second;
+  logic signed [     ROT_W-1:0] rotated_re    [      NANT];
+  logic signed [     ROT_W-1:0] rotated_im    [      NANT];
 
   function automatic logic signed [1:0] decode(logic [1:0] code);
     case (code)
@@ -118,7 +130,10 @@ module ok_chest_combine
     data_s2 <= data_s1;
     ramp_product <= PRODUCT_W'(control[1].bin) * PRODUCT_W'(backoff);
     phase_s3 <= smooth_en ? PHASE_BITS'(ramp_product << (LOG2N_W'(LOG2N_MAX) - log2n)) : '0;
-    out_phase <= phase_s3;
+    phase_s4 <= phase_s3;
+    phase_s5 <= phase_s4;
+    phase_s6 <= phase_s5;
+    out_phase <= phase_s6;
   end
 
   // least squares against the ternary LTS value
@@ -174,27 +189,56 @@ module ok_chest_combine
   assign copy_write = valid[4] && !control[4].copy2;
   assign copy_addr  = control[4].bin;
 
+  // copy 2 rotation onto copy 1
+  for (genvar a = 0; a < NANT; a++) begin : g_rotate
+    ok_cmul #(
+        .A_W(V_W),
+        .B_W(PHASOR_W),
+        .OUT_W(ROT_W),
+        .SHIFT(ROT_SHIFT),
+        .CONJ_B(1'b1)
+    ) u_cmul (
+        .clk (clk),
+        .en  (1'b1),
+        .a_re(ls_s3[a].re),
+        .a_im(ls_s3[a].im),
+        .b_re(copy_phasor.re),
+        .b_im(copy_phasor.im),
+        .p_re(rotated_re[a]),
+        .p_im(rotated_im[a])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    weight_s4 <= weight_s3;
+    weight_s5 <= weight_s4;
+    weight_s6 <= weight_s5;
+    copy_s4   <= copy_s3;
+    copy_s5   <= copy_s4;
+    copy_s6   <= copy_s5;
+  end
+
   // sum and difference of the copies
   always_comb begin
     for (int a = 0; a < NANT; a++) begin
-      if (weight_s3 == 2'd1) begin
-        second[a].re = SUM_W'(ls_s3[a].re) <<< COPY_FRAC;
-        second[a].im = SUM_W'(ls_s3[a].im) <<< COPY_FRAC;
+      if (weight_s6 == 2'd1) begin
+        second[a].re = SUM_W'(rotated_re[a]) <<< 1;
+        second[a].im = SUM_W'(rotated_im[a]) <<< 1;
       end else begin
-        second[a].re = SUM_W'(ls_s3[a].re) <<< (COPY_FRAC - 1);
-        second[a].im = SUM_W'(ls_s3[a].im) <<< (COPY_FRAC - 1);
+        second[a].re = SUM_W'(rotated_re[a]);
+        second[a].im = SUM_W'(rotated_im[a]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < NANT; a++) begin
-      out_sum[a].re  <= SUM_W'(copy_s3[2*a+1]) + second[a].re;
-      out_sum[a].im  <= SUM_W'(copy_s3[2*a]) + second[a].im;
-      out_diff[a].re <= SUM_W'(copy_s3[2*a+1]) - second[a].re;
-      out_diff[a].im <= SUM_W'(copy_s3[2*a]) - second[a].im;
+      out_sum[a].re  <= SUM_W'(copy_s6[2*a+1]) + second[a].re;
+      out_sum[a].im  <= SUM_W'(copy_s6[2*a]) + second[a].im;
+      out_diff[a].re <= SUM_W'(copy_s6[2*a+1]) - second[a].re;
+      out_diff[a].im <= SUM_W'(copy_s6[2*a]) - second[a].im;
     end
-    out_weight <= weight_s3;
+    out_weight <= weight_s6;
   end
 
   assign out_valid = valid[STAGES];

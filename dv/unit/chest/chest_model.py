@@ -119,8 +119,9 @@ class Estimator:
                     parts += [to_half(vre, 1 - q), to_half(vim, 1 - q)]
             self.copy_store[bin_index] = parts
 
-    def copy2(self, beats, lts, mode):
+    def copy2(self, beats, lts, mode, copy_phase):
         """Returns noise_var, snr and the written bins as {bin: [ant0 re, ant0 im, ant1 re, ant1 im]}."""
+        rotation = phasor(((copy_phase + (1 << 20)) >> 21) % 2048) if copy_phase is not None else (16384, 0)
         size = 1 << mode.log2n
         antennas = 2 if mode.two_ant else 1
         noise_sum = 0
@@ -135,7 +136,8 @@ class Estimator:
                 v, q = least_squares(data[antenna], lts[bin_index])
                 if q == 0:
                     continue
-                h2 = (v[0] << (8 - q), v[1] << (8 - q))
+                r = cmul(v, rotation, 8, 26, True)
+                h2 = (r[0] << (2 - q), r[1] << (2 - q))
                 h1 = (int(from_half(copy[2 * antenna]) * 128), int(from_half(copy[2 * antenna + 1]) * 128))
                 s = (h1[0] + h2[0], h1[1] + h2[1])
                 d = (h1[0] - h2[0], h1[1] - h2[1])

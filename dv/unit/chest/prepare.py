@@ -187,9 +187,10 @@ class Scenario:
         sigma2 = mean_power / 10 ** (snr_db / 10) if snr_db is not None else 0.0
         if copy_phase is None:
             copy_phase = int(self.rng.integers(0, 1 << 32))
+        theta = 2 * math.pi * copy_phase / 2 ** 32
         order = frequency_order(size)
 
-        def received():
+        def received(rotation):
             beats = []
             for k in order:
                 x = code_value(codes[k])
@@ -197,15 +198,14 @@ class Scenario:
                 for a in range(2):
                     if a < antennas:
                         noise = (self.rng.normal() + 1j * self.rng.normal()) * math.sqrt(sigma2 / 2)
-                        data.append(quantize(response[a][k] * x + noise))
+                        data.append(quantize(response[a][k] * x * rotation + noise))
                     else:
                         data.append((0, 0))
                 beats.append((k, data))
             return beats
 
-        # both copies carry the full frequency estimate, so the copy phase sent on fine is ignored
-        copy1 = received()
-        copy2 = received()
+        copy1 = received(1.0)
+        copy2 = received(complex(math.cos(theta), math.sin(theta)))
         if fine_early:
             self.stim.append(f"F {burst} {copy_phase} {fine_delay}")
         for i, (k, data) in enumerate(copy1):
@@ -226,7 +226,7 @@ class Scenario:
             if reset_at == ("lts2", i):
                 self.stim.append("X 3")
                 return
-        noise_var, snr, written = self.model.copy2(copy2, codes, mode)
+        noise_var, snr, written = self.model.copy2(copy2, codes, mode, None if poison else copy_phase)
         true_snr = mean_power / sigma2 if sigma2 > 0 else math.inf
         # the averaged copies keep sigma^2 / (2 |X|^2) of noise in the estimate
         weights = [abs(code_value(codes[k])) ** 2 for k in self.used]
