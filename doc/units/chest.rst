@@ -1,7 +1,7 @@
 Channel estimator
 =================
 
-The channel estimator (``ok_chest``) turns the FFT bins of the two long training copies into the working channel estimate that the equalizer reads. It forms a least-squares estimate per copy and antenna, averages the copies, and estimates the noise variance and SNR from their difference in the same pass. Optional frequency-domain smoothing is applied before the estimate is stored. Later in the burst, sync words refresh the estimate: the unit turns each word's correlations into a channel impulse response (CIR), averages it across the burst, and sends the change to the framer, whose refresh job brings it back through the FFT to be added to the store. Data jobs and end markers pass through the unit unchanged on their way to the equalizer.
+The channel estimator (``ok_chest``) turns the FFT bins of the two long training copies into the working channel estimate that the equalizer reads. It forms a least-squares estimate per copy and antenna, rotates copy 2 onto copy 1 with the copy phase, averages the copies, and estimates the noise variance and SNR from their difference in the same pass. Optional frequency-domain smoothing is applied before the estimate is stored. Later in the burst, sync words refresh the estimate: the unit turns each word's correlations into a channel impulse response (CIR), averages it across the burst, and sends the change to the framer, whose refresh job brings it back through the FFT to be added to the store. Data jobs and end markers pass through the unit unchanged on their way to the equalizer.
 
 The unit holds two memories, each of ``NMAX`` = 2,048 words of 64 bits through ``ok_ram_sp``. The copy store holds copy 1 of both antennas while the long training is processed. The working store holds the estimate of both antennas that the equalizer reads. A word holds antenna 0 in bits [31:0] and antenna 1 in bits [63:32], and each antenna holds a binary16 real part in its upper half and a binary16 imaginary part in its lower half. Copy 1 is written to the copy store only, so it can be processed while the equalizer is still reading the working store for the previous burst.
 
@@ -26,7 +26,7 @@ Ports
      - Bins and markers from the FFT
    * - fine
      - ok_fine_if.sink
-     - Not used
+     - Copy phase of the burst
    * - sync_taps
      - ok_tap_if.sink
      - Correlations of each sync word
@@ -69,12 +69,15 @@ Beats are taken from ``fft_bins`` in order, and each is handled by its header.
 
 The mode of the bank named in the header is latched when the first beat of an LTS job arrives with a burst id that differs from the one latched before, or after reset. The unit uses LOG2N, TWO_ANT, BACKOFF, SMOOTH_EN, SMOOTH_COEF and LTS_USED_RECIP of the latched mode.
 
-An LTS job starts only when the previous store update has completed. Once started, its beats are accepted at one per cycle with ``ready`` high, and the job's last beat is the one with ``last`` set. The update is complete when every store write of the job has been made and, for copy 2, the noise variance and SNR are final. Copy 2 and refresh jobs start only when two further conditions hold:
+An LTS job starts only when the previous store update has completed. Once started, its beats are accepted at one per cycle with ``ready`` high, and the job's last beat is the one with ``last`` set. The update is complete when every store write of the job has been made and, for copy 2, the noise variance and SNR are final. Copy 2 starts only when three conditions hold:
 
+* a copy phase for the same burst id has arrived on ``fine`` at least three cycles earlier, or the header has ``poison`` set;
 * no beat is waiting in the forwarding buffer;
 * at least ``STORE_GUARD`` = 16 cycles have passed since the last beat was accepted on ``data_bins``.
 
-A refresh job Its beats are accepted every other cycle, so the read and the write of the store for one bin never meet those of the next.
+``fine`` is a one-cycle strobe, and the unit keeps only the last copy phase it received. A poisoned copy 2 with no copy phase of its own burst is combined with a copy phase of zero, so a burst that is aborted before its fine frequency is known cannot stall the unit. A copy phase that arrives while a copy 2 is in progress is kept for the next one.
+
+A refresh job starts under the last two conditions. Its beats are accepted every other cycle, so the read and the write of the store for one bin never meet those of the next.
 
 A data beat is forwarded only while no update is in progress, so store writes and equalizer reads never overlap. The equalizer must make its store request for a bin no later than ``STORE_GUARD`` cycles after it accepts that bin on ``data_bins``. The checker flags a request in a cycle in which the working store is written. In that case the write is made and the read data is undefined.
 
@@ -104,17 +107,29 @@ For a used bin, copy 1 is stored as H1 = V / q, each part converted to binary16 
 Copy 2
 ~~~~~~
 
-The framer derotates both copies with the coarse and the fine frequency estimate, with the phase continuous at the start of copy 1, so the copies share the phase reference of the data symbols and are combined without rotation. ``fine`` is not read. A residual frequency left in the copies spreads every bin into its neighbours, which no rotation of the bins can undo, so the copies must never be derotated by the coarse estimate alone.
+The copy phase c (``fine.copy_phase``, turns times 2^32) is reduced to the 11-bit phase index
+
+.. math::
+
+   p_c = \lfloor (c + 2^{20}) / 2^{21} \rfloor \bmod 2048
+
+and copy 2 is rotated by the conjugate of the phasor T(p_c) defined below. Each part of the product is rounded half up to 6 fraction bits and saturated to 26 bits:
+
+.. math::
+
+   R = \mathrm{sat}_{26}\left(\left\lfloor (V \cdot \overline{T(p_c)} + 2^7) / 2^8 \right\rfloor\right)
+
+The copy phase is the phase by which copy 2 leads copy 1 as the framer delivers them. The copies must reach the FFT derotated by the fine estimate as well as the coarse one, and the copy phase is then zero, so the rotation is exact. A frequency error left in the copies spreads every bin into its neighbours, which no rotation of the bins can undo. At N = 64, 30 dB SNR and 256-QAM, copies derotated by the coarse estimate alone raise the equalized EVM by about 0.6 dB.
 
 The copy-1 value H1 of the same bin is read back from the copy store and taken as a fixed-point number with 7 fraction bits, which is exact. With copy 2 scaled to the same 7 fraction bits, the sum S and difference D of the copies are
 
 .. math::
 
-   H_1^{(7)} = 2^7 H_1, \qquad H_2^{(7)} = 2^{8-q} V
+   H_1^{(7)} = 2^7 H_1, \qquad H_2^{(7)} = 2^{2-q} R
 
    S = H_1^{(7)} + H_2^{(7)}, \qquad D = H_1^{(7)} - H_2^{(7)}
 
-S is the combined estimate (H1 + H2) / 2 with 8 fraction bits, and D is H1 - H2 with 7 fraction bits. Both are exact.
+S is the combined estimate (H1 + H2') / 2 with 8 fraction bits, and D is H1 - H2' with 7 fraction bits. Both are exact.
 
 Phasor table
 ~~~~~~~~~~~~
@@ -146,7 +161,7 @@ With p = 512 u + r and r from 0 to 511:
      - C[512 - r]
      - -C[r]
 
-T(0) is exactly (16384, 0), so a rotation by T(0) is exact.
+T(0) is exactly (16384, 0), so a rotation by T(0) is exact. The copy phase is resolved to 1/2,048 of a turn, so the residual rotation of copy 2 is at most 1.5 mrad.
 
 Noise variance and SNR
 ----------------------
@@ -159,7 +174,7 @@ For every used bin of copy 2 and each antenna in the burst, the difference and t
 
    n = (D_{q,re}^2 + D_{q,im}^2) \, q, \qquad e = H_{q,re}^2 + H_{q,im}^2
 
-n is |H1 - H2|^2 |X|^2 / 2 with 5 fraction bits, an estimate of the bin noise variance, and e is |H|^2 with no fraction bits. They are summed exactly over the job into A_n and A_e (50 bits each). The noise variance uses LTS_USED and its reciprocal u = LTS_USED_RECIP = round(2^24 / LTS_USED), and LTS_USED must equal the number of non-zero LTS values. With a = 1 in two-antenna bursts and 0 otherwise,
+n is |H1 - H2'|^2 |X|^2 / 2 with 5 fraction bits, an estimate of the bin noise variance, and e is |H|^2 with no fraction bits. They are summed exactly over the job into A_n and A_e (50 bits each). The noise variance uses LTS_USED and its reciprocal u = LTS_USED_RECIP = round(2^24 / LTS_USED), and LTS_USED must equal the number of non-zero LTS values. With a = 1 in two-antenna bursts and 0 otherwise,
 
 .. math::
 
@@ -267,12 +282,12 @@ A request (``store.req`` with ``store.bin``) returns ``store.channel`` for both 
 Latency
 -------
 
-Copy-2 results reach the working store through a 17-cycle pipeline. A used bin waits in the smoothing window until three more used bins have arrived, or until the window is flushed with three steps after the job's last bin, so its write follows the acceptance of that later bin by 17 cycles. ``status.snr_valid`` is high 22 cycles after the cycle in which copy 2's last bin is accepted, and a data beat waiting behind copy 2 is accepted in the same cycle, so it appears on ``data_bins`` one cycle later. A copy-1 bin is written 4 cycles after it is accepted and the next LTS job can start 6 cycles after copy 1's last bin. These figures hold with smoothing on or off. A refresh job of N bins takes 2N - 1 cycles at full input rate, and its last store write is made 7 cycles after its last bin is accepted.
+Copy-2 results reach the working store through a 20-cycle pipeline. A used bin waits in the smoothing window until three more used bins have arrived, or until the window is flushed with three steps after the job's last bin, so its write follows the acceptance of that later bin by 20 cycles. ``status.snr_valid`` is high 25 cycles after the cycle in which copy 2's last bin is accepted, and a data beat waiting behind copy 2 is accepted in the same cycle, so it appears on ``data_bins`` one cycle later. A copy-1 bin is written 4 cycles after it is accepted and the next LTS job can start 9 cycles after copy 1's last bin. These figures hold with smoothing on or off. A refresh job of N bins takes 2N - 1 cycles at full input rate, and its last store write is made 7 cycles after its last bin is accepted.
 
 Reset
 -----
 
-After reset no update is in progress, no mode is latched, no sync word is counted, the forwarding buffer is empty, ``status.snr_valid`` is low and ``store.burst_id``, ``store.noise_var``, ``status.snr`` and ``status.noise_var`` are zero. The contents of both stores are undefined, so the equalizer must not read an estimate before the first copy-2 update of a burst. ``fft_bins.ready`` is low while ``rst_n`` is low. A reset during a copy-2 update leaves the working store partly written and publishes no estimate, so the burst must start again from copy 1.
+After reset no update is in progress, no mode is latched, no copy phase is held, no sync word is counted, the forwarding buffer is empty, ``status.snr_valid`` is low and ``store.burst_id``, ``store.noise_var``, ``status.snr`` and ``status.noise_var`` are zero. The contents of both stores are undefined, so the equalizer must not read an estimate before the first copy-2 update of a burst. ``fft_bins.ready`` is low while ``rst_n`` is low. A reset during a copy-2 update leaves the working store partly written and publishes no estimate, so the burst must start again from copy 1.
 
 Checker
 -------
