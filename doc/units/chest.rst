@@ -1,7 +1,7 @@
 Channel estimator
 =================
 
-The channel estimator (``ok_chest``) turns the FFT bins of the two long training copies into the working channel estimate that the equalizer reads. It forms a least-squares estimate per copy and antenna, rotates copy 2 onto copy 1 with the copy phase, averages the copies, and estimates the noise variance and SNR from their difference in the same pass. Optional frequency-domain smoothing is applied before the estimate is stored. Later in the burst, sync words refresh the estimate: the unit turns each word's correlations into a channel impulse response (CIR), averages it across the burst, and sends the change to the framer, whose refresh job brings it back through the FFT to be added to the store. Data jobs and end markers pass through the unit unchanged on their way to the equalizer.
+The channel estimator (``ok_chest``) turns the FFT bins of the two long training copies into the working channel estimate that the equalizer reads. It forms a least-squares estimate per copy and antenna, rotates copy 2 onto copy 1 with the fine frequency phase, averages the copies, and estimates the noise variance and SNR from their difference in the same pass. Optional frequency-domain smoothing is applied before the estimate is stored. Later in the burst, sync words refresh the estimate: the unit turns each word's correlations into a channel impulse response (CIR), averages it across the burst, and sends the change to the framer, whose refresh job brings it back through the FFT to be added to the store. Data jobs and end markers pass through the unit unchanged on their way to the equalizer.
 
 The unit holds two memories, each of ``NMAX`` = 2,048 words of 64 bits through ``ok_ram_sp``. The copy store holds copy 1 of both antennas while the long training is processed. The working store holds the estimate of both antennas that the equalizer reads. A word holds antenna 0 in bits [31:0] and antenna 1 in bits [63:32], and each antenna holds a binary16 real part in its upper half and a binary16 imaginary part in its lower half. Copy 1 is written to the copy store only, so it can be processed while the equalizer is still reading the working store for the previous burst.
 
@@ -118,8 +118,6 @@ and copy 2 is rotated by the conjugate of the phasor T(p_c) defined below. Each 
 .. math::
 
    R = \mathrm{sat}_{26}\left(\left\lfloor (V \cdot \overline{T(p_c)} + 2^7) / 2^8 \right\rfloor\right)
-
-The copy phase is the phase by which copy 2 leads copy 1 as the framer delivers them. The copies must reach the FFT derotated by the fine estimate as well as the coarse one, and the copy phase is then zero, so the rotation is exact. A frequency error left in the copies spreads every bin into its neighbours, which no rotation of the bins can undo. At N = 64, 30 dB SNR and 256-QAM, copies derotated by the coarse estimate alone raise the equalized EVM by about 0.6 dB.
 
 The copy-1 value H1 of the same bin is read back from the copy store and taken as a fixed-point number with 7 fraction bits, which is exact. With copy 2 scaled to the same 7 fraction bits, the sum S and difference D of the copies are
 
@@ -270,7 +268,7 @@ A refresh job carries N bins in frequency order, and each part of each antenna o
 
    H \leftarrow \mathrm{binary16}\left(2^{-8} \left(2^8 H + 2^8 Y(k)\right)\right)
 
-where 2^8 H is the stored value converted by ``ok_fp16_to_fixed`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
+where 2^8 H is the stored value converted by ``ok_fp16_to_fixed`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. The sum is rounded to binary16 to nearest even and saturated at +-65,504, as for the copies, so the store never holds an infinity. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
 
 The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The parameter ``SYNC_LANES`` of ``ok_chest`` sets the elements per read and must match the width of ``cfg.sync_rd_data``. It is 1 while the configuration port is 16 bits wide, and the product then takes 1,032 cycles (1,024 reads and eight stages). ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
 
@@ -318,4 +316,6 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
    * - last sample of data symbol m + 2 arrives
      - 1,532
 
-The refresh therefore delays no data symbol. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+The refresh therefore delays no data symbol.
+
+Word 1 is the baseline of the refresh, so its estimation error stays in the store for the rest of the burst at full weight, whatever w is. Once the average A has settled on the mean CIR, the store holds the long-training estimate plus the mean CIR less word 1's CIR, and averaging never removes that difference. A baseline taken from the long-training estimate's own 32 taps would avoid it, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
