@@ -32,8 +32,9 @@ def random_matrix(rng, style):
     return bits
 
 
-def main():
-    rng = np.random.default_rng(2027)
+def scenario(seed, name, reset_words=()):
+    """reset_words lists words (counted over the run) in whose matrix product the unit is reset."""
+    rng = np.random.default_rng(seed)
     stim = []
     expect = []
     model = SyncWords()
@@ -52,6 +53,7 @@ def main():
         (5, 1, 1, 2, 3, 2.0 ** 23),
         (6, 0, 16, 0, 18, 2.0 ** 12),
     ]
+    count = 0
     for burst, bank, period, weight, words, scale in plans:
         if settings.get(bank) != (period, weight):
             settings[bank] = (period, weight)
@@ -66,12 +68,26 @@ def main():
             stim.append(f"K {kind}")
             for t, row in enumerate(taps):
                 stim.append(f"Z {burst} {bank} {symbol} {t} " + " ".join(str(v) for v in row) + f" {int(t == 31)}")
+            count += 1
+            if count in reset_words:
+                if kind == 0:
+                    sys.exit(f"{name}: word {count} has no matrix product to cut")
+                # the reset forgets the burst, so the next word is a baseline again
+                stim.append("X")
+                model = SyncWords()
+                continue
             if changes is not None:
                 for t, row in enumerate(changes):
                     expect.append(f"C {burst} {symbol} {t} " + " ".join(str(v) for v in row))
-    Path("sync_stim.txt").write_text("\n".join(stim) + "\n")
-    Path("sync_expect.txt").write_text("\n".join(expect) + "\n")
-    print(f"sync stimulus: {len(plans)} bursts, {len(expect) // 32} refresh sets")
+    Path(f"{name}_stim.txt").write_text("\n".join(stim) + "\n")
+    Path(f"{name}_expect.txt").write_text("\n".join(expect) + "\n")
+    print(f"{name}: {len(plans)} bursts, {len(expect) // 32} refresh sets")
+
+
+def main():
+    scenario(2027, "sync")
+    # one reset in a baseline word's product and two in refresh words' products
+    scenario(2028, "sync_reset", reset_words=(3, 5, 12))
 
 
 if __name__ == "__main__":

@@ -9,13 +9,14 @@ module tb_chest_sync;
   localparam int PARTS = 2 * NANT;
 
   typedef struct {
-    int burst;
-    int bank;
-    int symbol;
-    int kind;
-    int period;
-    int weight;
-    int value[CIR_TAPS][PARTS];
+    int   burst;
+    int   bank;
+    int   symbol;
+    int   kind;
+    int   period;
+    int   weight;
+    logic reset;
+    int   value[CIR_TAPS][PARTS];
   } word_t;
 
   typedef struct {
@@ -24,8 +25,13 @@ module tb_chest_sync;
     int value[CIR_TAPS][PARTS];
   } change_set_t;
 
+  localparam int RESET_DELAY = 100;
+  localparam int RESET_CYCLES = 3;
+
   logic clk;
   logic rst_n;
+  logic unit_rst_n[DUTS];
+  int reset_at[DUTS];
   int cycle;
   int errors;
   int ready_pct;
@@ -70,7 +76,7 @@ module tb_chest_sync;
       .LANES(1)
   ) u_one (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[0]),
       .tap_valid(tap_valid[0]),
       .tap_ready(tap_ready[0]),
       .tap_header(tap_header[0]),
@@ -95,7 +101,7 @@ module tb_chest_sync;
       .LANES(4)
   ) u_four (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(unit_rst_n[1]),
       .tap_valid(tap_valid[1]),
       .tap_ready(tap_ready[1]),
       .tap_header(tap_header[1]),
@@ -169,6 +175,9 @@ module tb_chest_sync;
           bank_period[value[0]] = value[1];
           bank_weight[value[0]] = value[2];
         end
+        "X": begin
+          words[word_count-1].reset = 1'b1;
+        end
         "K": begin
           code = $sscanf(line, "K %d", pending_kind);
         end
@@ -191,6 +200,7 @@ module tb_chest_sync;
           words[word_count].bank = value[1];
           words[word_count].symbol = value[2];
           words[word_count].kind = pending_kind;
+          words[word_count].reset = 1'b0;
           words[word_count].period = bank_period[value[1]];
           words[word_count].weight = bank_weight[value[1]];
           for (int p = 0; p < PARTS; p++) words[word_count].value[tap][p] = value[4+p];
@@ -274,10 +284,28 @@ module tb_chest_sync;
   logic seen_first[DUTS];
   logic driven[DUTS];
 
+  // a reset in the middle of a product drops the word, and the next word starts a burst again
+  task automatic reset_unit(int d);
+    if (reset_at[d] >= 0 && cycle == reset_at[d]) begin
+      unit_rst_n[d]   = 1'b0;
+      busy_until[d]   = -1;
+      pending_kind[d] = 0;
+      seen_first[d]   = 1'b0;
+    end else if (reset_at[d] >= 0 && cycle == reset_at[d] + RESET_CYCLES) begin
+      unit_rst_n[d] = 1'b1;
+      reset_at[d]   = -1;
+    end
+  endtask
+
   // sampled once the inputs of the cycle have settled, for the transfer at the next edge
   task automatic check_cycle();
     begin
       for (int d = 0; d < DUTS; d++) begin
+        if (!unit_rst_n[d]) begin
+          if (tap_ready[d] || cir_valid[d])
+            fail($sformatf("lanes %0d: handshake in reset", d == 0 ? 1 : 4));
+          continue;
+        end
         if (busy_until[d] >= cycle && tap_ready[d]) begin
           fail($sformatf("lanes %0d: sync_taps ready during a product", d == 0 ? 1 : 4));
         end
@@ -343,6 +371,7 @@ module tb_chest_sync;
             due[d] = cycle + PRODUCT_CYCLES[d] + 1;
             busy_until[d] = pending_kind[d] == 2 ? WATCHDOG_CYCLES : cycle + PRODUCT_CYCLES[d];
           end
+          if (words[word_index[d]].reset) reset_at[d] = cycle + RESET_DELAY;
           word_index[d]++;
         end
       end
@@ -357,6 +386,8 @@ module tb_chest_sync;
     cycle  = 0;
     rst_n  = 1'b0;
     for (int d = 0; d < DUTS; d++) begin
+      unit_rst_n[d] = 1'b0;
+      reset_at[d] = -1;
       tap_valid[d] = 1'b0;
       tap_header[d] = '0;
       tap_index[d] = '0;
@@ -376,9 +407,11 @@ module tb_chest_sync;
         avg_weight[d][b] = '0;
       end
     end
-    load("sync_stim.txt", "sync_expect.txt");
+    if (!$value$plusargs("stim=%s", folder)) folder = "sync";
+    load({folder, "_stim.txt"}, {folder, "_expect.txt"});
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+    for (int d = 0; d < DUTS; d++) unit_rst_n[d] = 1'b1;
     fork
       drive(0);
       drive(1);
@@ -386,7 +419,10 @@ module tb_chest_sync;
     forever begin
       @(negedge clk);
       cycle++;
-      for (int d = 0; d < DUTS; d++) cir_ready[d] = $urandom_range(99) < ready_pct;
+      for (int d = 0; d < DUTS; d++) begin
+        cir_ready[d] = $urandom_range(99) < ready_pct;
+        reset_unit(d);
+      end
       #2;
       check_cycle();
       if (driven[0] && driven[1] && set_index[0] == set_count && set_index[1] == set_count) break;
