@@ -155,6 +155,8 @@ and the corrected symbol, x times e^(-j 2 pi t / 1,024), is
    re y = sat_16(floor((re x C + im x S + 2^13) / 2^14))
    im y = sat_16(floor((im x C - re x S + 2^13) / 2^14))
 
+A sample slip in the framer needs no term here. The stored estimate keeps the phase reference of the long training windows, and the ramp that a slipped window adds is part of the slope that the tracker measures on the symbol's own pilots, as the pilot tracker chapter explains.
+
 Channel-state weight
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -3,7 +3,7 @@ Pilot tracker
 
 The pilot tracker (``ok_pilot``) measures the phase error of each data symbol from its equalized pilots and posts a correction to the equalizer before the symbol's data bins are released. The correction has two terms, a common phase error (cpe) and a phase slope across subcarriers, and the equalizer applies e^(-j 2 pi (cpe / 2^16 + k slope / 2^24)) to the data subcarrier with frequency index k. The common phase comes from the angle of the sum of the pilots, and the slope from the angle of the sum of the products of neighbouring pilots. Angles come from the library's pipelined CORDIC, and the two divisions of the estimator are made by a sequential divider, since the tracker works once per symbol.
 
-The tracker also sends one loop update per data symbol to the framer. The second-order loops for residual frequency and timing drift are not built yet, so every update carries a frequency step of zero and a slip of zero, and the loop settings of the bank (FREQ_LOOP_EN, TIME_LOOP_EN and the four gain shifts) are not read. The framer ignores the updates while no loop is enabled.
+After the post, the same cpe and slope drive two second-order loops. The frequency loop steers the framer's NCO and the timing loop decides the framer's sample slips. The tracker sends one loop update per data symbol, and the framer applies the update of symbol m from data symbol m + 2 on.
 
 Ports
 -----
@@ -20,13 +20,16 @@ Ports
      - Clock and synchronous active-low reset
    * - cfg
      - ok_cfg_if.reader
-     - Not read while the loops are not built
+     - Loop enables and gain shifts of the burst's bank
    * - pilots
      - ok_pilot_if.tracker
      - Equalized pilots in, corrections out
    * - loop_update
      - ok_phase_if.source
      - One update per data symbol to the framer
+   * - status
+     - ok_status_if.pilot
+     - Loop frequency after each update
 
 Pilot interface
 ---------------
@@ -94,10 +97,112 @@ when P >= 2 and D is not zero. The slope is the phase change between neighbourin
 
 Because neighbouring pilots are taken in list order, the slope is unambiguous while the phase change between list neighbours stays below half a turn. A pilot list in increasing frequency order gives the widest range.
 
+A symbol is reliable when P >= 2, D is not zero, and neither A nor C is zero in both parts. The loops take their error terms from reliable symbols only. On any other symbol (every ``pilot_none`` symbol included) both loops are frozen: no loop state changes and the symbol's update carries a zero step and a zero slip. The symbol still gets its post.
+
+Loops
+-----
+
+At the first pilot beat of a symbol with ``header.symbol`` = 0, the tracker clears the loop state and latches ``freq_loop_en``, ``time_loop_en``, ``freq_kp_shift`` (kf_p), ``freq_ki_shift`` (kf_i), ``time_kp_shift`` (kt_p) and ``time_ki_shift`` (kt_i) from ``cfg.mode[header.bank]``, and LOG2N = L from the header. The loop state is per burst. Every value below is a two's complement integer of the width given, all sums wrap at that width, and >> is an arithmetic shift right (floor).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - State
+     - Width
+     - Meaning
+   * - started
+     - 1
+     - A reliable symbol has been seen in this burst
+   * - ref
+     - 16
+     - cpe of the last reliable symbol
+   * - phase
+     - 32
+     - Unwrapped phase error since the first reliable symbol, 2^16 per turn
+   * - integral
+     - 56
+     - Integral branch of the frequency loop, 2^40 per turn per sample
+   * - freq
+     - 32
+     - Loop frequency, 2^32 per turn per sample, the sum of all steps sent in the burst
+   * - delay
+     - 48
+     - Predicted timing error of the next symbol against the window without slips, 2^24 per sample
+   * - rate
+     - 48
+     - Timing drift per symbol, 2^24 per sample
+   * - issued
+     - 16
+     - Sum of all slips sent in the burst
+   * - last_slip
+     - 2
+     - Slip sent with the previous update of the burst
+
+A clear sets every state to zero. For each symbol the tracker works out its update in this order.
+
+Frequency loop, when ``freq_loop_en`` is set and the symbol is reliable:
+
+.. code-block:: text
+
+   e       = (cpe - ref) mod 2^16, taken as signed        e = 0 when started is clear
+   phase   = phase + e
+   ref     = cpe
+   x       = phase 2^(24 - L)                             (56 bits)
+   integral = integral + (x >> kf_i)
+   new     = (integral >> 8) + ((x >> 8) >> kf_p)         (mod 2^32)
+   step    = new - freq                                   (mod 2^32)
+   freq    = new
+
+Timing loop, when ``time_loop_en`` is set and the symbol is reliable:
+
+.. code-block:: text
+
+   sigma = issued - last_slip                       slips applied to this symbol's window
+   d     = -(slope 2^L) + sigma 2^24                timing error against the window without slips
+   delay = d                                        when started is clear
+   e     = d - delay
+   rate  = rate + (e >> kt_i)
+   delay = delay + rate + (e >> kt_p)
+   a     = delay + rate - issued 2^24               error expected at symbol m + 2
+   slip  = +1 when a > 2^23, -1 when a < -2^23, and 0 otherwise
+   issued    = issued + slip
+
+``last_slip`` is set to the symbol's slip (zero when the timing loop is disabled or the symbol is frozen) after every update, and ``started`` is set after the update of a reliable symbol. A disabled loop keeps its state at zero and sends a zero step or slip.
+
+The timing error d is the delay of the signal behind the unslipped window, in samples. A positive slope means the signal leads the window. A slip of +1 moves every later window one sample later, so it answers a signal that lags by more than half a sample. Because sigma is added back, d does not jump at a slip, and the timing loop is an ordinary second-order tracking loop whose dynamics do not include the two-symbol update delay.
+
+The frequency loop closes through the framer's NCO, so its dynamics do include the delay. Its error is the unwrapped change of the cpe since the first reliable symbol, so a constant phase left by the channel estimate produces no frequency step. x converts a phase error per symbol into a frequency per sample by dividing by N rather than by the symbol period, which raises the loop gain by (N + G + L/K) / N, where the sync term is the mean sync length per data symbol. The unwrap of e is correct while the cpe moves by less than half a turn between reliable symbols.
+
+Slips and the channel estimate
+------------------------------
+
+A slip never touches the stored channel estimate, which keeps the phase reference of the long training windows. A data window that lies sigma samples off its layout position sees the channel through an extra phase ramp of -sigma / N turn per subcarrier, -sigma 2^(24 - L) in slope units. That ramp is part of the slope measured on the symbol's own pilots, and the equalizer removes the measured slope from the symbol's data, so the correction follows each new window with no separate slip term. Only the timing loop needs sigma, to measure the drift against the unslipped window. The slope range of -(2^19 - 1) to 2^19 - 1 covers a fractional error of N/32 samples, which is at least two samples at N = 64, so the error left after slips (within about half a sample) is always in range.
+
+Recommended gains
+-----------------
+
+Both loops should run with kp = 3 and ki = 8, which gives real closed-loop poles for a symbol period of up to 1.25 N (no sync words), and stable poles up to a symbol period of 5.3 N. Smaller kp (2 or less) is not recommended for the frequency loop, because with the two-symbol delay it loses stability at long symbol periods. Larger shifts narrow the loops and slow them down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Input at kp = 3, ki = 8
+     - Response
+   * - frequency step of w turns per symbol
+     - The cpe rises to about 5.5 w, then returns to zero without crossing it, within 1% of its peak after about 130 symbols
+   * - frequency ramp of r turns per symbol per symbol
+     - The cpe settles to the constant 2^ki r N / T, where T is the symbol period in samples (205 r at T = 1.25 N), with no oscillation
+   * - timing drift of r samples per symbol
+     - The timing error peaks at about 6 r and decays to zero without crossing it, within 1% of its peak after about 130 symbols, and slips follow every half sample of drift
+
+These figures are for a symbol period of 1.25 N. The unit test measures them at the recommended gains.
+
 Posts
 -----
 
-``pilots.post_valid`` and ``loop_update.valid`` are high together for one cycle per symbol. ``loop_update`` carries the burst id and symbol index of the symbol's header, ``freq`` = 0 and ``slip`` = 0.
+``pilots.post_valid`` is high for one cycle per symbol. The loop update of that symbol follows on ``loop_update`` a fixed time later, with the burst id and symbol index of the symbol's header, ``freq`` = step and ``slip``. ``status.loop_valid`` is high in the same cycle as ``loop_update.valid``, with ``status.loop_freq`` = freq after the update.
 
 Timing
 ------
@@ -107,9 +212,9 @@ With the last pilot received in cycle t, the post is made in cycle t + 69 when t
 Reset
 -----
 
-``rst_n`` clears the sums, returns the tracker to waiting for pilots, and sets cpe and slope to zero. ``post_valid`` and ``loop_update.valid`` are low while ``rst_n`` is low.
+``rst_n`` clears the sums and the loop state, returns the tracker to waiting for pilots, and sets cpe and slope to zero. ``post_valid`` and ``loop_update.valid`` are low while ``rst_n`` is low.
 
 Checks
 ------
 
-The bound checker ``ok_pilot_checker`` asserts that pilots arrive only while the tracker waits for them and no symbol is pending, that every post answers a symbol whose last pilot was received, that a ``pilot_none`` beat is also the last, that ``post_valid`` is never unknown, and that every loop update comes with a post and carries zero frequency and slip.
+The bound checker ``ok_pilot_checker`` asserts that pilots arrive only while the tracker waits for them and no symbol is pending, that every post answers a symbol whose last pilot was received, that a ``pilot_none`` beat is also the last, that ``post_valid`` is never unknown, and that every loop update follows a post and carries a slip of -1, 0 or +1.
