@@ -191,13 +191,13 @@ Both loops should run with kp = 3 and ki = 8, which gives real closed-loop poles
    * - Input at kp = 3, ki = 8
      - Response
    * - frequency step of w turns per symbol
-     - The cpe rises to about 5.5 w, then returns to zero without crossing it, within 1% of its peak after about 130 symbols
+     - The cpe moves away from its value at the first reliable symbol by up to about 5.5 w, then returns to that value without crossing it, within 1% of the peak after about 130 symbols, and the loop frequency ends within 1% of the offset
    * - frequency ramp of r turns per symbol per symbol
      - The cpe settles to the constant 2^ki r N / T, where T is the symbol period in samples (205 r at T = 1.25 N), with no oscillation
    * - timing drift of r samples per symbol
      - The timing error peaks at about 6 r and decays to zero without crossing it, within 1% of its peak after about 130 symbols, and slips follow every half sample of drift
 
-These figures are for a symbol period of 1.25 N. The unit test measures them at the recommended gains.
+These figures are for a symbol period of 1.25 N. The unit test ``unit.pilot.loop`` measures them at the recommended gains, at N = 64 and 2,048 for the step.
 
 Posts
 -----
@@ -207,7 +207,9 @@ Posts
 Timing
 ------
 
-With the last pilot received in cycle t, the post is made in cycle t + 69 when the slope is computed, in cycle t + 24 when P = 1 or D = 0, and in cycle t + 1 for a ``pilot_none`` beat. Each division takes 20 cycles, two quotient bits a cycle.
+With the last pilot received in cycle t, the post is made in cycle t + 35 when the slope is computed and S_k = 0, in cycle t + 48 when the slope is computed and S_k is not zero, in cycle t + 23 when P = 1 or D = 0, and in cycle t + 1 for a ``pilot_none`` beat. The angle of A is taken as soon as the last pilot is summed and that of C as soon as the last product is summed. Each division takes 10 cycles, four quotient bits a cycle, and the second division is left out when S_k = 0, because its quotient is then zero.
+
+The loop update of a symbol posted in cycle p is sent in cycle p + 7. The equalizer's pilot latency keeps the next symbol's pilots at least 20 cycles behind the post, so the loop work never overlaps them.
 
 Reset
 -----

@@ -19,6 +19,7 @@ module ok_pilot
   localparam int COUNT_W = 9;
   localparam int CMUL_LATENCY = 3;
   localparam int NUM_W = 40;
+  localparam int QUOTIENT_BITS = 4;
   localparam int DEN_W = 18;
   localparam int CORDIC_ITERATIONS = 16;
   localparam logic signed [NUM_W-1:0] SLOPE_MAX = NUM_W'((1 << (SLOPE_W - 1)) - 1);
@@ -35,18 +36,10 @@ module ok_pilot
     POST
   } state_e;
 
-  // the loop filters are not built yet, so the loop settings are not read, and the
-  // header gives only the burst id and symbol index of the update
-  /* verilator lint_off UNUSEDSIGNAL */
-  mode_t [1:0] unused_mode;
-  job_header_t unused_header;
-  assign unused_mode   = cfg.mode;
-  assign unused_header = pilots.header;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   state_e state;
   logic [CMUL_LATENCY:0] drain;
   logic beat;
+  logic first_beat;
   logic has_previous;
   eq_t previous;
 
@@ -61,8 +54,11 @@ module ok_pilot
   freq_t last_freq;
   burst_id_t burst_id;
   logic [NSYM_W-1:0] symbol;
+  burst_id_t update_burst_id;
+  logic [NSYM_W-1:0] update_symbol;
 
   assign beat = pilots.pilot_valid && !pilots.pilot_none;
+  assign first_beat = pilots.pilot_valid && !has_previous;
 
   // products of neighbouring pilots, v(p) conj(v(p-1))
   logic [CMUL_LATENCY-1:0] product_valid;
@@ -143,11 +139,14 @@ module ok_pilot
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CORDIC_W:0] cordic_mag;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic feed_sum;
   logic feed_cross;
   logic have_sum_angle;
   logic signed [ANGLE_W-1:0] sum_angle;
 
-  assign cordic_in_valid = (state == DRAIN && drain == '0) || feed_cross;
+  assign feed_sum = state == DRAIN && drain == (CMUL_LATENCY + 1)'(CMUL_LATENCY);
+  assign feed_cross = state == DRAIN && drain == '0;
+  assign cordic_in_valid = feed_sum || feed_cross;
   assign cordic_x = feed_cross ? CORDIC_W'(cross_re) : CORDIC_W'(sum_re);
   assign cordic_y = feed_cross ? CORDIC_W'(cross_im) : CORDIC_W'(sum_im);
 
@@ -182,7 +181,8 @@ module ok_pilot
 
   ok_pilot_divide #(
       .NUM_W(NUM_W),
-      .DEN_W(DEN_W)
+      .DEN_W(DEN_W),
+      .BITS (QUOTIENT_BITS)
   ) u_divide (
       .clk(clk),
       .rst_n(rst_n),
@@ -197,13 +197,11 @@ module ok_pilot
     if (!rst_n) begin
       state <= COLLECT;
       drain <= '0;
-      feed_cross <= 1'b0;
       have_sum_angle <= 1'b0;
       divide_start <= 1'b0;
       slope <= '0;
       cpe <= '0;
     end else begin
-      feed_cross   <= 1'b0;
       divide_start <= 1'b0;
       case (state)
         COLLECT: begin
@@ -220,9 +218,8 @@ module ok_pilot
         end
         DRAIN: begin
           drain <= drain - 1'b1;
+          have_sum_angle <= 1'b0;
           if (drain == '0) begin
-            feed_cross <= 1'b1;
-            have_sum_angle <= 1'b0;
             state <= ANGLES;
           end
         end
@@ -254,7 +251,13 @@ module ok_pilot
             end else begin
               slope <= SLOPE_W'(quotient);
             end
-            state <= SCALE;
+            // a symmetric pilot list needs no move to k = 0
+            if (freq_sum == '0) begin
+              cpe   <= sum_angle;
+              state <= POST;
+            end else begin
+              state <= SCALE;
+            end
           end
         end
         SCALE: begin
@@ -276,18 +279,91 @@ module ok_pilot
     end
   end
 
-  // correction to the equalizer, loop update to the framer
+  // correction to the equalizer
   assign pilots.post_valid = state == POST;
   assign pilots.cpe = cpe;
   assign pilots.slope = slope;
 
-  assign loop_update.valid = state == POST;
-  assign loop_update.burst_id = burst_id;
-  assign loop_update.symbol = symbol;
-  assign loop_update.freq = '0;
-  assign loop_update.slip = '0;
+  // loop settings of the burst, taken at its first data symbol
+  logic clear;
+  logic freq_enable;
+  logic time_enable;
+  logic [3:0] freq_kp_shift;
+  logic [3:0] freq_ki_shift;
+  logic [3:0] time_kp_shift;
+  logic [3:0] time_ki_shift;
+  logic [LOG2N_W-1:0] log2n;
+  logic reliable;
+
+  assign clear = first_beat && pilots.header.symbol == '0;
+
+  // the job type and the flags of a pilot's header carry nothing for the loops
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_header_t unused_header;
+  assign unused_header = pilots.header;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freq_enable <= 1'b0;
+      time_enable <= 1'b0;
+      freq_kp_shift <= '0;
+      freq_ki_shift <= '0;
+      time_kp_shift <= '0;
+      time_ki_shift <= '0;
+      log2n <= '0;
+    end else if (clear) begin
+      freq_enable <= cfg.mode[pilots.header.bank].freq_loop_en;
+      time_enable <= cfg.mode[pilots.header.bank].time_loop_en;
+      freq_kp_shift <= cfg.mode[pilots.header.bank].freq_kp_shift;
+      freq_ki_shift <= cfg.mode[pilots.header.bank].freq_ki_shift;
+      time_kp_shift <= cfg.mode[pilots.header.bank].time_kp_shift;
+      time_ki_shift <= cfg.mode[pilots.header.bank].time_ki_shift;
+      log2n <= pilots.header.log2n;
+    end
+  end
+
+  assign reliable = count >= COUNT_W'(2) && span != '0 && (sum_re != '0 || sum_im != '0)
+      && (cross_re != '0 || cross_im != '0);
+
+  // loop update to the framer
+  logic signed [PHASE_W-1:0] loop_freq;
+
+  ok_pilot_loop #(
+      .ANGLE_W(ANGLE_W),
+      .SLOPE_W(SLOPE_W)
+  ) u_loop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .freq_enable(freq_enable),
+      .time_enable(time_enable),
+      .freq_kp_shift(freq_kp_shift),
+      .freq_ki_shift(freq_ki_shift),
+      .time_kp_shift(time_kp_shift),
+      .time_ki_shift(time_ki_shift),
+      .log2n(log2n),
+      .start(state == POST),
+      .reliable(reliable),
+      .cpe(cpe),
+      .slope(slope),
+      .update_valid(loop_update.valid),
+      .update_step(loop_update.freq),
+      .update_slip(loop_update.slip),
+      .freq(loop_freq)
+  );
+
+  always_ff @(posedge clk) begin
+    if (pilots.post_valid) begin
+      update_burst_id <= burst_id;
+      update_symbol   <= symbol;
+    end
+  end
+
+  assign loop_update.burst_id = update_burst_id;
+  assign loop_update.symbol = update_symbol;
 
   assign status.loop_valid = loop_update.valid;
-  assign status.loop_freq = '0;
+  assign status.loop_freq = loop_freq;
 
 endmodule

@@ -7,6 +7,5 @@ bind ok_pilot ok_pilot_checker u_ok_pilot_checker (
     .post_valid(pilots.post_valid),
     .collecting(state == COLLECT),
     .update_valid(loop_update.valid),
-    .update_freq(loop_update.freq),
     .update_slip(loop_update.slip)
 );

@@ -1,6 +1,8 @@
 module ok_pilot_checker
   import ok_pkg::*;
-(
+#(
+    parameter int UPDATE_DELAY = 7
+) (
     input logic clk,
     input logic rst_n,
     input logic pilot_valid,
@@ -9,7 +11,6 @@ module ok_pilot_checker
     input logic post_valid,
     input logic collecting,
     input logic update_valid,
-    input logic signed [PHASE_W-1:0] update_freq,
     input logic signed [1:0] update_slip
 );
 
@@ -38,12 +39,20 @@ module ok_pilot_checker
   post_valid_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(post_valid));
 
-  // one loop update with every post, zero until the loops are enabled
-  update_with_post :
-  assert property (@(posedge clk) disable iff (!rst_n) update_valid == post_valid);
+  // one loop update a fixed time after every post
+  update_follows_post :
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid |-> ##UPDATE_DELAY update_valid);
 
-  update_is_zero :
+  update_only_after_post :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> $past(
+      post_valid, UPDATE_DELAY
+  ));
+
+  no_pilot_before_update :
   assert property (@(posedge clk) disable iff (!rst_n)
-      update_valid |-> update_freq == '0 && update_slip == '0);
+      post_valid |-> ##1 !pilot_valid [* UPDATE_DELAY]);
+
+  slip_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> update_slip != -2'sd2);
 
 endmodule

@@ -1,6 +1,7 @@
 module ok_pilot_divide #(
     parameter int NUM_W = 40,
-    parameter int DEN_W = 18
+    parameter int DEN_W = 18,
+    parameter int BITS  = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -11,7 +12,7 @@ module ok_pilot_divide #(
     output logic signed [NUM_W-1:0] quotient
 );
 
-  localparam int STEPS = NUM_W / 2;
+  localparam int STEPS = NUM_W / BITS;
   localparam int STEP_W = $clog2(STEPS + 1);
 
   logic busy;
@@ -21,7 +22,7 @@ module ok_pilot_divide #(
   logic [DEN_W-1:0] magnitude;
   logic [DEN_W-1:0] remainder;
 
-  // restoring division of the magnitudes, two quotient bits a cycle
+  // restoring division of the magnitudes, BITS quotient bits a cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy  <= 1'b0;
@@ -54,7 +55,7 @@ module ok_pilot_divide #(
     end else if (busy) begin
       partial = remainder;
       shifted = bits;
-      for (int i = 0; i < 2; i++) begin
+      for (int i = 0; i < BITS; i++) begin
         trial = {partial, shifted[NUM_W-1]};
         if (magnitude != '0 && trial >= {1'b0, magnitude}) begin
           partial = DEN_W'(trial - {1'b0, magnitude});

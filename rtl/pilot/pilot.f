@@ -1,2 +1,3 @@
 ok_pilot_divide.sv
+ok_pilot_loop.sv
 ok_pilot.sv

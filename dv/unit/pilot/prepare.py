@@ -82,9 +82,9 @@ def main():
             results = {(0, 0)}
             latency = 1
         elif count >= 2 and span != 0:
-            latency = 69
+            latency = 35 if freq_sum == 0 else 48
         else:
-            latency = 24
+            latency = 23
         slopes = [s for _, s in results]
         centre = estimate(wrap16(round(a_sum)), wrap16(round(a_cross)), count, span, freq_sum)
         cpe_tol = max(abs(wrap16(c - centre[0])) for c, _ in results)

@@ -124,7 +124,7 @@ module tb_pilot;
       pilots.pilot_valid <= 1'b0;
       last_pilot_time = $time;
       @(posedge clk iff pilots.post_valid);
-      repeat ($urandom_range(0, 20)) @(posedge clk);
+      repeat ($urandom_range(7, 27)) @(posedge clk);
     end
   end
 
@@ -136,10 +136,6 @@ module tb_pilot;
       if (checked >= symbols.size()) $fatal(1, "FAIL pilot: extra post");
       s = symbols[checked];
       latency = ($time - last_pilot_time) / 10;
-      if (!loop_update.valid || loop_update.freq != 0 || loop_update.slip != 0 ||
-          loop_update.symbol != NSYM_W'(checked) || loop_update.burst_id != 8'd7) begin
-        $fatal(1, "FAIL pilot: symbol %0d loop update wrong", checked);
-      end
       if (wrap16(
               int'(pilots.cpe) - s.cpe
           ) > s.cpe_tolerance || wrap16(
@@ -159,9 +155,25 @@ module tb_pilot;
       end
       checked++;
       if (checked == symbols.size()) begin
+        repeat (10) @(posedge clk);
+        if (updates != checked)
+          $fatal(1, "FAIL pilot: %0d updates for %0d posts", updates, checked);
         $display("PASS pilot: %0d symbols", checked);
         $finish;
       end
+    end
+  end
+
+  // loops disabled, so every update is zero
+  int updates;
+
+  always @(posedge clk) begin
+    if (rst_n && loop_update.valid) begin
+      if (loop_update.freq != 0 || loop_update.slip != 0 || loop_update.symbol != NSYM_W'(updates)
+          || loop_update.burst_id != 8'd7 || status.loop_freq != 0) begin
+        $fatal(1, "FAIL pilot: symbol %0d loop update wrong", updates);
+      end
+      updates++;
     end
   end
 

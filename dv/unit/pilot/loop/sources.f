@@ -1,0 +1,7 @@
+--binary
+--top-module tb_pilot_loop
+-F ../../../../rtl/common/common.f
+-F ../../../../rtl/common/common_checkers.f
+-F ../../../../rtl/pilot/pilot.f
+-F ../../../../rtl/pilot/pilot_checkers.f
+tb_pilot_loop.sv
