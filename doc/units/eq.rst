@@ -35,7 +35,7 @@ Ports
 Beat handling
 -------------
 
-Beats are taken from ``data_bins`` in order. A burst's settings are latched when its first beat that is not a marker reaches the head of ``data_bins``, which is the case when no settings are latched or the beat's burst id differs from the latched one. NPILOT, NDATA and LLR_SCALE are taken from ``cfg.mode[header.bank]`` and the noise variance from ``store.noise_var``. That beat is held until every data bin and marker of the previous burst has left the pipeline for the output buffer, because the burst's weight factor replaces the one in use, and then for one cycle while the settings are latched. Every marker releases the latched settings.
+Beats are taken from ``data_bins`` in order. A burst's settings are latched when its first beat that is not a marker reaches the head of ``data_bins``, which is the case when no settings are latched or the beat's burst id differs from the latched one. NPILOT, NDATA and LLR_SCALE are taken from ``cfg.mode[header.bank]`` and the noise variance from ``store.noise_var``. That beat is held until every data bin and marker of the previous burst has left the pipeline for the output buffer, because the burst's weight factor replaces the one in use, and until the tracker has posted for every symbol whose pilots were sent, and then for one cycle while the settings are latched. Latching also ends any symbol left open, which happens only when a reset upstream cut the previous burst short without its marker. Every marker releases the latched settings.
 
 .. list-table::
    :header-rows: 1

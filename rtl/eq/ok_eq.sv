@@ -90,12 +90,14 @@ module ok_eq
   logic hold_new;
   logic latch_now;
   logic weight_ready;
+  logic awaiting_post;
 
   assign new_burst = !settings_valid || data_bins.header.burst_id != settings_burst;
   assign hold_new  = data_bins.valid && !data_bins.marker && new_burst;
 
-  // a new burst waits for the last one to leave, since its weight factor replaces the old one
-  assign latch_now = hold_new && in_flight == '0 && rst_n;
+  // a new burst waits for the last one to leave, since its weight factor replaces the old one,
+  // and for any post still owed, so a burst cut short by a reset leaves no correction behind
+  assign latch_now = hold_new && in_flight == '0 && !awaiting_post && rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -169,7 +171,7 @@ module ok_eq
       pilot_count <= '0;
       data_count <= '0;
     end else begin
-      if (accept && (head_marker || (head_data && data_last))) begin
+      if (latch_now || (accept && (head_marker || (head_data && data_last)))) begin
         correction_ready <= 1'b0;
         pilot_seen <= 1'b0;
         none_sent <= 1'b0;
@@ -190,6 +192,16 @@ module ok_eq
           data_count <= data_count + 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      awaiting_post <= 1'b0;
+    end else if ((accept && head_pilot && pilot_last) || send_none) begin
+      awaiting_post <= 1'b1;
+    end else if (pilots.post_valid) begin
+      awaiting_post <= 1'b0;
     end
   end
 

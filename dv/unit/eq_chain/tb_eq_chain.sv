@@ -163,6 +163,8 @@ module tb_eq_chain;
 
   // bin source, a burst starts once the previous one has left the stream
   always @(posedge clk) begin
+    // a beat offered in the cycle the reset starts belongs to the burst that is dropped
+    if (!rst_n) data_bins.valid <= 1'b0;
     if (rst_n && data_bins.valid && data_bins.ready && !data_bins.marker) last_bin_cycle <= cycle;
     if (rst_n && (!data_bins.valid || data_bins.ready)) begin
       data_bins.valid <= 1'b0;
