@@ -102,7 +102,7 @@ A symbol is reliable when P >= 2, D is not zero, and neither A nor C is zero in 
 Loops
 -----
 
-At the first pilot beat of a symbol with ``header.symbol`` = 0, the tracker clears the loop state and latches ``freq_loop_en``, ``time_loop_en``, ``freq_kp_shift`` (kf_p), ``freq_ki_shift`` (kf_i), ``time_kp_shift`` (kt_p) and ``time_ki_shift`` (kt_i) from ``cfg.mode[header.bank]``, and LOG2N = L from the header. The loop state is per burst. Every value below is a two's complement integer of the width given, all sums wrap at that width, and >> is an arithmetic shift right (floor).
+At the first beat of a symbol with ``header.symbol`` = 0, a ``pilot_none`` beat included, the tracker clears the loop state and latches ``freq_loop_en``, ``time_loop_en``, ``freq_kp_shift`` (kf_p), ``freq_ki_shift`` (kf_i), ``time_kp_shift`` (kt_p) and ``time_ki_shift`` (kt_i) from ``cfg.mode[header.bank]``, and LOG2N = L from the header. The loop state is per burst. Every value below is a two's complement integer of the width given, all sums wrap at that width, and >> is an arithmetic shift right (floor).
 
 .. list-table::
    :header-rows: 1
@@ -139,7 +139,7 @@ At the first pilot beat of a symbol with ``header.symbol`` = 0, the tracker clea
      - 2
      - Slip sent with the previous update of the burst
 
-A clear sets every state to zero. For each symbol the tracker works out its update in this order.
+A clear sets every state to zero, so a burst without pilots reports a loop frequency of zero. For each symbol the tracker works out its update in this order. The intermediate values e (frequency loop) and new and step are 16 and 32 bits as written, x is 56 bits, and sigma is 16 bits. In the timing loop d, e and a are 48 bits, the width of delay, and every sum that forms them wraps at 48 bits.
 
 Frequency loop, when ``freq_loop_en`` is set and the symbol is reliable:
 
