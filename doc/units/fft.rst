@@ -1,7 +1,7 @@
 FFT
 ===
 
-The FFT unit (ok_fft) transforms the time-domain jobs cut by the framer and returns their bins in frequency order or in the order of the configuration bank's pilot and data lists. One radix-2² single-path delay-feedback engine serves every size from 64 to 2,048 points and both antennas. Antenna 0 and antenna 1 of a job pass through the engine one after the other as two blocks of N samples. The engine writes each block in bit-reversed order into a reorder slot (two slots by default), and a reader returns one bin of both antennas per beat. While one slot is read the next job is written into another, and within a job the unit takes one sample per cycle and returns one bin per cycle.
+The FFT unit (ok_fft) transforms the time-domain jobs cut by the framer and returns their bins in frequency order or in the order of the configuration bank's pilot and data lists. One radix-2² single-path delay-feedback engine serves every size from 64 to 2,048 points and both antennas. Antenna 0 and antenna 1 of a job pass through the engine one after the other as two blocks of N samples. The engine writes each block in bit-reversed order into a reorder slot (three slots by default), and a reader returns one bin of both antennas per beat. While one slot is read the next job is written into another, and within a job the unit takes one sample per cycle and returns one bin per cycle.
 
 The engine is a chain of five radix-2² pairs (P4 to P0) and a trailing radix-2 stage. A pair is two radix-2 butterflies with the multiplication by -j between them, followed by a twiddle multiplier. A job enters at the pair whose sub-transform size is N, and the pairs in front of it are left idle. The trailing stage is used only for odd log2 N.
 
@@ -121,14 +121,14 @@ The last bin of a job is written into its reorder slot exactly N + E advances af
      - 10
      - 11
    * - E
-     - 21
-     - 29
-     - 30
-     - 38
-     - 39
-     - 47
+     - 23
+     - 32
+     - 33
+     - 42
+     - 43
+     - 52
 
-E = log2 N + 1 + 7 (ceil(log2 N / 2) - 1). Every E is below 64, so N + 64 bubbles after a job's last sample always leave the job complete in its slot and the engine empty, as the framer's drain before a size change assumes.
+E = log2 N + 1 + 8 (ceil(log2 N / 2) - 1), where 8 is the latency of a twiddle multiplier. Every E is below 64, so N + 64 bubbles after a job's last sample always leave the job complete in its slot and the engine empty, as the framer's drain before a size change assumes.
 
 The delay-line lengths depend on the size, so a job of another size cannot enter while an earlier job is in the engine. When a first sample arrives whose header.log2n differs from the engine's size, it is held with ready low until every earlier job has been written (the engine flushes itself meanwhile). The engine is then cleared for one cycle, takes the new size and refills its read-ahead over three cycles, after which the sample is accepted. The engine's size after reset is 64 points.
 
@@ -154,7 +154,7 @@ H(k1,k2) replaces the block value at position k1 M/2 + k2 M/4 + n3. When M > 4 i
    p_im = H_re W_im + H_im W_re
    result = saturate_w((p + 8192) >>> 14)       for each part
 
-The product and sum are exact, >>> is an arithmetic shift (floor), so the rounding is half up, and saturate_w clamps to the range of a w-bit two's complement number. The width w depends only on M.
+The product and sum are exact, >>> is an arithmetic shift (floor), so the rounding is half up, and saturate_w clamps to the range of a w-bit two's complement number. The width w depends only on M. Each real product is formed in two pipeline stages, as the sum of the data times the signed upper byte of the twiddle and the data times its unsigned lower byte, because a 27 x 16 multiply in one stage misses 12.5 ns at the slow corner. The split does not change the result.
 
 .. list-table::
    :header-rows: 1
@@ -251,7 +251,44 @@ The output obeys valid/ready with full backpressure. Once valid is high, it and 
 Throughput
 ~~~~~~~~~~
 
-The number of reorder slots is the parameter SLOTS of ok_fft, 2 by default. A slot is reserved by the first sample of its job and released when the last RAM read of its readout is made, so two jobs can be in the unit while the reader works on a third that has already left the engine. With ready held high on both sides, a two-antenna job holds its slot for 4N + E + 5 cycles, so with two slots back-to-back two-antenna jobs of one size start about every 2N + (E + 5)/2 cycles in steady state, and the first sample of each waits about (E + 5)/2 cycles. One-antenna jobs start about every (3N + E + 5)/2 cycles. With SLOTS = 3, two-antenna jobs run back to back with no wait. Within a job the input takes one sample per cycle and the output gives one bin per cycle.
+At 20 MSps per antenna a sample arrives every four cycles. A sync period of K data symbols and one sync word of L chips then lasts 4(K(N + G) + L) cycles, and in it the unit must take K data jobs and at most one refresh job, each of 2N samples with two antennas or N with one. The two LTS copies need two jobs in 8N cycles, and without sync words the need is one data job per 4(N + G) cycles. The tightest setting is K = 1 with a refresh job after every word, G = 0 and L = 31, which needs two jobs in 4(N + 31) cycles, so jobs must be able to start every 2(N + 31) cycles on average. The channel estimator takes a refresh job's bins every other cycle and the equalizer holds a data job's data bins during its pilot pass, so the readouts in that setting are longer than the input.
+
+The number of reorder slots is the parameter SLOTS of ok_fft, 3 by default. A slot is reserved by the first sample of its job and released when the last RAM read of its readout is made. With ready held high, a two-antenna job holds its slot for 4N + E + 5 cycles, so with three slots two-antenna jobs run back to back with no wait on a first sample. Two slots are not enough. In the tightest setting above, with refresh readouts at half rate and a pilot pass of 20 + N/16 + 48 cycles on every data readout, a refresh job holds its slot for longer than one sync period, and with two slots the jobs fall further behind real time with every word. Three slots keep every data job within a few cycles of its window.
+
+.. list-table:: Job rate with three slots, measured by unit.fft
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
+     - N
+     - Widest job interval or lag
+     - Real-time need
+   * - back_to_back_64, two antennas
+     - 64
+     - 128
+     - 190
+   * - back_to_back_256, two antennas
+     - 256
+     - 512
+     - 574
+   * - back_to_back_2048, two antennas
+     - 2,048
+     - 4,096
+     - 4,158
+   * - back_to_back_one_antenna
+     - 512
+     - 558
+     - 1,086
+   * - real_time_512, lag behind the window
+     - 512
+     - 6
+     - 2,172
+   * - real_time_2048, lag behind the window
+     - 2,048
+     - 6
+     - 8,316
+
+Within a job the input takes one sample per cycle and the output gives one bin per cycle.
 
 The list port is read with list_rd_en for one cycle per entry, and its data is taken CFG_RD_LATENCY (2) cycles later. Reads run ahead of the output through an eight-beat output buffer, so the port is read at most one entry per cycle and only for the entries that are emitted.
 
@@ -276,7 +313,7 @@ Memories
      - 64 x 44 bits and smaller
      - Flip-flop shift registers with a tap for even sizes
    * - Reorder slots
-     - SLOTS x 2 antennas x 2,048 x 36
+     - SLOTS (3) x 2 antennas x 2,048 x 36
      - ok_ram_sp, written or read, never both
    * - Order queue and output buffer
      - 4 and 8 entries
@@ -308,8 +345,12 @@ The testbench in dv/unit/fft drives ok_fft through its interfaces with the check
      - Full-scale uniform noise at every size, and two-antenna 2,048-point jobs
    * - saturate, tones, impulses
      - Output saturation, tones and impulses at every size
-   * - back_to_back_256, back_to_back_2048
-     - Two-antenna jobs with no gap at one size, no wait on a first sample, no gap in a readout
+   * - back_to_back_64, back_to_back_256, back_to_back_2048
+     - Two-antenna jobs with no gap at one size: every interval between first samples within 2(N + 31) cycles, no wait on a first sample, no gap in a readout
+   * - back_to_back_one_antenna
+     - One-antenna jobs with no gap: every interval within 2(N + 31) cycles
+   * - real_time_512, real_time_2048
+     - The tightest sync setting at 20 MSps, data and refresh jobs offered as their windows complete, refresh readouts at half rate and a pilot-pass stall in every data readout: no data job starts more than one sync period after its window
    * - one_antenna
      - One-antenna jobs from 64 to 256 points
    * - size_change_drained, size_change_undrained
@@ -322,7 +363,7 @@ The testbench in dv/unit/fft drives ok_fft through its interfaces with the check
      - Markers in order between jobs
    * - reset_mid_job
      - Reset inside a job, with a beat presented in the first cycle after reset
-   * - three_slots (folder)
-     - The back-to-back runs and a mixed run with SLOTS = 3
+   * - mixed
+     - Random sizes, stalls, markers and data lists together
 
-With the default two slots the back_to_back runs fail their no-wait check, as the throughput section explains. All other runs pass, and the three-slot build passes all its runs.
+All runs pass. With SLOTS = 2 the real_time runs fail, the data jobs falling 5,389 (N = 512) and 9,727 (N = 2,048) cycles behind within the run.

@@ -1,7 +1,7 @@
 module ok_fft
   import ok_pkg::*;
 #(
-    parameter int SLOTS = 2
+    parameter int SLOTS = 3
 ) (
     input logic clk,
     input logic rst_n,

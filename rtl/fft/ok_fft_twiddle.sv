@@ -21,7 +21,7 @@ module ok_fft_twiddle #(
   localparam int STEP_LOG = TWIDDLE_INDEX_W - LOG_SPAN;
   localparam int OCTANT_W = TWIDDLE_INDEX_W - 3;
   localparam int DATA_STAGES = 4;
-  localparam int FLAG_STAGES = DATA_STAGES + 3;
+  localparam int FLAG_STAGES = DATA_STAGES + 4;
 
   logic [POSITION_W-1:0] count;
   logic [POSITION_W-1:0] position;
@@ -157,12 +157,11 @@ module ok_fft_twiddle #(
 
   assign out_flag = flags[FLAG_STAGES-1];
 
-  ok_cmul #(
-      .A_W   (WIDTH),
-      .B_W   (TWIDDLE_W),
-      .OUT_W (WIDTH),
-      .SHIFT (TWIDDLE_FRAC),
-      .CONJ_B(1'b0)
+  ok_fft_multiply #(
+      .A_W  (WIDTH),
+      .B_W  (TWIDDLE_W),
+      .OUT_W(WIDTH),
+      .SHIFT(TWIDDLE_FRAC)
   ) u_multiply (
       .clk (clk),
       .en  (adv),

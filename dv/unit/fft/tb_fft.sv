@@ -1,5 +1,5 @@
 module tb_fft #(
-    parameter int SLOTS = 2
+    parameter int SLOTS = 3
 );
   import ok_pkg::*;
 
@@ -115,6 +115,14 @@ module tb_fft #(
   int markers_checked = 0;
   int flush_cycles;
   int first_stalls = 0;
+  int no_wait = 0;
+  int real_time = 0;
+  int forced_type = -1;
+  int pilot_pass = 0;
+  bit pilots_open = 1'b0;
+  longint worst_lag = 0;
+  longint start_cycle[$];
+  int start_log2n[$];
   int jobs_sent = 0;
   longint cycle;
   real worst_error[LOG2N_MAX+1];
@@ -335,6 +343,10 @@ module tb_fft #(
       @(negedge clk);
       #1;
     end
+    if (beat.first && !beat.bubble && !beat.marker) begin
+      start_cycle.push_back(cycle);
+      start_log2n.push_back(int'(beat.header.log2n));
+    end
     @(negedge clk);
     job.valid  = 1'b0;
     job.bubble = 1'bx;
@@ -403,7 +415,9 @@ module tb_fft #(
     header = job_header_t'({$urandom, $urandom});
     header.log2n = LOG2N_W'(log2n);
     header.two_ant = two_ant_mode == 2 ? 1'($urandom) : 1'(two_ant_mode);
-    if (random_range(0, 99) < data_percent) begin
+    if (forced_type >= 0) begin
+      header.job_type = job_type_e'(forced_type);
+    end else if (random_range(0, 99) < data_percent) begin
       header.job_type = JOB_DATA;
     end else begin
       case ($urandom % 3)
@@ -569,7 +583,13 @@ module tb_fft #(
   initial
     forever begin
       @(negedge clk);
-      if (stall_left > 0) begin
+      if (real_time != 0 && pilots_open && bin_port.valid && bin_port.kind == BIN_DATA) begin
+        pilots_open = 1'b0;
+        stall_left  = pilot_pass;
+      end
+      if (real_time != 0 && bin_port.valid && bin_port.header.job_type == JOB_SYNC_REFRESH) begin
+        bin_port.ready = cycle[0];
+      end else if (stall_left > 0) begin
         stall_left--;
         bin_port.ready = 1'b0;
       end else if (long_stall > 0 && random_range(0, 999) < 2) begin
@@ -598,6 +618,7 @@ module tb_fft #(
           if (check_rate != 0 && bin_port.first) begin
             in_readout = 1'b1;
           end
+          if (bin_port.kind == BIN_PILOT) pilots_open = 1'b1;
           check_beat();
           if (bin_port.last) begin
             in_readout = 1'b0;
@@ -650,6 +671,8 @@ module tb_fft #(
     void'($value$plusargs("stall=%d", stall_percent));
     void'($value$plusargs("long_stall=%d", long_stall));
     void'($value$plusargs("check_rate=%d", check_rate));
+    void'($value$plusargs("no_wait=%d", no_wait));
+    void'($value$plusargs("real_time=%d", real_time));
     void'($value$plusargs("change=%d", change_pairs));
     void'($value$plusargs("kind=%d", kind_only));
     void'($value$plusargs("drain=%d", drain));
@@ -686,6 +709,40 @@ module tb_fft #(
         send_job(6);
         bubbles(64 + 64);
       end
+    end
+
+    // tightest sync setting at 20 MSps: G = 0, a 31-chip word after every data symbol and a
+    // refresh job per word, issued after the next data job; the equalizer stalls a data
+    // readout for its pilot pass and the channel estimator takes refresh bins every other cycle
+    if (real_time != 0) begin
+      longint period;
+      longint origin;
+      int n;
+      n = 1 << log2n_low;
+      period = 4 * (longint'(n) + 31);
+      for (int b = 0; b < 2; b++) begin
+        cfg.mode[b].npilot = NPILOT_W'(n / 16);
+        cfg.mode[b].ndata  = NDATA_W'(3 * n / 4);
+      end
+      pilot_pass = 20 + n / 16 + 48;
+      origin = cycle;
+      for (int m = 0; m < job_count; m++) begin
+        longint arrival;
+        arrival = origin + longint'(m) * period;
+        while (cycle < arrival) @(negedge clk);
+        forced_type = int'(JOB_DATA);
+        send_job(log2n_low);
+        if (start_cycle[$] - arrival > worst_lag) worst_lag = start_cycle[$] - arrival;
+        if (m > 0) begin
+          forced_type = int'(JOB_SYNC_REFRESH);
+          send_job(log2n_low);
+        end
+      end
+      $display("real time: %0d data jobs, widest lag of a data job behind its window %0d cycles",
+               job_count, worst_lag);
+      if (worst_lag > period)
+        fail($sformatf("data jobs fall behind real time by %0d cycles", worst_lag));
+      job_count = 0;
     end
 
     for (int j = 0; j < job_count; j++) begin
@@ -746,7 +803,25 @@ module tb_fft #(
     if (reset_every > 0 && resets_done == 0) begin
       fail("no reset was applied");
     end
-    if (check_rate != 0 && first_stalls != 0) begin
+    // real time with a sync word of 31 chips and a refresh after every data symbol at G = 0
+    // needs two jobs in 4 (N + 31) cycles
+    if (check_rate != 0) begin
+      longint worst;
+      longint allowed;
+      worst   = 0;
+      allowed = 0;
+      for (int i = 1; i < start_cycle.size(); i++) begin
+        if (start_log2n[i] == start_log2n[i-1] && start_cycle[i] - start_cycle[i-1] > worst) begin
+          worst   = start_cycle[i] - start_cycle[i-1];
+          allowed = 2 * ((longint'(1) << start_log2n[i]) + 31);
+        end
+      end
+      $display("back-to-back jobs: %0d starts, widest interval %0d cycles, real time needs %0d",
+               start_cycle.size(), worst, allowed);
+      if (start_cycle.size() < 3) fail("too few jobs to measure the job rate");
+      if (worst > allowed) fail($sformatf("job interval %0d cycles above %0d", worst, allowed));
+    end
+    if (no_wait != 0 && first_stalls != 0) begin
       fail($sformatf("first beats stalled %0d times in back-to-back jobs", first_stalls));
     end
     $display("jobs %0d markers %0d beats %0d saturated values %0d first-beat stalls %0d",

@@ -1,9 +1,0 @@
---binary
---top-module tb_fft
--GSLOTS=3
--F ../../../../rtl/common/common.f
--F ../../../../rtl/common/common_checkers.f
--F ../../../../rtl/fft/fft.f
--F ../../../../rtl/fft/fft_checkers.f
-../tb_fft.sv
-../fft_model.cpp

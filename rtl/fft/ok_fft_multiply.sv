@@ -1,0 +1,112 @@
+module ok_fft_multiply #(
+    parameter int A_W   = 18,
+    parameter int B_W   = 16,
+    parameter int OUT_W = 18,
+    parameter int SHIFT = 14
+) (
+    input  logic                    clk,
+    input  logic                    en,
+    input  logic signed [  A_W-1:0] a_re,
+    input  logic signed [  A_W-1:0] a_im,
+    input  logic signed [  B_W-1:0] b_re,
+    input  logic signed [  B_W-1:0] b_im,
+    output logic signed [OUT_W-1:0] p_re,
+    output logic signed [OUT_W-1:0] p_im
+);
+
+  localparam int LOW_W = B_W / 2;
+  localparam int HIGH_W = B_W - LOW_W;
+  localparam int HIGH_PRODUCT_W = A_W + HIGH_W;
+  localparam int LOW_PRODUCT_W = A_W + LOW_W + 1;
+  localparam int PRODUCT_W = A_W + B_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int ROUND_W = SUM_W + 1;
+  localparam int SHIFTED_W = ROUND_W - SHIFT;
+  localparam logic signed [ROUND_W-1:0] HALF = ROUND_W'(1) <<< (SHIFT - 1);
+  localparam int CLAMP_W = (OUT_W > SHIFTED_W ? OUT_W : SHIFTED_W) + 1;
+  localparam logic signed [CLAMP_W-1:0] OUT_MAX = CLAMP_W'({1'b0, {(OUT_W - 1) {1'b1}}});
+  localparam logic signed [CLAMP_W-1:0] OUT_MIN = -OUT_MAX - 1;
+
+  typedef struct packed {
+    logic signed [HIGH_PRODUCT_W-1:0] high;
+    logic signed [LOW_PRODUCT_W-1:0]  low;
+  } partial_t;
+
+  partial_t re_re;
+  partial_t im_im;
+  partial_t re_im;
+  partial_t im_re;
+  logic signed [PRODUCT_W-1:0] full_re_re;
+  logic signed [PRODUCT_W-1:0] full_im_im;
+  logic signed [PRODUCT_W-1:0] full_re_im;
+  logic signed [PRODUCT_W-1:0] full_im_re;
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
+  logic signed [ROUND_W-1:0] rounded_re;
+  logic signed [ROUND_W-1:0] rounded_im;
+  logic signed [SHIFTED_W-1:0] shifted_re;
+  logic signed [SHIFTED_W-1:0] shifted_im;
+
+  function automatic partial_t split(logic signed [A_W-1:0] a, logic signed [B_W-1:0] b);
+    partial_t result;
+    result.high = a * $signed(b[B_W-1:LOW_W]);
+    result.low  = a * $signed({1'b0, b[LOW_W-1:0]});
+    return result;
+  endfunction
+
+  function automatic logic signed [PRODUCT_W-1:0] join_parts(partial_t value);
+    return (PRODUCT_W'(value.high) <<< LOW_W) + PRODUCT_W'(value.low);
+  endfunction
+
+  function automatic logic signed [OUT_W-1:0] saturate(logic signed [SHIFTED_W-1:0] value);
+    logic signed [CLAMP_W-1:0] wide;
+    wide = CLAMP_W'(value);
+    if (wide > OUT_MAX) begin
+      wide = OUT_MAX;
+    end else if (wide < OUT_MIN) begin
+      wide = OUT_MIN;
+    end
+    return wide[OUT_W-1:0];
+  endfunction
+
+  // the wide products are split across two stages to meet the clock at the slow corner
+  always_ff @(posedge clk) begin
+    if (en) begin
+      re_re <= split(a_re, b_re);
+      im_im <= split(a_im, b_im);
+      re_im <= split(a_re, b_im);
+      im_re <= split(a_im, b_re);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      full_re_re <= join_parts(re_re);
+      full_im_im <= join_parts(im_im);
+      full_re_im <= join_parts(re_im);
+      full_im_re <= join_parts(im_re);
+    end
+  end
+
+  // sums
+  always_ff @(posedge clk) begin
+    if (en) begin
+      sum_re <= SUM_W'(full_re_re) - SUM_W'(full_im_im);
+      sum_im <= SUM_W'(full_im_re) + SUM_W'(full_re_im);
+    end
+  end
+
+  // round half up and saturate
+  assign rounded_re = ROUND_W'(sum_re) + HALF;
+  assign rounded_im = ROUND_W'(sum_im) + HALF;
+  assign shifted_re = SHIFTED_W'(rounded_re >>> SHIFT);
+  assign shifted_im = SHIFTED_W'(rounded_im >>> SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      p_re <= saturate(shifted_re);
+      p_im <= saturate(shifted_im);
+    end
+  end
+
+endmodule
