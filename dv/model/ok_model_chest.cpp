@@ -185,4 +185,87 @@ void ChannelEstimator::copy2(const std::vector<Cint> bins[2], uint32_t copy_phas
   }
 }
 
+namespace {
+
+// one matrix element times a correlation, truncated to 8 fraction bits
+int64_t matrix_term(int64_t z, uint16_t element) {
+  int exponent = (element >> 10) & 31;
+  if (exponent == 31) return 0;
+  int64_t magnitude = element & 1023;
+  if (exponent != 0) magnitude |= 1024;
+  int64_t product = z * magnitude;
+  if (element & 0x8000) product = -product;
+  int shift = std::max(exponent, 1) - 17;
+  return shift >= 0 ? product * (int64_t(1) << shift) : floor_shift(product, -shift);
+}
+
+int64_t wrap32(int64_t value) { return static_cast<int32_t>(static_cast<uint32_t>(value)); }
+
+}  // namespace
+
+bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const Mode &mode, Cint change[2][32]) {
+  if (!word_seen || burst_id != word_burst) {
+    word_seen = true;
+    word_burst = burst_id;
+    word_count = 0;
+    refresh_period = mode.sync_refresh;
+    average_shift = mode.avg_weight;
+  }
+  word_count++;
+  if ((word_count - 1) % refresh_period != 0) return false;
+
+  // cir through the inverse autocorrelation matrix
+  int64_t h[2][32][2];
+  for (int a = 0; a < 2; a++) {
+    for (int r = 0; r < 32; r++) {
+      int64_t sum[2] = {0, 0};
+      for (int c = 0; c < 32; c++) {
+        uint16_t element = mode.sync_matrix[32 * r + c];
+        sum[0] += matrix_term(taps[a][c].re, element);
+        sum[1] += matrix_term(taps[a][c].im, element);
+      }
+      for (int part = 0; part < 2; part++) h[a][r][part] = saturate(sum[part], 32);
+    }
+  }
+
+  // first word is the baseline, later channel words send the change of the average
+  bool first = word_count == 1;
+  for (int a = 0; a < 2; a++) {
+    for (int r = 0; r < 32; r++) {
+      int64_t d[2];
+      for (int part = 0; part < 2; part++) {
+        int64_t &avg = average[a][r][part];
+        int64_t &level = sent[a][r][part];
+        if (first) {
+          avg = h[a][r][part];
+          level = h[a][r][part];
+          d[part] = 0;
+          continue;
+        }
+        avg = wrap32(avg + floor_shift(h[a][r][part] - avg, average_shift));
+        int64_t step = avg - level + 128;
+        step = std::min(std::max(step, -(int64_t(1) << 23)), (int64_t(1) << 23) - 1);
+        d[part] = floor_shift(step, 8);
+        level = wrap32(level + 256 * d[part]);
+      }
+      change[a][r] = {d[0], d[1]};
+    }
+  }
+  return !first;
+}
+
+void ChannelEstimator::refresh(const std::vector<Cint> bins[2]) {
+  int n = static_cast<int>(bins[0].size());
+  for (int k = 0; k < n; k++) {
+    for (int a = 0; a < 2; a++) {
+      int64_t y[2] = {bins[a][k].re, bins[a][k].im};
+      for (int part = 0; part < 2; part++) {
+        uint16_t &stored = working[4 * k + 2 * a + part];
+        int64_t fixed = fp16_to_fixed(stored, 8, 40);
+        stored = fp16_saturate(fp16_from_fixed(fixed + 256 * y[part], -8));
+      }
+    }
+  }
+}
+
 }  // namespace okm

@@ -9,6 +9,47 @@ bool arrived(uint32_t newest, uint32_t index) { return static_cast<int32_t>(newe
 
 enum Job { kCopy1 = -2, kCopy2 = -1 };
 
+bool loops_on(const Mode &mode) { return mode.freq_loop_en || mode.time_loop_en; }
+
+uint32_t data_window(const BurstPlan &plan, int job) {
+  const Mode &mode = plan.mode;
+  uint32_t size = static_cast<uint32_t>(mode.n());
+  uint32_t m = static_cast<uint32_t>(job);
+  uint32_t sync = mode.sync_on() ? (m / mode.sync_period) * mode.sync_len : 0;
+  return plan.first_path + 2 * size + m * (size + mode.guard) + mode.guard - static_cast<uint32_t>(mode.backoff) + sync +
+         static_cast<uint32_t>(plan.slips);
+}
+
+uint32_t phase_at(const BurstPlan &plan, uint32_t index) {
+  return plan.anchor_phase + plan.anchor_freq * (index - plan.anchor);
+}
+
+// fine anchor at data symbol 0, continuous with the coarse anchor at the first path
+void start_data(BurstPlan &plan) {
+  uint32_t first = plan.first_path;
+  uint32_t window = data_window(plan, 0);
+  uint32_t combined = static_cast<uint32_t>(plan.coarse) + static_cast<uint32_t>(plan.fine);
+  plan.anchor_phase = static_cast<uint32_t>(plan.coarse) * (first - plan.c0) + combined * (window - first);
+  plan.anchor = window;
+  plan.anchor_freq = combined;
+  plan.slips = 0;
+  plan.updates.clear();
+  plan.applied = 1;
+  plan.loops = LoopState();
+}
+
+// loop update of symbol job - 2, in force from the moved window of job
+void apply_update(BurstPlan &plan, int job) {
+  const Mode &mode = plan.mode;
+  const LoopUpdate &update = plan.updates[job - 2];
+  if (mode.time_loop_en) plan.slips += update.slip;
+  uint32_t window = data_window(plan, job);
+  plan.anchor_phase = phase_at(plan, window);
+  plan.anchor = window;
+  if (mode.freq_loop_en) plan.anchor_freq += update.step;
+  plan.applied = job;
+}
+
 }  // namespace
 
 void State::rearm() {
@@ -79,10 +120,9 @@ void State::advance_plan(uint32_t n) {
       window = s1 + size - backoff;
       if (!plan.fine_done) break;
     } else {
-      uint32_t m = static_cast<uint32_t>(job);
-      uint32_t sync = 0;
-      if (mode.sync_len != 0 && mode.sync_period != 0) sync = (m / mode.sync_period) * mode.sync_len;
-      window = s1 + 2 * size + m * (size + mode.guard) + mode.guard - backoff + sync;
+      if (job == 0) start_data(plan);
+      if (job >= 2 && loops_on(mode) && plan.applied < job) apply_update(plan, job);
+      window = data_window(plan, job);
     }
     if (!arrived(n, window + size - 1)) break;
     run_job(job, window);
@@ -91,10 +131,7 @@ void State::advance_plan(uint32_t n) {
 
   // plan end
   if (plan.next_job >= mode.nsym) {
-    uint32_t m = static_cast<uint32_t>(mode.nsym - 1);
-    uint32_t sync = 0;
-    if (mode.sync_len != 0 && mode.sync_period != 0) sync = (m / mode.sync_period) * mode.sync_len;
-    uint32_t window = s1 + 2 * size + m * (size + mode.guard) + mode.guard - backoff + sync;
+    uint32_t window = data_window(plan, mode.nsym - 1);
     uint32_t end = window + backoff + size;
 
     // the ring publishes samples four at a time, so sample E - 1 counts as arrived only
@@ -113,18 +150,12 @@ void State::run_job(int job, uint32_t window) {
   uint32_t size = static_cast<uint32_t>(mode.n());
 
   // nco phase function in force at the window
-  uint32_t anchor = plan.c0;
-  uint32_t anchor_phase = 0;
   uint32_t freq = static_cast<uint32_t>(plan.coarse);
+  uint32_t start_phase = freq * (window - plan.c0);
   if (job >= 0) {
-    uint32_t first = plan.first_path;
-    uint32_t data_anchor = first + 2 * size + mode.guard - static_cast<uint32_t>(mode.backoff);
-    uint32_t combined = static_cast<uint32_t>(plan.coarse) + static_cast<uint32_t>(plan.fine);
-    anchor_phase = freq * (first - plan.c0) + combined * (data_anchor - first);
-    anchor = data_anchor;
-    freq = combined;
+    freq = plan.anchor_freq;
+    start_phase = phase_at(plan, window);
   }
-  uint32_t start_phase = anchor_phase + freq * (window - anchor);
 
   // derotate and transform
   std::vector<Cint> bins[2];
@@ -179,6 +210,7 @@ void State::run_job(int job, uint32_t window) {
     pilots.push_back({frequency(bin), x});
   }
   Correction correction = track_pilots(pilots);
+  plan.updates.push_back(plan.loops.update(correction, !pilots.empty(), mode));
 
   // data subcarriers
   std::vector<std::complex<double>> equalized;

@@ -96,6 +96,18 @@ uint16_t fp16_from_fixed(int64_t value, int exponent) {
   return fp16_round(std::ldexp(static_cast<double>(value), exponent));
 }
 
+// nearest integer to a 2^frac, ties to even, saturated to width bits
+int64_t fp16_to_fixed(uint16_t a, int frac, int width) {
+  if (fp16_is_nan(a)) return 0;
+  int64_t limit = (int64_t(1) << (width - 1)) - 1;
+  if ((a & 0x7FFF) == 0x7C00) return (a & 0x8000) ? -limit - 1 : limit;
+  double scaled = std::ldexp(fp16_value(a), frac);
+  double rounded = std::nearbyint(scaled);
+  if (rounded > static_cast<double>(limit)) return limit;
+  if (rounded < -static_cast<double>(limit) - 1) return -limit - 1;
+  return static_cast<int64_t>(rounded);
+}
+
 // clamp an overflowed result to the largest finite value
 uint16_t fp16_saturate(uint16_t a) {
   if (fp16_is_inf(a)) return (a & 0x8000) | 0x7BFF;

@@ -42,4 +42,11 @@ Correction track_pilots(const std::vector<Pilot> &pilots) {
   return correction;
 }
 
+LoopUpdate LoopState::update(const Correction &correction, bool has_pilots, const Mode &mode) {
+  (void)correction;
+  (void)has_pilots;
+  (void)mode;
+  return LoopUpdate{};
+}
+
 }  // namespace okm

@@ -41,6 +41,8 @@ uint32_t bank_mask(uint32_t offset) {
       return 0x03FF00FF;
     case OK_RX_BANK_AVG_WEIGHT:
       return 0x7;
+    case OK_RX_BANK_SYNC_QUALITY:
+      return 0xFFFF;
     default:
       return 0;
   }
@@ -82,6 +84,9 @@ Mode BankStore::decode() const {
   uint32_t coef = regs[OK_RX_BANK_SMOOTH_COEF / 4];
   for (int i = 0; i < 4; i++) mode.smooth_coef[i] = (coef >> (8 * i)) & 0xFF;
   mode.avg_weight = GET(AVG_WEIGHT, W);
+  mode.sync_quality = GET(SYNC_QUALITY, VALUE);
+  uint32_t gain = regs[OK_RX_BANK_LOOP_GAIN / 4];
+  for (int i = 0; i < 4; i++) mode.loop_gain[i] = (gain >> (4 * i)) & 0xF;
   mode.llr_scale = GET(LLR_SCALE, VALUE);
   mode.repeat_recip = regs[OK_RX_BANK_REPEAT_RECIP / 4];
   mode.lts_used_recip = regs[OK_RX_BANK_LTS_USED_RECIP / 4];
@@ -89,6 +94,8 @@ Mode BankStore::decode() const {
   mode.lts_values = lts_values;
   mode.data_list = data_list;
   mode.pilot_list = pilot_list;
+  mode.sync_matrix = sync_matrix;
+  for (int i = 0; i < 8; i++) mode.sync_chips[i] = sync_chips[i];
   return mode;
 }
 
@@ -151,6 +158,8 @@ void State::write(uint32_t addr, uint32_t data) {
     store.regs[offset / 4] = data & bank_mask(offset);
   } else if (offset == OK_RX_BANK_REPEAT_RECIP || offset == OK_RX_BANK_LTS_USED_RECIP) {
     return;
+  } else if (offset == OK_RX_BANK_SYNC_QUALITY) {
+    store.regs[offset / 4] = data & bank_mask(offset);
   } else if (offset >= OK_RX_BANK_LTS_REF && offset < OK_RX_BANK_LTS_REF + 16) {
     store.lts_ref[(offset - OK_RX_BANK_LTS_REF) / 4] = data;
   } else if (offset >= OK_RX_BANK_SYNC_CHIPS && offset < OK_RX_BANK_SYNC_CHIPS + 32) {
@@ -244,7 +253,7 @@ uint32_t State::read(uint32_t addr) {
   int bank = addr >= OK_RX_BANK1_BASE ? 1 : 0;
   uint32_t offset = addr - OK_RX_BANK_BASE(bank);
   const BankStore &store = regs.bank[bank];
-  if (offset <= OK_RX_BANK_LTS_USED_RECIP) return store.regs[offset / 4];
+  if (offset <= OK_RX_BANK_SYNC_QUALITY) return store.regs[offset / 4];
   if (offset >= OK_RX_BANK_LTS_REF && offset < OK_RX_BANK_LTS_REF + 16) return store.lts_ref[(offset - 0x80) / 4];
   if (offset >= OK_RX_BANK_SYNC_CHIPS && offset < OK_RX_BANK_SYNC_CHIPS + 32) {
     return store.sync_chips[(offset - 0xA0) / 4];

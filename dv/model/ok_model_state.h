@@ -99,6 +99,15 @@ struct BurstPlan {
   bool fine_done = false;
   int32_t fine = 0;
   int next_job = 0;
+
+  // nco anchor in force for the data jobs
+  uint32_t anchor = 0;
+  uint32_t anchor_phase = 0;
+  uint32_t anchor_freq = 0;
+  int32_t slips = 0;
+  std::vector<LoopUpdate> updates;
+  int applied = 1;
+  LoopState loops;
 };
 
 struct State {

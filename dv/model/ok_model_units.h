@@ -32,6 +32,7 @@ uint16_t fp16_add(uint16_t a, uint16_t b);
 uint16_t fp16_mul(uint16_t a, uint16_t b);
 uint16_t fp16_from_fixed(int64_t value, int exponent);
 uint16_t fp16_saturate(uint16_t a);
+int64_t fp16_to_fixed(uint16_t a, int frac, int width);
 
 // vectoring cordic
 struct Polar {
@@ -69,6 +70,8 @@ struct Mode {
   int first_path_span = 0;
   int smooth_coef[4] = {0, 0, 0, 0};
   int avg_weight = 0;
+  uint32_t sync_quality = 0;
+  int loop_gain[4] = {0, 0, 0, 0};
   uint32_t llr_scale = 0;
   uint32_t repeat_recip = 0;
   uint32_t lts_used_recip = 0;
@@ -76,6 +79,9 @@ struct Mode {
   std::vector<uint8_t> lts_values = std::vector<uint8_t>(2048, 0);
   std::vector<uint16_t> data_list = std::vector<uint16_t>(2048, 0);
   std::vector<uint16_t> pilot_list = std::vector<uint16_t>(256, 0);
+  std::vector<uint16_t> sync_matrix = std::vector<uint16_t>(1024, 0);
+  uint32_t sync_chips[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  bool sync_on() const { return sync_len != 0 && sync_period != 0; }
   int n() const { return 1 << log2n; }
 };
 
@@ -108,6 +114,17 @@ struct ChannelEstimator {
   uint16_t snr = 0;
   void copy1(const std::vector<Cint> bins[2], const Mode &mode);
   void copy2(const std::vector<Cint> bins[2], uint32_t copy_phase, const Mode &mode);
+
+  // sync words of the current burst
+  bool word_seen = false;
+  uint8_t word_burst = 0;
+  int word_count = 0;
+  int refresh_period = 1;
+  int average_shift = 0;
+  int64_t average[2][32][2] = {};
+  int64_t sent[2][32][2] = {};
+  bool sync_word(const Cint taps[2][32], uint8_t burst_id, const Mode &mode, Cint change[2][32]);
+  void refresh(const std::vector<Cint> bins[2]);
 };
 Cint phasor(int index);
 
@@ -121,6 +138,13 @@ struct Pilot {
   Cint value;
 };
 Correction track_pilots(const std::vector<Pilot> &pilots);
+struct LoopUpdate {
+  uint32_t step = 0;
+  int slip = 0;
+};
+struct LoopState {
+  LoopUpdate update(const Correction &correction, bool has_pilots, const Mode &mode);
+};
 
 // equalizer
 struct Equalizer {
