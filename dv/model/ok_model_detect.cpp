@@ -101,7 +101,7 @@ void State::detect(uint32_t n) {
       burst.detect_index = n;
       burst.terms.push_back(total);
       regs.bank[burst.bank].open++;
-      regs.detect_count++;
+      bump(regs.detect_count);
     }
   } else if (det.state == kPlateau) {
     det.age = std::min(det.age + 1, 65535);

@@ -9,7 +9,17 @@ bool arrived(uint32_t newest, uint32_t index) { return static_cast<int32_t>(newe
 
 enum Job { kCopy1 = -2, kCopy2 = -1 };
 
-bool loops_on(const Mode &mode) { return mode.freq_loop_en || mode.time_loop_en; }
+uint32_t data_window(const BurstPlan &plan, int job);
+
+int mode_symbols(const BurstPlan &plan) { return plan.mode.nsym; }
+
+// a sync word follows data symbol m, never the last one
+bool word_after(const Mode &mode, int m) { return mode.sync_on() && (m + 1) % mode.sync_period == 0 && m < mode.nsym - 1; }
+
+uint32_t sync_start(const BurstPlan &plan, int m) {
+  const Mode &mode = plan.mode;
+  return data_window(plan, m) + static_cast<uint32_t>(mode.backoff) + static_cast<uint32_t>(mode.n()) - 16;
+}
 
 uint32_t data_window(const BurstPlan &plan, int job) {
   const Mode &mode = plan.mode;
@@ -24,30 +34,35 @@ uint32_t phase_at(const BurstPlan &plan, uint32_t index) {
   return plan.anchor_phase + plan.anchor_freq * (index - plan.anchor);
 }
 
-// fine anchor at data symbol 0, continuous with the coarse anchor at the first path
+// fine anchor, continuous with the coarse anchor at the first path
 void start_data(BurstPlan &plan) {
   uint32_t first = plan.first_path;
-  uint32_t window = data_window(plan, 0);
-  uint32_t combined = static_cast<uint32_t>(plan.coarse) + static_cast<uint32_t>(plan.fine);
-  plan.anchor_phase = static_cast<uint32_t>(plan.coarse) * (first - plan.c0) + combined * (window - first);
-  plan.anchor = window;
-  plan.anchor_freq = combined;
+  plan.anchor_phase = static_cast<uint32_t>(plan.coarse) * (first - plan.c0);
+  plan.anchor = first;
+  plan.anchor_freq = static_cast<uint32_t>(plan.coarse) + static_cast<uint32_t>(plan.fine);
   plan.slips = 0;
   plan.updates.clear();
   plan.applied = 1;
+  plan.shifts.assign(mode_symbols(plan) + 2, 0);
+  plan.sync_pending = false;
+  plan.refresh_pending = false;
   plan.loops = LoopState();
 }
 
-// loop update of symbol job - 2, in force from the moved window of job
-void apply_update(BurstPlan &plan, int job) {
+// loop update of symbol job - 2 and the shift of a word after it, in force from the moved window of job,
+// returning the slip applied
+int apply_update(BurstPlan &plan, int job) {
   const Mode &mode = plan.mode;
   const LoopUpdate &update = plan.updates[job - 2];
-  if (mode.time_loop_en) plan.slips += update.slip;
+  int slip = mode.time_loop_en ? update.slip : 0;
+  plan.slips += slip;
+  plan.slips += plan.shifts[job];
   uint32_t window = data_window(plan, job);
   plan.anchor_phase = phase_at(plan, window);
   plan.anchor = window;
   if (mode.freq_loop_en) plan.anchor_freq += update.step;
   plan.applied = job;
+  return slip;
 }
 
 }  // namespace
@@ -85,6 +100,12 @@ void State::advance_plan(uint32_t n) {
     }
     plan.first_path = result.first_path;
     regs.first_path = result.first_path;
+    regs.peak_index = result.peak_index;
+    regs.peak_magnitude = static_cast<uint32_t>(result.peak_magnitude);
+    regs.burst_late = 0;
+    regs.burst_early = 0;
+    regs.burst_found = 0;
+    regs.burst_missed = 0;
     plan.phase = BurstPlan::kRunning;
     plan.next_job = kCopy1;
   }
@@ -116,18 +137,38 @@ void State::advance_plan(uint32_t n) {
     uint32_t window;
     if (job == kCopy1) {
       window = s1 - backoff;
+      if (!plan.fine_done) break;
     } else if (job == kCopy2) {
       window = s1 + size - backoff;
-      if (!plan.fine_done) break;
     } else {
-      if (job == 0) start_data(plan);
-      if (job >= 2 && loops_on(mode) && plan.applied < job) apply_update(plan, job);
+      if (plan.refresh_pending && plan.refresh_before == job) run_refresh();
+      if (plan.sync_pending) {
+        uint32_t start = sync_start(plan, plan.sync_symbol);
+        if (!arrived(n, start + static_cast<uint32_t>(mode.sync_len) + 62)) break;
+        run_sync(start);
+        plan.sync_pending = false;
+      }
+      if (job >= 2 && plan.applied < job) {
+        int slip = apply_update(plan, job);
+        if (slip > 0) {
+          bump(regs.slip_late_count);
+          bump(regs.burst_late, 0xFFFF);
+        } else if (slip < 0) {
+          bump(regs.slip_early_count);
+          bump(regs.burst_early, 0xFFFF);
+        }
+      }
       window = data_window(plan, job);
     }
     if (!arrived(n, window + size - 1)) break;
     run_job(job, window);
+    if (job >= 0 && word_after(mode, job)) {
+      plan.sync_pending = true;
+      plan.sync_symbol = job;
+    }
     plan.next_job++;
   }
+  if (plan.next_job >= mode.nsym && plan.refresh_pending) run_refresh();
 
   // plan end
   if (plan.next_job >= mode.nsym) {
@@ -144,12 +185,67 @@ void State::advance_plan(uint32_t n) {
   }
 }
 
+void State::run_sync(uint32_t start) {
+  BurstPlan &plan = burst;
+  const Mode &mode = plan.mode;
+  uint32_t count = static_cast<uint32_t>(mode.sync_len) + 63;
+  std::vector<Cint> samples[2];
+  for (int a = 0; a < 2; a++) {
+    samples[a].assign(count, Cint{});
+    if (a == 1 && !mode.two_ant) continue;
+    uint32_t phase = phase_at(plan, start);
+    for (uint32_t i = 0; i < count; i++) {
+      samples[a][i] = derotate(frontend.at(a, start + i), phase);
+      phase += plan.anchor_freq;
+    }
+  }
+  SyncResult result = sync_search(samples, mode);
+  regs.sync_last = (static_cast<uint32_t>(result.shift) & 0xFF) | (uint32_t(result.found) << 8);
+  if (result.found) {
+    bump(regs.sync_found_count);
+    bump(regs.burst_found, 0xFFFF);
+  } else {
+    bump(regs.sync_missed_count);
+    bump(regs.burst_missed, 0xFFFF);
+    regs.irq_status |= kIrqSyncMissed;
+  }
+  if (!result.found) return;
+
+  int m = plan.sync_symbol;
+  plan.shifts[m + 2] = result.shift;
+  if (plan.refresh_pending) unsupported("two refreshes waiting");
+  if (chest.sync_word(result.taps, plan.id, mode, plan.change)) {
+    plan.refresh_pending = true;
+    plan.refresh_before = m + 2;
+  }
+}
+
+// refresh job, the cir change at its circular positions through the fft
+void State::run_refresh() {
+  BurstPlan &plan = burst;
+  const Mode &mode = plan.mode;
+  int size = mode.n();
+  std::vector<Cint> bins[2];
+  for (int a = 0; a < 2; a++) {
+    if (a == 1 && !mode.two_ant) {
+      bins[1].assign(size, Cint{});
+      continue;
+    }
+    std::vector<Cint> samples(size);
+    for (int t = 0; t < 32; t++) samples[(mode.backoff + t) % size] = plan.change[a][t];
+    bins[a] = fft_transform(samples, mode.log2n);
+  }
+  chest.refresh(bins);
+  plan.refresh_pending = false;
+}
+
 void State::run_job(int job, uint32_t window) {
   BurstPlan &plan = burst;
   const Mode &mode = plan.mode;
   uint32_t size = static_cast<uint32_t>(mode.n());
 
-  // nco phase function in force at the window
+  // the copies are derotated by the coarse word alone
+  if (job == kCopy1) start_data(plan);
   uint32_t freq = static_cast<uint32_t>(plan.coarse);
   uint32_t start_phase = freq * (window - plan.c0);
   if (job >= 0) {
@@ -210,7 +306,8 @@ void State::run_job(int job, uint32_t window) {
     pilots.push_back({frequency(bin), x});
   }
   Correction correction = track_pilots(pilots);
-  plan.updates.push_back(plan.loops.update(correction, !pilots.empty(), mode));
+  plan.updates.push_back(plan.loops.update(correction, mode));
+  regs.loop_freq = static_cast<uint32_t>(plan.loops.freq);
 
   // data subcarriers
   std::vector<std::complex<double>> equalized;

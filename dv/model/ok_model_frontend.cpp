@@ -35,7 +35,7 @@ void State::front_end(uint32_t n, const int raw[4]) {
   for (int part = 0; part < (two_ant ? 4 : 2); part++) {
     if (raw[part] >= level || raw[part] <= -level) clipped = true;
   }
-  if (clipped) regs.clip_events++;
+  if (clipped) bump(regs.clip_events);
 
   // dc removal
   int64_t out[4];

@@ -113,6 +113,13 @@ void State::write(uint32_t addr, uint32_t data) {
       case OK_RX_CTRL: {
         bool was = regs.ctrl & 1;
         regs.ctrl = data & OK_RX_CTRL_SOFT_RESET_MASK;
+        if (data & kCounterClear) {
+          for (uint32_t *counter : {&regs.detect_count, &regs.reject_count, &regs.done_count, &regs.abort_count,
+                                    &regs.clip_events, &regs.overrun_count, &regs.slip_late_count,
+                                    &regs.slip_early_count, &regs.sync_found_count, &regs.sync_missed_count}) {
+            *counter = 0;
+          }
+        }
         if (regs.ctrl & 1) soft_reset();
         if (was && !(regs.ctrl & 1)) try_activate();
         break;
@@ -124,7 +131,7 @@ void State::write(uint32_t addr, uint32_t data) {
         regs.irq_status &= ~data;
         break;
       case OK_RX_IRQ_ENABLE:
-        regs.irq_enable = data & OK_RX_IRQ_ALL;
+        regs.irq_enable = data & kIrqAll;
         break;
       case OK_RX_DC_CFG:
         regs.dc_cfg = data & 0xF1;
@@ -244,6 +251,30 @@ uint32_t State::read(uint32_t addr) {
         return regs.power[0];
       case OK_RX_POWER1:
         return regs.power[1];
+      case kIrqMasked:
+        return regs.irq_status & regs.irq_enable;
+      case kOverrunCount:
+        return regs.overrun_count;
+      case kPeakIndex:
+        return regs.peak_index;
+      case kPeakMagnitude:
+        return regs.peak_magnitude;
+      case kLoopFreq:
+        return regs.loop_freq;
+      case kBurstSlips:
+        return regs.burst_late | (regs.burst_early << 16);
+      case kBurstSync:
+        return regs.burst_found | (regs.burst_missed << 16);
+      case kSyncLast:
+        return regs.sync_last;
+      case kSlipLateCount:
+        return regs.slip_late_count;
+      case kSlipEarlyCount:
+        return regs.slip_early_count;
+      case kSyncFoundCount:
+        return regs.sync_found_count;
+      case kSyncMissedCount:
+        return regs.sync_missed_count;
       default:
         return 0;
     }
@@ -329,14 +360,14 @@ void State::close_burst(int bank, uint8_t id, int kind, int symbols) {
   if (store.open > 0) store.open--;
   if (store.state == kDraining && store.open == 0) store.state = kFree;
   if (kind == kEndDone) {
-    regs.done_count++;
+    bump(regs.done_count);
     regs.irq_status |= OK_RX_IRQ_BURST_DONE;
   } else if (kind == kEndAbort) {
-    regs.abort_count++;
+    bump(regs.abort_count);
     regs.irq_status |= OK_RX_IRQ_BURST_ABORTED;
     regs.abort_info = id | (uint32_t(symbols & 0xFFFF) << 16);
   } else {
-    regs.reject_count++;
+    bump(regs.reject_count);
     regs.irq_status |= OK_RX_IRQ_BURST_REJECTED;
   }
   regs.last_burst = id | (uint32_t(kind) << 8) | (uint32_t(bank) << 10) | (uint32_t(symbols & 0xFFFF) << 16);
@@ -351,6 +382,7 @@ void State::soft_reset() {
   detector = Detector();
   burst_open = false;
   burst = BurstPlan();
+  chest.word_seen = false;
   beats.clear();
   symbols.clear();
   try_activate();

@@ -11,6 +11,30 @@ namespace okm {
 enum BankCode { kFree = 0, kStaged = 1, kCommitted = 2, kActive = 3, kDraining = 4 };
 enum EndKind { kEndDone = 0, kEndAbort = 1, kEndReject = 2 };
 
+// status registers and interrupt bits of the register periphery
+enum StatusRegister : uint32_t {
+  kIrqMasked = 0x030,
+  kOverrunCount = 0x058,
+  kPeakIndex = 0x088,
+  kPeakMagnitude = 0x08C,
+  kLoopFreq = 0x090,
+  kBurstSlips = 0x094,
+  kBurstSync = 0x098,
+  kSyncLast = 0x09C,
+  kSlipLateCount = 0x0A0,
+  kSlipEarlyCount = 0x0A4,
+  kSyncFoundCount = 0x0A8,
+  kSyncMissedCount = 0x0AC,
+};
+constexpr uint32_t kCounterClear = 0x2;
+constexpr uint32_t kIrqSyncMissed = 0x40;
+constexpr uint32_t kIrqOverrun = 0x80;
+constexpr uint32_t kIrqAll = 0xFF;
+
+inline void bump(uint32_t &counter, uint32_t limit = 0xFFFFFFFFu) {
+  if (counter < limit) counter++;
+}
+
 struct BankStore {
   std::array<uint32_t, 0x54 / 4 + 1> regs{};
   std::array<uint32_t, 4> lts_ref{};
@@ -47,6 +71,19 @@ struct Registers {
   uint32_t last_burst = 0;
   uint32_t abort_info = 0;
   uint32_t power[2] = {0, 0};
+  uint32_t peak_index = 0;
+  uint32_t peak_magnitude = 0;
+  uint32_t loop_freq = 0;
+  uint32_t burst_late = 0;
+  uint32_t burst_early = 0;
+  uint32_t burst_found = 0;
+  uint32_t burst_missed = 0;
+  uint32_t sync_last = 0;
+  uint32_t slip_late_count = 0;
+  uint32_t slip_early_count = 0;
+  uint32_t sync_found_count = 0;
+  uint32_t sync_missed_count = 0;
+  uint32_t overrun_count = 0;
   BankStore bank[2];
   bool active_valid = false;
   int active_bank = 0;
@@ -107,6 +144,14 @@ struct BurstPlan {
   int32_t slips = 0;
   std::vector<LoopUpdate> updates;
   int applied = 1;
+
+  // sync words: shifts by the window they apply to, and the refresh waiting for its data job
+  std::vector<int> shifts;
+  bool sync_pending = false;
+  int sync_symbol = 0;
+  bool refresh_pending = false;
+  int refresh_before = 0;
+  Cint change[2][32];
   LoopState loops;
 };
 
@@ -137,6 +182,8 @@ struct State {
   void advance_plan(uint32_t n);
   void rearm();
   void run_job(int job, uint32_t window);
+  void run_sync(uint32_t start);
+  void run_refresh();
 };
 
 }  // namespace okm

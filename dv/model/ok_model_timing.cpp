@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "ok_model_units.h"
 
 namespace okm {
@@ -59,6 +61,65 @@ SearchResult lts_search(const std::vector<Cint> samples[2], uint32_t c0, const M
     }
   }
   result.first_path = c0 + static_cast<uint32_t>(first);
+  return result;
+}
+
+SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode) {
+  int length = mode.sync_len;
+  if (static_cast<int>(samples[0].size()) != length + 63) unsupported("sync job length");
+
+  // lag bank
+  Cint z[2][64];
+  uint64_t magnitude[64];
+  uint64_t sum = 0;
+  uint64_t peak = 0;
+  int peak_lag = 0;
+  for (int l = 0; l < 64; l++) {
+    uint64_t m = 0;
+    for (int a = 0; a < 2; a++) {
+      Cint acc;
+      if (a == 0 || mode.two_ant) {
+        for (int k = 0; k < length; k++) {
+          bool negative = (mode.sync_chips[k / 32] >> (k % 32)) & 1;
+          const Cint &x = samples[a][l + k];
+          acc.re += negative ? -x.re : x.re;
+          acc.im += negative ? -x.im : x.im;
+        }
+      }
+      z[a][l] = acc;
+      int64_t qre = acc.re >> 8;
+      int64_t qim = acc.im >> 8;
+      m += static_cast<uint64_t>(qre * qre + qim * qim);
+    }
+    magnitude[l] = m;
+    sum += m;
+    if (m > peak) {
+      peak = m;
+      peak_lag = l;
+    }
+  }
+
+  SyncResult result;
+  uint64_t mean = sum >> 6;
+  uint64_t quality = mode.sync_quality & 0xFFFF;
+  result.found = peak != 0 && 256 * peak >= quality * mean;
+  result.peak_lag = peak_lag;
+  result.peak_magnitude = peak;
+  if (!result.found) return result;
+
+  // first path and the taps from it on
+  int first = peak_lag;
+  for (int l = std::max(0, peak_lag - mode.first_path_span); l <= peak_lag; l++) {
+    if (256 * magnitude[l] >= static_cast<uint64_t>(mode.first_path_ratio) * peak) {
+      first = l;
+      break;
+    }
+  }
+  result.first = first;
+  result.shift = first - 16;
+  for (int a = 0; a < 2; a++) {
+    for (int t = 0; t < 32; t++) result.taps[a][t] = first + t <= 63 ? z[a][first + t] : Cint{};
+  }
   return result;
 }
 

@@ -99,6 +99,15 @@ struct SearchResult {
   uint64_t peak_magnitude = 0;
 };
 SearchResult lts_search(const std::vector<Cint> samples[2], uint32_t c0, const Mode &mode);
+struct SyncResult {
+  bool found = false;
+  int shift = 0;
+  int first = 0;
+  int peak_lag = 0;
+  uint64_t peak_magnitude = 0;
+  Cint taps[2][32];
+};
+SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode);
 
 // coarse frequency
 int32_t coarse_frequency(const std::vector<Cint> &terms, uint32_t repeat_recip);
@@ -132,6 +141,7 @@ Cint phasor(int index);
 struct Correction {
   int32_t cpe = 0;
   int32_t slope = 0;
+  bool reliable = false;
 };
 struct Pilot {
   int freq;
@@ -143,7 +153,16 @@ struct LoopUpdate {
   int slip = 0;
 };
 struct LoopState {
-  LoopUpdate update(const Correction &correction, bool has_pilots, const Mode &mode);
+  bool started = false;
+  int64_t ref = 0;
+  int64_t phase = 0;
+  int64_t integral = 0;
+  int64_t freq = 0;
+  int64_t delay = 0;
+  int64_t rate = 0;
+  int64_t issued = 0;
+  int last_slip = 0;
+  LoopUpdate update(const Correction &correction, const Mode &mode);
 };
 
 // equalizer

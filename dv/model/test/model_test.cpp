@@ -41,7 +41,64 @@ struct Setup {
   bool smooth = false;
   cd gain[2] = {cd(0.9, 0.35), cd(-0.4, 0.7)};
   uint64_t seed = 1;
+
+  // sync words
+  int sync_len = 0;
+  int sync_period = 0;
+  int refresh = 1;
+  int weight = 0;
+  uint32_t sync_quality = 0x0200;
+
+  // second path whose gain moves linearly over the burst, and sampling clock offset
+  int echo_delay = 0;
+  cd echo_start = 0.0;
+  cd echo_end = 0.0;
+  double sco_ppm = 0.0;
+
+  // a word whose first chip comes jump samples off its place, a word that cannot be found
+  int jump_word = -1;
+  int jump = 0;
+  int unchecked_symbol = -1;
+  bool foreign_word = false;
+
+  // frequency step of the carrier from a data symbol on, in subcarrier spacings
+  double step = 0.0;
+  int step_symbol = 0;
+
+  // pilot loops
+  bool freq_loop = false;
+  bool time_loop = false;
+  uint32_t loop_gain = 0;
+
+  double bound = 0.25;
 };
+
+// one stretch of the burst, periodic (bins over period samples from origin) or sampled
+struct Segment {
+  int start = 0;
+  int length = 0;
+  int origin = 0;
+  std::vector<cd> bins;
+  std::vector<cd> samples;
+};
+
+cd evaluate(const std::vector<Segment> &segments, double scale, double time) {
+  const double pi = std::acos(-1.0);
+  long nearest = std::lround(time);
+  for (const Segment &segment : segments) {
+    if (nearest < segment.start || nearest >= segment.start + segment.length) continue;
+    if (segment.bins.empty()) return segment.samples[nearest - segment.start];
+    size_t period = segment.bins.size();
+    cd sum = 0.0;
+    double offset = time - segment.origin;
+    for (size_t k = 0; k < period; k++) {
+      double freq = k < period / 2 ? double(k) : double(k) - double(period);
+      if (segment.bins[k] != 0.0) sum += segment.bins[k] * std::polar(1.0, 2.0 * pi * freq * offset / double(period));
+    }
+    return sum * scale;
+  }
+  return 0.0;
+}
 
 int bits_of(int constellation) { return constellation == 0 ? 1 : 2 * constellation; }
 
@@ -72,6 +129,56 @@ std::vector<cd> inverse_dft(const std::vector<cd> &bins) {
   return out;
 }
 
+uint16_t to_binary16(double value) {
+  if (value == 0.0) return 0;
+  uint16_t sign = value < 0 ? 0x8000 : 0;
+  double magnitude = std::fabs(value);
+  int exponent;
+  std::frexp(magnitude, &exponent);
+  int biased = exponent - 1 + 15;
+  if (biased < 1) return sign | static_cast<uint16_t>(std::lround(std::ldexp(magnitude, 24)));
+  long fraction = std::lround(std::ldexp(magnitude, 11 - exponent)) - 1024;
+  if (fraction == 1024) {
+    fraction = 0;
+    biased++;
+  }
+  return sign | static_cast<uint16_t>((biased << 10) | fraction);
+}
+
+// units / amplitude times the inverse of the aperiodic autocorrelation over 32 lags
+std::vector<uint16_t> sync_matrix(const std::vector<int> &chips, double amplitude, double units) {
+  int length = static_cast<int>(chips.size());
+  double a[32][64] = {};
+  for (int t = 0; t < 32; t++) {
+    for (int l = 0; l < 32; l++) {
+      for (int k = 0; k < length; k++) {
+        int j = k + t - l;
+        if (j >= 0 && j < length) a[t][l] += chips[k] * chips[j];
+      }
+    }
+    a[t][32 + t] = 1.0;
+  }
+  for (int c = 0; c < 32; c++) {
+    int pivot = c;
+    for (int r = c + 1; r < 32; r++) {
+      if (std::fabs(a[r][c]) > std::fabs(a[pivot][c])) pivot = r;
+    }
+    for (int j = 0; j < 64; j++) std::swap(a[c][j], a[pivot][j]);
+    double d = a[c][c];
+    for (int j = 0; j < 64; j++) a[c][j] /= d;
+    for (int r = 0; r < 32; r++) {
+      if (r == c) continue;
+      double f = a[r][c];
+      for (int j = 0; j < 64; j++) a[r][j] -= f * a[c][j];
+    }
+  }
+  std::vector<uint16_t> matrix(1024);
+  for (int r = 0; r < 32; r++) {
+    for (int c = 0; c < 32; c++) matrix[32 * r + c] = to_binary16(a[r][32 + c] * units / amplitude);
+  }
+  return matrix;
+}
+
 struct Result {
   long beats = 0;
   long bit_errors = 0;
@@ -79,6 +186,17 @@ struct Result {
   long format_errors = 0;
   long symbols = 0;
   double worst_error = 0.0;
+  int words = 0;
+  uint32_t burst_sync = 0;
+  uint32_t sync_last = 0;
+  uint32_t found_count = 0;
+  uint32_t missed_count = 0;
+  uint32_t burst_slips = 0;
+  uint32_t late_count = 0;
+  uint32_t early_count = 0;
+  int32_t loop_freq = 0;
+  uint32_t irq = 0;
+  long tail_errors = 0;
 };
 
 Result run_burst(const Setup &setup) {
@@ -109,22 +227,31 @@ Result run_burst(const Setup &setup) {
 
   // burst in the time domain, unit data power per subcarrier
   double scale = 280.0 / std::sqrt(2.0 * used);
-  std::vector<cd> tx;
+  std::vector<Segment> segments;
+  int length = 0;
+  auto periodic = [&](const std::vector<cd> &bins, int guard, int body, double amplitude) {
+    Segment segment;
+    segment.start = length;
+    segment.length = guard + body;
+    segment.origin = length + guard;
+    for (const cd &v : bins) segment.bins.push_back(v * amplitude / scale);
+    segments.push_back(segment);
+    length += guard + body;
+  };
   std::vector<cd> short_bins(setup.repeat, 0.0);
   for (int k = 1; k < setup.repeat; k += 2) short_bins[k] = cd(random.sign(), random.sign());
-  std::vector<cd> short_time = inverse_dft(short_bins);
-  double short_scale = 280.0 / std::sqrt(double(setup.repeat));
-  for (int r = 0; r < 10; r++) {
-    for (const cd &v : short_time) tx.push_back(v * short_scale);
-  }
+  periodic(short_bins, 0, 10 * setup.repeat, 280.0 / std::sqrt(double(setup.repeat)));
+  periodic(lts, setup.guard, 2 * n, scale);
   std::vector<cd> lts_time = inverse_dft(lts);
-  for (int i = n - setup.guard; i < n; i++) tx.push_back(lts_time[i] * scale);
-  for (int copy = 0; copy < 2; copy++) {
-    for (int i = 0; i < n; i++) tx.push_back(lts_time[i] * scale);
-  }
+
   std::vector<std::vector<std::vector<int>>> labels(setup.nsym);
   std::vector<std::vector<cd>> points(setup.nsym);
+  std::vector<int> chips(setup.sync_len);
+  for (int &c : chips) c = random.sign();
+  double chip_amplitude = 600.0;
   int bits = bits_of(setup.constellation);
+  int words = 0;
+  std::vector<int> symbol_start;
   for (int m = 0; m < setup.nsym; m++) {
     std::vector<cd> bins(n, 0.0);
     for (size_t p = 0; p < pilots.size(); p++) bins[bin_of(pilots[p])] = pilot_negative[p] ? -1.0 : 1.0;
@@ -136,9 +263,40 @@ Result run_burst(const Setup &setup) {
       points[m].push_back(point);
       bins[bin_of(k)] = point;
     }
-    std::vector<cd> time = inverse_dft(bins);
-    for (int i = n - setup.guard; i < n; i++) tx.push_back(time[i] * scale);
-    for (int i = 0; i < n; i++) tx.push_back(time[i] * scale);
+    symbol_start.push_back(length);
+    periodic(bins, setup.guard, n, scale);
+    if (setup.sync_len != 0 && setup.sync_period != 0 && (m + 1) % setup.sync_period == 0 && m < setup.nsym - 1) {
+      if (words == setup.jump_word && setup.jump < 0) {
+        segments.back().length += setup.jump;
+        length += setup.jump;
+      } else if (words == setup.jump_word) {
+        Segment gap;
+        gap.start = length;
+        gap.length = setup.jump;
+        gap.samples.assign(setup.jump, 0.0);
+        segments.push_back(gap);
+        length += setup.jump;
+      }
+      Segment word;
+      word.start = length;
+      word.length = setup.sync_len;
+      for (int c : chips) word.samples.push_back(cd(c * chip_amplitude, 0.0));
+      segments.push_back(word);
+      length += setup.sync_len;
+      words++;
+    }
+  }
+  std::vector<cd> tx;
+  for (const Segment &segment : segments) {
+    if (segment.bins.empty()) {
+      tx.insert(tx.end(), segment.samples.begin(), segment.samples.end());
+      continue;
+    }
+    std::vector<cd> period = inverse_dft(segment.bins);
+    int size = static_cast<int>(period.size());
+    for (int t = segment.start; t < segment.start + segment.length; t++) {
+      tx.push_back(period[((t - segment.origin) % size + size) % size] * scale);
+    }
   }
 
   // register set
@@ -147,7 +305,24 @@ Result run_burst(const Setup &setup) {
   auto put = [&](uint32_t offset, uint32_t value) { model.apb_write(base + offset, value); };
   put(OK_RX_BANK_MODE, setup.log2n | (setup.two_ant ? OK_RX_BANK_MODE_TWO_ANT_MASK : 0) |
                            (uint32_t(setup.constellation) << OK_RX_BANK_MODE_CONSTELLATION_SHIFT) |
-                           (setup.smooth ? OK_RX_BANK_MODE_SMOOTH_EN_MASK : 0));
+                           (setup.smooth ? OK_RX_BANK_MODE_SMOOTH_EN_MASK : 0) |
+                           (setup.freq_loop ? OK_RX_BANK_MODE_FREQ_LOOP_EN_MASK : 0) |
+                           (setup.time_loop ? OK_RX_BANK_MODE_TIME_LOOP_EN_MASK : 0));
+  put(OK_RX_BANK_LOOP_GAIN, setup.loop_gain);
+  put(OK_RX_BANK_SYNC, setup.sync_len | (uint32_t(setup.sync_period) << OK_RX_BANK_SYNC_K_SHIFT) |
+                           (uint32_t(setup.refresh) << OK_RX_BANK_SYNC_R_SHIFT));
+  put(OK_RX_BANK_AVG_WEIGHT, setup.weight);
+  put(OK_RX_BANK_SYNC_QUALITY, setup.sync_quality);
+  if (setup.sync_len != 0) {
+    uint32_t words[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+    for (int k = 0; k < setup.sync_len; k++) words[k / 32] |= uint32_t(chips[k] < 0) << (k % 32);
+    if (setup.foreign_word) {
+      for (int w = 0; w < 8; w++) words[w] = static_cast<uint32_t>(random.next()) & (w == 7 ? 0x7FFFFFFFu : ~0u);
+    }
+    for (int w = 0; w < 8; w++) put(OK_RX_BANK_SYNC_CHIPS + 4 * w, words[w]);
+    std::vector<uint16_t> matrix = sync_matrix(chips, chip_amplitude, scale * n);
+    for (int i = 0; i < 1024; i++) put(OK_RX_BANK_SYNC_MATRIX + 4 * i, matrix[i]);
+  }
   put(OK_RX_BANK_SMOOTH_COEF, 64 | (48u << 8) | (32u << 16) | (16u << 24));
   put(OK_RX_BANK_GUARD, setup.guard);
   put(OK_RX_BANK_REPEAT, setup.repeat);
@@ -184,16 +359,27 @@ Result run_burst(const Setup &setup) {
     return result;
   }
 
-  // one-tap channel and frequency offset, quantized at the adc
+  // channel, frequency and sampling clock offset, quantized at the adc
   int lead = 300;
-  int total = lead + static_cast<int>(tx.size()) + 400;
+  int total = lead + length + 400;
+  int step_start = lead + symbol_start[setup.step_symbol];
+  double stretch = 1.0 + setup.sco_ppm * 1e-6;
   for (int t = 0; t < total; t++) {
     int raw[4] = {0, 0, 0, 0};
-    int index = t - lead;
-    if (index >= 0 && index < static_cast<int>(tx.size())) {
-      cd rotation = std::polar(1.0, 2.0 * kPi * setup.offset * t / n);
+    double time = (t - lead) * stretch;
+    if (time > -1.0 && time < length + setup.echo_delay) {
+      double cycles = setup.offset * t / n;
+      if (t > step_start) cycles += setup.step * (t - step_start) / n;
+      cd rotation = std::polar(1.0, 2.0 * kPi * cycles);
+      cd direct = setup.sco_ppm == 0.0 ? (t - lead < length ? tx[t - lead] : 0.0) : evaluate(segments, scale, time);
+      cd echo = 0.0;
+      if (setup.echo_delay != 0) {
+        double progress = std::min(1.0, std::max(0.0, time / length));
+        echo = (setup.echo_start + (setup.echo_end - setup.echo_start) * progress) *
+               evaluate(segments, scale, time - setup.echo_delay);
+      }
       for (int a = 0; a < 2; a++) {
-        cd v = tx[index] * setup.gain[a] * rotation;
+        cd v = (direct + echo) * setup.gain[a] * rotation;
         raw[2 * a] = static_cast<int>(std::lround(v.real()));
         raw[2 * a + 1] = static_cast<int>(std::lround(v.imag()));
       }
@@ -224,6 +410,7 @@ Result run_burst(const Setup &setup) {
           if (llr != 0) result.format_errors++;
           continue;
         }
+        if (m == setup.unchecked_symbol) continue;
         if (llr == 0) result.zero_llrs++;
         if ((llr > 0) != (labels[m][i][b] == 1)) result.bit_errors++;
       }
@@ -235,7 +422,7 @@ Result run_burst(const Setup &setup) {
       return result;
     }
     result.symbols++;
-    for (size_t i = 0; i < data.size(); i++) {
+    for (size_t i = 0; i < data.size() && m != setup.unchecked_symbol; i++) {
       result.worst_error = std::max(result.worst_error, std::abs(equalized[i] - points[m][i]));
     }
   }
@@ -249,6 +436,18 @@ Result run_burst(const Setup &setup) {
                 model.apb_read(OK_RX_DONE_COUNT));
     result.format_errors++;
   }
+
+  // status of the burst
+  result.words = words;
+  result.burst_sync = model.apb_read(0x098);
+  result.sync_last = model.apb_read(0x09C);
+  result.found_count = model.apb_read(0x0A8);
+  result.missed_count = model.apb_read(0x0AC);
+  result.burst_slips = model.apb_read(0x094);
+  result.late_count = model.apb_read(0x0A0);
+  result.early_count = model.apb_read(0x0A4);
+  result.loop_freq = static_cast<int32_t>(model.apb_read(0x090));
+  result.irq = model.apb_read(OK_RX_IRQ_STATUS);
   return result;
 }
 
@@ -258,12 +457,29 @@ bool check(const Setup &setup, const char *name) {
   // inter-carrier interference in the estimate, so the equalized bound is loose
   long expected = static_cast<long>(setup.nsym) * (2 * (26 << setup.log2n) / 64 - 4);
   bool ok = result.bit_errors == 0 && result.zero_llrs == 0 && result.format_errors == 0 && result.beats == expected &&
-            result.symbols == setup.nsym && result.worst_error < 0.25;
+            result.symbols == setup.nsym && result.worst_error < setup.bound;
   std::printf("%s %s N=%d antennas=%d constellation=%d backoff=%d smoothing=%d offset=%.2f: %ld beats, %ld bit errors, %ld zero "
               "llrs, %ld format errors, worst equalized error %.4f\n",
               ok ? "ok  " : "ERROR", name, 1 << setup.log2n, setup.two_ant ? 2 : 1, setup.constellation,
               setup.backoff, setup.smooth, setup.offset, result.beats, result.bit_errors, result.zero_llrs, result.format_errors,
               result.worst_error);
+
+  // sync words, found or missed, and the correction of the last one
+  if (setup.sync_len != 0) {
+    uint32_t words = static_cast<uint32_t>(result.words);
+    uint32_t found = setup.foreign_word ? 0 : words;
+    uint32_t last_shift = setup.jump_word == result.words - 1 ? static_cast<uint32_t>(setup.jump) & 0xFF : 0;
+    uint32_t sync_last = setup.foreign_word ? 0 : last_shift | 0x100;
+    bool missed_irq = (result.irq & 0x40) != 0;
+    bool sync_ok = result.burst_sync == (found | ((words - found) << 16)) && result.found_count == found &&
+                   result.missed_count == words - found && result.sync_last == sync_last &&
+                   missed_irq == (found != words) && words == static_cast<uint32_t>((setup.nsym - 1) / setup.sync_period);
+    std::printf("%s %s L=%d K=%d R=%d w=%d: %u words, BURST_SYNC %08x SYNC_LAST %03x (expected %03x), found %u missed %u, "
+                "IRQ_STATUS %02x\n",
+                sync_ok ? "ok  " : "ERROR", name, setup.sync_len, setup.sync_period, setup.refresh, setup.weight, words,
+                result.burst_sync, result.sync_last, sync_last, result.found_count, result.missed_count, result.irq);
+    ok &= sync_ok;
+  }
   return ok;
 }
 
@@ -315,6 +531,49 @@ int main(int argc, char **argv) {
           ok &= check(setup, "one_antenna");
           runs++;
         }
+      } else if (which == "sync") {
+        // the late taps of a short word see the next symbol's data, so short words only set the
+        // baseline (R = 16) and refreshing runs carry QPSK
+        const int lengths[5] = {31, 127, 255, 63, 200};
+        const int periods[5] = {1, 2, 3, 1, 4};
+        const int refreshes[5] = {16, 2, 1, 16, 1};
+        const int weights[5] = {5, 3, 2, 4, 1};
+        setup.constellation = constellation == 0 ? 0 : 1;
+        setup.nsym = 13;
+        setup.sync_len = lengths[constellation];
+        setup.sync_period = periods[constellation];
+        setup.refresh = refreshes[constellation];
+        setup.weight = weights[constellation];
+        setup.echo_delay = 3;
+        setup.echo_start = cd(0.1, -0.15);
+        setup.echo_end = cd(-0.05, 0.1);
+        setup.backoff = 4 * (constellation % 3);
+        setup.smooth = constellation == 3;
+        setup.two_ant = constellation != 4;
+        setup.bound = 0.6;
+        ok &= check(setup, "sync");
+        runs++;
+      } else if (which == "sync_events") {
+        // a word that is never found, and words that arrive late or early
+        setup.constellation = constellation == 4 ? 2 : constellation;
+        setup.nsym = 12;
+        setup.sync_len = 127;
+        setup.sync_period = 2 + constellation % 2;
+        setup.refresh = 16;
+        setup.backoff = 4;
+        setup.bound = 0.6;
+        setup.foreign_word = constellation == 0;
+        int words = (setup.nsym - 1) / setup.sync_period;
+        const int jumps[5] = {0, 2, -1, 5, -3};
+        setup.jump = jumps[constellation];
+        setup.jump_word = constellation == 0 ? -1 : constellation < 3 ? words - 1 : 1;
+        setup.sync_quality = 0x0800;
+
+        // the correction starts two symbols after the word, so the symbol between sees the whole
+        // jump as a phase slope beyond the reach of the four test pilots
+        if (setup.jump_word >= 0) setup.unchecked_symbol = (setup.jump_word + 1) * setup.sync_period;
+        ok &= check(setup, "sync_events");
+        runs++;
       }
     }
   } catch (const std::exception &error) {
