@@ -71,6 +71,14 @@ struct Setup {
   uint32_t loop_gain = 0;
 
   double bound = 0.25;
+
+  // loop status at the end of the burst
+  double loop_freq_min = 0.0;
+  double loop_freq_max = 0.0;
+  int early_min = 0;
+  int early_max = 0;
+  int late_min = 0;
+  int late_max = 0;
 };
 
 // one stretch of the burst, periodic (bins over period samples from origin) or sampled
@@ -480,7 +488,21 @@ bool check(const Setup &setup, const char *name) {
                 result.burst_sync, result.sync_last, sync_last, result.found_count, result.missed_count, result.irq);
     ok &= sync_ok;
   }
-  return ok;
+
+  // loop frequency in subcarrier spacings, and slips of both directions
+  double loop_freq = std::ldexp(static_cast<double>(result.loop_freq), setup.log2n - 32);
+  int late = static_cast<int>(result.burst_slips & 0xFFFF);
+  int early = static_cast<int>(result.burst_slips >> 16);
+  bool loop_ok = loop_freq >= setup.loop_freq_min && loop_freq <= setup.loop_freq_max && late >= setup.late_min &&
+                 late <= setup.late_max && early >= setup.early_min && early <= setup.early_max &&
+                 result.late_count == static_cast<uint32_t>(late) && result.early_count == static_cast<uint32_t>(early);
+  if (setup.freq_loop || setup.time_loop || !loop_ok) {
+    std::printf("%s %s loops %d%d gains %04x: LOOP_FREQ %.5f subcarrier (expected %.5f to %.5f), slips late %d early %d, "
+                "counters %u %u\n",
+                loop_ok ? "ok  " : "ERROR", name, setup.freq_loop, setup.time_loop, setup.loop_gain, loop_freq,
+                setup.loop_freq_min, setup.loop_freq_max, late, early, result.late_count, result.early_count);
+  }
+  return ok && loop_ok;
 }
 
 }  // namespace
@@ -552,6 +574,33 @@ int main(int argc, char **argv) {
         setup.two_ant = constellation != 4;
         setup.bound = 0.6;
         ok &= check(setup, "sync");
+        runs++;
+      } else if (which == "loops") {
+        // a carrier step after the long training, then a sampling clock offset, loops on and off
+        setup.constellation = constellation < 3 ? constellation : 2;
+        setup.nsym = 160;
+        setup.loop_gain = 0x8383;
+        setup.bound = 0.5;
+        if (constellation < 2) {
+          setup.step = 0.012;
+          setup.step_symbol = 8;
+          setup.freq_loop = constellation == 0;
+          if (setup.freq_loop) {
+            setup.loop_freq_min = 0.009;
+            setup.loop_freq_max = 0.015;
+          }
+        } else {
+          setup.sco_ppm = constellation == 3 ? 250.0 : -250.0;
+          setup.backoff = 4;
+          setup.time_loop = constellation != 2;
+          setup.freq_loop = constellation == 4;
+          setup.loop_freq_min = constellation == 4 ? -0.002 : 0.0;
+          setup.loop_freq_max = constellation == 4 ? 0.002 : 0.0;
+          if (constellation == 3) setup.early_min = setup.early_max = 3;
+          if (constellation == 4) setup.late_min = setup.late_max = 3;
+          if (constellation == 2) setup.nsym = 40;
+        }
+        ok &= check(setup, "loops");
         runs++;
       } else if (which == "sync_events") {
         // a word that is never found, and words that arrive late or early
