@@ -4,6 +4,7 @@
 -F ../../../rtl/regs/regs.f
 -F ../../../rtl/common/common_checkers.f
 -F ../../../rtl/regs/regs_checkers.f
+../../unit/regs/tb_regs.vlt
 ok_regs_banks.sv
 ok_regs_banks_bind.sv
 ../../unit/regs/tb_regs_top.sv

@@ -314,7 +314,14 @@ module ok_frontend_tb;
     bit present;
     bit accepted;
     adc_valid = '0;
-    if (quiet || !rst_n) return;
+    if (quiet) return;
+
+    // strobes in reset must be ignored, so the model never sees them
+    if (!rst_n) begin
+      adc_valid  = 2'($urandom % 4);
+      adc_sample = $bits(adc_sample)'({$urandom, $urandom});
+      return;
+    end
     if (gap_left > 0) begin
       gap_left--;
       if (error_rate == 0 || ($urandom % 1000) >= error_rate) return;
@@ -681,7 +688,7 @@ module ok_frontend_tb;
     // reset in mid-traffic, then samples from the first cycle after it
     $display("phase: reset");
     rst_n = 1'b0;
-    @(negedge clk);
+    repeat (5) @(negedge clk);
     live_queue.delete();
     gain_check_cycle.delete();
     gain_check_value.delete();
