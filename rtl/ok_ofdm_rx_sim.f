@@ -12,3 +12,4 @@
 -F eq/eq_checkers.f
 -F demap/demap_checkers.f
 -F packer/packer_checkers.f
+-F top/top_checkers.f

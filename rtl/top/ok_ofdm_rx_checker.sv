@@ -1,0 +1,258 @@
+module ok_ofdm_rx_checker
+  import ok_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic soft_reset,
+    input mode_t [1:0] mode,
+
+    input logic burst_open,
+    input logic burst_open_bank,
+    input burst_id_t burst_open_id,
+    input logic burst_close,
+    input burst_id_t burst_close_id,
+    input logic timing_valid,
+    input index_t first_path,
+
+    input logic job_valid,
+    input logic job_ready,
+    // only the fields that the plan rules name are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_header_t job_header,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic job_bubble,
+    input logic job_marker,
+    input logic job_antenna,
+    input index_t job_index,
+    input logic job_first,
+
+    input logic llr_valid,
+    input logic llr_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_header_t llr_header,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic llr_marker,
+    input logic llr_last
+);
+
+  localparam int unsigned BURSTS = 1 << BURST_ID_W;
+  localparam int unsigned FIFO_DEPTH = 1 << OPEN_COUNT_W;
+  localparam int unsigned FIFO_W = OPEN_COUNT_W;
+
+  logic   running;
+  logic   job_take;
+  logic   job_start;
+  logic   llr_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  mode_t  job_mode;
+  mode_t  llr_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
+  index_t size;
+  index_t symbol_span;
+
+  assign running = rst_n && !soft_reset;
+  assign job_take = job_valid && job_ready && !job_bubble;
+  assign job_start = job_take && !job_marker && job_first && !job_antenna;
+  assign llr_take = llr_valid && llr_ready;
+  assign job_mode = mode[job_header.bank];
+  assign llr_mode = mode[llr_header.bank];
+  assign size = index_t'(1) << job_mode.log2n;
+  assign symbol_span = size + index_t'(job_mode.guard);
+
+  // open bursts, their banks and their order, as seen at the detector and the packer
+  logic [BURSTS-1:0] open;
+  logic [BURSTS-1:0] burst_bank;
+  burst_id_t [FIFO_DEPTH-1:0] order;
+  logic [FIFO_W-1:0] order_head;
+  logic [FIFO_W:0] order_count;
+  logic [1:0][OPEN_COUNT_W:0] bank_open;
+  mode_t [1:0] bank_mode;
+
+  logic [1:0] bank_opened;
+  logic [1:0] bank_closed;
+  logic [FIFO_W-1:0] order_tail;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_opened[b] = burst_open && burst_open_bank == 1'(b);
+      bank_closed[b] = burst_close && burst_bank[burst_close_id] == 1'(b);
+    end
+  end
+
+  assign order_tail = order_head + order_count[FIFO_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      open <= '0;
+      burst_bank <= '0;
+      order_head <= '0;
+      order_count <= '0;
+      bank_open <= '0;
+    end else begin
+      if (burst_close) begin
+        open[burst_close_id] <= 1'b0;
+        order_head <= order_head + 1'b1;
+      end
+      if (burst_open) begin
+        open[burst_open_id] <= 1'b1;
+        burst_bank[burst_open_id] <= burst_open_bank;
+        order[order_tail] <= burst_open_id;
+      end
+      order_count <= order_count + (FIFO_W + 1)'(burst_open) - (FIFO_W + 1)'(burst_close);
+      for (int b = 0; b < 2; b++) begin
+        bank_open[b] <= bank_open[b] + (OPEN_COUNT_W + 1)'(bank_opened[b])
+            - (OPEN_COUNT_W + 1)'(bank_closed[b]);
+        if (bank_opened[b] && bank_open[b] == '0 && !bank_closed[b]) begin
+          bank_mode[b] <= mode[b];
+        end
+      end
+    end
+  end
+
+  // exactly one end marker per burst, in the order the bursts were opened
+  end_marker_closes_open_burst :
+  assert property (@(posedge clk) disable iff (!running) burst_close |-> open[burst_close_id]);
+
+  end_markers_in_burst_order :
+  assert property (@(posedge clk) disable iff (!running)
+      burst_close |-> order_count != '0 && order[order_head] == burst_close_id);
+
+  burst_opens_once :
+  assert property (@(posedge clk) disable iff (!running) burst_open |-> !open[burst_open_id]);
+
+  // settings of a bank hold from the opening of its first burst to the close of its last, so a
+  // unit that latches them at the first job of a burst sees the values of the whole burst
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    settings_fixed_while_bursts_open :
+    assert property (@(posedge clk) disable iff (!running)
+        bank_open[b] != '0 |-> mode[b] == bank_mode[b]);
+  end
+
+  job_on_its_burst_bank :
+  assert property (@(posedge clk) disable iff (!running)
+      job_take |-> open[job_header.burst_id] && job_header.bank == burst_bank[job_header.burst_id]);
+
+  llr_on_its_burst_bank :
+  assert property (@(posedge clk) disable iff (!running)
+      llr_take |-> open[llr_header.burst_id] && llr_header.bank == burst_bank[llr_header.burst_id]);
+
+  // window starts: copy 1 at S1 - B, copy 2 one symbol of N later, data symbol 0 at N + G after
+  // copy 2, and each further data symbol N + G later, plus L after every K-th symbol, plus a
+  // slip of at most one sample when the timing loop is on
+  index_t anchor;
+  index_t previous_start;
+  burst_id_t previous_burst;
+  job_type_e previous_type;
+  logic [NSYM_W-1:0] previous_symbol;
+  logic [SYNC_PERIOD_W-1:0] group_count;
+  logic window_known;
+  index_t expected_start;
+  logic sync_gap;
+  index_t slip;
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      anchor <= '0;
+      window_known <= 1'b0;
+      previous_start <= '0;
+      previous_burst <= '0;
+      previous_type <= JOB_END;
+      previous_symbol <= '0;
+      group_count <= '0;
+    end else begin
+      if (timing_valid) begin
+        anchor <= first_path;
+      end
+      if (job_start && job_header.job_type inside {JOB_LTS1, JOB_LTS2, JOB_DATA}) begin
+        window_known <= 1'b1;
+        previous_start <= job_index;
+        previous_burst <= job_header.burst_id;
+        previous_type <= job_header.job_type;
+        previous_symbol <= job_header.symbol;
+        if (job_header.job_type == JOB_DATA) begin
+          group_count <= sync_gap || job_header.symbol == '0 ? SYNC_PERIOD_W'(1)
+              : group_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign sync_gap = job_mode.sync_len != '0 && job_mode.sync_period != '0
+      && job_header.symbol != '0 && group_count == job_mode.sync_period;
+
+  always_comb begin
+    expected_start = previous_start + symbol_span;
+    if (sync_gap) begin
+      expected_start = expected_start + index_t'(job_mode.sync_len);
+    end
+  end
+
+  assign slip = job_index - expected_start;
+
+  lts1_window_at_first_path :
+  assert property (@(posedge clk) disable iff (!running)
+      job_start && job_header.job_type == JOB_LTS1
+      |-> job_index == anchor - index_t'(job_mode.backoff));
+
+  lts2_window_after_copy_1 :
+  assert property (@(posedge clk) disable iff (!running)
+      job_start && job_header.job_type == JOB_LTS2
+      |-> window_known && previous_type == JOB_LTS1 && previous_burst == job_header.burst_id
+      && job_index == previous_start + size);
+
+  first_data_window_after_copy_2 :
+  assert property (@(posedge clk) disable iff (!running)
+      job_start && job_header.job_type == JOB_DATA && job_header.symbol == '0
+      |-> window_known && previous_type == JOB_LTS2 && previous_burst == job_header.burst_id
+      && job_index == previous_start + symbol_span);
+
+  data_windows_in_step :
+  assert property (@(posedge clk) disable iff (!running)
+      job_start && job_header.job_type == JOB_DATA && job_header.symbol != '0
+      |-> window_known && previous_type == JOB_DATA && previous_burst == job_header.burst_id
+      && job_header.symbol == previous_symbol + 1'b1
+      && (slip == '0 || job_mode.time_loop_en && (slip == index_t'(1) || slip == '1)));
+
+  // one LLR set per data-list entry per data symbol, symbols in order, and every symbol of a
+  // completed burst
+  logic [NDATA_W-1:0] beats;
+  logic [NSYM_W-1:0] symbols;
+  burst_id_t llr_burst;
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      beats <= '0;
+      symbols <= '0;
+      llr_burst <= '0;
+    end else if (llr_take) begin
+      if (llr_marker) begin
+        beats   <= '0;
+        symbols <= '0;
+      end else begin
+        llr_burst <= llr_header.burst_id;
+        beats <= llr_last ? '0 : beats + 1'b1;
+        if (llr_last) begin
+          symbols <= symbols + 1'b1;
+        end
+      end
+    end
+  end
+
+  llr_set_per_data_entry :
+  assert property (@(posedge clk) disable iff (!running)
+      llr_take && !llr_marker && llr_last |-> beats + 1'b1 == llr_mode.ndata);
+
+  llr_symbol_in_order :
+  assert property (@(posedge clk) disable iff (!running)
+      llr_take && !llr_marker && beats == '0 |-> llr_header.symbol == symbols);
+
+  llr_set_within_one_burst :
+  assert property (@(posedge clk) disable iff (!running)
+      llr_take && beats != '0 |-> !llr_marker && llr_header.burst_id == llr_burst);
+
+  completed_burst_has_every_symbol :
+  assert property (@(posedge clk) disable iff (!running)
+      llr_take && llr_marker && llr_header.end_kind == END_DONE
+      |-> beats == '0 && symbols == llr_mode.nsym);
+
+endmodule
