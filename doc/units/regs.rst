@@ -301,3 +301,5 @@ The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB a
      - Every counter, COUNTER_CLEAR with and without its byte strobe, a clear with events in the same cycle, and saturation of every counter after a preload two below the limit
    * - Random traffic
      - 150,000 cycles of random transfers, detections, end markers, soft resets and datapath reads, with a hard reset in mid-traffic, on three seeds
+
+The bound checker ``ok_regs_checker`` asserts the APB rules (no response while ``rst_n`` is low, bounded wait states, zero read data on an error), the bank state rules, and for every IRQ_STATUS bit that its source sets it in the next cycle, that it stays set until a clear, and that nothing else sets it. The SymbiYosys proof ``regs/status`` proves the same three interrupt rules and, for every running counter and per-burst field, that it adds exactly its event, stops at its largest value, restarts from the event of a clearing cycle and never wraps. It is a k-induction proof of depth 3 on ``ok_regs_status`` with all inputs free.

@@ -17,6 +17,14 @@ module ok_regs_checker
     input logic irq,
     input logic [IRQ_BITS-1:0] irq_status,
     input logic [IRQ_BITS-1:0] irq_enable,
+    input logic [IRQ_BITS-1:0] irq_clear,
+    input logic commit_applied,
+    input logic commit_refused,
+    input logic input_error,
+    input logic sync_valid,
+    input logic sync_found,
+    input logic overrun,
+    input end_kind_e burst_close_kind,
 
     input logic [1:0] wait_count,
     input logic table_en,
@@ -84,6 +92,34 @@ module ok_regs_checker
   apb_error_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       psel && penable && pready && pslverr |-> prdata == '0);
+
+  // interrupt sources as the interface chapter lists them
+  logic [IRQ_BITS-1:0] source;
+
+  always_comb begin
+    source = '0;
+    source[IRQ_COMMIT_APPLIED] = commit_applied;
+    source[IRQ_COMMIT_REFUSED] = commit_refused;
+    source[IRQ_BURST_DONE] = burst_close && burst_close_kind == END_DONE;
+    source[IRQ_BURST_ABORTED] = burst_close && burst_close_kind == END_ABORT;
+    source[IRQ_BURST_REJECTED] = burst_close && burst_close_kind == END_REJECT;
+    source[IRQ_INPUT_ERROR] = input_error;
+    source[IRQ_SYNC_MISSED] = sync_valid && !sync_found;
+    source[IRQ_OVERRUN] = overrun;
+  end
+
+  for (genvar b = 0; b < IRQ_BITS; b++) begin : g_irq
+    irq_event_wins :
+    assert property (@(posedge clk) disable iff (!rst_n) source[b] |=> irq_status[b]);
+
+    irq_held_until_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        irq_status[b] && !irq_clear[b] |=> irq_status[b]);
+
+    irq_set_only_by_its_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !irq_status[b] && !source[b] |=> !irq_status[b]);
+  end
 
   // interrupt level
   irq_is_enabled_status :

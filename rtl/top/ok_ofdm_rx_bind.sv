@@ -18,6 +18,12 @@ bind ok_ofdm_rx ok_ofdm_rx_checker u_ok_ofdm_rx_checker (
     .job_antenna(job.antenna),
     .job_index(job.index),
     .job_first(job.first),
+    .stage_take({
+      symbols.valid && symbols.ready,
+      data_bins.valid && data_bins.ready,
+      fft_bins.valid && fft_bins.ready
+    }),
+    .stage_header({symbols.header, data_bins.header, fft_bins.header}),
     .llr_valid(llrs.valid),
     .llr_ready(llrs.ready),
     .llr_header(llrs.header),

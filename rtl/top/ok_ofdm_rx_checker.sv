@@ -26,6 +26,12 @@ module ok_ofdm_rx_checker
     input index_t job_index,
     input logic job_first,
 
+    // FFT bins, data bins and equalized symbols, in that order
+    input logic [2:0] stage_take,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_header_t [2:0] stage_header,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input logic llr_valid,
     input logic llr_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -131,6 +137,13 @@ module ok_ofdm_rx_checker
   job_on_its_burst_bank :
   assert property (@(posedge clk) disable iff (!running)
       job_take |-> open[job_header.burst_id] && job_header.bank == burst_bank[job_header.burst_id]);
+
+  for (genvar stage = 0; stage < 3; stage++) begin : g_stage
+    stage_on_its_burst_bank :
+    assert property (@(posedge clk) disable iff (!running)
+        stage_take[stage] |-> open[stage_header[stage].burst_id]
+        && stage_header[stage].bank == burst_bank[stage_header[stage].burst_id]);
+  end
 
   llr_on_its_burst_bank :
   assert property (@(posedge clk) disable iff (!running)
