@@ -125,6 +125,8 @@ The proposal for the block in stage 2 is formed from the current gain g:
 
 A positive step raises the gain. The fast attack on clipping applies during settling as well, because it ignores ``clean``. The decision for a block ending at sample n is therefore applied at the step of sample n + 2 and reaches ``gain_index`` 6 cycles after that sample's strobe. While ``AGC_ENABLE`` is low the gain follows ``GAIN_INIT`` in every cycle.
 
+The freeze also stops the fast attack. A detection made while the loop is still stepping down from clipping therefore holds the gain it has reached, and the rest of that burst can clip. The limit is known and not yet removed. The fix under study has the front end report that its gain is settling and the detector decide no rise meanwhile, so that every freeze starts from a settled gain.
+
 After reset the gain is ``GAIN_INIT``, the settle count is ``SETTLE``, both stages are empty, ``clean`` is set and the block count is zero. Because the front end is held in reset by the soft reset, ``gain_index`` also returns to ``GAIN_INIT`` then.
 
 Ring buffer

@@ -268,4 +268,27 @@ module ok_ofdm_rx_checker
       llr_take && llr_marker && llr_header.end_kind == END_DONE
       |-> beats == '0 && symbols == llr_mode.nsym);
 
+  // the rules above must be exercised, not only hold
+  window_checked_for_data :
+  cover property (@(posedge clk) disable iff (!running)
+      job_start && job_header.job_type == JOB_DATA && job_header.symbol != '0);
+
+  window_checked_after_sync_gap :
+  cover property (@(posedge clk) disable iff (!running)
+      job_start && job_header.job_type == JOB_DATA && sync_gap);
+
+  window_checked_with_slip :
+  cover property (@(posedge clk) disable iff (!running)
+      job_start && job_header.job_type == JOB_DATA && job_header.symbol != '0 && slip != '0);
+
+  llr_set_checked :
+  cover property (@(posedge clk) disable iff (!running) llr_take && !llr_marker && llr_last);
+
+  completed_burst_checked :
+  cover property (@(posedge clk) disable iff (!running)
+      llr_take && llr_marker && llr_header.end_kind == END_DONE);
+
+  end_marker_behind_open_burst :
+  cover property (@(posedge clk) disable iff (!running) burst_close && order_count > 1);
+
 endmodule
