@@ -125,12 +125,14 @@ The proposal for the block in stage 2 is formed from the current gain g:
 
 A positive step raises the gain. The fast attack on clipping applies during settling as well, because it ignores ``clean``. The decision for a block ending at sample n is therefore applied at the step of sample n + 2 and reaches ``gain_index`` 6 cycles after that sample's strobe. While ``AGC_ENABLE`` is low the gain follows ``GAIN_INIT`` in every cycle.
 
+The freeze also stops the fast attack. A detection made while the loop is still stepping down from clipping therefore holds the gain it has reached, and the rest of that burst can clip. The limit is known and not yet removed. The fix under study has the front end report that its gain is settling and the detector decide no rise meanwhile, so that every freeze starts from a settled gain.
+
 After reset the gain is ``GAIN_INIT``, the settle count is ``SETTLE``, both stages are empty, ``clean`` is set and the block count is zero. Because the front end is held in reset by the soft reset, ``gain_index`` also returns to ``GAIN_INIT`` then.
 
 Ring buffer
 -----------
 
-Each antenna has a ring of 4,096 DC-removed samples in one ``ok_ram_sp`` of 1,024 words of 96 bits. Sample n is kept in word floor(n / 4) mod 1,024 at bits [24 (n mod 4) + 23 : 24 (n mod 4)], as a sample_t. Four samples are gathered in registers and written as one word, so ``wr_index``, the index below which every sample is in the RAM, is a multiple of 4. It starts at 0 after reset and advances by 4 in the cycle after each word write. The word that completes with sample 4j + 3 is written between 6 and 21 cycles after that sample's strobe.
+Each antenna has a ring of 4,096 DC-removed samples in one ``ok_ram_sp`` of 1,024 words of 96 bits. Sample n is kept in word floor(n / 4) mod 1,024 at bits [24 (n mod 4) + 23 : 24 (n mod 4)], as a sample_t. Four samples are gathered in registers and written as one word, so ``wr_index``, the index below which every sample is in the RAM, is a multiple of 4. It starts at 0 after reset and advances by 4 in the cycle after each word write. Each read port (``ok_frontend_port``) drives it on its own interface, so that every interface signal has its driver inside the module that owns the modport. The word that completes with sample 4j + 3 is written between 6 and 21 cycles after that sample's strobe.
 
 The RAMs of both antennas share one address and a 16-cycle slot schedule that starts at reset. Every owner is served only in its own slots, so none of them waits for another.
 
