@@ -48,6 +48,12 @@ opt -fast
 ../../../rtl/common/ok_fp16_mul.sv
 ../../../rtl/common/ok_fp16_from_fixed.sv
 ../../../rtl/common/ok_fp16_to_fixed.sv
+../../../rtl/common/ok_fp16_pkg.sv
+../../../rtl/common/ok_fp16_add_pipe.sv
+../../../rtl/common/ok_fp16_mul_pipe.sv
+../../../rtl/common/ok_fp16_from_fixed_pipe.sv
+../../../rtl/common/ok_fp16_to_fixed_pipe.sv
+../../../rtl/common/ok_fp16_compare_pipe.sv
 ../../../rtl/common/ok_cordic.sv
 ../../../rtl/fft/ok_fft_pkg.sv
 ../../../rtl/fft/ok_fft_twiddle_rom.sv
@@ -55,6 +61,7 @@ opt -fast
 ../../../rtl/fft/ok_fft_delay_reg.sv
 ../../../rtl/fft/ok_fft_delay_ram.sv
 ../../../rtl/fft/ok_fft_butterfly.sv
+../../../rtl/fft/ok_fft_multiply.sv
 ../../../rtl/fft/ok_fft_pair.sv
 ../../../rtl/fft/ok_fft_engine.sv
 ../../../rtl/fft/ok_fft_reorder.sv
