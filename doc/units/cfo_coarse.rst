@@ -53,7 +53,7 @@ The first term T0 sets a block exponent for the burst. With ``m = max(|T0.re|, |
    Sre = add(Sre, fp16(Tk.re * 2^x))
    Sim = add(Sim, fp16(Tk.im * 2^x))
 
-fp16() is ``ok_fp16_from_fixed`` and add is ``ok_fp16_add``, each split over three cycles by the pipelined forms ``ok_detect_fp16_from_fixed`` and ``ok_detect_fp16_add`` (see the burst detector), with identical results. A sum takes three cycles, and terms arrive at least 16 samples apart, so the accumulator needs no forwarding. The angle does not depend on the common scale, so the scale is not undone.
+fp16() and add are the library's binary16 operators, built from the pipelined forms ``ok_fp16_from_fixed_pipe`` (5 cycles) and ``ok_fp16_add_pipe`` (5 cycles). Terms arrive at least 16 samples apart, far more than the 14 cycles from a term to its sum, so the accumulator needs no forwarding. The block exponent takes three cycles ahead of the conversion: the magnitudes of both parts are ORed, since the leading one of the larger part is the leading one of the OR, then the leading one is found within 6-bit groups, and then across them. The angle does not depend on the common scale, so the scale is not undone.
 
 Angle and frequency word
 ------------------------
@@ -65,7 +65,7 @@ The two binary16 parts are brought to one fixed-point scale for the CORDIC. For 
    X = (-1)^sign(Sre) * floor(M(Sre) * 2^4 / 2^(Emax - E(Sre)))
    Y = (-1)^sign(Sim) * floor(M(Sim) * 2^4 / 2^(Emax - E(Sim)))
 
-X and Y are 16-bit signed values. An infinite part is treated as an exponent field of 31 with its fraction bits.
+X and Y are 16-bit signed values. An infinite part is treated as an exponent field of 31 with its fraction bits. The shifts take one cycle and the signs are applied in the next.
 
 ``ok_cordic``, built with ``ANGLE_W`` = 18 and 18 iterations and the library's default guard bits, returns the angle A of X + jY as an 18-bit signed fraction of a turn (A / 2^18 turns, in [-1/2, 1/2)). The frequency word is
 
@@ -78,9 +78,9 @@ where ``repeat_recip`` = round(2^24 / D) is formed by the register file at commi
 Output
 ------
 
-The estimate leaves on ``coarse`` as one ``valid`` pulse with ``burst_id`` of the burst, ``symbol`` 0, ``slip`` 0 and ``freq``. It comes a fixed number of cycles after the fall (nine cycles from ``acq.corr_valid`` of the fall to the aligned parts, the CORDIC latency and two cycles for the scaling). ``status.coarse_valid`` and ``status.coarse_freq`` are the same signals. The fields hold their values until the next estimate, and are undefined before the first one after reset.
+The estimate leaves on ``coarse`` as one ``valid`` pulse with ``burst_id`` of the burst, ``symbol`` 0, ``slip`` 0 and ``freq``. It comes a fixed number of cycles after the fall (18 cycles from ``acq.corr_valid`` of the fall to the aligned parts, the CORDIC latency and two cycles for the scaling). ``status.coarse_valid`` and ``status.coarse_freq`` are the same signals. The fields hold their values until the next estimate, and are undefined before the first one after reset.
 
-A detection while the previous estimate is still in its pipeline (within about 34 cycles of the fall) discards that estimate. The detector stays busy until the framer re-arms it, so this does not happen in operation.
+A detection while the previous estimate is still in its pipeline (within about 40 cycles of the fall) discards that estimate. The detector stays busy until the framer re-arms it, so this does not happen in operation.
 
 Reset
 -----

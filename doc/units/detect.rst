@@ -3,7 +3,7 @@ Burst detector
 
 The burst detector (``ok_detect``) finds the short training field by delay-and-correlate with lag D, the repeat length of the active bank. It keeps exact integer moving sums of the repeat correlation and the energy for each antenna, combines the antennas, and compares a normalized plateau metric with a programmable threshold in binary16. A rise dwell turns the test into a detection and a fall dwell marks the end of the plateau. The sums run on every sample and never stop. Only the decision is gated while a burst is in progress.
 
-The unit takes one live beat per accepted sample and produces one decision per sample. All of its outputs for a sample appear together, 18 cycles after the sample's live beat.
+The unit takes one live beat per accepted sample and produces one decision per sample. All of its outputs for a sample appear together, 30 cycles after the sample's live beat. Each sample carries the bank it started with through the pipeline and is decided with that bank's settings.
 
 Ports
 -----
@@ -20,7 +20,7 @@ Ports
      - Clock and synchronous active-low reset
    * - cfg
      - ok_cfg_if.reader
-     - ``mode[active_bank]`` (``repeat_len``, ``two_ant``, ``det_threshold``, ``rise_dwell``, ``fall_dwell``, ``min_power``, ``fall_timeout``), ``active_valid`` and ``active_bank``
+     - ``mode`` of the active bank and of each sample's bank (``repeat_len``, ``two_ant``, ``det_threshold``, ``rise_dwell``, ``fall_dwell``, ``min_power``, ``fall_timeout``), ``active_valid``, ``active_bank`` and ``bank_activate``
    * - live
      - ok_sample_if.sink
      - Live samples with their lag-D and lag-2D taps
@@ -63,7 +63,8 @@ Plateau test
 The test of a sample passes when all of the following hold:
 
 * w >= 2D,
-* ``active_valid`` is high in the decision cycle,
+* ``active_valid`` was high in the cycle of the sample's live beat,
+* the sample is not stale (see Bank changes),
 * R is not zero and R >= ``min_power`` (compared as unsigned integers),
 * the binary16 comparison below passes.
 
@@ -77,7 +78,9 @@ The comparison is ``4 |P|^2 >= thr R^2``, with thr = ``det_threshold``. It is sc
    lhs = add(mul(a, a), mul(b, b))
    rhs = mul(thr, mul(r, r))
 
-where fp16() is ``ok_fp16_from_fixed`` (the exact value rounded to nearest even) and add and mul are ``ok_fp16_add`` and ``ok_fp16_mul``. Each operator is too deep for one 80 MHz cycle, so the unit uses the pipelined forms ``ok_detect_fp16_from_fixed``, ``ok_detect_fp16_mul`` and ``ok_detect_fp16_add``. They contain the same logic in three stages, with registers after the unpacking and alignment (the product, for mul) and ahead of the final rounding increment, so every result is bit-exact with the library operator and arrives two cycles later. The metric takes 11 cycles from the combined sums to ``pass``. The comparison passes when rhs is not a NaN and either the sign bit of rhs is set or bits [14:0] of lhs are at least bits [14:0] of rhs. Because ``|2P| <= R``, the metric ``4 |P|^2 / R^2`` is at most 1, and it is 1 on a noise-free plateau. An all-zero input gives R = 0 and never passes.
+where fp16(), add and mul are the library's binary16 operators (the exact value rounded to nearest even), built from the pipelined forms ``ok_fp16_from_fixed_pipe``, ``ok_fp16_mul_pipe`` and ``ok_fp16_add_pipe``. The comparison passes when lhs >= rhs in IEEE 754 order, taken by ``ok_fp16_compare_pipe``. A sum of squares is never negative or a NaN, so this is the same as passing when rhs is not a NaN and either the sign bit of rhs is set or bits [14:0] of lhs are at least bits [14:0] of rhs. Because ``|2P| <= R``, the metric ``4 |P|^2 / R^2`` is at most 1, and it is 1 on a noise-free plateau. An all-zero input gives R = 0 and never passes.
+
+The metric (``ok_detect_metric``) takes 23 cycles from the combined sums to ``pass``. Two cycles find the leading one of R, first within 6-bit groups and then across them, and compare R with ``min_power`` by halves. The conversions take 5 cycles, the squares 7, the bound thr x r^2 another 7 (lhs waits 2 cycles for it), the comparison 1, and ``pass`` is registered. The threshold and ``min_power`` are read from the active bank where they are used. A sample that reaches its decision without being stale had its own bank active throughout, so these are the settings of its bank.
 
 Decision
 --------
@@ -99,14 +102,16 @@ The decision runs in sample order in one of three states. After reset it is in S
    * - any
      - In a cycle with ``acq.rearm`` high the state becomes SEARCH and the rise count is cleared. A sample decided in that cycle changes nothing else.
 
-A dwell of 0 acts as 1, and a ``fall_timeout`` of 0 acts as 1 (the commit rules refuse all three), so without a fall the timeout comes with the sample at ``detect_index`` + max(``fall_timeout``, 1). A fall and a timeout on the same sample give the fall. The counts saturate at their register widths (10 bits for the dwells, 16 bits for the age).
+The dwells and ``fall_timeout`` are those of the decided sample's bank. A dwell of 0 acts as 1, and a ``fall_timeout`` of 0 acts as 1 (the commit rules refuse all three), so without a fall the timeout comes with the sample at ``detect_index`` + max(``fall_timeout``, 1). A fall and a timeout on the same sample give the fall. The counts saturate at their register widths (10 bits for the dwells, 16 bits for the age).
 
 ``acq.busy`` is high in every state but SEARCH, so it rises with the detection pulse and falls in the cycle after ``acq.rearm``. No detection is made while it is high.
 
 Bank changes
 ------------
 
-The detection is decided in the cycle before ``acq.detect`` is high, and ``acq.bank`` is loaded with ``active_bank`` of that cycle. ``status.detector_deciding`` is high in exactly that cycle, and the register file holds activation off while it, ``status.burst_open`` or ``status.detector_busy`` is high. The active bank therefore changes only while the unit is in SEARCH and not deciding, so the settings of a burst (D, the antenna count, the threshold, the dwells and the timeout) stay fixed from its deciding cycle until the re-arm. The front end takes D from the same bank, so its lag taps also change only between bursts. A change of D or of the antenna count restarts the sums as described above.
+Each sample records ``active_bank`` and ``active_valid`` of the cycle of its live beat. The sample is stale when, in any cycle after that one up to and including its decision cycle, ``bank_activate`` is high or ``active_bank`` or ``active_valid`` differs from its value in the cycle before. A stale sample fails the test, like a sample that is still warming up. Without this rule a sample in flight across an activation would be compared with the new bank's threshold and counted with the new bank's dwells, and its detection could open a burst on a bank that is no longer active. With it, every decision uses the bank the sample started with, and a detection is always made on that bank. Because a decision comes 29 cycles after the live beat, the samples of up to the last eight beats at the highest sample rate fail after an activation, which is well inside the 2D samples of a short training field.
+
+The detection is decided in the cycle before ``acq.detect`` is high, and ``acq.bank`` is loaded with the bank of the detection sample, which equals ``active_bank`` of that cycle. ``status.detector_deciding`` is high in exactly that cycle, and the register file holds activation off while it, ``status.burst_open`` or ``status.detector_busy`` is high. The active bank therefore changes only while the unit is in SEARCH and not deciding, so the settings of a burst (D, the antenna count, the threshold, the dwells and the timeout) stay fixed from its deciding cycle until the re-arm. The front end takes D from the same bank, so its lag taps also change only between bursts. A change of D or of the antenna count restarts the sums as described above.
 
 Outputs
 -------
@@ -122,7 +127,7 @@ Outputs
    * - acq.detect
      - One-cycle pulse in the same cycle as ``corr_valid`` of the detection sample
    * - acq.detect_index, burst_id, bank
-     - Held from the detection. ``burst_id`` counts detections from 0 after reset and wraps at 256. ``bank`` is ``active_bank`` in the decision cycle.
+     - Held from the detection. ``burst_id`` counts detections from 0 after reset and wraps at 256. ``bank`` is the bank of the detection sample, equal to ``active_bank`` in the decision cycle.
    * - acq.fall, fall_index
      - Pulse in the same cycle as ``corr_valid`` of the fall sample, index held
    * - acq.timeout
@@ -135,3 +140,8 @@ Outputs
      - High in the cycle before each ``acq.detect`` pulse, and in no other cycle
 
 The index fields and ``corr`` are undefined until their first pulse after reset.
+
+Verification
+------------
+
+``unit.detect`` and ``unit.detect.inflight`` drive the unit from stimulus files with one live beat every 5 cycles and compare every decision, bit for bit, with a sample-level model written from this chapter (``dv/unit/detect/detect_model.py``). The model marks a sample stale when the bank or the valid flag of any of the next six beats differs from its own, since the testbench applies a beat's settings 2 cycles ahead of it and a decision comes 29 cycles after the beat. ``unit.detect.inflight`` gives the two banks the same D and antenna count, a threshold no sample passes on bank 0 and a low one on bank 1, and changes the bank or the valid flag while samples are in flight: bank 0 to bank 1 and the flag rising in the middle of a plateau, and bank 1 to bank 0 and back, and the flag falling and rising, each for one beat just before a plateau reaches the rise count.

@@ -1,5 +1,6 @@
 module ok_cfo_coarse
   import ok_pkg::*;
+  import ok_fp16_pkg::*;
 (
     input logic               clk,
     input logic               rst_n,
@@ -13,6 +14,9 @@ module ok_cfo_coarse
   localparam int TERMS_W = $clog2(TERMS_MAX + 1);
   localparam int MAGNITUDE_W = CORR_W + 1;
   localparam int LEAD_W = $clog2(MAGNITUDE_W);
+  localparam int GROUP_W = 6;
+  localparam int GROUPS = (MAGNITUDE_W + GROUP_W - 1) / GROUP_W;
+  localparam int GROUP_LEAD_W = $clog2(GROUP_W);
   localparam int NORM_LEAD = 6;
   localparam int EXP_W = 8;
   localparam int FP16_EXP_W = 5;
@@ -24,8 +28,10 @@ module ok_cfo_coarse
   localparam int PRODUCT_W = ANGLE_W + RECIP_W + 1;
   localparam int FREQ_SHIFT = ANGLE_W + 24 - PHASE_W;
   localparam logic signed [PRODUCT_W-1:0] FREQ_HALF = PRODUCT_W'(1) <<< (FREQ_SHIFT - 1);
-  localparam int DRAIN = 8;
-  localparam int OPERATOR_DELAY = 2;
+  // the last term reaches the accumulator this many cycles after the fall
+  localparam int DRAIN = 6 + FP16_FROM_FIXED_LATENCY + FP16_ADD_LATENCY;
+  localparam int CONVERT_DELAY = FP16_FROM_FIXED_LATENCY;
+  localparam int SUM_DELAY = FP16_ADD_LATENCY;
 
   typedef enum logic [1:0] {
     IDLE,
@@ -49,7 +55,17 @@ module ok_cfo_coarse
   logic term_first;
   logic [MAGNITUDE_W-1:0] magnitude_re;
   logic [MAGNITUDE_W-1:0] magnitude_im;
-  logic [MAGNITUDE_W-1:0] largest;
+  logic either_valid;
+  logic [GROUPS*GROUP_W-1:0] either;
+  corr_t either_term;
+  logic either_first;
+  logic [GROUPS-1:0] group_any;
+  logic [GROUPS-1:0][GROUP_LEAD_W-1:0] group_lead;
+  logic grouped_valid;
+  corr_t grouped;
+  logic grouped_first;
+  logic [GROUPS-1:0] grouped_any;
+  logic [GROUPS-1:0][GROUP_LEAD_W-1:0] grouped_lead;
   logic [LEAD_W-1:0] lead;
   logic signed [EXP_W-1:0] first_exponent;
   logic signed [EXP_W-1:0] scale_exponent;
@@ -60,9 +76,9 @@ module ok_cfo_coarse
   logic [FP16_W-1:0] term_im;
   logic [FP16_W-1:0] half_re;
   logic [FP16_W-1:0] half_im;
-  logic [OPERATOR_DELAY-1:0] convert_delay;
+  logic [CONVERT_DELAY-1:0] convert_delay;
   logic half_valid;
-  logic [OPERATOR_DELAY-1:0] sum_delay;
+  logic [SUM_DELAY-1:0] sum_delay;
   logic [FP16_W-1:0] sum_re;
   logic [FP16_W-1:0] sum_im;
   logic [FP16_W-1:0] acc_re;
@@ -71,6 +87,11 @@ module ok_cfo_coarse
   logic [FP16_EXP_W-1:0] exponent_re;
   logic [FP16_EXP_W-1:0] exponent_im;
   logic [FP16_EXP_W-1:0] top_exponent;
+  logic shift_valid;
+  logic [ALIGN_W-1:0] shift_re;
+  logic [ALIGN_W-1:0] shift_im;
+  logic shift_negative_re;
+  logic shift_negative_im;
   logic align_valid;
   logic signed [ALIGN_W-1:0] align_re;
   logic signed [ALIGN_W-1:0] align_im;
@@ -136,57 +157,106 @@ module ok_cfo_coarse
     end
   end
 
-  assign magnitude_re = term.re < 0 ? MAGNITUDE_W'(-$signed(
-      MAGNITUDE_W'(term.re)
-  )) : MAGNITUDE_W'(term.re);
-  assign magnitude_im = term.im < 0 ? MAGNITUDE_W'(-$signed(
-      MAGNITUDE_W'(term.im)
-  )) : MAGNITUDE_W'(term.im);
-  assign largest = magnitude_re > magnitude_im ? magnitude_re : magnitude_im;
-
-  always_comb begin
-    lead = '0;
-    for (int bit_index = 0; bit_index < MAGNITUDE_W; bit_index++) begin
-      if (largest[bit_index]) begin
-        lead = LEAD_W'(bit_index);
-      end
-    end
-  end
-
-  assign first_exponent = largest == '0 ? '0 : EXP_W'(NORM_LEAD) - EXP_W'(lead);
-
+  // the leading one of the larger part is the leading one of the OR of both magnitudes,
+  // found within groups and then across them
+  assign magnitude_re = MAGNITUDE_W'(term.re) ^ ({MAGNITUDE_W{term.re[CORR_W-1]}}
+      & MAGNITUDE_W'(below_any(
+      PREFIX_W'(term.re)
+  )));
+  assign magnitude_im = MAGNITUDE_W'(term.im) ^ ({MAGNITUDE_W{term.im[CORR_W-1]}}
+      & MAGNITUDE_W'(below_any(
+      PREFIX_W'(term.im)
+  )));
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scaled_valid <= 1'b0;
+      either_valid <= 1'b0;
     end else begin
-      scaled_valid <= term_valid;
+      either_valid <= term_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (term_valid) begin
-      scaled <= term;
-      scaled_exponent <= term_first ? first_exponent : scale_exponent;
-      if (term_first) begin
+      either <= (GROUPS * GROUP_W)'(magnitude_re | magnitude_im);
+      either_term <= term;
+      either_first <= term_first;
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      group_any[group]  = either[group*GROUP_W+:GROUP_W] != '0;
+      group_lead[group] = '0;
+      for (int bit_index = 0; bit_index < GROUP_W; bit_index++) begin
+        if (either[group*GROUP_W+bit_index]) begin
+          group_lead[group] = GROUP_LEAD_W'(bit_index);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grouped_valid <= 1'b0;
+    end else begin
+      grouped_valid <= either_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (either_valid) begin
+      grouped <= either_term;
+      grouped_first <= either_first;
+      grouped_any <= group_any;
+      grouped_lead <= group_lead;
+    end
+  end
+
+  always_comb begin
+    lead = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (grouped_any[group]) begin
+        lead = LEAD_W'(group * GROUP_W) + LEAD_W'(grouped_lead[group]);
+      end
+    end
+  end
+
+  assign first_exponent = grouped_any == '0 ? '0 : EXP_W'(NORM_LEAD) - EXP_W'(lead);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scaled_valid <= 1'b0;
+    end else begin
+      scaled_valid <= grouped_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grouped_valid) begin
+      scaled <= grouped;
+      scaled_exponent <= grouped_first ? first_exponent : scale_exponent;
+      if (grouped_first) begin
         scale_exponent <= first_exponent;
       end
     end
   end
 
-  // conversions and sums take three cycles each, far less than the D samples between terms
-  ok_detect_fp16_from_fixed #(
+  // conversions and sums take a few cycles each, far less than the D samples between terms
+  ok_fp16_from_fixed_pipe #(
       .IN_W(CORR_W)
   ) u_term_re (
       .clk(clk),
+      .en(1'b1),
       .value(scaled.re),
       .exponent(scaled_exponent),
       .y(term_re)
   );
 
-  ok_detect_fp16_from_fixed #(
+  ok_fp16_from_fixed_pipe #(
       .IN_W(CORR_W)
   ) u_term_im (
       .clk(clk),
+      .en(1'b1),
       .value(scaled.im),
       .exponent(scaled_exponent),
       .y(term_im)
@@ -198,29 +268,31 @@ module ok_cfo_coarse
       half_valid <= 1'b0;
       sum_delay <= '0;
     end else begin
-      convert_delay <= {convert_delay[OPERATOR_DELAY-2:0], scaled_valid};
-      half_valid <= convert_delay[OPERATOR_DELAY-1];
-      sum_delay <= {sum_delay[OPERATOR_DELAY-2:0], half_valid};
+      convert_delay <= {convert_delay[CONVERT_DELAY-2:0], scaled_valid};
+      half_valid <= convert_delay[CONVERT_DELAY-1];
+      sum_delay <= {sum_delay[SUM_DELAY-2:0], half_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (convert_delay[OPERATOR_DELAY-1]) begin
+    if (convert_delay[CONVERT_DELAY-1]) begin
       half_re <= term_re;
       half_im <= term_im;
     end
   end
 
   // binary16 accumulation, restarted by the first term of a burst
-  ok_detect_fp16_add u_sum_re (
+  ok_fp16_add_pipe u_sum_re (
       .clk(clk),
+      .en (1'b1),
       .a  (acc_re),
       .b  (half_re),
       .y  (sum_re)
   );
 
-  ok_detect_fp16_add u_sum_im (
+  ok_fp16_add_pipe u_sum_im (
       .clk(clk),
+      .en (1'b1),
       .a  (acc_im),
       .b  (half_im),
       .y  (sum_im)
@@ -230,23 +302,27 @@ module ok_cfo_coarse
     if (acq.detect) begin
       acc_re <= '0;
       acc_im <= '0;
-    end else if (sum_delay[OPERATOR_DELAY-1]) begin
+    end else if (sum_delay[SUM_DELAY-1]) begin
       acc_re <= sum_re;
       acc_im <= sum_im;
     end
   end
 
-  // both parts to one fixed-point scale for the CORDIC
-  function automatic logic signed [ALIGN_W-1:0] align(logic [FP16_W-1:0] value,
-                                                      logic [FP16_EXP_W-1:0] top);
+  // both parts to one fixed-point scale for the CORDIC, the magnitude shifted first and the
+  // sign applied a cycle later
+  function automatic logic [ALIGN_W-1:0] shifted(logic [FP16_W-2:0] value,
+                                                 logic [FP16_EXP_W-1:0] top);
     logic [FP16_EXP_W-1:0] exponent;
     logic [ALIGN_W-1:0] significand;
-    logic [ALIGN_W-1:0] shifted;
     exponent = value[FP16_W-2-:FP16_EXP_W] == '0 ? FP16_EXP_W'(1) : value[FP16_W-2-:FP16_EXP_W];
     significand = ALIGN_W'({value[FP16_W-2-:FP16_EXP_W] != '0, value[FP16_FRAC_W-1:0]})
         << ALIGN_GUARD;
-    shifted = significand >> (top - exponent);
-    return value[FP16_W-1] ? -$signed(shifted) : $signed(shifted);
+    return significand >> (top - exponent);
+  endfunction
+
+  function automatic logic signed [ALIGN_W-1:0] signed_part(logic [ALIGN_W-1:0] magnitude,
+                                                            logic negative);
+    return magnitude ^ ({ALIGN_W{negative}} & ALIGN_W'(below_any(PREFIX_W'(magnitude))));
   endfunction
 
   function automatic logic [FP16_EXP_W-1:0] biased(logic [FP16_EXP_W-1:0] field);
@@ -255,9 +331,11 @@ module ok_cfo_coarse
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      shift_valid <= 1'b0;
       align_valid <= 1'b0;
     end else begin
-      align_valid <= state == DRAINING && drain[DRAIN-1];
+      shift_valid <= state == DRAINING && drain[DRAIN-1];
+      align_valid <= shift_valid;
     end
   end
 
@@ -266,8 +344,12 @@ module ok_cfo_coarse
   assign top_exponent = exponent_re > exponent_im ? exponent_re : exponent_im;
 
   always_ff @(posedge clk) begin
-    align_re <= align(acc_re, top_exponent);
-    align_im <= align(acc_im, top_exponent);
+    shift_re <= shifted(acc_re[FP16_W-2:0], top_exponent);
+    shift_im <= shifted(acc_im[FP16_W-2:0], top_exponent);
+    shift_negative_re <= acc_re[FP16_W-1];
+    shift_negative_im <= acc_im[FP16_W-1];
+    align_re <= signed_part(shift_re, shift_negative_re);
+    align_im <= signed_part(shift_im, shift_negative_im);
   end
 
   // held for the CORDIC run, as one estimate is in flight at a time

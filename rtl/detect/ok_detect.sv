@@ -1,5 +1,6 @@
 module ok_detect
   import ok_pkg::*;
+  import ok_fp16_pkg::*;
 (
     input logic                 clk,
     input logic                 rst_n,
@@ -15,9 +16,12 @@ module ok_detect
   localparam int AGE_W = 16;
   localparam int SUM_DONE = 4;
   localparam int META_HOP = 2;
-  localparam int HOP_COUNT = 3;
   localparam int HOP_STEP = 3;
-  localparam int CORR_HOP = 8;
+  // the latency of ok_detect_metric
+  localparam int METRIC_LATENCY = 2 + FP16_FROM_FIXED_LATENCY + 2 * FP16_MUL_LATENCY
+      + FP16_COMPARE_LATENCY + 1;
+  localparam int HOP_COUNT = (METRIC_LATENCY - 1) / HOP_STEP;
+  localparam int CORR_HOP = META_HOP + HOP_STEP * (HOP_COUNT - 1);
 
   typedef enum logic [1:0] {
     SEARCH,
@@ -29,15 +33,24 @@ module ok_detect
     index_t index;
     logic   decide;
     logic   two;
+    logic   bank;
+    logic   active;
+    logic   stale;
   } meta_t;
 
   typedef struct packed {
     index_t index;
     logic   decide;
+    logic   bank;
+    logic   active;
+    logic   stale;
   } decision_t;
 
   logic [REPEAT_W-1:0] repeat_len;
   logic two_antennas;
+  logic last_bank;
+  logic last_valid;
+  logic bank_change;
   logic [REPEAT_W-1:0] used_repeat;
   logic used_two;
   logic restart_pending;
@@ -131,26 +144,84 @@ module ok_detect
     end
   end
 
+  // A sample in flight when the active bank changes is marked stale and decided as failing. Its
+  // burst could not open on the bank it started with, and a sample that stays fresh sees the
+  // settings of its own bank wherever the pipeline reads them.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_bank  <= cfg.active_bank;
+      last_valid <= cfg.active_valid;
+    end else begin
+      last_bank  <= cfg.active_bank;
+      last_valid <= cfg.active_valid;
+    end
+  end
+
+  assign bank_change = cfg.bank_activate || cfg.active_bank != last_bank
+      || cfg.active_valid != last_valid;
+
+  function automatic decision_t carried(decision_t decision);
+    return
+    '{
+        index: decision.index,
+        decide: decision.decide,
+        bank: decision.bank,
+        active: decision.active,
+        stale: decision.stale || bank_change
+    }
+    ;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (live.valid) begin
-      meta_sample <= '{index: live.index, decide: warmup_sample >= double_repeat, two: used_two};
+      meta_sample <= '{
+          index: live.index,
+          decide: warmup_sample >= double_repeat,
+          two: used_two,
+          bank: cfg.active_bank,
+          active: cfg.active_valid,
+          stale: 1'b0
+      };
+    end else if (bank_change) begin
+      meta_sample.stale <= 1'b1;
     end
     if (sample_delay[META_HOP]) begin
-      meta_sums <= meta_sample;
+      meta_sums <= '{
+          index: meta_sample.index,
+          decide: meta_sample.decide,
+          two: meta_sample.two,
+          bank: meta_sample.bank,
+          active: meta_sample.active,
+          stale: meta_sample.stale || bank_change
+      };
+    end else if (bank_change) begin
+      meta_sums.stale <= 1'b1;
     end
     if (sample_delay[SUM_DONE]) begin
-      meta_metric <= '{index: meta_sums.index, decide: meta_sums.decide};
+      meta_metric <= '{
+          index: meta_sums.index,
+          decide: meta_sums.decide,
+          bank: meta_sums.bank,
+          active: meta_sums.active,
+          stale: meta_sums.stale || bank_change
+      };
       corr_metric <= combined;
       combined_power <= CORR_W'(power[0]) + (meta_sums.two ? CORR_W'(power[1]) : '0);
+    end else if (bank_change) begin
+      meta_metric.stale <= 1'b1;
     end
     if (metric_delay[META_HOP]) begin
-      meta_hop[0] <= meta_metric;
+      meta_hop[0] <= carried(meta_metric);
       corr_hop[0] <= corr_metric;
+    end else if (bank_change) begin
+      meta_hop[0].stale <= 1'b1;
     end
     for (int hop = 1; hop < HOP_COUNT; hop++) begin
       if (metric_delay[META_HOP+HOP_STEP*hop]) begin
-        meta_hop[hop] <= meta_hop[hop-1];
+        meta_hop[hop] <= carried(meta_hop[hop-1]);
         corr_hop[hop] <= corr_hop[hop-1];
+      end else if (bank_change) begin
+        meta_hop[hop].stale <= 1'b1;
       end
     end
   end
@@ -184,11 +255,12 @@ module ok_detect
   );
 
   // rise dwell, fall dwell and timeout
-  assign test = pass && meta_decide.decide && cfg.active_valid;
-  assign rise_dwell = cfg.mode[cfg.active_bank].rise_dwell == '0 ? DWELL_W'(1)
-      : cfg.mode[cfg.active_bank].rise_dwell;
-  assign fall_dwell = cfg.mode[cfg.active_bank].fall_dwell == '0 ? DWELL_W'(1)
-      : cfg.mode[cfg.active_bank].fall_dwell;
+  assign test = pass && meta_decide.decide && meta_decide.active && !meta_decide.stale
+      && !bank_change;
+  assign rise_dwell = cfg.mode[meta_decide.bank].rise_dwell == '0 ? DWELL_W'(1)
+      : cfg.mode[meta_decide.bank].rise_dwell;
+  assign fall_dwell = cfg.mode[meta_decide.bank].fall_dwell == '0 ? DWELL_W'(1)
+      : cfg.mode[meta_decide.bank].fall_dwell;
   assign run_next = run == '1 ? run : run + 1'b1;
   assign age_next = age == '1 ? age : age + 1'b1;
   assign deciding = metric_valid && state == SEARCH && test && run_next >= rise_dwell && !acq.rearm;
@@ -230,7 +302,7 @@ module ok_detect
             if (!test && run_next >= fall_dwell) begin
               state <= HOLD;
               acq.fall <= 1'b1;
-            end else if (age_next >= cfg.mode[cfg.active_bank].fall_timeout) begin
+            end else if (age_next >= cfg.mode[meta_decide.bank].fall_timeout) begin
               state <= HOLD;
               acq.timeout <= 1'b1;
             end
@@ -249,7 +321,7 @@ module ok_detect
       if (deciding) begin
         acq.detect_index <= meta_decide.index;
         acq.burst_id <= next_id;
-        acq.bank <= cfg.active_bank;
+        acq.bank <= meta_decide.bank;
       end
       if (falling) begin
         acq.fall_index <= meta_decide.index;

@@ -2,8 +2,6 @@
 --top-module ok_cfo_coarse_tb
 -F ../../../rtl/common/common.f
 -F ../../../rtl/common/common_checkers.f
-../../../rtl/detect/ok_detect_fp16_from_fixed.sv
-../../../rtl/detect/ok_detect_fp16_add.sv
 -F ../../../rtl/cfo_coarse/cfo_coarse.f
 -F ../../../rtl/cfo_coarse/cfo_coarse_checkers.f
 ok_cfo_coarse_tb.sv

@@ -31,8 +31,8 @@ def cmul_conj(a, b):
 
 
 class Detector:
-    def __init__(self, mode):
-        self.mode = mode
+    def __init__(self, modes):
+        self.modes = modes
         self.used = None
         self.warmup = 0
         self.corr = [[0, 0], [0, 0]]
@@ -46,7 +46,9 @@ class Detector:
         self.state = "SEARCH"
         self.run = 0
 
-    def sample(self, n, repeat, two, current, lag_one, lag_two, decide_active, bank):
+    def sample(self, n, repeat, two, current, lag_one, lag_two, active, bank, stale):
+        """Decide one sample with the settings of the bank it started with. A sample that is
+        in flight when the active bank or its valid flag changes is stale and fails."""
         restart = self.used != (repeat, two)
         if restart:
             self.used = (repeat, two)
@@ -74,8 +76,8 @@ class Detector:
         p_im = sum(self.corr[a][1] for a in range(antennas))
         r = sum(self.power[a] for a in range(antennas))
 
-        m = self.mode
-        test = (w >= 2 * repeat and decide_active and r != 0 and r >= m["min_power"]
+        m = self.modes[bank]
+        test = (w >= 2 * repeat and active and not stale and r != 0 and r >= m["min_power"]
                 and metric_pass(p_re, p_im, r, m["threshold"]))
         event = None
         rise = max(m["rise_dwell"], 1)

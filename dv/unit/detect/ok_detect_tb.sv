@@ -2,7 +2,7 @@ module ok_detect_tb;
   import ok_pkg::*;
 
   localparam int SPACING = 5;
-  localparam int REARM_OFFSET = 19;
+  localparam int REARM_OFFSET = 31;
   localparam int WATCHDOG = 400_000;
   localparam int RESET_AT = 2100;
 
@@ -30,6 +30,7 @@ module ok_detect_tb;
   int stimulus_file;
   int expected_file;
   int summary_file;
+  int modes_file;
   int beats_total;
   int detects_total;
   int falls_total;
@@ -143,12 +144,21 @@ module ok_detect_tb;
     cfg.bank_activate = 1'b0;
     cfg.soft_reset = 1'b0;
     cfg.global_cfg = '0;
+    modes_file = $fopen("modes.txt", "r");
+    if (modes_file == 0) $fatal(1, "FAIL modes.txt missing");
     for (int bank = 0; bank < 2; bank++) begin
-      cfg.mode[bank].det_threshold = 16'h3800;
-      cfg.mode[bank].rise_dwell = 10'd8;
-      cfg.mode[bank].fall_dwell = 10'd8;
-      cfg.mode[bank].min_power = 32'd500;
-      cfg.mode[bank].fall_timeout = 16'd600;
+      int threshold;
+      int rise;
+      int fall;
+      int min_power;
+      int timeout;
+      if ($fscanf(modes_file, "%h %d %d %d %d", threshold, rise, fall, min_power, timeout) != 5)
+        $fatal(1, "FAIL modes.txt has no line for bank %0d", bank);
+      cfg.mode[bank].det_threshold = 16'(threshold);
+      cfg.mode[bank].rise_dwell = 10'(rise);
+      cfg.mode[bank].fall_dwell = 10'(fall);
+      cfg.mode[bank].min_power = 32'(min_power);
+      cfg.mode[bank].fall_timeout = 16'(timeout);
     end
     set_mode(0, 16, 1);
     live.valid = 1'b0;
