@@ -82,6 +82,16 @@ where fp16(), add and mul are the library's binary16 operators (the exact value 
 
 The metric (``ok_detect_metric``) takes 23 cycles from the combined sums to ``pass``. Two cycles find the leading one of R, first within 6-bit groups and then across them, and compare R with ``min_power`` by halves. The conversions take 5 cycles, the squares 7, the bound thr x r^2 another 7 (lhs waits 2 cycles for it), the comparison 1, and ``pass`` is registered. The threshold and ``min_power`` are read from the active bank where they are used. A sample that reaches its decision without being stale had its own bank active throughout, so these are the settings of its bank.
 
+In the generic gate mapping used for the library's operators, the deepest stage of ``ok_detect_metric`` has 28 gates (a partial product of the bound) and its two operand stages 18. The figure comes from running, at the repository root:
+
+.. code-block:: text
+
+   TMPDIR=/tmp yosys -p "read_slang rtl/common/ok_pkg.sv rtl/common/ok_fp16_pkg.sv
+       rtl/common/ok_fp16_add_pipe.sv rtl/common/ok_fp16_mul_pipe.sv
+       rtl/common/ok_fp16_from_fixed_pipe.sv rtl/common/ok_fp16_compare_pipe.sv
+       rtl/detect/ok_detect_metric.sv --top ok_detect_metric;
+       synth -top ok_detect_metric -flatten; dffunmap; ltp -noff"
+
 Decision
 --------
 

@@ -220,7 +220,7 @@ Binary16 operators
 
 The binary16 operators follow IEEE 754 binary16 with rounding to nearest, ties to even. Subnormal inputs are used at their value, and subnormal results are produced, never flushed to zero. A result too large for binary16 becomes an infinity of the right sign. Every NaN result is the quiet NaN 0x7E00, whatever the sign or payload of a NaN input.
 
-Each operator exists in a pipelined form, with a register after every stage, and in a combinational form. New logic uses the pipelined form. The combinational form gives bit for bit the same results and is kept for the channel estimator until it moves to the pipelined operators. Its logic is close to a full clock period at the slow corner, so its inputs must come straight from registers and its result must go straight into one.
+Each operator exists in a pipelined form, with a register after every stage, and in a combinational form that gives bit for bit the same results. The detector and the coarse frequency estimator use the pipelined form, and the channel estimator uses the combinational one. The combinational logic is close to a full clock period at the slow corner, so its inputs must come straight from registers and its result must go straight into one.
 
 The results of the operators are defined as follows. ``ok_fp16_add`` has the ports a, b and y, ``ok_fp16_mul`` a, b and y, ``ok_fp16_from_fixed`` #(IN_W) value, exponent and y, and ``ok_fp16_to_fixed`` #(OUT_W, FRAC) a and y. The pipelined forms have the same ports and parameters plus ``clk`` and ``en``.
 
@@ -259,11 +259,11 @@ A pipelined operator samples its inputs at every rising edge of ``clk`` with ``e
    * - ``ok_fp16_mul_pipe``
      - ``FP16_MUL_LATENCY``
      - 7
-     - 31
+     - 29
    * - ``ok_fp16_from_fixed_pipe``
      - ``FP16_FROM_FIXED_LATENCY``
      - 5
-     - 21 (IN_W 36 and 37)
+     - 21 (IN_W 36), 20 (IN_W 37)
    * - ``ok_fp16_to_fixed_pipe``
      - ``FP16_TO_FIXED_LATENCY``
      - 3
@@ -273,7 +273,7 @@ A pipelined operator samples its inputs at every rising edge of ``clk`` with ``e
      - 1
      - 19
 
-The stages split the combinational algorithm without changing it. The adder orders the operands by exponent, then aligns the smaller one with a sticky bit and forms the near-path differences, then adds and normalizes the near path, then picks the path and decides the rounding, and finally rounds and packs. The multiplier unpacks, forms two partial products of 11 x 6 and 11 x 5 bits, adds them with the upper half formed for both carries, normalizes in two stages, decides the rounding and packs. The conversion from fixed point forms the magnitude, normalizes in two stages, decides the rounding and packs. The conversion to fixed point places the significand, rounds, and then saturates and restores the sign. Negations and increments use log-depth prefix OR and AND trees (``below_any`` and ``below_all`` in ``ok_fp16_pkg``) instead of carry chains.
+The stages split the combinational algorithm without changing it. The adder orders the operands by exponent, then aligns the smaller one with a sticky bit and forms the near-path differences, then adds and normalizes the near path, then picks the path and decides the rounding, and finally rounds and packs. The multiplier unpacks, forms three partial products of 11 x 4, 11 x 4 and 11 x 3 bits, reduces them to two words with a row of full adders and adds those with the upper half formed for both carries, normalizes in two stages, decides the rounding and packs. The conversion from fixed point forms the magnitude, normalizes in two stages, decides the rounding and packs. The conversion to fixed point places the significand, rounds, and then saturates and restores the sign. Negations and increments use log-depth prefix OR and AND trees (``below_any`` and ``below_all`` in ``ok_fp16_pkg``) instead of carry chains.
 
 Logic depth
 ~~~~~~~~~~~
@@ -293,9 +293,9 @@ The depth of every stage was measured in generic gates after ``synth -flatten`` 
    * - ``ok_fp16_add_pipe``
      - 20, 26, 26, 10, 19
    * - ``ok_fp16_mul_pipe``
-     - 14, 31, 25, 15, 22, 11, 19
+     - 14, 29, 25, 14, 22, 11, 19
    * - ``ok_fp16_from_fixed_pipe``, IN_W 37
-     - 21, 21, 21, 16, 18
+     - 20, 20, 17, 16, 18
    * - ``ok_fp16_from_fixed_pipe``, IN_W 36
      - 21, 20, 21, 16, 18
    * - ``ok_fp16_to_fixed_pipe``, OUT_W 36, FRAC 24
@@ -305,7 +305,7 @@ The depth of every stage was measured in generic gates after ``synth -flatten`` 
    * - ``ok_fp16_compare_pipe``
      - 19
 
-Generic mapping builds adders as ripple chains of about two gates per bit, so these figures overstate the depth that the stock flow reaches with its own adder structures. The three-stage operators that the detector and the coarse frequency estimator used before measured 54 (add), 41 (multiply) and 53 (conversion, IN_W 36) gates in their deepest stage with the same script steps.
+At FRAC 24 the conversion to fixed point does not round, so its second stage is wiring only. Generic mapping builds adders as ripple chains of about two gates per bit (a lone 16-bit adder measures 31), so the wide sums of the operators are split across stages, formed for both carries, or replaced by the prefix trees.
 
 CORDIC
 ------

@@ -8,11 +8,10 @@ module ok_fp16_mul_pipe (
 
   localparam int FRAC_W = 10;
   localparam int SIG_W = FRAC_W + 1;
-  localparam int LOW_W = 6;
-  localparam int HIGH_W = SIG_W - LOW_W;
+  localparam int SLICE_W = 4;
+  localparam int TOP_W = SIG_W - 2 * SLICE_W;
   localparam int PRODUCT_W = 2 * SIG_W;
-  localparam int SPLIT_W = 8;
-  localparam int UPPER_W = PRODUCT_W - LOW_W - SPLIT_W;
+  localparam int SPLIT_W = PRODUCT_W / 2;
   localparam int LOST_W = 32;
   localparam int SCALE_W = 6;
   localparam int STAGES = 5;
@@ -49,14 +48,19 @@ module ok_fp16_mul_pipe (
   kind_e                         part_kind;
   logic                          part_sign;
   logic  [          SCALE_W-1:0] part_scale_sum;
-  logic  [      SIG_W+LOW_W-1:0] part_low;
-  logic  [     SIG_W+HIGH_W-1:0] part_high;
+  logic  [    SIG_W+SLICE_W-1:0] part_low;
+  logic  [    SIG_W+SLICE_W-1:0] part_middle;
+  logic  [      SIG_W+TOP_W-1:0] part_high;
 
   // product and the exponent range
+  logic  [        PRODUCT_W-1:0] low_term;
+  logic  [        PRODUCT_W-1:0] middle_term;
+  logic  [        PRODUCT_W-1:0] high_term;
+  logic  [        PRODUCT_W-1:0] sum_bits;
+  logic  [        PRODUCT_W-1:0] carry_bits;
   logic  [            SPLIT_W:0] lower;
-  logic                          carry;
-  logic  [          UPPER_W-1:0] upper;
-  logic  [          UPPER_W-1:0] upper_carry;
+  logic  [PRODUCT_W-SPLIT_W-1:0] upper;
+  logic  [PRODUCT_W-SPLIT_W-1:0] upper_carry;
   logic  [          SCALE_W-1:0] scale_sum;
   logic                          underflow;
 
@@ -152,25 +156,32 @@ module ok_fp16_mul_pipe (
     end
   end
 
-  // stage 2: two partial products
+  // stage 2: three partial products
   always_ff @(posedge clk) begin
     if (en) begin
       part_kind <= unpack_kind;
       part_sign <= unpack_sign;
       part_scale_sum <= unpack_scale_sum;
-      part_low <= unpack_a_sig * unpack_b_sig[LOW_W-1:0];
-      part_high <= unpack_a_sig * unpack_b_sig[SIG_W-1:LOW_W];
+      part_low <= unpack_a_sig * unpack_b_sig[SLICE_W-1:0];
+      part_middle <= unpack_a_sig * unpack_b_sig[2*SLICE_W-1:SLICE_W];
+      part_high <= unpack_a_sig * unpack_b_sig[SIG_W-1:2*SLICE_W];
     end
   end
 
-  // stage 3: add the partial products, with the upper half formed for both carries. The top
+  // stage 3: reduce the partial products to two words, then add them with the upper half
+  // formed for both carries. The top
   // product bit sits at biased exponent
   // scale_sum - 14. At or above 15 the product is normalized within that range, below it is
   // shifted right into the subnormal range by an amount known from the exponents alone.
   assign scale_sum = part_scale_sum;
-  assign lower = part_low[LOW_W+SPLIT_W-1:LOW_W] + part_high[SPLIT_W-1:0];
-  assign carry = lower[SPLIT_W];
-  assign upper = part_high[SIG_W+HIGH_W-1:SPLIT_W] + UPPER_W'(part_low[SIG_W+LOW_W-1:LOW_W+SPLIT_W]);
+  assign low_term = PRODUCT_W'(part_low);
+  assign middle_term = PRODUCT_W'(part_middle) << SLICE_W;
+  assign high_term = PRODUCT_W'(part_high) << (2 * SLICE_W);
+  assign sum_bits = low_term ^ middle_term ^ high_term;
+  assign carry_bits = ((low_term & middle_term) | (low_term & high_term)
+      | (middle_term & high_term)) << 1;
+  assign lower = sum_bits[SPLIT_W-1:0] + carry_bits[SPLIT_W-1:0];
+  assign upper = sum_bits[PRODUCT_W-1:SPLIT_W] + carry_bits[PRODUCT_W-1:SPLIT_W];
   assign upper_carry = upper + 1'b1;
   assign underflow = scale_sum < SCALE_W'(15);
 
@@ -182,7 +193,7 @@ module ok_fp16_mul_pipe (
       product_underflow <= underflow;
       product_budget <= underflow ? '0 : scale_sum - SCALE_W'(15);
       product_right_shift <= underflow ? SCALE_W'(15) - scale_sum : '0;
-      product <= {carry ? upper_carry : upper, lower[SPLIT_W-1:0], part_low[LOW_W-1:0]};
+      product <= {lower[SPLIT_W] ? upper_carry : upper, lower[SPLIT_W-1:0]};
     end
   end
 
