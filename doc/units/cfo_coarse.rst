@@ -75,6 +75,11 @@ X and Y are 16-bit signed values. An infinite part is treated as an exponent fie
 
 where ``repeat_recip`` = round(2^24 / D) is formed by the register file at commit. This is A / 2^18 / D turns per sample times 2^32, rounded half up. The derotator removes e^(j 2 pi freq n / 2^32) from sample n, so ``freq`` has the sign of the received offset. An offset exactly at the wrap gives either alias, and the word never overflows, because ``|A| <= 2^17`` and D >= 16 keep the magnitude of ``freq`` within 2^27.
 
+Accuracy
+--------
+
+The arithmetic is not the limit. The binary16 sums keep 11 significant bits over at most 64 terms, the CORDIC input 15 bits and the angle 2^-18 turn, all well below the angle error of half a subcarrier spacing (2 pi D / (2N) radians) that the fine estimate can still correct. The limit is the choice of terms. Terms are taken up to the fall, which comes ``fall_dwell`` samples after the plateau has ended, so the windows of the last terms hold samples of the long training, whose lag-D products have random phase at full power. Their weight grows with ``fall_dwell`` and shrinks as 1 / sqrt(D). At N = 2,048 with D = 16 the resulting error reaches half a spacing, so the residual frequency target is not met in that mode, while D = 64 meets it (top.residual_cfo, runs n2048_10db and n2048_d64_10db). A rule that leaves out the terms of the last ``fall_dwell`` + D samples before the fall would remove this error, and it needs the same change in the reference model.
+
 Output
 ------
 
