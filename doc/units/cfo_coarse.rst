@@ -73,7 +73,7 @@ X and Y are 16-bit signed values. An infinite part is treated as an exponent fie
 
    freq = floor((A * repeat_recip + 2^9) / 2^10)
 
-where ``repeat_recip`` = round(2^24 / D) is formed by the register file at commit. This is A / 2^18 / D turns per sample times 2^32, rounded half up. The derotator removes e^(j 2 pi freq n / 2^32) from sample n, so ``freq`` has the sign of the received offset. An offset exactly at the wrap gives either alias, and the word never overflows, because ``|A| <= 2^17`` and D >= 16 keep the magnitude of ``freq`` within 2^27.
+where ``repeat_recip`` = round(2^24 / D) is formed by the register file at commit. The product is formed one bit of ``repeat_recip`` a cycle into a carry-save pair that starts from the rounding constant 2^9, over 25 cycles, and the pair is then added in four 11-bit segments, one a cycle, so no stage holds a wide carry chain. This is A / 2^18 / D turns per sample times 2^32, rounded half up. The derotator removes e^(j 2 pi freq n / 2^32) from sample n, so ``freq`` has the sign of the received offset. An offset exactly at the wrap gives either alias, and the word never overflows, because ``|A| <= 2^17`` and D >= 16 keep the magnitude of ``freq`` within 2^27.
 
 Accuracy
 --------
@@ -83,9 +83,9 @@ The arithmetic is not the limit. The binary16 sums keep 11 significant bits over
 Output
 ------
 
-The estimate leaves on ``coarse`` as one ``valid`` pulse with ``burst_id`` of the burst, ``symbol`` 0, ``slip`` 0 and ``freq``. It comes a fixed number of cycles after the fall (18 cycles from ``acq.corr_valid`` of the fall to the aligned parts, the CORDIC latency and two cycles for the scaling). ``status.coarse_valid`` and ``status.coarse_freq`` are the same signals. The fields hold their values until the next estimate, and are undefined before the first one after reset.
+The estimate leaves on ``coarse`` as one ``valid`` pulse with ``burst_id`` of the burst, ``symbol`` 0, ``slip`` 0 and ``freq``. It comes a fixed number of cycles after the fall (18 cycles from ``acq.corr_valid`` of the fall to the aligned parts, the CORDIC latency and 31 cycles for the scaling). ``status.coarse_valid`` and ``status.coarse_freq`` are the same signals. The fields hold their values until the next estimate, and are undefined before the first one after reset.
 
-A detection while the previous estimate is still in its pipeline (within about 40 cycles of the fall) discards that estimate. The detector stays busy until the framer re-arms it, so this does not happen in operation.
+A detection while the previous estimate is still in its pipeline (within about 70 cycles of the fall) discards that estimate. The detector stays busy until the framer re-arms it, so this does not happen in operation.
 
 Reset
 -----

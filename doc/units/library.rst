@@ -305,7 +305,7 @@ The depth of every stage was measured in generic gates after ``synth -flatten`` 
    * - ``ok_fp16_compare_pipe``
      - 19
 
-At FRAC 24 the conversion to fixed point does not round, so its second stage is wiring only. Generic mapping builds adders as ripple chains of about two gates per bit (a lone 16-bit adder measures 31), so the wide sums of the operators are split across stages, formed for both carries, or replaced by the prefix trees.
+At FRAC 24 the conversion to fixed point does not round, so its second stage is wiring only. Each operator is synthesized alone. ABC trades depth for area on paths that are not critical, so a stage can measure deeper inside a larger design than alone. Generic mapping builds adders as ripple chains of about two gates per bit (a lone 16-bit adder measures 31), so the wide sums of the operators are split across stages, formed for both carries, or replaced by the prefix trees.
 
 CORDIC
 ------

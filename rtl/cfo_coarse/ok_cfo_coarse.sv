@@ -28,6 +28,10 @@ module ok_cfo_coarse
   localparam int PRODUCT_W = ANGLE_W + RECIP_W + 1;
   localparam int FREQ_SHIFT = ANGLE_W + 24 - PHASE_W;
   localparam logic signed [PRODUCT_W-1:0] FREQ_HALF = PRODUCT_W'(1) <<< (FREQ_SHIFT - 1);
+  localparam int STEP_W = $clog2(RECIP_W);
+  localparam int SEGMENT_W = 11;
+  localparam int SEGMENTS = PRODUCT_W / SEGMENT_W;
+  localparam int SEGMENT_COUNT_W = $clog2(SEGMENTS);
   // the last term reaches the accumulator this many cycles after the fall
   localparam int DRAIN = 6 + FP16_FROM_FIXED_LATENCY + FP16_ADD_LATENCY;
   localparam int CONVERT_DELAY = FP16_FROM_FIXED_LATENCY;
@@ -99,8 +103,20 @@ module ok_cfo_coarse
   logic [RECIP_W-1:0] align_recip;
   logic angle_valid;
   logic signed [ANGLE_W-1:0] angle;
+  logic multiplying;
+  logic adding;
+  logic [STEP_W-1:0] step;
+  logic [SEGMENT_COUNT_W-1:0] segment;
+  logic [PRODUCT_W-1:0] multiplicand;
+  logic [RECIP_W-1:0] multiplier;
+  logic [PRODUCT_W-1:0] addend;
+  logic [PRODUCT_W-1:0] partial_sum;
+  logic [PRODUCT_W-1:0] partial_carry;
+  logic segment_carry;
+  logic segment_carry_next;
+  logic [SEGMENT_W-1:0] segment_sum;
   logic product_valid;
-  logic signed [PRODUCT_W-1:0] product;
+  logic [PRODUCT_W-1:0] product;
   burst_id_t product_id;
 
   // one term every D samples from detection to fall
@@ -379,19 +395,58 @@ module ok_cfo_coarse
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // angle times 1/D into the frequency word
+  // angle times 1/D into the frequency word, one multiplier bit a cycle into a carry-save pair
+  // that starts from the rounding constant, then the pair added in segments from the bottom
+  assign addend = multiplier[0] ? multiplicand : '0;
+  assign {segment_carry_next, segment_sum} = (SEGMENT_W + 1)'(partial_sum[SEGMENT_W-1:0])
+      + (SEGMENT_W + 1)'(partial_carry[SEGMENT_W-1:0]) + (SEGMENT_W + 1)'(segment_carry);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      multiplying <= 1'b0;
+      adding <= 1'b0;
+      step <= '0;
+      segment <= '0;
       product_valid <= 1'b0;
     end else begin
-      product_valid <= angle_valid;
+      product_valid <= adding && segment == SEGMENT_COUNT_W'(SEGMENTS - 1);
+      if (angle_valid) begin
+        multiplying <= 1'b1;
+        adding <= 1'b0;
+        step <= '0;
+      end else if (multiplying && step == STEP_W'(RECIP_W - 1)) begin
+        multiplying <= 1'b0;
+        adding <= 1'b1;
+        segment <= '0;
+      end else if (multiplying) begin
+        step <= step + 1'b1;
+      end else if (adding && segment == SEGMENT_COUNT_W'(SEGMENTS - 1)) begin
+        adding <= 1'b0;
+      end else if (adding) begin
+        segment <= segment + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (angle_valid) begin
-      product <= PRODUCT_W'(angle) * $signed({1'b0, align_recip});
+      multiplicand <= PRODUCT_W'(angle);
+      multiplier <= align_recip;
+      partial_sum <= FREQ_HALF;
+      partial_carry <= '0;
+      segment_carry <= 1'b0;
       product_id <= align_id;
+    end else if (multiplying) begin
+      multiplicand <= multiplicand << 1;
+      multiplier <= multiplier >> 1;
+      partial_sum <= partial_sum ^ partial_carry ^ addend;
+      partial_carry <= ((partial_sum & partial_carry) | (partial_sum & addend)
+          | (partial_carry & addend)) << 1;
+    end else if (adding) begin
+      partial_sum <= partial_sum >> SEGMENT_W;
+      partial_carry <= partial_carry >> SEGMENT_W;
+      segment_carry <= segment_carry_next;
+      product <= {segment_sum, product[PRODUCT_W-1:SEGMENT_W]};
     end
   end
 
@@ -405,7 +460,7 @@ module ok_cfo_coarse
 
   always_ff @(posedge clk) begin
     if (product_valid) begin
-      coarse.freq <= PHASE_W'((product + FREQ_HALF) >>> FREQ_SHIFT);
+      coarse.freq <= PHASE_W'(product >> FREQ_SHIFT);
       coarse.burst_id <= product_id;
     end
   end
