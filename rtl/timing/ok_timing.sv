@@ -18,7 +18,7 @@ module ok_timing
   localparam int SQUARE_W = 2 * SQUARE_IN_W;
   localparam int MAG_W = 32;
   localparam int LTS_MAG_W = 31;
-  localparam int SUM_W = MAG_W + LOG2N_MAX;
+  localparam int SUM_W = LTS_MAG_W + LOG2N_MAX;
   localparam int CAND_W = LOG2N_MAX + 1;
   localparam int BEAT_W = CAND_W + 1;
   localparam int QUALITY_W = 16;

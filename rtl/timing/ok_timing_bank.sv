@@ -75,8 +75,8 @@ module ok_timing_bank
       acc_t  base_im;
       term_t pick_re;
       term_t pick_im;
-      term_t addend_re;
-      term_t addend_im;
+      acc_t  addend_re;
+      acc_t  addend_im;
 
       if (k == 0) begin : g_head
         assign previous_re = rotate ? cell_re[a][CELLS-1] : '0;
@@ -90,16 +90,17 @@ module ok_timing_bank
       assign base_im   = sync_mode && !rotate ? cell_im[a][k] : previous_im;
       assign pick_re   = swap[k] ? part_b[a] : part_a[a];
       assign pick_im   = swap[k] ? part_a[a] : part_b[a];
-      assign addend_re = negate_re[k] ? -pick_re : pick_re;
-      assign addend_im = negate_im[k] ? -pick_im : pick_im;
+      assign addend_re = ACC_W'(pick_re) ^ {ACC_W{negate_re[k]}};
+      assign addend_im = ACC_W'(pick_im) ^ {ACC_W{negate_im[k]}};
 
+      // a negated term is the inverted term plus one, so the carry-in saves a negator
       always_ff @(posedge clk) begin
         if (beat_valid && beat_first) begin
           cell_re[a][k] <= '0;
           cell_im[a][k] <= '0;
         end else if (cell_enable[k]) begin
-          cell_re[a][k] <= base_re + ACC_W'(addend_re);
-          cell_im[a][k] <= base_im + ACC_W'(addend_im);
+          cell_re[a][k] <= base_re + addend_re + ACC_W'(negate_re[k]);
+          cell_im[a][k] <= base_im + addend_im + ACC_W'(negate_im[k]);
         end
       end
     end
