@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Search jobs for ok_timing and their expected results, from the fine timing chapter."""
+"""Search and sync jobs for ok_timing and their expected results, from the fine timing chapter."""
 
 import numpy as np
 
@@ -242,6 +242,19 @@ def sync_cases(rng):
                     index0=int(rng.integers(1 << 32)), chips=chips, quality=quality, ratio=ratio,
                     span=span, poison_beat=40 if poisoned else -1, samples=samples, result=result)
         cases.append(case)
+        # span and ratio exactly at the first path, and one step short of it
+        if kind == "first_path":
+            first = NOMINAL_LAG + arrival
+            peak_lag = magnitudes.index(max(magnitudes))
+            for width in (peak_lag - first - 1, peak_lag - first):
+                result, _ = sync_model(samples, chips, two_ant, quality, ratio, width, False)
+                assert (result[1] == arrival) == (width == peak_lag - first), name
+                cases.append(dict(case, name=f"{name}_span{width}", span=width, result=result))
+            edge = (256 * magnitudes[first]) // max(magnitudes)
+            for r in (edge, edge + 1):
+                result, _ = sync_model(samples, chips, two_ant, quality, r, span, False)
+                assert (result[1] == arrival) == (r == edge), name
+                cases.append(dict(case, name=f"{name}_ratio{r}", ratio=r, result=result))
         # quality exactly at the found rule's edge, and one step past it
         if kind == "found" and length != 31:
             mean = sum(magnitudes) >> 6
@@ -266,6 +279,33 @@ def sync_cases(rng):
                           chips=chips, quality=256, ratio=128, span=8, poison_beat=-1,
                           samples=samples, result=result))
     return cases
+
+
+def write_search(out, case):
+    (name, log2n, two_ant, bank, burst_id, index0, quality, ratio, span, codes, poison_beat,
+     samples, accept, f, p, peak) = case
+    word = 0
+    for k, c in enumerate(codes):
+        word |= c << (2 * k)
+    out.write(f"lts {name} {log2n} {two_ant} {bank} {burst_id} {index0} {quality} {ratio} "
+              f"{span} {poison_beat} {word:032x} {len(samples)}\n")
+    for s in samples:
+        out.write(f"{s[0][0]} {s[0][1]} {s[1][0]} {s[1][1]}\n")
+    out.write(f"{int(accept)} {(index0 + f) % (1 << 32)} {(index0 + p) % (1 << 32)} {peak}\n")
+
+
+def write_sync(out, case):
+    word = sum(1 << k for k, c in enumerate(case["chips"]) if c < 0)
+    out.write(f"sync {case['name']} {case['bank']} {case['burst_id']} {case['symbol']} "
+              f"{case['two_ant']} {case['index0']} {len(case['chips'])} {word:064x} "
+              f"{case['quality']} {case['ratio']} {case['span']} {case['poison_beat']} "
+              f"{len(case['samples'])}\n")
+    for s in case["samples"]:
+        out.write(f"{s[0][0]} {s[0][1]} {s[1][0]} {s[1][1]}\n")
+    found, shift, taps = case["result"]
+    out.write(f"{int(found)} {shift}\n")
+    for t in taps:
+        out.write(" ".join(str(v) for v in t) + "\n")
 
 
 def main():
@@ -355,32 +395,20 @@ def main():
     cases += crafted_cases(rng, quality)
     syncs = sync_cases(rng)
 
+    # sync jobs are interleaved with searches, so each kind of job follows the other
+    order = [("lts", case) for case in cases]
+    for number, case in enumerate(syncs):
+        order.insert(3 * number + 1, ("sync", case))
+
     with open("timing_cases.txt", "w") as out:
-        out.write(f"{len(cases) + len(syncs)}\n")
-        for (name, log2n, two_ant, bank, burst_id, index0, quality, ratio, span, codes,
-             poison_beat, samples, accept, f, p, peak) in cases:
-            word = 0
-            for k, c in enumerate(codes):
-                word |= c << (2 * k)
-            out.write(f"lts {name} {log2n} {two_ant} {bank} {burst_id} {index0} {quality} {ratio} "
-                      f"{span} {poison_beat} {word:032x} {len(samples)}\n")
-            for s in samples:
-                out.write(f"{s[0][0]} {s[0][1]} {s[1][0]} {s[1][1]}\n")
-            out.write(f"{int(accept)} {(index0 + f) % (1 << 32)} {(index0 + p) % (1 << 32)} {peak}\n")
-        for case in syncs:
-            word = sum(1 << k for k, c in enumerate(case["chips"]) if c < 0)
-            out.write(f"sync {case['name']} {case['bank']} {case['burst_id']} {case['symbol']} "
-                      f"{case['two_ant']} {case['index0']} {len(case['chips'])} {word:064x} "
-                      f"{case['quality']} {case['ratio']} {case['span']} {case['poison_beat']} "
-                      f"{len(case['samples'])}\n")
-            for s in case["samples"]:
-                out.write(f"{s[0][0]} {s[0][1]} {s[1][0]} {s[1][1]}\n")
-            found, shift, taps = case["result"]
-            out.write(f"{int(found)} {shift}\n")
-            for t in taps:
-                out.write(" ".join(str(v) for v in t) + "\n")
+        out.write(f"{len(order)}\n")
+        for kind, case in order:
+            if kind == "lts":
+                write_search(out, case)
+            else:
+                write_sync(out, case)
     print(f"wrote {len(cases)} search cases and {len(syncs)} sync cases")
-    for index, case in enumerate(syncs):
+    for case in syncs:
         print(f"sync case {case['name']}: found {int(case['result'][0])} "
               f"shift {case['result'][1]}")
 
