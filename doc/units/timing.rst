@@ -1,7 +1,7 @@
 Fine timing
 ===========
 
-The fine timing unit (``ok_timing``) finds the start of the first long training copy. It correlates the derotated samples of the LTS search job against the sign-quantized start of the long training sequence, forms a combined magnitude across the antennas for each candidate position, keeps the magnitudes in a buffer, and then decides whether the peak is good enough and where the first path lies. The framer sends the search job on ``corr`` and receives the result on ``timing``.
+The fine timing unit (``ok_timing``) finds the start of the first long training copy and measures the sync words of a burst. For the search it correlates the derotated samples of the LTS search job against the sign-quantized start of the long training sequence, forms a combined magnitude across the antennas for each candidate position, keeps the magnitudes in a buffer, and then decides whether the peak is good enough and where the first path lies. The framer sends the search job on ``corr`` and receives the result on ``timing``.
 
 The correlator is a bank of 64 complex add/subtract cells per antenna. For the LTS search the cells form a transposed filter, and each cell adds one signed term to the partial sum of its neighbour. For a sync word the same cells form a bank of 64 lags, and each cell accumulates the correlation of its own lag while the chips of the word pass along the bank. Every term is a sum or difference of sample parts, so the bank needs adders only. The sync-word results go to the framer on ``timing`` and the correlations of the word to the channel estimator on ``sync_taps``.
 
@@ -31,12 +31,12 @@ Ports
      - ok_tap_if.source
      - Correlations of a found sync word, from its first path on
 
-Search job
-----------
+Jobs
+----
 
 A job on ``corr`` is the run of beats from one with ``first`` set to the one with ``last`` set. A job whose ``header.job_type`` is JOB_SYNC_CORR is a sync job (see Sync words). Every other job is an LTS search job. The unit takes one job at a time. A new job must not start before the result of the previous one has been given (``lts_valid`` for a search, ``sync_valid`` for a sync job).
 
-A search job is the run of beats from one with ``first`` set to the one with ``last`` set. The index of the first beat is the position c0 of candidate 0. The job carries N + 63 beats, where N = 2^``header.log2n``, and beat n holds the sample x_a(n) = x_a at index c0 + n for each antenna a. When ``header.two_ant`` is clear, antenna 1 is taken as zero. A job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps (``valid`` low), which only delay the result.
+In a search job the index of the first beat is the position c0 of candidate 0. The job carries N + 63 beats, where N = 2^``header.log2n``, and beat n holds the sample x_a(n) = x_a at index c0 + n for each antenna a. When ``header.two_ant`` is clear, antenna 1 is taken as zero. A job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps (``valid`` low), which only delay the result.
 
 Correlation
 -----------
