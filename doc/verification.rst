@@ -27,11 +27,72 @@ Simulation tests
    * - unit.regs
      - Every register through the C header against a cycle model of the register map, each commit rule and PSLVERR case, bank states including a detection rejected after a new commit, interrupts, accesses in the first cycle after each reset
    * - top.*
-     - Whole receiver at 64 points: every constellation, carrier and sampling-clock offsets, back-to-back bursts and a burst in the tail of the last, random and long backpressure, overrun aborts, rst_n and soft reset in mid-traffic, a commit during a burst, input errors, latency, EVM against the float64 model, residual CFO, detection and false-detection rates
+     - Whole receiver through its ports (see Top-level testbench below)
    * - formal.*
      - The SVA versions of the formal properties on random stimulus
    * - model.test
      - The reference model alone on noise-free bursts against the transmitted bits
+
+Top-level testbench
+-------------------
+
+The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst and insert ±1 sync words after every K-th data symbol, and the bank programming writes the sync length, period, refresh period, averaging weight and chips. No run uses these two yet, because the sync-word units and the software's sync matrix are not specified at the top level in this tree. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
+
+In the range runs (``+test=range``) the mode of every burst is drawn on the run's seed from the lists given on the command line: FFT size, guard as a fraction of N, repeat length, antennas and constellation, in turn (``+cycle``), at random, or with every ordered pair of sizes following once (``+pairs``). Each mode is staged on the free bank and committed while the burst before it is in flight, so the change applies at the burst boundary. After every burst whose last symbol leaves before the next burst starts, the counters, frequency words, first path, SNR, noise variance, last-burst and abort records, bank states and IRQ_STATUS are read and compared with the model, GAIN with the gain ports, and FIRST_PATH with the generated position.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Runs
+   * - top.single_burst
+     - Every constellation, carrier offsets up to the coarse estimator's wrap, 50 ppm sampling-clock offset, one antenna, gain status
+   * - top.range
+     - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed
+   * - top.range_mix
+     - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles
+   * - top.range_extended
+     - Every ordered pair of FFT sizes (37 bursts) with and without backpressure, 2,048 points at 1.25 MSps, 60 bursts of random modes (``make test-extended``)
+   * - top.back_to_back, top.backpressure, top.overrun
+     - Bursts with short gaps and in the tail of the last, random and long stream stalls, ring overrun aborts under a held stream
+   * - top.resets
+     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset
+   * - top.mode_change
+     - A commit during a burst, applied to the next burst only, with the bank rules for locked banks
+   * - top.regs
+     - Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed and aborted bursts), with IRQ_ENABLE off, alone and masked, the ``irq`` pin, and write-one-to-clear of the other bits and of its own
+   * - top.input_errors
+     - Lone and early strobes, counted and flagged
+   * - top.latency, top.evm, top.residual_cfo, top.acquisition, top.acquisition_full
+     - The targets (below)
+
+The range runs need the sample index across its 32-bit wrap inside a burst as well. Reaching it at the ports takes 2^32 samples, and the ports give no way to preset the index, so this corner is covered only by the unit tests (unit.framer, unit.timing, unit.detect) and not at the top level.
+
+Targets
+~~~~~~~
+
+Each target is measured by the run named, with ``make test`` unless the table says otherwise. Figures are those printed by the last run on this branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Target
+     - Limit
+     - Runs
+   * - Residual frequency error after the long training, 10 dB SNR, offsets drawn up to 0.95 of the unambiguous limit N / (2D)
+     - 1% of the subcarrier spacing RMS
+     - top.residual_cfo/n64_10db, n512_10db, n2048_10db (30 bursts each)
+   * - Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4
+     - 0.5 dB
+     - top.evm, at every size at back-off 0 and at the default back-off G/2
+   * - Latency, last LLR of a symbol after its last sample, no backpressure
+     - 8(N + G) cycles
+     - top.latency, at every size at G = 0 and G = N/4, data symbol 0 and later symbols reported apart
+   * - Detection at 6 dB over four taps, false detections on noise
+     - 99% of 400 bursts, two per million samples
+     - top.acquisition (40 bursts, 100,000 samples), top.acquisition_full (``make test-extended``)
 
 Formal proofs
 -------------

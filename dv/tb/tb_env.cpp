@@ -166,7 +166,7 @@ void SampleSource::drive(Vok_ofdm_rx &top, uint64_t cycle) {
     rf.step();
     strobe_cycle.push_back(cycle);
     position_++;
-    countdown_ = period;
+    countdown_ = period + (jitter > 0 ? env_.misc_rng().below(jitter + 1) : 0);
     driven_valid_ = true;
   } else if (error_rate > 0.0 && countdown_ == period / 2 && env_.misc_rng().uniform() < error_rate) {
     // lone strobe on one antenna, or a pair two cycles after the last
@@ -461,6 +461,14 @@ double Env::plusarg_double(const std::string &name, double fallback) const {
   return fallback;
 }
 
+std::string Env::plusarg_string(const std::string &name, const std::string &fallback) const {
+  std::string key = "+" + name + "=";
+  for (const auto &arg : args_) {
+    if (arg.compare(0, key.size(), key) == 0) return arg.substr(key.size());
+  }
+  return fallback;
+}
+
 bool Env::has_plusarg(const std::string &name) const {
   for (const auto &arg : args_) {
     if (arg == "+" + name || arg.compare(0, name.size() + 2, "+" + name + "=") == 0) return true;
@@ -531,6 +539,40 @@ void Env::hard_reset(int cycles) {
 #endif
 }
 
+// rst_n falls in the access phase of a write that the master then holds through the reset,
+// returns the cycles with pready high while rst_n was low
+int Env::hard_reset_in_access(uint32_t addr, uint32_t data, int cycles) {
+  top->paddr = addr;
+  top->pwrite = 1;
+  top->pwdata = data;
+  top->pstrb = 0xF;
+  top->psel = 1;
+  top->penable = 0;
+  tick();
+  top->penable = 1;
+  top->rst_n = 0;
+  in_reset = true;
+  soft_reset = false;
+  int ready = 0;
+  for (int i = 0; i < cycles; i++) {
+    top->eval();
+    if (top->pready) ready++;
+    tick();
+  }
+  top->psel = 0;
+  top->penable = 0;
+  top->pwrite = 0;
+  top->rst_n = 1;
+  in_reset = false;
+  scoreboard.reset();
+#ifdef TB_MODEL
+  compare_symbols_with_model(true);
+  model = std::make_unique<okm::Receiver>();
+  symbol_beats_model_start = symbol_beats.size();
+#endif
+  return ready;
+}
+
 void Env::program_globals(const RxConfig &rx) {
   (void)rx;
   check(apb.write(OK_RX_DC_CFG, 0), "DC_CFG write");
@@ -561,7 +603,10 @@ void Env::program_bank(int bank, const BurstMode &mode, const RxConfig &rx) {
   put(OK_RX_BANK_NDATA, OK_RX_FIELD_PUT(OK_RX_BANK_NDATA_NDATA, layout.data_bins.size()), "NDATA");
   put(OK_RX_BANK_NPILOT, OK_RX_FIELD_PUT(OK_RX_BANK_NPILOT_NPILOT, layout.pilot_bins.size()), "NPILOT");
   put(OK_RX_BANK_LTS_USED, OK_RX_FIELD_PUT(OK_RX_BANK_LTS_USED_COUNT, layout.lts_used()), "LTS_USED");
-  put(OK_RX_BANK_SYNC, 0, "SYNC");
+  put(OK_RX_BANK_SYNC,
+      OK_RX_FIELD_PUT(OK_RX_BANK_SYNC_L, mode.sync_chips.size()) |
+          OK_RX_FIELD_PUT(OK_RX_BANK_SYNC_K, mode.sync_period) | OK_RX_FIELD_PUT(OK_RX_BANK_SYNC_R, mode.sync_chips.empty() ? 0 : rx.sync_refresh),
+      "SYNC");
   put(OK_RX_BANK_BACKOFF, OK_RX_FIELD_PUT(OK_RX_BANK_BACKOFF_BACKOFF, rx.backoff), "BACKOFF");
   put(OK_RX_BANK_DET_THRESHOLD, OK_RX_FIELD_PUT(OK_RX_BANK_DET_THRESHOLD_VALUE, to_half(rx.threshold)),
       "DET_THRESHOLD");
@@ -576,7 +621,7 @@ void Env::program_bank(int bank, const BurstMode &mode, const RxConfig &rx) {
           OK_RX_FIELD_PUT(OK_RX_BANK_FIRST_PATH_SPAN, rx.first_path_span),
       "FIRST_PATH");
   put(OK_RX_BANK_SMOOTH_COEF, 0, "SMOOTH_COEF");
-  put(OK_RX_BANK_AVG_WEIGHT, 0, "AVG_WEIGHT");
+  put(OK_RX_BANK_AVG_WEIGHT, OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_W, rx.avg_weight), "AVG_WEIGHT");
   put(OK_RX_BANK_LLR_SCALE, OK_RX_FIELD_PUT(OK_RX_BANK_LLR_SCALE_VALUE, rx.llr_scale), "LLR_SCALE");
   put(OK_RX_BANK_LOOP_GAIN, 0, "LOOP_GAIN");
 
@@ -589,6 +634,16 @@ void Env::program_bank(int bank, const BurstMode &mode, const RxConfig &rx) {
     words[k / 16] |= code << OK_RX_BANK_LTS_REF_SHIFT(k);
   }
   for (uint32_t w = 0; w < OK_RX_BANK_LTS_REF_WORDS; w++) put(OK_RX_BANK_LTS_REF_WORD(16 * w), words[w], "LTS_REF");
+
+  if (!mode.sync_chips.empty()) {
+    uint32_t chips[OK_RX_BANK_SYNC_CHIPS_WORDS] = {};
+    for (size_t k = 0; k < mode.sync_chips.size(); k++) {
+      if (mode.sync_chips[k] < 0) chips[k / 32] |= 1u << OK_RX_BANK_SYNC_CHIPS_SHIFT(k);
+    }
+    for (uint32_t w = 0; w < OK_RX_BANK_SYNC_CHIPS_WORDS; w++) {
+      put(OK_RX_BANK_SYNC_CHIPS_WORD(32 * w), chips[w], "SYNC_CHIPS");
+    }
+  }
 
   auto code = [](int part) { return part > 0 ? OK_RX_LTS_CODE_PLUS : part < 0 ? OK_RX_LTS_CODE_MINUS : OK_RX_LTS_CODE_ZERO; };
   for (int k = 0; k < n; k++) {

@@ -26,6 +26,8 @@ struct RxConfig : RxSettings {
   uint32_t peak_quality = 0x0400;
   int first_path_ratio_u8 = 128;
   int llr_scale = 0x100;
+  int sync_refresh = 1;
+  int avg_weight = 0;
 };
 
 class Env;
@@ -88,6 +90,7 @@ class SampleSource {
   void strobe_next_cycle() { force_ = true; }
 
   int period = 4;
+  int jitter = 0;  // extra cycles drawn per sample, 0 to jitter
   // injected faults: a lone strobe on either antenna or an early pair, at this rate per sample
   double error_rate = 0.0;
   long errors_injected = 0;
@@ -183,6 +186,7 @@ class Env {
   void run(uint64_t cycles);
   void run_until_position(size_t position);
   void hard_reset(int cycles);
+  int hard_reset_in_access(uint32_t addr, uint32_t data, int cycles);
   void finish_checks();
   void compare_symbols_with_model(bool partial_tail);
   void compare_status_with_model();
@@ -200,6 +204,7 @@ class Env {
   uint64_t plusarg(const std::string &name, uint64_t fallback) const;
   double plusarg_double(const std::string &name, double fallback) const;
   bool has_plusarg(const std::string &name) const;
+  std::string plusarg_string(const std::string &name, const std::string &fallback) const;
   Rng &misc_rng();
 
   std::unique_ptr<Vok_ofdm_rx> top;

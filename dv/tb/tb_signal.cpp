@@ -132,6 +132,13 @@ Layout default_layout(int log2n, Rng &rng) {
   return layout;
 }
 
+void fill_lts(Layout &layout, Rng &rng) {
+  static const LtsValue units[4] = {{1, 0}, {-1, 0}, {0, 1}, {0, -1}};
+  for (auto &value : layout.lts) {
+    if (value.re == 0 && value.im == 0) value = units[rng.below(4)];
+  }
+}
+
 std::vector<cd> sts_pattern(int repeat, Rng &rng) {
   std::vector<cd> freq(repeat);
   int half = std::max(2, (repeat * 6) / 16);
@@ -201,8 +208,19 @@ Burst make_burst(const BurstMode &mode, const std::vector<cd> &sts, Rng &rng) {
     burst.symbol_end.push_back(static_cast<int>(burst.tx.size()) - 1);
     burst.labels.push_back(labels);
     burst.points.push_back(points);
+
+    if (mode.sync_period > 0 && !mode.sync_chips.empty() && (s + 1) % mode.sync_period == 0 && s < mode.nsym - 1) {
+      burst.sync_start.push_back(static_cast<int>(burst.tx.size()));
+      for (int chip : mode.sync_chips) burst.tx.push_back(cd(chip * mode.chip_amplitude, 0.0));
+    }
   }
   return burst;
+}
+
+std::vector<int> random_chips(int length, Rng &rng) {
+  std::vector<int> chips(length);
+  for (auto &chip : chips) chip = rng.below(2) ? -1 : 1;
+  return chips;
 }
 
 Stream::Stream(size_t length, const ChannelSpec &spec) : spec_(spec) {
@@ -238,20 +256,44 @@ void Stream::add_burst(const Burst &burst, size_t start, Rng &rng, double cfo) {
   int n = burst.mode.n();
   double phase0 = 2.0 * M_PI * rng.uniform();
   last_taps.clear();
-  for (int a = 0; a < 2; a++) {
-    // exponential profile over spec_.taps sample-spaced taps, scaled to unit energy
-    std::vector<cd> taps(spec_.taps);
+  // the channel is kept within the guard, so a short guard gets a short channel
+  int length = std::max(1, std::min(spec_.taps, burst.mode.guard + 1));
+  if (!spec_.fixed_taps.empty()) length = static_cast<int>(spec_.fixed_taps.size());
+  auto draw = [&]() {
+    if (!spec_.fixed_taps.empty()) {
+      std::vector<cd> taps = spec_.fixed_taps;
+      cd turn = std::polar(1.0, 2.0 * M_PI * rng.uniform());
+      for (auto &t : taps) t *= turn;
+      return taps;
+    }
+    // exponential profile over sample-spaced taps, scaled to unit energy
+    std::vector<cd> taps(length);
     double energy = 0;
-    for (int t = 0; t < spec_.taps; t++) {
+    for (int t = 0; t < length; t++) {
       taps[t] = rng.complex_normal(std::pow(0.5, t));
       energy += std::norm(taps[t]);
     }
     for (auto &t : taps) t /= std::sqrt(energy);
+    return taps;
+  };
+  for (int a = 0; a < 2; a++) {
+    std::vector<cd> taps = draw();
     last_taps.push_back(taps);
 
-    std::vector<cd> rx(burst.tx.size() + spec_.taps - 1);
+    // a drifting channel turns from the first draw towards a second one, keeping the mean power
+    std::vector<cd> target;
+    if (spec_.drift != 0.0) target = draw();
+    std::vector<cd> rx(burst.tx.size() + length - 1);
+    double span = static_cast<double>(std::max<size_t>(1, burst.tx.size()));
     for (size_t i = 0; i < burst.tx.size(); i++) {
-      for (int t = 0; t < spec_.taps; t++) rx[i + t] += burst.tx[i] * taps[t];
+      if (spec_.drift == 0.0) {
+        for (int t = 0; t < length; t++) rx[i + t] += burst.tx[i] * taps[t];
+        continue;
+      }
+      double angle = spec_.drift * static_cast<double>(i) / span;
+      for (int t = 0; t < length; t++) {
+        rx[i + t] += burst.tx[i] * (taps[t] * std::cos(angle) + target[t] * std::sin(angle));
+      }
     }
     for (size_t i = 0; i < rx.size(); i++) {
       double phase = phase0 + 2.0 * M_PI * cfo * static_cast<double>(i) / n;

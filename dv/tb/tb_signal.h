@@ -46,6 +46,7 @@ struct Layout {
 };
 
 Layout default_layout(int log2n, Rng &rng);
+void fill_lts(Layout &layout, Rng &rng);  // a non-zero LTS value on every bin
 
 struct BurstMode {
   Layout layout;
@@ -55,7 +56,14 @@ struct BurstMode {
   int repeat = 16;
   int sts_repeats = 10;
   int nsym = 8;
+  // +-1 sync word of sync_chips.size() chips after every sync_period-th data symbol but the last
+  std::vector<int> sync_chips;
+  int sync_period = 0;
+  double chip_amplitude = 1.0;
   int n() const { return 1 << layout.log2n; }
+  int sync_words() const {
+    return sync_chips.empty() || sync_period == 0 ? 0 : (nsym - 1) / sync_period;
+  }
 };
 
 struct Burst {
@@ -65,7 +73,10 @@ struct Burst {
   std::vector<std::vector<cd>> points;         // [symbol][data entry]
   int lts_start = 0;                           // first sample of LTS copy 1
   std::vector<int> symbol_end;                 // last sample of each data symbol
+  std::vector<int> sync_start;                 // first chip of each sync word
 };
+
+std::vector<int> random_chips(int length, Rng &rng);
 
 std::vector<cd> sts_pattern(int repeat, Rng &rng);
 std::vector<cd> lts_time(const Layout &layout);
@@ -77,6 +88,8 @@ struct ChannelSpec {
   double cfo = 0.0;        // subcarrier spacings
   double sco_ppm = 0.0;
   double amplitude = 300.0;  // RMS per antenna at the ADC for 0 dB gain
+  double drift = 0.0;        // turn of the channel towards a second draw over one burst, in radians
+  std::vector<cd> fixed_taps;  // used on both antennas, each with its own phase, instead of a draw
 };
 
 // received stream of both antennas at the ADC input, before gain

@@ -6,199 +6,12 @@
 #include <functional>
 #include <map>
 
-#include "../../sw/ok_ofdm_rx_regs.h"
-#include "tb_env.h"
+#include "tb_bench.h"
 #include "verilated.h"
 
 using namespace tb;
 
 namespace {
-
-uint32_t field(uint32_t value, uint32_t mask, uint32_t shift) { return (value & mask) >> shift; }
-
-struct Traffic {
-  std::vector<BurstMode> modes;  // one per burst
-  std::vector<int> gaps;         // samples of noise before each burst
-  int lead = 400;
-  int tail = 3000;
-};
-
-class Bench {
- public:
-  Bench(Env &env) : env(env), rng(env.test + ".traffic", env.seed) {
-    spec.cfo = env.plusarg_double("cfo", 0.0);
-    spec.sco_ppm = env.plusarg_double("sco", 0.0);
-    rx.backoff = static_cast<int>(env.plusarg("backoff", 0));
-  }
-
-  BurstMode base_mode() {
-    BurstMode mode;
-    mode.layout = default_layout(static_cast<int>(env.plusarg("log2n", 6)), rng);
-    mode.constellation = static_cast<int>(env.plusarg("const", 4));
-    mode.guard = static_cast<int>(env.plusarg("guard", 16));
-    mode.repeat = static_cast<int>(env.plusarg("repeat", 16));
-    mode.nsym = static_cast<int>(env.plusarg("nsym", 8));
-    mode.sts_repeats = static_cast<int>(env.plusarg("sts", 10));
-    mode.two_ant = env.plusarg("antennas", 2) == 2;
-    return mode;
-  }
-
-  void build(const Traffic &traffic) {
-    size_t length = traffic.lead;
-    for (size_t b = 0; b < traffic.modes.size(); b++) {
-      length += traffic.gaps[b];
-      BurstMode mode = traffic.modes[b];
-      length += mode.sts_repeats * mode.repeat + mode.guard + 2 * mode.n() + mode.nsym * (mode.n() + mode.guard);
-    }
-    length += traffic.tail;
-    stream = std::make_unique<Stream>(length, spec);
-    sts_by_repeat.clear();
-    size_t position = traffic.lead;
-    for (size_t b = 0; b < traffic.modes.size(); b++) {
-      position += traffic.gaps[b];
-      const BurstMode &mode = traffic.modes[b];
-      if (!sts_by_repeat.count(mode.repeat)) sts_by_repeat[mode.repeat] = sts_pattern(mode.repeat, rng);
-      PlacedBurst placed;
-      placed.start = position;
-      placed.burst = make_burst(mode, sts_by_repeat[mode.repeat], rng);
-      if (cfo_limit > 0.0) {
-        cfos.push_back((2.0 * rng.uniform() - 1.0) * cfo_limit);
-        stream->add_burst(placed.burst, position, rng, cfos.back());
-      } else {
-        stream->add_burst(placed.burst, position, rng);
-      }
-      position += placed.burst.tx.size();
-      bursts.push_back(std::move(placed));
-    }
-    stream->add_noise(rng);
-    env.scoreboard.generated = &bursts;
-    env.scoreboard.backoff = rx.backoff;
-  }
-
-  // reset, program bank 0 and start the samples
-  void start(const BurstMode &mode) {
-    env.hard_reset(8);
-    uint32_t id = env.apb.read(OK_RX_ID);
-    env.check(id == OK_RX_ID_RESET, "ID after reset");
-    env.program_globals(rx);
-    env.program_bank(0, mode, rx);
-    env.commit(0);
-    env.check(env.wait_bank_state(0, OK_RX_BANK_STATE_ACTIVE, 2000), "bank 0 never became ACTIVE");
-    env.source.two_ant = mode.two_ant;
-    env.source.attach(stream.get());
-    std::printf("samples start at cycle %llu, bursts at", static_cast<unsigned long long>(env.cycle));
-    for (size_t b = 0; b < bursts.size() && b < 12; b++) std::printf(" %zu", bursts[b].start);
-    std::printf("\n");
-  }
-
-  void drain(uint64_t cycles) {
-    while (!env.source.done()) env.tick();
-    env.run(cycles);
-    env.compare_status_with_model();
-  }
-
-  uint32_t read(uint32_t addr) { return env.apb.read(addr); }
-
-  // every sent burst complete, in order, with few bit errors
-  void check_all_received(double ber_limit, bool check_counters = true) {
-    auto &results = env.scoreboard.results;
-    size_t complete = 0;
-    long bits = 0, wrong = 0;
-    for (const auto &result : results) {
-      if (result.matched >= 0 && result.last_seen &&
-          result.symbols == bursts[result.matched].burst.mode.nsym) {
-        complete++;
-      }
-      bits += result.bits;
-      wrong += result.bit_errors;
-    }
-    env.check(complete == bursts.size(),
-              "bursts received complete: " + std::to_string(complete) + " of " + std::to_string(bursts.size()));
-    if (complete != bursts.size()) report();
-    double ber = bits ? static_cast<double>(wrong) / bits : 1.0;
-    char text[96];
-    std::snprintf(text, sizeof(text), "ber %.3g over %ld bits", ber, bits);
-    std::printf("%s\n", text);
-    env.check(ber <= ber_limit, std::string("hard-decision ") + text);
-    for (size_t i = 1; i < results.size(); i++) {
-      if (results[i].matched >= 0 && results[i - 1].matched >= 0) {
-        env.check(results[i].matched > results[i - 1].matched, "bursts left out of order");
-      }
-    }
-    if (!check_counters) return;
-    uint32_t detect = read(OK_RX_DETECT_COUNT);
-    uint32_t done = read(OK_RX_DONE_COUNT);
-    env.check(done == complete, "DONE_COUNT " + std::to_string(done) + ", stream completed " + std::to_string(complete));
-    env.check(read(OK_RX_ABORT_COUNT) == 0, "ABORT_COUNT not zero");
-    if (detect == bursts.size()) {
-      for (size_t i = 0; i < results.size(); i++) {
-        env.check(results[i].burst_id == static_cast<int>(i & 0xFF), "burst id of burst " + std::to_string(i));
-      }
-    }
-  }
-
-  void report() {
-    for (const auto &result : env.scoreboard.results) {
-      std::printf("  burst id %d matched %d symbols %d last %d constellation %d bit errors %ld of %ld\n",
-                  result.burst_id, result.matched, result.symbols, result.last_seen, result.constellation,
-                  result.bit_errors, result.bits);
-    }
-    std::printf("  DETECT_COUNT %u REJECT_COUNT %u DONE_COUNT %u ABORT_COUNT %u LAST_BURST 0x%08x\n",
-                read(OK_RX_DETECT_COUNT), read(OK_RX_REJECT_COUNT), read(OK_RX_DONE_COUNT), read(OK_RX_ABORT_COUNT),
-                read(OK_RX_LAST_BURST));
-  }
-
-  void check_last_burst(int burst_id, uint32_t end_kind, int symbols, int bank) {
-    uint32_t last = read(OK_RX_LAST_BURST);
-    char text[160];
-    std::snprintf(text, sizeof(text), "LAST_BURST 0x%08x, expected id %d kind %u symbols %d bank %d", last, burst_id,
-                  end_kind, symbols, bank);
-    env.check(field(last, OK_RX_LAST_BURST_BURST_ID_MASK, OK_RX_LAST_BURST_BURST_ID_SHIFT) ==
-                      static_cast<uint32_t>(burst_id) &&
-                  field(last, OK_RX_LAST_BURST_END_KIND_MASK, OK_RX_LAST_BURST_END_KIND_SHIFT) == end_kind &&
-                  field(last, OK_RX_LAST_BURST_SYMBOLS_MASK, OK_RX_LAST_BURST_SYMBOLS_SHIFT) ==
-                      static_cast<uint32_t>(symbols) &&
-                  field(last, OK_RX_LAST_BURST_BANK_MASK, OK_RX_LAST_BURST_BANK_SHIFT) == static_cast<uint32_t>(bank),
-              text);
-  }
-
-  // S1 is the first sample of LTS copy 1, counted from the first sample accepted after the last reset
-  void check_first_path(size_t burst, size_t reset_position, int tolerance) {
-    uint32_t first_path = read(OK_RX_FIRST_PATH);
-    long expected = static_cast<long>(bursts[burst].start + bursts[burst].burst.lts_start - reset_position);
-    long delta = static_cast<int32_t>(first_path - static_cast<uint32_t>(expected));
-    long model_value = -1;
-#ifdef TB_MODEL
-    if (env.model) model_value = env.model->apb_read(OK_RX_FIRST_PATH);
-#endif
-    char text[160];
-    std::snprintf(text, sizeof(text), "FIRST_PATH %u, expected %ld (+%d), reference model %ld", first_path, expected,
-                  tolerance, model_value);
-    env.check(delta >= 0 && delta <= tolerance, text);
-  }
-
-  Env &env;
-  Rng rng;
-  RxConfig rx;
-  ChannelSpec spec;
-  std::vector<PlacedBurst> bursts;
-  std::unique_ptr<Stream> stream;
-  std::map<int, std::vector<cd>> sts_by_repeat;
-  double cfo_limit = 0.0;  // per-burst offsets drawn from +-cfo_limit subcarriers when set
-  std::vector<double> cfos;
-};
-
-Traffic repeat_traffic(const BurstMode &mode, int count, int gap_min, int gap_max, Rng &rng) {
-  Traffic traffic;
-  for (int i = 0; i < count; i++) {
-    traffic.modes.push_back(mode);
-    traffic.gaps.push_back(i == 0 ? 0 : gap_min + rng.below(gap_max - gap_min + 1));
-  }
-  return traffic;
-}
-
-// coarse bound for faded subcarriers at high SNR, a wrong map or order gives about 0.5
-double ber_limit_for(int constellation) { return constellation >= 4 ? 5e-2 : constellation == 3 ? 1e-2 : 2e-3; }
 
 // single bursts of one constellation at high SNR
 int test_single(Env &env) {
@@ -365,6 +178,9 @@ int test_reset(Env &env) {
     env.run(60);
     env.check(env.apb.write(OK_RX_CTRL, 0), "CTRL write");
     env.check(!env.scoreboard.mid_symbol(), "partial symbol left open after the soft reset");
+  } else if (env.has_plusarg("apb_in_reset")) {
+    int ready = env.hard_reset_in_access(OK_RX_CLIP_CFG, 0x0F0F07FF, 5);
+    env.check(ready == 0, "pready high in " + std::to_string(ready) + " cycles of rst_n with an access held");
   } else {
     env.hard_reset(5);
   }
@@ -387,6 +203,7 @@ int test_reset(Env &env) {
     env.check(env.scoreboard.close_outs <= 1, "more than one close-out beat");
   } else {
     env.check(bench.read(OK_RX_DETECT_COUNT) == 0, "DETECT_COUNT not cleared by rst_n");
+    env.check(bench.read(OK_RX_CLIP_CFG) == OK_RX_CLIP_CFG_RESET, "CLIP_CFG changed by a write held through rst_n");
     env.check((status & (OK_RX_BANK_STATUS_ACTIVE_VALID_MASK | OK_RX_BANK_STATUS_BANK0_STATE_MASK |
                          OK_RX_BANK_STATUS_BANK1_STATE_MASK)) == 0,
               "BANK_STATUS after rst_n: " + std::to_string(status));
@@ -506,7 +323,7 @@ int test_latency(Env &env) {
 
   uint64_t target = 2 * 4 * static_cast<uint64_t>(mode.n() + mode.guard);
   const LatencyStats &latency = env.scoreboard.latency;
-  std::string tag = "g" + std::to_string(mode.guard);
+  std::string tag = (mode.n() == 64 ? "" : "n" + std::to_string(mode.n()) + "_") + "g" + std::to_string(mode.guard);
   env.measures.push_back("latency_max_cycles_" + tag + " " + std::to_string(latency.max_cycles));
   env.measures.push_back("latency_symbol0_max_cycles_" + tag + " " + std::to_string(latency.max_symbol0));
   env.measures.push_back("latency_later_symbols_max_cycles_" + tag + " " + std::to_string(latency.max_later));
@@ -718,12 +535,14 @@ int main(int argc, char **argv) {
     std::string arg = argv[i];
     if (arg.rfind("+test=", 0) == 0) name = arg.substr(6);
   }
-  static const std::map<std::string, std::function<int(Env &)>> tests = {
+  std::map<std::string, std::function<int(Env &)>> tests = {
       {"single", test_single},         {"back_to_back", test_back_to_back}, {"backpressure", test_backpressure},
       {"overrun", test_overrun},       {"reset", test_reset},               {"mode_change", test_mode_change},
       {"input_errors", test_input_errors}, {"latency", test_latency},       {"evm", test_evm},
       {"detection", test_detection},   {"noise", test_noise},               {"residual_cfo", test_residual_cfo},
   };
+  add_range_tests(tests);
+  add_regs_tests(tests);
   auto found = tests.find(name);
   if (found == tests.end()) {
     std::printf("FAIL unknown test %s\n", name.c_str());

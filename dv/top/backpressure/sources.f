@@ -5,6 +5,8 @@
 -F ../../../rtl/ok_ofdm_rx_sim.f
 ../../tb/ok_tb_symbol_tap.sv
 ../../tb/tb_tests.cpp
+../../tb/tb_tests_range.cpp
+../../tb/tb_tests_regs.cpp
 ../../tb/tb_env.cpp
 ../../tb/tb_signal.cpp
 ../../tb/tb_record.cpp
