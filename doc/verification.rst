@@ -49,7 +49,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.single_burst
      - Every constellation, carrier offsets up to the coarse estimator's wrap, 50 ppm sampling-clock offset, one antenna, gain status
    * - top.range
-     - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed
+     - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed. Carrier offsets at 0.97 and 1.03 of the coarse limit N / (2D), both signs, at 64 and 2,048 points: COARSE_CFO must read the offset inside the limit, and outside it the alias one full range N / D away, within 5% of the limit. An early path 3 samples before a stronger one, with 0.65 and 0.35 of its power against a first-path ratio of 0.5, and 40 samples before at 2,048 points: FIRST_PATH must land exactly on the early path when it reaches the ratio and on the strong one otherwise.
    * - top.range_mix
      - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles
    * - top.range_extended
@@ -93,6 +93,98 @@ Each target is measured by the run named, with ``make test`` unless the table sa
    * - Detection at 6 dB over four taps, false detections on noise
      - 99% of 400 bursts, two per million samples
      - top.acquisition (40 bursts, 100,000 samples), top.acquisition_full (``make test-extended``)
+
+The figures measured on this tree are below. A run marked as failing stays in the suite.
+
+.. list-table:: Residual frequency error, 10 dB, RMS of COARSE_CFO + FINE_CFO against the generated offset
+   :header-rows: 1
+   :widths: 28 14 14 44
+
+   * - Run
+     - Bursts
+     - Result
+     - Note
+   * - top.residual_cfo/n64_10db (D = 16)
+     - 30
+     - 0.399%
+     - Passes
+   * - top.residual_cfo/n512_10db (D = 16)
+     - 30
+     - 0.186%
+     - Target met. The run fails because 5 bursts decode to no sent burst (more than a quarter of their bits wrong).
+   * - top.residual_cfo/n2048_10db (D = 16)
+     - 10
+     - 83.7%
+     - Fails. Nearly every burst ends exactly one subcarrier spacing off, because the coarse word misses by more than half a spacing and the fine word then picks the wrong integer.
+   * - top.residual_cfo/n2048_d64_10db (D = 64)
+     - 10
+     - 0.081%
+     - Passes
+
+.. list-table:: Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4 (RTL minus float, dB)
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - N
+     - Back-off 0
+     - Back-off G/2
+   * - 64
+     - 0.57 (-28.41 against -28.98)
+     - 0.45 (-27.47 against -27.92)
+   * - 128
+     - 1.71 (-26.56 against -28.27)
+     - 2.85 (-26.18 against -29.03)
+   * - 256
+     - 6.54 (-21.97 against -28.50)
+     - 3.43 (-27.38 against -30.80)
+   * - 512
+     - 2.67 (-28.04 against -30.72)
+     - 7.07 (-22.08 against -29.15)
+   * - 1,024
+     - 24.05 (-6.75 against -30.80)
+     - not valid, the float model also fails one of the two bursts (0.03 dB)
+   * - 2,048
+     - 32.25 (+1.09 against -31.16)
+     - 18.62 (-11.92 against -30.54)
+
+Every EVM run except 64 points at back-off G/2 misses the target. The RTL equals the reference model bit for bit in all of them, so the loss is in the specified arithmetic. At 2,048 points the equalized subcarriers keep their magnitude but carry a phase ramp across the band, about a quarter turn at each edge.
+
+.. list-table:: Latency, last LLR after the symbol's last sample, cycles (target 8(N + G))
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - N
+     - G = 0, symbol 0 and later
+     - G = N/4, symbol 0 and later
+     - Target at G = 0 and G = N/4
+   * - 64
+     - 745 and 660 (fails)
+     - 617 and 475
+     - 512 and 640
+   * - 128
+     - 833 and 709
+     - 722 and 713
+     - 1,024 and 1,280
+   * - 256
+     - 1,209 and 1,200
+     - 1,207 and 1,198
+     - 2,048 and 2,560
+   * - 512
+     - 2,193 and 2,184
+     - 2,197 and 2,188
+     - 4,096 and 5,120
+   * - 1,024
+     - 4,143 and 4,134
+     - 4,133 and 4,124
+     - 8,192 and 10,240
+   * - 2,048
+     - 8,058 and 8,049
+     - 8,056 and 8,047
+     - 16,384 and 20,480
+
+The latency target is met at every size except N = 64, G = 0. The run top.latency/n512_g0 meets it but fails its hard-decision bound (BER 0.0064 on a flat channel at 35 dB, 16-QAM).
+
+Detection was 100% of 40 bursts (top.acquisition/detect_6db) and of 400 bursts (top.acquisition_full/detect_6db_400) at 6 dB, with no false detection in 100,000 and in 1,000,000 noise samples.
 
 Formal proofs
 -------------

@@ -39,6 +39,10 @@ class Bench {
     mode.nsym = static_cast<int>(env.plusarg("nsym", 8));
     mode.sts_repeats = static_cast<int>(env.plusarg("sts", 10));
     mode.two_ant = env.plusarg("antennas", 2) == 2;
+    if (env.has_plusarg("no_pilots")) {
+      mode.layout.pilot_bins.clear();
+      mode.layout.pilot_negative.clear();
+    }
     return mode;
   }
 

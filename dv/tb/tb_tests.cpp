@@ -179,8 +179,13 @@ int test_reset(Env &env) {
     env.check(env.apb.write(OK_RX_CTRL, 0), "CTRL write");
     env.check(!env.scoreboard.mid_symbol(), "partial symbol left open after the soft reset");
   } else if (env.has_plusarg("apb_in_reset")) {
+    // a stream beat stalled as well when rst_n falls
+    env.sink.set_policy(Backpressure::kHold);
+    env.run(20);
+    env.check(env.top->m_axis_tvalid, "no stream beat waiting when rst_n falls");
     int ready = env.hard_reset_in_access(OK_RX_CLIP_CFG, 0x0F0F07FF, 5);
     env.check(ready == 0, "pready high in " + std::to_string(ready) + " cycles of rst_n with an access held");
+    env.sink.set_policy(Backpressure::kNone);
   } else {
     env.hard_reset(5);
   }
