@@ -115,39 +115,61 @@ The figures measured on this tree are below. A run marked as failing stays in th
    * - top.residual_cfo/n2048_10db (D = 16)
      - 10
      - 83.7%
-     - Fails. Nearly every burst ends exactly one subcarrier spacing off, because the coarse word misses by more than half a spacing and the fine word then picks the wrong integer.
+     - Fails. Most bursts end exactly one subcarrier spacing off, because the coarse word misses by more than half a spacing and the fine word then picks the wrong integer.
    * - top.residual_cfo/n2048_d64_10db (D = 64)
      - 10
      - 0.081%
      - Passes
+   * - top.residual_cfo_full/n2048_10db_30 (D = 16, ``make test-extended``)
+     - 30
+     - 25.8%
+     - Fails, as n2048_10db
+   * - top.residual_cfo_full/n2048_d64_10db_30 (D = 64, ``make test-extended``)
+     - 30
+     - 0.088%
+     - Passes
 
-.. list-table:: Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4 (RTL minus float, dB)
+.. list-table:: Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4, RTL minus float in dB
    :header-rows: 1
-   :widths: 16 42 42
+   :widths: 12 22 22 22 22
 
    * - N
-     - Back-off 0
-     - Back-off G/2
+     - D = 16, back-off 0
+     - D = 16, back-off G/2
+     - D = 64, back-off 0
+     - D = 64, back-off G/2
    * - 64
-     - 0.57 (-28.41 against -28.98)
-     - 0.45 (-27.47 against -27.92)
+     - 0.57 (fails)
+     - 0.45
+     - D + G < N not met
+     - D + G < N not met
    * - 128
-     - 1.71 (-26.56 against -28.27)
-     - 2.85 (-26.18 against -29.03)
+     - 1.71 (fails)
+     - 2.85 (fails)
+     - 0.04
+     - 0.14
    * - 256
-     - 6.54 (-21.97 against -28.50)
-     - 3.43 (-27.38 against -30.80)
+     - 6.54 (fails)
+     - 3.43 (fails)
+     - 0.55 (fails)
+     - 0.02
    * - 512
-     - 2.67 (-28.04 against -30.72)
-     - 7.07 (-22.08 against -29.15)
+     - 2.67 (fails)
+     - 7.07 (fails)
+     - 0.01
+     - 0.01
    * - 1,024
-     - 24.05 (-6.75 against -30.80)
-     - not valid, the float model also fails one of the two bursts (0.03 dB)
+     - 24.05 (fails)
+     - invalid, the float model also loses a burst (fails)
+     - 0.08
+     - 0.13
    * - 2,048
-     - 32.25 (+1.09 against -31.16)
-     - 18.62 (-11.92 against -30.54)
+     - 32.25 (fails)
+     - 18.62 (fails)
+     - 0.72 (fails)
+     - 0.01
 
-Every EVM run except 64 points at back-off G/2 misses the target. The RTL equals the reference model bit for bit in all of them, so the loss is in the specified arithmetic. At 2,048 points the equalized subcarriers keep their magnitude but carry a phase ramp across the band, about a quarter turn at each edge.
+The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam256_30db and n<N>_qam256_30db_backoff<G/2> with D = 16, and n<N>_d64_qam256_30db and n<N>_d64_qam256_30db_backoff<G/2> with D = 64. The RTL equals the reference model bit for bit in all of them, so every loss is in the specified arithmetic. With D = 16 the coarse word misses by a growing part of a subcarrier spacing as N grows, and the LTS copies, which are derotated by the coarse word only, then suffer inter-carrier interference: with no pilots the equalized subcarriers of a 2,048-point burst carry a static phase error of 0.27 rad RMS, and with pilots the tracker turns it into a phase ramp across the band. With D = 64 the target is met at back-off G/2 at every size from 128 points and at back-off 0 except at 256 and 2,048 points.
 
 .. list-table:: Latency, last LLR after the symbol's last sample, cycles (target 8(N + G))
    :header-rows: 1
