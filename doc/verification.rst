@@ -206,6 +206,32 @@ The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam
 
 The latency target is met at every size except N = 64, G = 0. The run top.latency/n512_g0 meets it but fails its hard-decision bound (BER 0.0064 on a flat channel at 35 dB, 16-QAM).
 
+.. list-table:: Corner cases at the top level
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Case
+     - Run
+     - Result
+   * - Mode change staged while a 2,048-point burst is in flight
+     - top.range_mix/mode_change_2048
+     - Passes. The burst keeps N = 2,048 and 16-QAM, the next two take N = 256, one antenna and 256-QAM from bank 1.
+   * - New burst 0 to 4 samples after the last, same size and two sizes
+     - top.range_mix/tail_same_size, tail_two_sizes
+     - Passes, every burst complete and equal to the model
+   * - ADC clipping while the AGC settles
+     - top.range_mix/agc_clip
+     - Fails. The detection freezes the gain 12 to 23 dB above the value that puts the burst at the target, so the data symbols clip (BER 0.089).
+   * - Carrier offset just inside and outside the coarse limit
+     - top.range/cfo_wrap_*
+     - The coarse word reads the offset inside and the alias outside at 64 points and at 2,048 points with D = 64. At 2,048 points with D = 16 the words are right but the bursts inside the limit decode badly (BER 0.086), and outside it one burst closes later than two symbol periods after its end.
+   * - Pre-echo stronger or weaker than the first-path ratio
+     - top.range/pre_echo_*
+     - FIRST_PATH lands on the early path above the ratio and on the strong path below it in every run. The 2,048-point bursts decode at D = 64 and fail at D = 16.
+   * - Sample index across its 32-bit wrap
+     - none
+     - Not run at the top level (see above)
+
 Detection was 100% of 40 bursts (top.acquisition/detect_6db) and of 400 bursts (top.acquisition_full/detect_6db_400) at 6 dB, with no false detection in 100,000 and in 1,000,000 noise samples.
 
 Formal proofs
