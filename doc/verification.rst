@@ -57,11 +57,9 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.back_to_back, top.backpressure, top.overrun
      - Bursts with short gaps and in the tail of the last, random and long stream stalls, ring overrun aborts under a held stream
    * - top.resets
-     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset
+     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed and aborted bursts), with IRQ_ENABLE off, alone and masked, the ``irq`` pin, and write-one-to-clear of the other bits and of its own (run irq_sources)
    * - top.mode_change
      - A commit during a burst, applied to the next burst only, with the bank rules for locked banks
-   * - top.regs
-     - Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed and aborted bursts), with IRQ_ENABLE off, alone and masked, the ``irq`` pin, and write-one-to-clear of the other bits and of its own
    * - top.input_errors
      - Lone and early strobes, counted and flagged
    * - top.latency, top.evm, top.residual_cfo, top.acquisition, top.acquisition_full
