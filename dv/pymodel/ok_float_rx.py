@@ -12,6 +12,8 @@ class Mode:
         self.nsym = record["nsym"]
         self.two_ant = bool(record["two_ant"])
         self.backoff = record.get("backoff", 0)
+        self.sync_len = record.get("sync_len", 0)
+        self.sync_period = record.get("sync_period", 0)
         self.threshold = record.get("threshold", 0.5)
         self.rise = record.get("rise", 16)
         self.fall = record.get("fall", 8)
@@ -115,6 +117,8 @@ def receive(rx, mode, search_start, search_stop):
     out = []
     for m in range(mode.nsym):
         begin = s1 + 2 * n + m * (n + g) + g - mode.backoff
+        if mode.sync_len and mode.sync_period:
+            begin += (m // mode.sync_period) * mode.sync_len
         y = np.fft.fft(rotated[:, begin:begin + n], axis=1)
 
         # common phase and slope from the equalized pilots, neighbours in list order
