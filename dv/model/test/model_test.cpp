@@ -204,7 +204,7 @@ struct Result {
   uint32_t early_count = 0;
   int32_t loop_freq = 0;
   uint32_t irq = 0;
-  long tail_errors = 0;
+  double tail_power = 0.0;
 };
 
 Result run_burst(const Setup &setup) {
@@ -430,6 +430,9 @@ Result run_burst(const Setup &setup) {
       return result;
     }
     result.symbols++;
+    if (m >= setup.nsym - 8) {
+      for (size_t i = 0; i < data.size(); i++) result.tail_power += std::norm(equalized[i] - points[m][i]);
+    }
     for (size_t i = 0; i < data.size() && m != setup.unchecked_symbol; i++) {
       result.worst_error = std::max(result.worst_error, std::abs(equalized[i] - points[m][i]));
     }
@@ -601,6 +604,29 @@ int main(int argc, char **argv) {
           if (constellation == 2) setup.nsym = 40;
         }
         ok &= check(setup, "loops");
+        runs++;
+      } else if (which == "sync_tracking") {
+        // a path that drifts across a long burst, tracked by refreshes and left alone without them
+        if (constellation > 1) continue;
+        setup.constellation = 1;
+        setup.nsym = 30;
+        setup.sync_len = 255;
+        setup.sync_period = 2;
+        setup.weight = constellation;
+        setup.echo_delay = 3;
+        setup.echo_start = cd(0.3, 0.0);
+        setup.echo_end = cd(-0.3, 0.0);
+        setup.bound = 1.0;
+        setup.refresh = 16;
+        Result fixed = run_burst(setup);
+        setup.refresh = 1;
+        Result tracked = run_burst(setup);
+        double gain = 10.0 * std::log10(fixed.tail_power / tracked.tail_power);
+        bool better = gain >= 6.0 && tracked.bit_errors == 0;
+        std::printf("%s sync_tracking w=%d: error power of the last 8 symbols %.1f dB lower with a refresh after every "
+                    "word than with the baseline only (at least 6 dB), %ld bit errors\n",
+                    better ? "ok  " : "ERROR", setup.weight, gain, tracked.bit_errors);
+        ok &= better;
         runs++;
       } else if (which == "sync_events") {
         // a word that is never found, and words that arrive late or early
