@@ -207,7 +207,7 @@ void State::run_sync(uint32_t start) {
   } else {
     bump(regs.sync_missed_count);
     bump(regs.burst_missed, 0xFFFF);
-    regs.irq_status |= kIrqSyncMissed;
+    regs.irq_status |= OK_RX_IRQ_SYNC_MISSED;
   }
   if (!result.found) return;
 

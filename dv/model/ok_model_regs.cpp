@@ -113,7 +113,7 @@ void State::write(uint32_t addr, uint32_t data) {
       case OK_RX_CTRL: {
         bool was = regs.ctrl & 1;
         regs.ctrl = data & OK_RX_CTRL_SOFT_RESET_MASK;
-        if (data & kCounterClear) {
+        if (data & OK_RX_CTRL_COUNTER_CLEAR_MASK) {
           for (uint32_t *counter : {&regs.detect_count, &regs.reject_count, &regs.done_count, &regs.abort_count,
                                     &regs.clip_events, &regs.overrun_count, &regs.slip_late_count,
                                     &regs.slip_early_count, &regs.sync_found_count, &regs.sync_missed_count}) {
@@ -131,7 +131,7 @@ void State::write(uint32_t addr, uint32_t data) {
         regs.irq_status &= ~data;
         break;
       case OK_RX_IRQ_ENABLE:
-        regs.irq_enable = data & kIrqAll;
+        regs.irq_enable = data & OK_RX_IRQ_ALL;
         break;
       case OK_RX_DC_CFG:
         regs.dc_cfg = data & 0xF1;
@@ -251,29 +251,29 @@ uint32_t State::read(uint32_t addr) {
         return regs.power[0];
       case OK_RX_POWER1:
         return regs.power[1];
-      case kIrqMasked:
+      case OK_RX_IRQ_MASKED:
         return regs.irq_status & regs.irq_enable;
-      case kOverrunCount:
+      case OK_RX_OVERRUN_COUNT:
         return regs.overrun_count;
-      case kPeakIndex:
+      case OK_RX_PEAK_INDEX:
         return regs.peak_index;
-      case kPeakMagnitude:
+      case OK_RX_PEAK_MAGNITUDE:
         return regs.peak_magnitude;
-      case kLoopFreq:
+      case OK_RX_LOOP_FREQ:
         return regs.loop_freq;
-      case kBurstSlips:
+      case OK_RX_BURST_SLIPS:
         return regs.burst_late | (regs.burst_early << 16);
-      case kBurstSync:
+      case OK_RX_BURST_SYNC:
         return regs.burst_found | (regs.burst_missed << 16);
-      case kSyncLast:
+      case OK_RX_SYNC_LAST:
         return regs.sync_last;
-      case kSlipLateCount:
+      case OK_RX_SLIP_LATE_COUNT:
         return regs.slip_late_count;
-      case kSlipEarlyCount:
+      case OK_RX_SLIP_EARLY_COUNT:
         return regs.slip_early_count;
-      case kSyncFoundCount:
+      case OK_RX_SYNC_FOUND_COUNT:
         return regs.sync_found_count;
-      case kSyncMissedCount:
+      case OK_RX_SYNC_MISSED_COUNT:
         return regs.sync_missed_count;
       default:
         return 0;

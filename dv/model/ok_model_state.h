@@ -11,26 +11,6 @@ namespace okm {
 enum BankCode { kFree = 0, kStaged = 1, kCommitted = 2, kActive = 3, kDraining = 4 };
 enum EndKind { kEndDone = 0, kEndAbort = 1, kEndReject = 2 };
 
-// status registers and interrupt bits of the register periphery
-enum StatusRegister : uint32_t {
-  kIrqMasked = 0x030,
-  kOverrunCount = 0x058,
-  kPeakIndex = 0x088,
-  kPeakMagnitude = 0x08C,
-  kLoopFreq = 0x090,
-  kBurstSlips = 0x094,
-  kBurstSync = 0x098,
-  kSyncLast = 0x09C,
-  kSlipLateCount = 0x0A0,
-  kSlipEarlyCount = 0x0A4,
-  kSyncFoundCount = 0x0A8,
-  kSyncMissedCount = 0x0AC,
-};
-constexpr uint32_t kCounterClear = 0x2;
-constexpr uint32_t kIrqSyncMissed = 0x40;
-constexpr uint32_t kIrqOverrun = 0x80;
-constexpr uint32_t kIrqAll = 0xFF;
-
 inline void bump(uint32_t &counter, uint32_t limit = 0xFFFFFFFFu) {
   if (counter < limit) counter++;
 }

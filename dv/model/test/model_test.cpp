@@ -450,14 +450,14 @@ Result run_burst(const Setup &setup) {
 
   // status of the burst
   result.words = words;
-  result.burst_sync = model.apb_read(0x098);
-  result.sync_last = model.apb_read(0x09C);
-  result.found_count = model.apb_read(0x0A8);
-  result.missed_count = model.apb_read(0x0AC);
-  result.burst_slips = model.apb_read(0x094);
-  result.late_count = model.apb_read(0x0A0);
-  result.early_count = model.apb_read(0x0A4);
-  result.loop_freq = static_cast<int32_t>(model.apb_read(0x090));
+  result.burst_sync = model.apb_read(OK_RX_BURST_SYNC);
+  result.sync_last = model.apb_read(OK_RX_SYNC_LAST);
+  result.found_count = model.apb_read(OK_RX_SYNC_FOUND_COUNT);
+  result.missed_count = model.apb_read(OK_RX_SYNC_MISSED_COUNT);
+  result.burst_slips = model.apb_read(OK_RX_BURST_SLIPS);
+  result.late_count = model.apb_read(OK_RX_SLIP_LATE_COUNT);
+  result.early_count = model.apb_read(OK_RX_SLIP_EARLY_COUNT);
+  result.loop_freq = static_cast<int32_t>(model.apb_read(OK_RX_LOOP_FREQ));
   result.irq = model.apb_read(OK_RX_IRQ_STATUS);
   return result;
 }
@@ -481,7 +481,7 @@ bool check(const Setup &setup, const char *name) {
     uint32_t found = setup.foreign_word ? 0 : words;
     uint32_t last_shift = setup.jump_word == result.words - 1 ? static_cast<uint32_t>(setup.jump) & 0xFF : 0;
     uint32_t sync_last = setup.foreign_word ? 0 : last_shift | 0x100;
-    bool missed_irq = (result.irq & 0x40) != 0;
+    bool missed_irq = (result.irq & OK_RX_IRQ_SYNC_MISSED) != 0;
     bool sync_ok = result.burst_sync == (found | ((words - found) << 16)) && result.found_count == found &&
                    result.missed_count == words - found && result.sync_last == sync_last &&
                    missed_irq == (found != words) && words == static_cast<uint32_t>((setup.nsym - 1) / setup.sync_period);
