@@ -459,6 +459,23 @@ Result run_burst(const Setup &setup) {
   result.early_count = model.apb_read(OK_RX_SLIP_EARLY_COUNT);
   result.loop_freq = static_cast<int32_t>(model.apb_read(OK_RX_LOOP_FREQ));
   result.irq = model.apb_read(OK_RX_IRQ_STATUS);
+
+  // masked status, then a counter clear that keeps every status value
+  model.apb_write(OK_RX_IRQ_ENABLE, OK_RX_IRQ_SYNC_MISSED | OK_RX_IRQ_BURST_DONE);
+  uint32_t masked = model.apb_read(OK_RX_IRQ_MASKED);
+  model.apb_write(OK_RX_CTRL, OK_RX_CTRL_COUNTER_CLEAR_MASK);
+  uint32_t counters = 0;
+  for (uint32_t address : {OK_RX_DETECT_COUNT, OK_RX_DONE_COUNT, OK_RX_SYNC_FOUND_COUNT, OK_RX_SYNC_MISSED_COUNT,
+                           OK_RX_SLIP_LATE_COUNT, OK_RX_SLIP_EARLY_COUNT}) {
+    counters |= model.apb_read(address);
+  }
+  if (masked != (result.irq & (OK_RX_IRQ_SYNC_MISSED | OK_RX_IRQ_BURST_DONE)) || counters != 0 ||
+      model.apb_read(OK_RX_CTRL) != 0 || model.apb_read(OK_RX_BURST_SYNC) != result.burst_sync ||
+      model.apb_read(OK_RX_IRQ_STATUS) != result.irq) {
+    std::printf("ERROR IRQ_MASKED %02x or a counter clear (counters OR %08x, CTRL %08x)\n", masked, counters,
+                model.apb_read(OK_RX_CTRL));
+    result.format_errors++;
+  }
   return result;
 }
 
