@@ -66,9 +66,14 @@ def main():
                 print(f"FAIL evm: burst {number} symbol {m} incomplete at the equalizer")
                 return 1
             got[m] = [symbols[m][e] for e in range(points.shape[1])]
-        float_error += np.sum(np.abs(result - points) ** 2)
-        rtl_error += np.sum(np.abs(got - points) ** 2)
-        energy += np.sum(np.abs(points) ** 2)
+        burst_float = np.sum(np.abs(result - points) ** 2)
+        burst_rtl = np.sum(np.abs(got - points) ** 2)
+        burst_energy = np.sum(np.abs(points) ** 2)
+        print(f"burst {number}: float {10 * np.log10(burst_float / burst_energy):.2f} dB, "
+              f"RTL {10 * np.log10(burst_rtl / burst_energy):.2f} dB")
+        float_error += burst_float
+        rtl_error += burst_rtl
+        energy += burst_energy
         count += points.size
 
     float_db = 10 * np.log10(float_error / energy)
