@@ -71,6 +71,7 @@ struct Setup {
   uint32_t loop_gain = 0;
 
   double bound = 0.25;
+  int repeats = 1;
 
   // loop status at the end of the burst
   double loop_freq_min = 0.0;
@@ -368,73 +369,78 @@ Result run_burst(const Setup &setup) {
   }
 
   // channel, frequency and sampling clock offset, quantized at the adc
-  int lead = 300;
-  int total = lead + length + 400;
-  int step_start = lead + symbol_start[setup.step_symbol];
-  double stretch = 1.0 + setup.sco_ppm * 1e-6;
-  for (int t = 0; t < total; t++) {
-    int raw[4] = {0, 0, 0, 0};
-    double time = (t - lead) * stretch;
-    if (time > -1.0 && time < length + setup.echo_delay) {
-      double cycles = setup.offset * t / n;
-      if (t > step_start) cycles += setup.step * (t - step_start) / n;
-      cd rotation = std::polar(1.0, 2.0 * kPi * cycles);
-      cd direct = setup.sco_ppm == 0.0 ? (t - lead < length ? tx[t - lead] : 0.0) : evaluate(segments, scale, time);
-      cd echo = 0.0;
-      if (setup.echo_delay != 0) {
-        double progress = std::min(1.0, std::max(0.0, time / length));
-        echo = (setup.echo_start + (setup.echo_end - setup.echo_start) * progress) *
-               evaluate(segments, scale, time - setup.echo_delay);
+  // the same burst repeats with the same channel
+  for (int pass = 0; pass < setup.repeats; pass++) {
+    int lead = 300;
+    int total = lead + length + 400;
+    int step_start = lead + symbol_start[setup.step_symbol];
+    double stretch = 1.0 + setup.sco_ppm * 1e-6;
+    for (int t = 0; t < total; t++) {
+      int raw[4] = {0, 0, 0, 0};
+      double time = (t - lead) * stretch;
+      if (time > -1.0 && time < length + setup.echo_delay) {
+        double cycles = setup.offset * t / n;
+        if (t > step_start) cycles += setup.step * (t - step_start) / n;
+        cd rotation = std::polar(1.0, 2.0 * kPi * cycles);
+        cd direct = setup.sco_ppm == 0.0 ? (t - lead < length ? tx[t - lead] : 0.0) : evaluate(segments, scale, time);
+        cd echo = 0.0;
+        if (setup.echo_delay != 0) {
+          double progress = std::min(1.0, std::max(0.0, time / length));
+          echo = (setup.echo_start + (setup.echo_end - setup.echo_start) * progress) *
+                 evaluate(segments, scale, time - setup.echo_delay);
+        }
+        for (int a = 0; a < 2; a++) {
+          cd v = (direct + echo) * setup.gain[a] * rotation;
+          raw[2 * a] = static_cast<int>(std::lround(v.real()));
+          raw[2 * a + 1] = static_cast<int>(std::lround(v.imag()));
+        }
       }
-      for (int a = 0; a < 2; a++) {
-        cd v = (direct + echo) * setup.gain[a] * rotation;
-        raw[2 * a] = static_cast<int>(std::lround(v.real()));
-        raw[2 * a + 1] = static_cast<int>(std::lround(v.imag()));
-      }
+      model.sample(raw[0], raw[1], raw[2], raw[3]);
     }
-    model.sample(raw[0], raw[1], raw[2], raw[3]);
   }
 
   // llr signs against the transmitted labels
-  for (int m = 0; m < setup.nsym; m++) {
-    for (size_t i = 0; i < data.size(); i++) {
-      okm::Beat beat;
-      if (!model.pop_beat(beat)) {
-        std::printf("FAIL symbol %d has %zu beats, expected %zu\n", m, i, data.size());
+  for (int pass = 0; pass < setup.repeats; pass++) {
+    for (int m = 0; m < setup.nsym; m++) {
+      for (size_t i = 0; i < data.size(); i++) {
+        okm::Beat beat;
+        if (!model.pop_beat(beat)) {
+          std::printf("FAIL symbol %d has %zu beats, expected %zu\n", m, i, data.size());
+          result.format_errors++;
+          return result;
+        }
+        result.beats++;
+        uint32_t user = uint32_t(pass) | (uint32_t(m) << 8) | (uint32_t(setup.constellation) << 24) |
+                        (uint32_t(m == setup.nsym - 1) << 27);
+        if (beat.user != user || beat.last != (i == data.size() - 1) || beat.keep != (1u << bits) - 1) {
+          if (result.format_errors++ < 5) {
+            std::printf("ERROR symbol %d entry %zu user %08x last %d keep %02x\n", m, i, beat.user, beat.last, beat.keep);
+          }
+        }
+        for (int b = 0; b < 8; b++) {
+          int llr = static_cast<int8_t>((beat.data >> (8 * b)) & 0xFF);
+          if (b >= bits) {
+            if (llr != 0) result.format_errors++;
+            continue;
+          }
+          if (m == setup.unchecked_symbol) continue;
+          if (llr == 0) result.zero_llrs++;
+          if ((llr > 0) != (labels[m][i][b] == 1)) result.bit_errors++;
+        }
+      }
+      std::vector<cd> equalized;
+      if (!model.pop_symbol(equalized) || equalized.size() != data.size()) {
+        std::printf("FAIL symbol %d has no equalized symbol of %zu entries\n", m, data.size());
         result.format_errors++;
         return result;
       }
-      result.beats++;
-      uint32_t user = 0 | (uint32_t(m) << 8) | (uint32_t(setup.constellation) << 24) |
-                      (uint32_t(m == setup.nsym - 1) << 27);
-      if (beat.user != user || beat.last != (i == data.size() - 1) || beat.keep != (1u << bits) - 1) {
-        if (result.format_errors++ < 5) {
-          std::printf("ERROR symbol %d entry %zu user %08x last %d keep %02x\n", m, i, beat.user, beat.last, beat.keep);
-        }
+      result.symbols++;
+      if (m >= setup.nsym - 8) {
+        for (size_t i = 0; i < data.size(); i++) result.tail_power += std::norm(equalized[i] - points[m][i]);
       }
-      for (int b = 0; b < 8; b++) {
-        int llr = static_cast<int8_t>((beat.data >> (8 * b)) & 0xFF);
-        if (b >= bits) {
-          if (llr != 0) result.format_errors++;
-          continue;
-        }
-        if (m == setup.unchecked_symbol) continue;
-        if (llr == 0) result.zero_llrs++;
-        if ((llr > 0) != (labels[m][i][b] == 1)) result.bit_errors++;
+      for (size_t i = 0; i < data.size() && m != setup.unchecked_symbol; i++) {
+        result.worst_error = std::max(result.worst_error, std::abs(equalized[i] - points[m][i]));
       }
-    }
-    std::vector<cd> equalized;
-    if (!model.pop_symbol(equalized) || equalized.size() != data.size()) {
-      std::printf("FAIL symbol %d has no equalized symbol of %zu entries\n", m, data.size());
-      result.format_errors++;
-      return result;
-    }
-    result.symbols++;
-    if (m >= setup.nsym - 8) {
-      for (size_t i = 0; i < data.size(); i++) result.tail_power += std::norm(equalized[i] - points[m][i]);
-    }
-    for (size_t i = 0; i < data.size() && m != setup.unchecked_symbol; i++) {
-      result.worst_error = std::max(result.worst_error, std::abs(equalized[i] - points[m][i]));
     }
   }
   okm::Beat extra;
@@ -442,7 +448,8 @@ Result run_burst(const Setup &setup) {
     std::printf("ERROR beats beyond the burst\n");
     result.format_errors++;
   }
-  if (model.apb_read(OK_RX_DONE_COUNT) != 1 || model.apb_read(OK_RX_DETECT_COUNT) != 1) {
+  uint32_t bursts = static_cast<uint32_t>(setup.repeats);
+  if (model.apb_read(OK_RX_DONE_COUNT) != bursts || model.apb_read(OK_RX_DETECT_COUNT) != bursts) {
     std::printf("ERROR DETECT_COUNT %u DONE_COUNT %u\n", model.apb_read(OK_RX_DETECT_COUNT),
                 model.apb_read(OK_RX_DONE_COUNT));
     result.format_errors++;
@@ -483,9 +490,9 @@ bool check(const Setup &setup, const char *name) {
   Result result = run_burst(setup);
   // the lts copies carry the coarse error as a small frequency shift, which leaves a few percent of
   // inter-carrier interference in the estimate, so the equalized bound is loose
-  long expected = static_cast<long>(setup.nsym) * (2 * (26 << setup.log2n) / 64 - 4);
+  long expected = static_cast<long>(setup.repeats * setup.nsym) * (2 * (26 << setup.log2n) / 64 - 4);
   bool ok = result.bit_errors == 0 && result.zero_llrs == 0 && result.format_errors == 0 && result.beats == expected &&
-            result.symbols == setup.nsym && result.worst_error < setup.bound;
+            result.symbols == setup.repeats * setup.nsym && result.worst_error < setup.bound;
   std::printf("%s %s N=%d antennas=%d constellation=%d backoff=%d smoothing=%d offset=%.2f: %ld beats, %ld bit errors, %ld zero "
               "llrs, %ld format errors, worst equalized error %.4f\n",
               ok ? "ok  " : "ERROR", name, 1 << setup.log2n, setup.two_ant ? 2 : 1, setup.constellation,
@@ -499,8 +506,9 @@ bool check(const Setup &setup, const char *name) {
     uint32_t last_shift = setup.jump_word == result.words - 1 ? static_cast<uint32_t>(setup.jump) & 0xFF : 0;
     uint32_t sync_last = setup.foreign_word ? 0 : last_shift | 0x100;
     bool missed_irq = (result.irq & OK_RX_IRQ_SYNC_MISSED) != 0;
-    bool sync_ok = result.burst_sync == (found | ((words - found) << 16)) && result.found_count == found &&
-                   result.missed_count == words - found && result.sync_last == sync_last &&
+    uint32_t bursts = static_cast<uint32_t>(setup.repeats);
+    bool sync_ok = result.burst_sync == (found | ((words - found) << 16)) && result.found_count == bursts * found &&
+                   result.missed_count == bursts * (words - found) && result.sync_last == sync_last &&
                    missed_irq == (found != words) && words == static_cast<uint32_t>((setup.nsym - 1) / setup.sync_period);
     std::printf("%s %s L=%d K=%d R=%d w=%d: %u words, BURST_SYNC %08x SYNC_LAST %03x (expected %03x), found %u missed %u, "
                 "IRQ_STATUS %02x\n",
@@ -515,7 +523,8 @@ bool check(const Setup &setup, const char *name) {
   int early = static_cast<int>(result.burst_slips >> 16);
   bool loop_ok = loop_freq >= setup.loop_freq_min && loop_freq <= setup.loop_freq_max && late >= setup.late_min &&
                  late <= setup.late_max && early >= setup.early_min && early <= setup.early_max &&
-                 result.late_count == static_cast<uint32_t>(late) && result.early_count == static_cast<uint32_t>(early);
+                 result.late_count == static_cast<uint32_t>(setup.repeats * late) &&
+                 result.early_count == static_cast<uint32_t>(setup.repeats * early);
   if (setup.freq_loop || setup.time_loop || !loop_ok) {
     std::printf("%s %s loops %d%d gains %04x: LOOP_FREQ %.5f subcarrier (expected %.5f to %.5f), slips late %d early %d, "
                 "counters %u %u\n",
@@ -612,6 +621,7 @@ int main(int argc, char **argv) {
         } else {
           setup.sco_ppm = constellation == 3 ? 250.0 : -250.0;
           setup.backoff = 4;
+          setup.repeats = constellation == 2 ? 1 : 2;
           setup.time_loop = constellation != 2;
           setup.freq_loop = constellation == 4;
           setup.loop_freq_min = constellation == 4 ? -0.002 : 0.0;
@@ -660,6 +670,7 @@ int main(int argc, char **argv) {
         setup.jump = jumps[constellation];
         setup.jump_word = constellation == 0 ? -1 : constellation < 3 ? words - 1 : 1;
         setup.sync_quality = 0x0800;
+        setup.repeats = 2;
 
         // the correction starts two symbols after the word, so the symbol between sees the whole
         // jump as a phase slope beyond the reach of the four test pilots
