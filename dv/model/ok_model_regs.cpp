@@ -41,6 +41,8 @@ uint32_t bank_mask(uint32_t offset) {
       return 0x03FF00FF;
     case OK_RX_BANK_AVG_WEIGHT:
       return 0x7;
+    case OK_RX_BANK_SYNC_QUALITY:
+      return 0xFFFF;
     default:
       return 0;
   }
@@ -82,6 +84,9 @@ Mode BankStore::decode() const {
   uint32_t coef = regs[OK_RX_BANK_SMOOTH_COEF / 4];
   for (int i = 0; i < 4; i++) mode.smooth_coef[i] = (coef >> (8 * i)) & 0xFF;
   mode.avg_weight = GET(AVG_WEIGHT, W);
+  mode.sync_quality = GET(SYNC_QUALITY, VALUE);
+  uint32_t gain = regs[OK_RX_BANK_LOOP_GAIN / 4];
+  for (int i = 0; i < 4; i++) mode.loop_gain[i] = (gain >> (4 * i)) & 0xF;
   mode.llr_scale = GET(LLR_SCALE, VALUE);
   mode.repeat_recip = regs[OK_RX_BANK_REPEAT_RECIP / 4];
   mode.lts_used_recip = regs[OK_RX_BANK_LTS_USED_RECIP / 4];
@@ -89,6 +94,8 @@ Mode BankStore::decode() const {
   mode.lts_values = lts_values;
   mode.data_list = data_list;
   mode.pilot_list = pilot_list;
+  mode.sync_matrix = sync_matrix;
+  for (int i = 0; i < 8; i++) mode.sync_chips[i] = sync_chips[i];
   return mode;
 }
 
@@ -106,6 +113,13 @@ void State::write(uint32_t addr, uint32_t data) {
       case OK_RX_CTRL: {
         bool was = regs.ctrl & 1;
         regs.ctrl = data & OK_RX_CTRL_SOFT_RESET_MASK;
+        if (data & OK_RX_CTRL_COUNTER_CLEAR_MASK) {
+          for (uint32_t *counter : {&regs.detect_count, &regs.reject_count, &regs.done_count, &regs.abort_count,
+                                    &regs.clip_events, &regs.overrun_count, &regs.slip_late_count,
+                                    &regs.slip_early_count, &regs.sync_found_count, &regs.sync_missed_count}) {
+            *counter = 0;
+          }
+        }
         if (regs.ctrl & 1) soft_reset();
         if (was && !(regs.ctrl & 1)) try_activate();
         break;
@@ -151,6 +165,8 @@ void State::write(uint32_t addr, uint32_t data) {
     store.regs[offset / 4] = data & bank_mask(offset);
   } else if (offset == OK_RX_BANK_REPEAT_RECIP || offset == OK_RX_BANK_LTS_USED_RECIP) {
     return;
+  } else if (offset == OK_RX_BANK_SYNC_QUALITY) {
+    store.regs[offset / 4] = data & bank_mask(offset);
   } else if (offset >= OK_RX_BANK_LTS_REF && offset < OK_RX_BANK_LTS_REF + 16) {
     store.lts_ref[(offset - OK_RX_BANK_LTS_REF) / 4] = data;
   } else if (offset >= OK_RX_BANK_SYNC_CHIPS && offset < OK_RX_BANK_SYNC_CHIPS + 32) {
@@ -235,6 +251,30 @@ uint32_t State::read(uint32_t addr) {
         return regs.power[0];
       case OK_RX_POWER1:
         return regs.power[1];
+      case OK_RX_IRQ_MASKED:
+        return regs.irq_status & regs.irq_enable;
+      case OK_RX_OVERRUN_COUNT:
+        return regs.overrun_count;
+      case OK_RX_PEAK_INDEX:
+        return regs.peak_index;
+      case OK_RX_PEAK_MAGNITUDE:
+        return regs.peak_magnitude;
+      case OK_RX_LOOP_FREQ:
+        return regs.loop_freq;
+      case OK_RX_BURST_SLIPS:
+        return regs.burst_late | (regs.burst_early << 16);
+      case OK_RX_BURST_SYNC:
+        return regs.burst_found | (regs.burst_missed << 16);
+      case OK_RX_SYNC_LAST:
+        return regs.sync_last;
+      case OK_RX_SLIP_LATE_COUNT:
+        return regs.slip_late_count;
+      case OK_RX_SLIP_EARLY_COUNT:
+        return regs.slip_early_count;
+      case OK_RX_SYNC_FOUND_COUNT:
+        return regs.sync_found_count;
+      case OK_RX_SYNC_MISSED_COUNT:
+        return regs.sync_missed_count;
       default:
         return 0;
     }
@@ -244,7 +284,7 @@ uint32_t State::read(uint32_t addr) {
   int bank = addr >= OK_RX_BANK1_BASE ? 1 : 0;
   uint32_t offset = addr - OK_RX_BANK_BASE(bank);
   const BankStore &store = regs.bank[bank];
-  if (offset <= OK_RX_BANK_LTS_USED_RECIP) return store.regs[offset / 4];
+  if (offset <= OK_RX_BANK_SYNC_QUALITY) return store.regs[offset / 4];
   if (offset >= OK_RX_BANK_LTS_REF && offset < OK_RX_BANK_LTS_REF + 16) return store.lts_ref[(offset - 0x80) / 4];
   if (offset >= OK_RX_BANK_SYNC_CHIPS && offset < OK_RX_BANK_SYNC_CHIPS + 32) {
     return store.sync_chips[(offset - 0xA0) / 4];
@@ -320,14 +360,14 @@ void State::close_burst(int bank, uint8_t id, int kind, int symbols) {
   if (store.open > 0) store.open--;
   if (store.state == kDraining && store.open == 0) store.state = kFree;
   if (kind == kEndDone) {
-    regs.done_count++;
+    bump(regs.done_count);
     regs.irq_status |= OK_RX_IRQ_BURST_DONE;
   } else if (kind == kEndAbort) {
-    regs.abort_count++;
+    bump(regs.abort_count);
     regs.irq_status |= OK_RX_IRQ_BURST_ABORTED;
     regs.abort_info = id | (uint32_t(symbols & 0xFFFF) << 16);
   } else {
-    regs.reject_count++;
+    bump(regs.reject_count);
     regs.irq_status |= OK_RX_IRQ_BURST_REJECTED;
   }
   regs.last_burst = id | (uint32_t(kind) << 8) | (uint32_t(bank) << 10) | (uint32_t(symbols & 0xFFFF) << 16);
@@ -342,6 +382,7 @@ void State::soft_reset() {
   detector = Detector();
   burst_open = false;
   burst = BurstPlan();
+  chest.word_seen = false;
   beats.clear();
   symbols.clear();
   try_activate();
