@@ -447,9 +447,18 @@ void compare_burst_status(Env &env, const std::string &label) {
       {OK_RX_ABORT_COUNT, "ABORT_COUNT"},   {OK_RX_COARSE_CFO, "COARSE_CFO"},     {OK_RX_FINE_CFO, "FINE_CFO"},
       {OK_RX_FIRST_PATH, "FIRST_PATH"},     {OK_RX_SNR, "SNR"},                   {OK_RX_NOISE_VAR, "NOISE_VAR"},
       {OK_RX_LAST_BURST, "LAST_BURST"},     {OK_RX_ABORT_INFO, "ABORT_INFO"},     {OK_RX_BANK_STATUS, "BANK_STATUS"},
-      {OK_RX_IRQ_STATUS, "IRQ_STATUS"},
+      {OK_RX_IRQ_STATUS, "IRQ_STATUS"},     {OK_RX_IRQ_MASKED, "IRQ_MASKED"},     {OK_RX_OVERRUN_COUNT, "OVERRUN_COUNT"},
   };
-  for (const auto &reg : registers) {
+  // peak, loop, slip and sync status, compared in the runs given +status_all
+  static const std::pair<uint32_t, const char *> datapath_status[] = {
+      {OK_RX_PEAK_INDEX, "PEAK_INDEX"},     {OK_RX_PEAK_MAGNITUDE, "PEAK_MAGNITUDE"}, {OK_RX_LOOP_FREQ, "LOOP_FREQ"},
+      {OK_RX_BURST_SLIPS, "BURST_SLIPS"},   {OK_RX_BURST_SYNC, "BURST_SYNC"},     {OK_RX_SYNC_LAST, "SYNC_LAST"},
+      {OK_RX_SLIP_LATE_COUNT, "SLIP_LATE_COUNT"}, {OK_RX_SLIP_EARLY_COUNT, "SLIP_EARLY_COUNT"},
+      {OK_RX_SYNC_FOUND_COUNT, "SYNC_FOUND_COUNT"}, {OK_RX_SYNC_MISSED_COUNT, "SYNC_MISSED_COUNT"},
+  };
+  std::vector<std::pair<uint32_t, const char *>> selected(std::begin(registers), std::end(registers));
+  if (env.has_plusarg("status_all")) selected.insert(selected.end(), std::begin(datapath_status), std::end(datapath_status));
+  for (const auto &reg : selected) {
     uint32_t got = env.apb.read(reg.first);
     uint32_t expected = env.model->apb_read(reg.first);
     char text[160];

@@ -23,20 +23,21 @@ uint32_t model_irq_status(Env &env) {
 void check_irq_pin(Env &env, const std::string &label) {
   uint32_t status = env.apb.read(OK_RX_IRQ_STATUS);
   uint32_t enable = env.apb.read(OK_RX_IRQ_ENABLE);
+  uint32_t masked = env.apb.read(OK_RX_IRQ_MASKED);
   env.run(2);
   bool expected = (status & enable) != 0;
   char text[160];
-  std::snprintf(text, sizeof(text), "%s: irq %u with IRQ_STATUS 0x%02x and IRQ_ENABLE 0x%02x", label.c_str(),
-                env.top->irq, status, enable);
-  env.check(env.top->irq == expected, text);
+  std::snprintf(text, sizeof(text), "%s: irq %u, IRQ_MASKED 0x%02x with IRQ_STATUS 0x%02x and IRQ_ENABLE 0x%02x",
+                label.c_str(), env.top->irq, masked, status, enable);
+  env.check(env.top->irq == expected && masked == (status & enable), text);
 }
 
-// the event has set exactly its own bit: enable, mask, clear the others, then clear it
-void check_source(Env &env, uint32_t bit, const std::string &name) {
+// the event has set exactly its own bits: enable, mask, clear the others, then clear it
+void check_source(Env &env, uint32_t bit, const std::string &name, uint32_t also = 0) {
   uint32_t status = env.apb.read(OK_RX_IRQ_STATUS);
   char text[160];
-  std::snprintf(text, sizeof(text), "%s: IRQ_STATUS 0x%02x, expected only 0x%02x", name.c_str(), status, bit);
-  env.check(status == bit, text);
+  std::snprintf(text, sizeof(text), "%s: IRQ_STATUS 0x%02x, expected only 0x%02x", name.c_str(), status, bit | also);
+  env.check(status == (bit | also), text);
   uint32_t model = model_irq_status(env);
   if (model != ~0u) {
     std::snprintf(text, sizeof(text), "%s: IRQ_STATUS 0x%02x, reference model 0x%02x (INPUT_ERROR masked)",
@@ -49,7 +50,7 @@ void check_source(Env &env, uint32_t bit, const std::string &name) {
   env.apb.write(OK_RX_IRQ_ENABLE, bit);
   check_irq_pin(env, name + " enabled alone");
   env.check(env.top->irq == 1, name + ": irq low with its source enabled");
-  env.apb.write(OK_RX_IRQ_ENABLE, OK_RX_IRQ_ALL & ~bit);
+  env.apb.write(OK_RX_IRQ_ENABLE, OK_RX_IRQ_ALL & ~(bit | also));
   check_irq_pin(env, name + " masked");
   env.check(env.top->irq == 0, name + ": irq high with its source masked");
 
@@ -141,7 +142,26 @@ int test_irq(Env &env) {
   while (!env.source.done()) env.tick();
   env.run(6000);
   env.check(env.apb.read(OK_RX_ABORT_COUNT) == 1, "ABORT_COUNT not 1");
-  check_source(env, OK_RX_IRQ_BURST_ABORTED, "BURST_ABORTED");
+  env.check(env.apb.read(OK_RX_OVERRUN_COUNT) == 1, "OVERRUN_COUNT not 1");
+
+  // an overrun raises OVERRUN at the decision and BURST_ABORTED at the end marker
+  check_source(env, OK_RX_IRQ_OVERRUN, "OVERRUN", OK_RX_IRQ_BURST_ABORTED);
+  env.check(env.apb.read(OK_RX_IRQ_STATUS) == 0, "BURST_ABORTED left after clearing");
+  env.apb.write(OK_RX_IRQ_ENABLE, OK_RX_IRQ_BURST_ABORTED);
+  check_irq_pin(env, "BURST_ABORTED cleared");
+
+  // counters hold until COUNTER_CLEAR, which clears them all
+  uint32_t detections = env.apb.read(OK_RX_DETECT_COUNT);
+  env.check(detections == env.apb.read(OK_RX_DETECT_COUNT), "DETECT_COUNT changed by a read");
+  env.apb.write(OK_RX_CTRL, OK_RX_CTRL_COUNTER_CLEAR_MASK);
+  static const uint32_t counters[] = {OK_RX_DETECT_COUNT, OK_RX_REJECT_COUNT, OK_RX_DONE_COUNT,
+                                      OK_RX_ABORT_COUNT,  OK_RX_INPUT_ERROR_COUNT, OK_RX_OVERRUN_COUNT};
+  for (uint32_t address : counters) {
+    char text[80];
+    std::snprintf(text, sizeof(text), "counter at 0x%03x not cleared by COUNTER_CLEAR", address);
+    env.check(env.apb.read(address) == 0, text);
+  }
+  env.check(env.apb.read(OK_RX_CTRL) == 0, "CTRL reads COUNTER_CLEAR back");
   return 0;
 }
 
