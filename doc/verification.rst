@@ -27,11 +27,210 @@ Simulation tests
    * - unit.regs
      - Every register through the C header against a cycle model of the register map, each commit rule and PSLVERR case, bank states including a detection rejected after a new commit, interrupts, accesses in the first cycle after each reset
    * - top.*
-     - Whole receiver at 64 points: every constellation, carrier and sampling-clock offsets, back-to-back bursts and a burst in the tail of the last, random and long backpressure, overrun aborts, rst_n and soft reset in mid-traffic, a commit during a burst, input errors, latency, EVM against the float64 model, residual CFO, detection and false-detection rates
+     - Whole receiver through its ports (see Top-level testbench below)
    * - formal.*
      - The SVA versions of the formal properties on random stimulus
    * - model.test
      - The reference model alone on noise-free bursts against the transmitted bits
+
+Top-level testbench
+-------------------
+
+The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst and insert ±1 sync words after every K-th data symbol, and the bank programming writes the sync length, period, refresh period, averaging weight and chips. No run uses these two yet, because the sync-word units and the software's sync matrix are not specified at the top level in this tree. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
+
+In the range runs (``+test=range``) the mode of every burst is drawn on the run's seed from the lists given on the command line: FFT size, guard as a fraction of N, repeat length, antennas and constellation, in turn (``+cycle``), at random, or with every ordered pair of sizes following once (``+pairs``). Each mode is staged on the free bank and committed while the burst before it is in flight, so the change applies at the burst boundary. Every burst must leave complete, in order and in its own mode, with at most 10% of its hard decisions wrong, a bound that catches only a wrong map or order because the model decides every value. After every burst whose last symbol leaves before the next burst starts, the counters (OVERRUN_COUNT included), frequency words, first path, SNR, noise variance, last-burst and abort records, bank states, IRQ_STATUS and IRQ_MASKED are read and compared with the model, GAIN with the gain ports, and FIRST_PATH with the generated position. The peak, loop, slip and sync status registers (PEAK_INDEX to SYNC_MISSED_COUNT) are compared only in the runs given ``+status_all`` (top.range/n64 and n2048, top.resets/irq_sources), because the fine timing unit does not drive the peak yet and would fail every run for that one reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Runs
+   * - top.single_burst
+     - Every constellation, carrier offsets up to the coarse estimator's wrap, 50 ppm sampling-clock offset, one antenna, gain status
+   * - top.range
+     - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed. Carrier offsets at 0.97 and 1.03 of the coarse limit N / (2D), both signs, at 64 and 2,048 points: COARSE_CFO must read the offset inside the limit, and outside it the alias one full range N / D away, within 5% of the limit. An early path 3 samples before a stronger one, with 0.65 and 0.35 of its power against a first-path ratio of 0.5, and 40 samples before at 2,048 points: FIRST_PATH must land exactly on the early path when it reaches the ratio and on the strong one otherwise.
+   * - top.range_mix
+     - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles
+   * - top.range_extended
+     - Every ordered pair of FFT sizes (37 bursts) with and without backpressure, 2,048 points at 1.25 MSps, 60 bursts of random modes (``make test-extended``)
+   * - top.back_to_back, top.backpressure, top.overrun
+     - Bursts with short gaps and in the tail of the last, random and long stream stalls, ring overrun aborts under a held stream
+   * - top.resets
+     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed burst, and an overrun, which raises OVERRUN and BURST_ABORTED), with IRQ_ENABLE off, alone and masked, the ``irq`` pin and IRQ_MASKED, and write-one-to-clear of the other bits and of its own, then counters unchanged by reads and cleared by COUNTER_CLEAR (run irq_sources). SYNC_MISSED is not raised, because sync words do not run yet.
+   * - top.mode_change
+     - A commit during a burst, applied to the next burst only, with the bank rules for locked banks
+   * - top.input_errors
+     - Lone and early strobes, counted and flagged
+   * - top.latency, top.evm, top.residual_cfo, top.residual_cfo_full, top.acquisition, top.acquisition_full
+     - The targets (below)
+
+The range runs need the sample index across its 32-bit wrap inside a burst as well. Reaching it at the ports takes 2^32 samples, and the ports give no way to preset the index, so this corner is covered only by the unit tests (unit.framer, unit.timing, unit.detect) and not at the top level.
+
+Targets
+~~~~~~~
+
+Each target is measured by the run named, with ``make test`` unless the table says otherwise. Figures are those printed by the last run on this branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 52
+
+   * - Target
+     - Limit
+     - Runs
+   * - Residual frequency error after the long training, 10 dB SNR, offsets drawn up to 0.95 of the unambiguous limit N / (2D)
+     - 1% of the subcarrier spacing RMS
+     - top.residual_cfo/n64_10db, n512_10db, n2048_10db (30 bursts each)
+   * - Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4
+     - 0.5 dB
+     - top.evm, at every size at back-off 0 and at the default back-off G/2
+   * - Latency, last LLR of a symbol after its last sample, no backpressure
+     - 8(N + G) cycles
+     - top.latency, at every size at G = 0 and G = N/4, data symbol 0 and later symbols reported apart
+   * - Detection at 6 dB over four taps, false detections on noise
+     - 99% of 400 bursts, two per million samples
+     - top.acquisition (40 bursts, 100,000 samples), top.acquisition_full (``make test-extended``)
+
+The figures measured on this tree are below. A run marked as failing stays in the suite.
+
+.. list-table:: Residual frequency error, 10 dB, RMS of COARSE_CFO + FINE_CFO against the generated offset
+   :header-rows: 1
+   :widths: 28 14 14 44
+
+   * - Run
+     - Bursts
+     - Result
+     - Note
+   * - top.residual_cfo/n64_10db (D = 16)
+     - 30
+     - 0.399%
+     - Passes
+   * - top.residual_cfo/n512_10db (D = 16)
+     - 30
+     - 0.186%
+     - Target met. The run fails because 5 bursts decode to no sent burst (more than a quarter of their bits wrong).
+   * - top.residual_cfo/n2048_10db (D = 16)
+     - 10
+     - 83.7%
+     - Fails. Most bursts end exactly one subcarrier spacing off, because the coarse word misses by more than half a spacing and the fine word then picks the wrong integer.
+   * - top.residual_cfo/n2048_d64_10db (D = 64)
+     - 10
+     - 0.081%
+     - Passes
+   * - top.residual_cfo_full/n2048_10db_30 (D = 16, ``make test-extended``)
+     - 30
+     - 25.8%
+     - Fails, as n2048_10db
+   * - top.residual_cfo_full/n2048_d64_10db_30 (D = 64, ``make test-extended``)
+     - 30
+     - 0.088%
+     - Passes
+
+.. list-table:: Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4, RTL minus float in dB
+   :header-rows: 1
+   :widths: 12 22 22 22 22
+
+   * - N
+     - D = 16, back-off 0
+     - D = 16, back-off G/2
+     - D = 64, back-off 0
+     - D = 64, back-off G/2
+   * - 64
+     - 0.57 (fails)
+     - 0.45
+     - D + G < N not met
+     - D + G < N not met
+   * - 128
+     - 1.71 (fails)
+     - 2.85 (fails)
+     - 0.04
+     - 0.14
+   * - 256
+     - 6.54 (fails)
+     - 3.43 (fails)
+     - 0.55 (fails)
+     - 0.02
+   * - 512
+     - 2.67 (fails)
+     - 7.07 (fails)
+     - 0.01
+     - 0.01
+   * - 1,024
+     - 24.05 (fails)
+     - invalid, the float model also loses a burst (fails)
+     - 0.08
+     - 0.13
+   * - 2,048
+     - 32.25 (fails)
+     - 18.62 (fails)
+     - 0.72 (fails)
+     - 0.01
+
+The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam256_30db and n<N>_qam256_30db_backoff<G/2> with D = 16, and n<N>_d64_qam256_30db and n<N>_d64_qam256_30db_backoff<G/2> with D = 64. The RTL equals the reference model bit for bit in all of them, so every loss is in the specified arithmetic. With D = 16 the coarse word misses by a growing part of a subcarrier spacing as N grows, and the LTS copies, which are derotated by the coarse word only, then suffer inter-carrier interference: with no pilots the equalized subcarriers of a 2,048-point burst carry a static phase error of 0.27 rad RMS, and with pilots the tracker turns it into a phase ramp across the band. With D = 64 the target is met at back-off G/2 at every size from 128 points and at back-off 0 except at 256 and 2,048 points.
+
+.. list-table:: Latency, last LLR after the symbol's last sample, cycles (target 8(N + G))
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - N
+     - G = 0, symbol 0 and later
+     - G = N/4, symbol 0 and later
+     - Target at G = 0 and G = N/4
+   * - 64
+     - 745 and 660 (fails)
+     - 617 and 475
+     - 512 and 640
+   * - 128
+     - 833 and 709
+     - 722 and 713
+     - 1,024 and 1,280
+   * - 256
+     - 1,209 and 1,200
+     - 1,207 and 1,198
+     - 2,048 and 2,560
+   * - 512
+     - 2,193 and 2,184
+     - 2,197 and 2,188
+     - 4,096 and 5,120
+   * - 1,024
+     - 4,143 and 4,134
+     - 4,133 and 4,124
+     - 8,192 and 10,240
+   * - 2,048
+     - 8,058 and 8,049
+     - 8,056 and 8,047
+     - 16,384 and 20,480
+
+The latency target is met at every size except N = 64, G = 0. The run top.latency/n512_g0 meets it but fails its hard-decision bound (BER 0.0064 on a flat channel at 35 dB, 16-QAM).
+
+.. list-table:: Corner cases at the top level
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Case
+     - Run
+     - Result
+   * - Mode change staged while a 2,048-point burst is in flight
+     - top.range_mix/mode_change_2048
+     - Passes. The burst keeps N = 2,048 and 16-QAM, the next two take N = 256, one antenna and 256-QAM from bank 1.
+   * - New burst 0 to 4 samples after the last, same size and two sizes
+     - top.range_mix/tail_same_size, tail_two_sizes
+     - Passes, every burst complete and equal to the model
+   * - ADC clipping while the AGC settles
+     - top.range_mix/agc_clip
+     - Fails. The detection freezes the gain 12 to 23 dB above the value that puts the burst at the target, so the data symbols clip (BER 0.089).
+   * - Carrier offset just inside and outside the coarse limit
+     - top.range/cfo_wrap_*
+     - The coarse word reads the offset inside and the alias outside at 64 points and at 2,048 points with D = 64. At 2,048 points with D = 16 the words are right but the bursts inside the limit decode badly (BER 0.086), and outside it one burst closes later than two symbol periods after its end.
+   * - Pre-echo stronger or weaker than the first-path ratio
+     - top.range/pre_echo_*
+     - FIRST_PATH lands on the early path above the ratio and on the strong path below it in every run. The 2,048-point bursts decode at D = 64 and fail at D = 16.
+   * - Sample index across its 32-bit wrap
+     - none
+     - Not run at the top level (see above)
+
+Detection was 100% of 40 bursts (top.acquisition/detect_6db) and of 400 bursts (top.acquisition_full/detect_6db_400) at 6 dB, with no false detection in 100,000 and in 1,000,000 noise samples.
 
 Formal proofs
 -------------
