@@ -164,3 +164,62 @@ The worst path has two cells between its registers. Its delay comes from the unb
 The core in ``syn/config.mk`` (5,760 um square, 33.2 mm2) leaves 26.0 mm2 beside the macros and their halos, so the standard cells fill 54% of it. ``make pnr`` has not been run, so the core size, the macro placement and the power grid above are untried.
 
 Hierarchical synthesis (``SYNTH_HIERARCHICAL = 1``) was tried as a way to shorten the mapping. It stops at Yosys's hierarchy check, because ``ok_frontend_port`` holds the ring side of ``ok_ring_rd_if`` with ``wr_index`` as an output, but ``ok_frontend_ring`` drives ``corr_ring.wr_index`` itself. Flat synthesis accepts the design.
+
+Latency
+-------
+
+The requirements allow two symbol periods from a symbol's last sample to its last LLR with no backpressure, which is 8(N + G) cycles at 20 MSps and 512 cycles at N = 64 and G = 0. The table follows one data symbol through the chain at N = 64, G = 0, two antennas and 20 MSps. The chain figures were read in one run of top.latency/g0 with a monitor bound to the top-level interfaces (job, bins, pilots and stream), which is not part of the committed test, and the unit figures come from the runs named in the last column. Later symbols are given in steady state, once the backlog of symbol 0 has drained.
+
+.. list-table:: Latency budget at N = 64, G = 0
+   :header-rows: 1
+   :widths: 34 10 12 12 32
+
+   * - Stage
+     - Plan
+     - Symbol 0
+     - Later
+     - Measured by
+   * - Window complete to the job's first sample (framer)
+     -
+     - 284
+     - 24
+     - top.latency/g0 with the monitor
+   * - Job input, 2N = 128 samples (framer feeder)
+     - 128
+     - 150
+     - 150
+     - top.latency/g0 with the monitor
+   * - FFT, last sample to first bin
+     - 100
+     - 110
+     - 95
+     - top.latency/g0 with the monitor, unit.fft/back_to_back_64 (95)
+   * - Channel estimator, data job passed through
+     -
+     - 2
+     - 1
+     - top.latency/g0 with the monitor
+   * - Pilot pass, first pilot at the equalizer to the post
+     - 60
+     - 58
+     - 58
+     - top.latency/g0 with the monitor, unit.eq_chain (MEASURE pilot_pass_cycles)
+   * - Data bins and equalizer, post to the last equalized bin
+     - 68
+     - 72
+     - 72
+     - top.latency/g0 with the monitor, unit.eq_chain/full_rate (72)
+   * - Demapper and packer, to the last LLR at the packer
+     - 15
+     - 10
+     - 10
+     - top.latency/g0 with the monitor
+   * - Total to the last stream beat
+     - 370
+     - 713
+     - 410
+     - top.latency/g0 (MEASURE latency_symbol0_max_cycles_g0)
+
+The pilot pass is the equalizer's pilot latency of 20 cycles, one cycle per pilot, and the tracker's 35 cycles from the last pilot to the post, given in the pilot tracker chapter. The tracker took 69 cycles before its angles were started as soon as each sum is complete and its divisions were made at four quotient bits a cycle, with the second division left out for a symmetric pilot list. The FFT figure is N + E + 8 cycles in steady state. Symbol 0 waits 15 cycles more because the next job is already being fed and the engine then advances only on that job's samples. With two reorder slots a data job also waited up to four cycles for a slot while the framer caught up. The third slot, which real-time input needs in any case (FFT chapter), removes that wait.
+
+Symbol 0 misses the target because its job starts 284 cycles after its window is complete. The LTS search result arrives about 410 cycles after copy 1 is complete, and the framer then reads copy 1, copy 2 and data symbol 0 back to back. Each job takes 176 cycles in the feeder (128 samples, 22 cycles of head-read lag and 26 cycles between jobs), and copy 2 also waits about 50 cycles for the fine estimate. Later symbols at G = 0 take longer than at G = 16 for the same reason. No stage runs below one symbol per symbol period in steady state, but the backlog of symbol 0 drains only at the symbol period less the feeder's 176 cycles per job, 80 cycles per symbol at G = 0 (symbols 1 to 3 start 204, 124 and 44 cycles late) against 144 at G = 16, where it is gone by symbol 1. The feeder's per-job time is therefore the stage that sets the later-symbol latency, and the acquisition sequence sets that of symbol 0. Both sit in the framer and the fine timing unit, and they hold the rest of the 201-cycle miss at symbol 0 and the 120-cycle miss at symbol 1.

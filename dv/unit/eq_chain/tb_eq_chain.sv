@@ -103,6 +103,17 @@ module tb_eq_chain;
   longint cycle;
   int worst_latency;
 
+  // stage times of each symbol: pilot pass, equalizer data, demapper and packer
+  longint first_pilot_cycle;
+  longint last_pilot_cycle;
+  longint post_cycle;
+  longint eq_last_cycle;
+  bit pilot_open;
+  int worst_pilot_pass;
+  int worst_tracker;
+  int worst_eq_data;
+  int worst_tail;
+
   task automatic read_files();
     int file;
     string kind;
@@ -166,6 +177,28 @@ module tb_eq_chain;
     // a beat offered in the cycle the reset starts belongs to the burst that is dropped
     if (!rst_n) data_bins.valid <= 1'b0;
     if (rst_n && data_bins.valid && data_bins.ready && !data_bins.marker) last_bin_cycle <= cycle;
+    if (rst_n && data_bins.valid && data_bins.ready && !data_bins.marker &&
+        data_bins.kind == BIN_PILOT && !data_bins.header.poison) begin
+      if (!pilot_open) first_pilot_cycle <= cycle;
+      last_pilot_cycle <= cycle;
+      pilot_open <= 1'b1;
+    end
+    if (rst_n && pilots.post_valid) begin
+      post_cycle <= cycle;
+      if (pilot_open) begin
+        if (int'(cycle - first_pilot_cycle) > worst_pilot_pass) begin
+          worst_pilot_pass <= int'(cycle - first_pilot_cycle);
+        end
+        if (int'(cycle - last_pilot_cycle) > worst_tracker) begin
+          worst_tracker <= int'(cycle - last_pilot_cycle);
+        end
+      end
+      pilot_open <= 1'b0;
+    end
+    if (rst_n && symbols.valid && symbols.ready && !symbols.marker && symbols.last) begin
+      eq_last_cycle <= cycle;
+      if (int'(cycle - post_cycle) > worst_eq_data) worst_eq_data <= int'(cycle - post_cycle);
+    end
     if (rst_n && (!data_bins.valid || data_bins.ready)) begin
       data_bins.valid <= 1'b0;
       while (records.size() != 0 && records[0].kind == "chan") begin
@@ -285,6 +318,7 @@ module tb_eq_chain;
       end
       if (m_axis_tlast) begin
         if (cycle - last_bin_cycle > worst_latency) worst_latency = int'(cycle - last_bin_cycle);
+        if (cycle - eq_last_cycle > worst_tail) worst_tail = int'(cycle - eq_last_cycle);
       end
       beats_checked++;
       outputs++;
@@ -331,6 +365,14 @@ module tb_eq_chain;
     $display("PASS eq_chain: %0d beats, %0d closes, %0d bits, no bit errors, %0d zero LLRs",
              beats_checked, closes_checked, bits_checked, erasures);
     $display("worst latency from a symbol's last bin to its last beat: %0d cycles", worst_latency);
+    $display("MEASURE pilot_pass_cycles %0d", worst_pilot_pass);
+    $display("MEASURE last_pilot_to_post_cycles %0d", worst_tracker);
+    $display("MEASURE post_to_last_equalized_cycles %0d", worst_eq_data);
+    $display("MEASURE last_equalized_to_last_beat_cycles %0d", worst_tail);
+    // equalizer pilot latency of 20 cycles and the tracker's longest post time of 48 cycles
+    if (full_rate && worst_tracker > 20 + 48 + 1) begin
+      $fatal(1, "FAIL eq_chain: post %0d cycles after the last pilot", worst_tracker);
+    end
     if (reset_run && resets != 2) $fatal(1, "FAIL eq_chain: %0d resets made", resets);
     $finish;
   end

@@ -122,6 +122,10 @@ module tb_fft #(
   bit pilots_open = 1'b0;
   longint worst_lag = 0;
   longint start_cycle[$];
+  longint end_cycle[$];
+  longint fastest_out = 0;
+  longint readout_cycle = 0;
+  longint longest_readout = 0;
   int start_log2n[$];
   int jobs_sent = 0;
   longint cycle;
@@ -342,6 +346,9 @@ module tb_fft #(
       end
       @(negedge clk);
       #1;
+    end
+    if (beat.last && !beat.bubble && !beat.marker) begin
+      end_cycle.push_back(cycle);
     end
     if (beat.first && !beat.bubble && !beat.marker) begin
       start_cycle.push_back(cycle);
@@ -619,6 +626,16 @@ module tb_fft #(
             in_readout = 1'b1;
           end
           if (bin_port.kind == BIN_PILOT) pilots_open = 1'b1;
+          // time from a job's last sample to its first bin, and its readout
+          if (!bin_port.marker && bin_port.first && end_cycle.size() != 0) begin
+            longint wait_cycles;
+            wait_cycles = cycle - end_cycle.pop_front();
+            if (fastest_out == 0 || wait_cycles < fastest_out) fastest_out = wait_cycles;
+            readout_cycle = cycle;
+          end
+          if (!bin_port.marker && bin_port.last && cycle - readout_cycle + 1 > longest_readout) begin
+            longest_readout = cycle - readout_cycle + 1;
+          end
           check_beat();
           if (bin_port.last) begin
             in_readout = 1'b0;
@@ -821,6 +838,8 @@ module tb_fft #(
       if (start_cycle.size() < 3) fail("too few jobs to measure the job rate");
       if (worst > allowed) fail($sformatf("job interval %0d cycles above %0d", worst, allowed));
     end
+    $display("MEASURE last_sample_to_first_bin_cycles %0d", fastest_out);
+    $display("MEASURE longest_readout_cycles %0d", longest_readout);
     if (no_wait != 0 && first_stalls != 0) begin
       fail($sformatf("first beats stalled %0d times in back-to-back jobs", first_stalls));
     end
