@@ -195,9 +195,9 @@ Both loops should run with kp = 3 and ki = 8, which gives real closed-loop poles
    * - frequency ramp of r turns per symbol per symbol
      - The cpe settles to the constant 2^ki r N / T, where T is the symbol period in samples (205 r at T = 1.25 N), with no oscillation
    * - timing drift of r samples per symbol
-     - The timing error peaks at about 6 r and decays to zero without crossing it, within 1% of its peak after about 130 symbols, and slips follow every half sample of drift
+     - The timing error peaks at about 6 r and decays to zero without crossing it, within 1% of its peak after about 130 symbols. One slip follows every sample of drift, each when the error passes half a sample
 
-These figures are for a symbol period of 1.25 N. The unit test ``unit.pilot.loop`` measures them at the recommended gains, at N = 64 and 2,048 for the step.
+These figures are for a symbol period of 1.25 N. The unit test ``unit.pilot.loop`` checks the frequency step (at N = 64 and 2,048) and the ramp against them at the recommended gains, measuring a peak of 5.52 w, settling after 130 symbols and a lag of 205 r. For the timing loop it checks the number and sign of the slips and a residual delay within 0.55 + 7 r samples. The decay time of the timing error comes from the loop equations and is not measured.
 
 Posts
 -----
