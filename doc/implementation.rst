@@ -201,8 +201,8 @@ The requirements allow two symbol periods from a symbol's last sample to its las
      - top.latency/g0 with the monitor
    * - Pilot pass, first pilot at the equalizer to the post
      - 60
-     - 58
-     - 58
+     - 64
+     - 64
      - top.latency/g0 with the monitor, unit.eq_chain (MEASURE pilot_pass_cycles)
    * - Data bins and equalizer, post to the last equalized bin
      - 68
@@ -216,10 +216,10 @@ The requirements allow two symbol periods from a symbol's last sample to its las
      - top.latency/g0 with the monitor
    * - Total to the last stream beat
      - 370
-     - 713
-     - 410
+     - 719
+     - 416
      - top.latency/g0 (MEASURE latency_symbol0_max_cycles_g0)
 
-The pilot pass is the equalizer's pilot latency of 20 cycles, one cycle per pilot, and the tracker's 35 cycles from the last pilot to the post, given in the pilot tracker chapter. The tracker took 69 cycles before its angles were started as soon as each sum is complete and its divisions were made at four quotient bits a cycle, with the second division left out for a symmetric pilot list. The FFT figure is N + E + 8 cycles in steady state. Symbol 0 waits 15 cycles more because the next job is already being fed and the engine then advances only on that job's samples. With two reorder slots a data job also waited up to four cycles for a slot while the framer caught up. The third slot, which real-time input needs in any case (FFT chapter), removes that wait.
+The pilot pass is the equalizer's pilot latency of 20 cycles, one cycle per pilot, and the tracker's 41 cycles from the last pilot to the post, given in the pilot tracker chapter. The tracker took 69 cycles before its angles were started as soon as each sum is complete, the slope division left out the steps of its dividend's leading zeros and the second division was left out for a symmetric pilot list. Together with the third reorder slot this took symbol 0 from 745 to 719 cycles and later symbols from 660 to 638 (top.latency/g0). unit.pilot checks the tracker's time exactly, and unit.eq_chain measures it with the equalizer in front (MEASURE last_pilot_to_post_cycles, 84 cycles there, 20 + 64 for its asymmetric pilot lists). The FFT figure is N + E + 8 cycles in steady state. Symbol 0 waits 15 cycles more because the next job is already being fed and the engine then advances only on that job's samples. With two reorder slots a data job also waited up to four cycles for a slot while the framer caught up. The third slot, which real-time input needs in any case (FFT chapter), removes that wait.
 
-Symbol 0 misses the target because its job starts 284 cycles after its window is complete. The LTS search result arrives about 410 cycles after copy 1 is complete, and the framer then reads copy 1, copy 2 and data symbol 0 back to back. Each job takes 176 cycles in the feeder (128 samples, 22 cycles of head-read lag and 26 cycles between jobs), and copy 2 also waits about 50 cycles for the fine estimate. Later symbols at G = 0 take longer than at G = 16 for the same reason. No stage runs below one symbol per symbol period in steady state, but the backlog of symbol 0 drains only at the symbol period less the feeder's 176 cycles per job, 80 cycles per symbol at G = 0 (symbols 1 to 3 start 204, 124 and 44 cycles late) against 144 at G = 16, where it is gone by symbol 1. The feeder's per-job time is therefore the stage that sets the later-symbol latency, and the acquisition sequence sets that of symbol 0. Both sit in the framer and the fine timing unit, and they hold the rest of the 201-cycle miss at symbol 0 and the 120-cycle miss at symbol 1.
+Symbol 0 misses the target because its job starts 284 cycles after its window is complete. The LTS search result arrives about 410 cycles after copy 1 is complete, and the framer then reads copy 1, copy 2 and data symbol 0 back to back. Each job takes 176 cycles in the feeder (128 samples, 22 cycles of head-read lag and 26 cycles between jobs), and copy 2 also waits about 50 cycles for the fine estimate. Later symbols at G = 0 take longer than at G = 16 for the same reason. No stage runs below one symbol per symbol period in steady state, but the backlog of symbol 0 drains only at the symbol period less the feeder's 176 cycles per job, 80 cycles per symbol at G = 0 (symbols 1 to 3 start 204, 124 and 44 cycles late) against 144 at G = 16, where it is gone by symbol 1. The feeder's per-job time is therefore the stage that sets the later-symbol latency, and the acquisition sequence sets that of symbol 0. Both sit in the framer and the fine timing unit, and they hold the rest of the 207-cycle miss at symbol 0 and the 126-cycle miss at symbol 1.

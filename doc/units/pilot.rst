@@ -207,7 +207,7 @@ Posts
 Timing
 ------
 
-With the last pilot received in cycle t, the post is made in cycle t + 35 when the slope is computed and S_k = 0, in cycle t + 48 when the slope is computed and S_k is not zero, in cycle t + 23 when P = 1 or D = 0, and in cycle t + 1 for a ``pilot_none`` beat. The angle of A is taken as soon as the last pilot is summed and that of C as soon as the last product is summed. Each division takes 10 cycles, four quotient bits a cycle, and the second division is left out when S_k = 0, because its quotient is then zero.
+With the last pilot received in cycle t, the post is made in cycle t + 41 when the slope is computed and S_k = 0, in cycle t + 64 when the slope is computed and S_k is not zero, in cycle t + 23 when P = 1 or D = 0, and in cycle t + 1 for a ``pilot_none`` beat. The angle of A is taken as soon as the last pilot is summed and that of C as soon as the last product is summed. The divider makes two quotient bits a cycle. The slope division takes 16 cycles, because its dividend is below 2^32 and the steps of its eight leading zero bits are left out, and the second division takes 20 cycles and is left out when S_k = 0, because its quotient is then zero. Four quotient bits a cycle would save 6 cycles but miss 12.5 ns at the slow corner.
 
 The loop update of a symbol posted in cycle p is sent in cycle p + 7. The equalizer's pilot latency keeps the next symbol's pilots at least 20 cycles behind the post, so the loop work never overlaps them.
 

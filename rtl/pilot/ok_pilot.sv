@@ -19,7 +19,7 @@ module ok_pilot
   localparam int COUNT_W = 9;
   localparam int CMUL_LATENCY = 3;
   localparam int NUM_W = 40;
-  localparam int QUOTIENT_BITS = 4;
+  localparam int QUOTIENT_BITS = 2;
   localparam int DEN_W = 18;
   localparam int CORDIC_ITERATIONS = 16;
   localparam logic signed [NUM_W-1:0] SLOPE_MAX = NUM_W'((1 << (SLOPE_W - 1)) - 1);
@@ -168,6 +168,7 @@ module ok_pilot
 
   // slope = trunc(a_C (P - 1) 2^8 / D), cpe = a_A - trunc(slope S_k / (2^8 P))
   logic divide_start;
+  logic divide_narrow;
   logic signed [NUM_W-1:0] dividend;
   logic signed [DEN_W-1:0] divisor;
   logic divide_done;
@@ -187,6 +188,7 @@ module ok_pilot
       .clk(clk),
       .rst_n(rst_n),
       .start(divide_start),
+      .narrow(divide_narrow),
       .dividend(dividend),
       .divisor(divisor),
       .done(divide_done),
@@ -232,6 +234,7 @@ module ok_pilot
               if (count >= COUNT_W'(2) && span != '0) begin
                 dividend <= NUM_W'(cordic_angle) * NUM_W'(count - 1'b1) * NUM_W'(256);
                 divisor <= DEN_W'(span);
+                divide_narrow <= 1'b1;
                 divide_start <= 1'b1;
                 state <= SLOPE;
               end else begin
@@ -263,6 +266,7 @@ module ok_pilot
         SCALE: begin
           dividend <= NUM_W'(moment);
           divisor <= DEN_W'({count, 8'b0});
+          divide_narrow <= 1'b0;
           divide_start <= 1'b1;
           state <= PHASE;
         end

@@ -1,11 +1,13 @@
 module ok_pilot_divide #(
     parameter int NUM_W = 40,
     parameter int DEN_W = 18,
-    parameter int BITS  = 2
+    parameter int BITS  = 2,
+    parameter int SKIP  = 8
 ) (
     input logic clk,
     input logic rst_n,
     input logic start,
+    input logic narrow,
     input logic signed [NUM_W-1:0] dividend,
     input logic signed [DEN_W-1:0] divisor,
     output logic done,
@@ -32,7 +34,7 @@ module ok_pilot_divide #(
       done <= 1'b0;
       if (start) begin
         busy  <= 1'b1;
-        steps <= STEP_W'(STEPS);
+        steps <= narrow ? STEP_W'(STEPS - SKIP / BITS) : STEP_W'(STEPS);
       end else if (busy) begin
         steps <= steps - 1'b1;
         if (steps == STEP_W'(1)) begin
@@ -49,7 +51,8 @@ module ok_pilot_divide #(
     logic [NUM_W-1:0] shifted;
     if (start) begin
       negative <= (dividend < 0) != (divisor < 0);
-      bits <= dividend < 0 ? -dividend : dividend;
+      // a narrow dividend has SKIP leading zero bits, so their steps are left out
+      bits <= (dividend < 0 ? -dividend : dividend) << (narrow ? SKIP : 0);
       magnitude <= divisor < 0 ? -divisor : divisor;
       remainder <= '0;
     end else if (busy) begin

@@ -82,7 +82,7 @@ def main():
             results = {(0, 0)}
             latency = 1
         elif count >= 2 and span != 0:
-            latency = 35 if freq_sum == 0 else 48
+            latency = 41 if freq_sum == 0 else 64
         else:
             latency = 23
         slopes = [s for _, s in results]
