@@ -253,7 +253,7 @@ Throughput
 
 At 20 MSps per antenna a sample arrives every four cycles. A sync period of K data symbols and one sync word of L chips then lasts 4(K(N + G) + L) cycles, and in it the unit must take K data jobs and at most one refresh job, each of 2N samples with two antennas or N with one. The two LTS copies need two jobs in 8N cycles, and without sync words the need is one data job per 4(N + G) cycles. The tightest setting is K = 1 with a refresh job after every word, G = 0 and L = 31, which needs two jobs in 4(N + 31) cycles, so jobs must be able to start every 2(N + 31) cycles on average. The channel estimator takes a refresh job's bins every other cycle and the equalizer holds a data job's data bins during its pilot pass, so the readouts in that setting are longer than the input.
 
-The number of reorder slots is the parameter SLOTS of ok_fft, 3 by default. A slot is reserved by the first sample of its job and released when the last RAM read of its readout is made. With ready held high, a two-antenna job holds its slot for 4N + E + 5 cycles, so with three slots two-antenna jobs run back to back with no wait on a first sample. Two slots are not enough. In the tightest setting above, with refresh readouts at half rate and a pilot pass of 20 + N/16 + 48 cycles on every data readout, a refresh job holds its slot for longer than one sync period, and with two slots the jobs fall further behind real time with every word. Three slots keep every data job within a few cycles of its window.
+The number of reorder slots is the parameter SLOTS of ok_fft, 3 by default. A slot is reserved by the first sample of its job and released when the last RAM read of its readout is made. With ready held high, three slots let two-antenna jobs run back to back with no wait on a first sample. With two slots the same jobs started every 2N + 27 (N = 64), 2N + 37 (N = 256) and 2N + 56 (N = 2,048) cycles, which meets the mean rate above, but two slots are still not enough. In the tightest setting above, with refresh readouts at half rate and a pilot pass of 20 + N/16 + 48 cycles on every data readout, a refresh job holds its slot for longer than one sync period, and with two slots the jobs fall further behind real time with every word. Three slots keep every data job within a few cycles of its window.
 
 .. list-table:: Job rate with three slots, measured by unit.fft
    :header-rows: 1
