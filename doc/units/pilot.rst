@@ -195,9 +195,9 @@ Both loops should run with kp = 3 and ki = 8, which gives real closed-loop poles
    * - frequency ramp of r turns per symbol per symbol
      - The cpe settles to the constant 2^ki r N / T, where T is the symbol period in samples (205 r at T = 1.25 N), with no oscillation
    * - timing drift of r samples per symbol
-     - The timing error peaks at about 6 r and decays to zero without crossing it, within 1% of its peak after about 130 symbols, and slips follow every half sample of drift
+     - The timing error peaks at about 6 r and decays to zero without crossing it, within 1% of its peak after about 130 symbols. One slip follows every sample of drift, each when the error passes half a sample
 
-These figures are for a symbol period of 1.25 N. The unit test ``unit.pilot.loop`` measures them at the recommended gains, at N = 64 and 2,048 for the step.
+These figures are for a symbol period of 1.25 N. The unit test ``unit.pilot.loop`` checks the frequency step (at N = 64 and 2,048) and the ramp against them at the recommended gains, measuring a peak of 5.52 w, settling after 130 symbols and a lag of 205 r. For the timing loop it checks the number and sign of the slips and a residual delay within 0.55 + 7 r samples. The decay time of the timing error comes from the loop equations and is not measured.
 
 Posts
 -----
@@ -207,7 +207,7 @@ Posts
 Timing
 ------
 
-With the last pilot received in cycle t, the post is made in cycle t + 35 when the slope is computed and S_k = 0, in cycle t + 48 when the slope is computed and S_k is not zero, in cycle t + 23 when P = 1 or D = 0, and in cycle t + 1 for a ``pilot_none`` beat. The angle of A is taken as soon as the last pilot is summed and that of C as soon as the last product is summed. Each division takes 10 cycles, four quotient bits a cycle, and the second division is left out when S_k = 0, because its quotient is then zero.
+With the last pilot received in cycle t, the post is made in cycle t + 41 when the slope is computed and S_k = 0, in cycle t + 64 when the slope is computed and S_k is not zero, in cycle t + 23 when P = 1 or D = 0, and in cycle t + 1 for a ``pilot_none`` beat. The angle of A is taken as soon as the last pilot is summed and that of C as soon as the last product is summed. The divider makes two quotient bits a cycle. The slope division takes 16 cycles, because its dividend is below 2^32 and the steps of its eight leading zero bits are left out, and the second division takes 20 cycles and is left out when S_k = 0, because its quotient is then zero. Four quotient bits a cycle would save 6 cycles but miss 12.5 ns at the slow corner.
 
 The loop update of a symbol posted in cycle p is sent in cycle p + 7. The equalizer's pilot latency keeps the next symbol's pilots at least 20 cycles behind the post, so the loop work never overlaps them.
 
