@@ -4,7 +4,8 @@ module tb_chest;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int SIZE_MAX = NMAX;
   localparam int MAX_UPDATES = 16;
-  localparam int UPDATE_CYCLES = 32;
+  // status.snr_valid after the cycle in which copy 2's last bin is accepted
+  localparam int UPDATE_CYCLES = 25;
 
   typedef struct {
     job_header_t header;
@@ -588,7 +589,7 @@ module tb_chest;
     $display(
         "burst %0d: noise_var %.3f (true %.3f), snr %.1f (true %.1f), %0d cycles after copy 2",
         update.burst, noise, update.noise_true, snr, update.snr_true, cycle - copy2_done_cycle);
-    if (cycle - copy2_done_cycle > UPDATE_CYCLES) fail("estimate update late");
+    if (cycle - copy2_done_cycle != UPDATE_CYCLES) fail("estimate update not on time");
     if (update.bound > 0.0) begin
       if (noise / update.noise_true - 1.0 > update.bound || 1.0 - noise / update.noise_true > update.bound) begin
         fail("noise variance outside its bound");
