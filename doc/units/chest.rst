@@ -295,6 +295,33 @@ The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes 
 Limits
 ------
 
+The long-training copies reach the FFT derotated by the coarse estimate only, and copy 2 is rotated onto copy 1 afterwards. The coarse error left in the copies spreads each bin into its neighbours, which no rotation of the bins removes, so the stored estimate carries inter-carrier interference that grows with N / D. The equalized EVM against the double-precision model at 30 dB SNR with 256-QAM, back-off 0 and G = N/4 was measured with the top-level EVM test (seed 81, four bursts of four symbols):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - N
+     - D = 16
+     - D = 64
+   * - 128
+     - 0.90 dB
+     - -0.02 dB
+   * - 256
+     - 2.45 dB
+     - 0.14 dB
+   * - 512
+     - 10.71 dB
+     - 0.02 dB
+   * - 1,024
+     - 5.54 dB
+     - 0.17 dB
+   * - 2,048
+     - 4.75 dB (the double-precision model fails too)
+     - 0.20 dB
+
+The 0.5 dB target is therefore missed with D = 16 at every size from 128 on. D = 64 met it in these runs, but a longer run at N = 256 (eight bursts of ten symbols, G = 64) gave 0.86 dB, so no repeat length can be named at which it always holds. At N = 64 with D = 16 the miss is 0.57 dB. The remedy is to derotate the copies with a fine estimate before the FFT, which is a change of the framer.
+
 The refresh of word w must be in the store before data symbol m + 2 is equalized, where m is the data symbol before the word. The tightest case is N = 64, G = 0, K = 1 and L = 255 at 20 MSps, counted in cycles from the word's last sample:
 
 .. list-table::
