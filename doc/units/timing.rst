@@ -3,7 +3,7 @@ Fine timing
 
 The fine timing unit (``ok_timing``) finds the start of the first long training copy. It correlates the derotated samples of the LTS search job against the sign-quantized start of the long training sequence, forms a combined magnitude across the antennas for each candidate position, keeps the magnitudes in a buffer, and then decides whether the peak is good enough and where the first path lies. The framer sends the search job on ``corr`` and receives the result on ``timing``.
 
-The correlator is a bank of 64 complex add/subtract cells per antenna in transposed form. Each cell adds one signed term to the partial sum of its neighbour, so the bank needs adders only. The same cells are meant to serve as the 64-lag bank of the sync words, which is not built yet.
+The correlator is a bank of 64 complex add/subtract cells per antenna. For the LTS search the cells form a transposed filter, and each cell adds one signed term to the partial sum of its neighbour. For a sync word the same cells form a bank of 64 lags, and each cell accumulates the correlation of its own lag while the chips of the word pass along the bank. Every term is a sum or difference of sample parts, so the bank needs adders only. The sync-word results go to the framer on ``timing`` and the correlations of the word to the channel estimator on ``sync_taps``.
 
 Ports
 -----
@@ -20,19 +20,21 @@ Ports
      - Clock and synchronous active-low reset
    * - cfg
      - ok_cfg_if.reader
-     - ``lts_ref``, ``peak_quality``, ``first_path_ratio`` and ``first_path_span`` of the job's bank (``header.bank``)
+     - ``lts_ref``, ``peak_quality``, ``sync_len``, ``sync_chips``, ``sync_quality``, ``first_path_ratio`` and ``first_path_span`` of the job's bank (``header.bank``)
    * - corr
      - ok_corr_if.sink
-     - The LTS search job, one sample per antenna per beat, never stalled
+     - LTS search and sync jobs, one sample per antenna per beat, never stalled
    * - timing
      - ok_timing_if.source
-     - Search result. The sync-word fields are not driven yet (``sync_valid`` is low).
+     - Search result and sync-word result
    * - sync_taps
      - ok_tap_if.source
-     - Not built yet. ``valid`` is held low.
+     - Correlations of a found sync word, from its first path on
 
 Search job
 ----------
+
+A job on ``corr`` is the run of beats from one with ``first`` set to the one with ``last`` set. A job whose ``header.job_type`` is JOB_SYNC_CORR is a sync job (see Sync words). Every other job is an LTS search job. The unit takes one job at a time. A new job must not start before the result of the previous one has been given (``lts_valid`` for a search, ``sync_valid`` for a sync job).
 
 A search job is the run of beats from one with ``first`` set to the one with ``last`` set. The index of the first beat is the position c0 of candidate 0. The job carries N + 63 beats, where N = 2^``header.log2n``, and beat n holds the sample x_a(n) = x_a at index c0 + n for each antenna a. When ``header.two_ant`` is clear, antenna 1 is taken as zero. A job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps (``valid`` low), which only delay the result.
 
@@ -56,7 +58,7 @@ The combined magnitude of candidate c is
 
    M(c) = \sum_{a=0}^{1} \left( \lfloor \mathrm{Re}\, C_a(c) / 256 \rfloor^2 + \lfloor \mathrm{Im}\, C_a(c) / 256 \rfloor^2 \right)
 
-The division is an arithmetic shift (rounding toward minus infinity). M(c) is an unsigned integer of at most 2^30 and is stored as 32 bits in the magnitude buffer, one ``ok_ram_sp`` of ``NMAX`` = 2,048 words of 32 bits. Candidate c is complete when beat c + 63 has been taken.
+The division is an arithmetic shift (rounding toward minus infinity). M(c) is an unsigned integer of at most 2^30 and is kept as 31 bits in the magnitude buffer. Candidate c is complete when beat c + 63 has been taken.
 
 Peak and quality
 ----------------
@@ -78,18 +80,25 @@ compared as exact integers. Otherwise it is rejected.
 First path
 ----------
 
-On an accepted search the buffer is scanned once, in increasing candidate order, from candidate max(0, p - S) to p, where S is ``first_path_span``. The ratio R is ``first_path_ratio`` read as U0.8. The first path f is the first scanned candidate with
+On an accepted search the first path f is the earliest candidate from max(0, p - S) to p with
 
 .. math::
 
    256 \cdot M(f) \ge R \cdot P
 
-compared as exact integers. The peak itself always satisfies the rule, so f lies between p - S and p. No candidate is read twice, and reading stops at the first hit. On a rejected search f is taken equal to p.
+compared as exact integers, where S is ``first_path_span`` and R is ``first_path_ratio`` read as U0.8. The peak itself always satisfies the rule, so f lies between p - S and p. On a rejected search f is taken equal to p.
+
+The search takes the same number of cycles whatever p, S, R and the data are, and it reads the buffer exactly eight times. The candidates are grouped in blocks of 32, block b holding candidates 32b to 32b + 31. The buffer is one ``ok_ram_sp`` of 256 words of 248 bits, each holding eight consecutive magnitudes of 31 bits, written once every eight candidates. While the magnitudes are written, the unit also keeps the maximum of each block after block 0 in registers. Because 256 M >= R P holds exactly when M >= T with T = ceil(R P / 256), every compare is made against the threshold T. With s0 = max(0, p - S), b0 = floor(s0 / 32) and bp = floor(p / 32) the search runs in two steps.
+
+#. The block maxima of blocks b0 + 1 to bp are compared with T in parallel, and a priority encoder gives q, the first of them that holds a candidate at T or above. When there is none, q = b0.
+#. The four words of block b0 are read, then the four words of block q. The eight magnitudes of each word are compared with T in parallel, candidates below s0 or above p are masked, and a priority encoder keeps the first hit in read order.
+
+Every block strictly between b0 and q lies inside the span and holds no candidate at T or above, so the first hit is f. Block b0 is always read in full, because its maximum may lie before s0.
 
 Result
 ------
 
-``lts_valid`` is high for one cycle with the fields below, which hold until the next result.
+``lts_valid`` is high for one cycle with the fields below, which hold until the next result. ``burst_id`` is shared with the sync result and takes the burst id of whichever result was given last.
 
 .. list-table::
    :header-rows: 1
@@ -108,14 +117,116 @@ Result
    * - peak_magnitude
      - P
 
-The result follows the last beat of the job by at most S + 30 cycles. The unit handles one search at a time, and a new job must not start before the result of the previous one has been given.
+``lts_valid`` is high exactly 35 cycles after the cycle that carries the job's last beat, for an accepted and a rejected search alike. Of these, 18 cycles form the products Q mean and R P one bit at a time, and the first-path search takes 11.
+
+Sync words
+----------
+
+A sync word of L chips follows every K-th data symbol. The framer sends one sync job for each word, and the unit correlates both antennas against the word over 64 lags, decides whether the word was found, measures its first path and hands the correlations from the first path on to the channel estimator. A word that is not found is reported and sends no correlations. It never stops the burst.
+
+The settings are read from ``cfg.mode[header.bank]`` of the job: ``sync_len`` (L, 31 to 255), ``sync_chips``, ``sync_quality`` (Q, unsigned U8.8), ``first_path_ratio`` (R, U0.8) and ``first_path_span`` (S). Chip k, for k = 0 to L - 1, is c_k = -1 when bit k of ``sync_chips`` is set and +1 otherwise.
+
+Sync job
+~~~~~~~~
+
+The job carries L + 63 beats, and beat n holds x_a(n), the derotated sample of antenna a at index j0 + n, where j0 is ``index`` of the first beat. When ``header.two_ant`` is clear, antenna 1 is taken as zero. ``header.log2n`` is not used. The job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps.
+
+Lag l places the word's first chip at index j0 + l. The nominal lag is ``SYNC_NOMINAL_LAG`` = 16. The framer starts the job 16 samples before the index at which the plan expects the word's first chip through the first path, which is one past the last sample of the data symbol that the word follows, W + B + N for that symbol's window start W and back-off B. A word that arrives as planned then has its first path at lag 16. The job reads the word with 16 samples before it and 47 after it. The framer sets ``header.symbol`` to the number of the word within the burst, and the unit returns it as ``sync_word``.
+
+Correlation
+~~~~~~~~~~~
+
+For each lag l = 0 to 63 and each antenna the correlation is
+
+.. math::
+
+   z_a(l) = \sum_{k=0}^{L-1} c_k \, x_a(l + k)
+
+where x_a(n) is zero for n past the job's last beat. Both parts are exact integers with magnitude below 2^23 (24 bits signed). Lag l is accumulated in cell 63 - l, and the cell adds or subtracts the sample of every beat whose chip c_(n - l) exists. After the last beat the bank is rotated through the end of the chain, so the lags come out in increasing order. The unit reads them three times: once for the peak and the mean, once for the first path and once for the correlations that it sends.
+
+Magnitude, peak and quality
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The combined magnitude of lag l is formed as for the search,
+
+.. math::
+
+   M_s(l) = \sum_{a=0}^{1} \left( \lfloor \mathrm{Re}\, z_a(l) / 256 \rfloor^2 + \lfloor \mathrm{Im}\, z_a(l) / 256 \rfloor^2 \right)
+
+which is below 2^32. The peak P_s is the largest M_s(l) and q its lag, the earliest on ties. The mean is floor(sum of M_s(l) over the 64 lags / 64). The word is found when the job is not poisoned, P_s is not zero and
+
+.. math::
+
+   256 \cdot P_s \ge Q \cdot \mathrm{mean}
+
+compared as exact integers.
+
+First path and shift
+~~~~~~~~~~~~~~~~~~~~
+
+The first path of a found word is the earliest lag f from max(0, q - S) to q with
+
+.. math::
+
+   256 \cdot M_s(f) \ge R \cdot P_s
+
+which is the rule of the search, so the word is measured the way the plan was anchored. A stronger later path does not move the timing. The shift is f - 16, from -16 to +47. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+
+Correlations to the channel estimator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag f + t, unscaled:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - header
+     - ``header`` of the job's first beat
+   * - tap
+     - t
+   * - value[a][0], value[a][1]
+     - Re z_a(f + t) and Im z_a(f + t), ``SYNC_CORR_W`` = 24 bits signed, zero when f + t > 63
+   * - last
+     - 1 on tap 31
+
+Antenna 1 is zero in a one-antenna job. A beat holds its payload while ``valid`` is high and ``ready`` is low. No beat is sent for a word that is not found, so the channel estimator counts found words only.
+
+Sync result
+~~~~~~~~~~~
+
+``sync_valid`` is high for one cycle with the fields below, which hold until the next sync result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Value
+   * - burst_id
+     - ``header.burst_id`` of the job
+   * - sync_word
+     - ``header.symbol`` of the job
+   * - sync_found
+     - 1 when the word is found
+   * - sync_shift
+     - f - 16 for a found word, otherwise 0
+
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 200 + s cycles after the cycle that carries the job's last beat, for a shift s, so at most 247 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 86 cycles after the last beat. Note that the channel estimator holds ``ready`` low for about 1,030 cycles after the last tap of a channel word, and the framer's next correlator job waits for the result.
+
+Limits of the sync-word correlations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The correlation at lag f + t sums L samples from the word's first path on shifted by t, so its last t samples lie past the word's end through the first path, in the guard of the next data symbol. The word has no guard of its own either, so delayed paths of the previous data symbol overlap the word's first chips. Neither is part of the word's aperiodic autocorrelation, so both reach the channel estimate as interference that grows with t and with the data power relative to the chip power. The refresh is accurate only when L times the chip power is well above t times the data power for the taps that matter, which favours long words (L = 255) and chips at or above the data level.
 
 Reset
 -----
 
-Reset returns the unit to idle with ``lts_valid`` low. The magnitude buffer is not cleared. Every search writes all N candidates before it reads any of them.
+Reset returns the unit to idle with ``lts_valid``, ``sync_valid`` and ``sync_taps.valid`` low. A job in progress is dropped with no result, and a set of correlations that was partly sent is not completed. The magnitude buffer and the cells are not cleared. Every search writes all N candidates before it reads any of them, and every job clears the cells at its first beat. A job may start in the first cycle after reset.
 
-Not built yet
--------------
+Checker
+-------
 
-The sync-word lag bank and its outputs are a later step. Until then ``timing.sync_valid`` and ``sync_taps.valid`` are held low.
+The bound checker ``ok_timing_checker`` asserts that ``lts_valid`` and ``sync_valid`` are single-cycle pulses, that a job starts only while the unit is idle, that a sync job carries L + 63 beats, that magnitudes are written only for candidates below N, that the first-path search ends exactly 11 cycles after it starts, never reads the buffer in a cycle that writes it and always finds a candidate on an accepted search, that the first path lies within the span before the peak, that a poisoned search is never accepted, that ``sync_taps`` holds its payload while stalled, carries its taps in order with ``last`` on tap 31 and only for a found word, that a found result follows the handshake of tap 31, and that a shift lies between -16 and +47 and is zero for a word that is not found.

@@ -32,6 +32,7 @@ uint16_t fp16_add(uint16_t a, uint16_t b);
 uint16_t fp16_mul(uint16_t a, uint16_t b);
 uint16_t fp16_from_fixed(int64_t value, int exponent);
 uint16_t fp16_saturate(uint16_t a);
+int64_t fp16_to_fixed(uint16_t a, int frac, int width);
 
 // vectoring cordic
 struct Polar {
@@ -69,6 +70,8 @@ struct Mode {
   int first_path_span = 0;
   int smooth_coef[4] = {0, 0, 0, 0};
   int avg_weight = 0;
+  uint32_t sync_quality = 0;
+  int loop_gain[4] = {0, 0, 0, 0};
   uint32_t llr_scale = 0;
   uint32_t repeat_recip = 0;
   uint32_t lts_used_recip = 0;
@@ -76,6 +79,9 @@ struct Mode {
   std::vector<uint8_t> lts_values = std::vector<uint8_t>(2048, 0);
   std::vector<uint16_t> data_list = std::vector<uint16_t>(2048, 0);
   std::vector<uint16_t> pilot_list = std::vector<uint16_t>(256, 0);
+  std::vector<uint16_t> sync_matrix = std::vector<uint16_t>(1024, 0);
+  uint32_t sync_chips[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+  bool sync_on() const { return sync_len != 0 && sync_period != 0; }
   int n() const { return 1 << log2n; }
 };
 
@@ -93,6 +99,15 @@ struct SearchResult {
   uint64_t peak_magnitude = 0;
 };
 SearchResult lts_search(const std::vector<Cint> samples[2], uint32_t c0, const Mode &mode);
+struct SyncResult {
+  bool found = false;
+  int shift = 0;
+  int first = 0;
+  int peak_lag = 0;
+  uint64_t peak_magnitude = 0;
+  Cint taps[2][32];
+};
+SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode);
 
 // coarse frequency
 int32_t coarse_frequency(const std::vector<Cint> &terms, uint32_t repeat_recip);
@@ -108,6 +123,17 @@ struct ChannelEstimator {
   uint16_t snr = 0;
   void copy1(const std::vector<Cint> bins[2], const Mode &mode);
   void copy2(const std::vector<Cint> bins[2], uint32_t copy_phase, const Mode &mode);
+
+  // sync words of the current burst
+  bool word_seen = false;
+  uint8_t word_burst = 0;
+  int word_count = 0;
+  int refresh_period = 1;
+  int average_shift = 0;
+  int64_t average[2][32][2] = {};
+  int64_t sent[2][32][2] = {};
+  bool sync_word(const Cint taps[2][32], uint8_t burst_id, const Mode &mode, Cint change[2][32]);
+  void refresh(const std::vector<Cint> bins[2]);
 };
 Cint phasor(int index);
 
@@ -115,12 +141,29 @@ Cint phasor(int index);
 struct Correction {
   int32_t cpe = 0;
   int32_t slope = 0;
+  bool reliable = false;
 };
 struct Pilot {
   int freq;
   Cint value;
 };
 Correction track_pilots(const std::vector<Pilot> &pilots);
+struct LoopUpdate {
+  uint32_t step = 0;
+  int slip = 0;
+};
+struct LoopState {
+  bool started = false;
+  int64_t ref = 0;
+  int64_t phase = 0;
+  int64_t integral = 0;
+  int64_t freq = 0;
+  int64_t delay = 0;
+  int64_t rate = 0;
+  int64_t issued = 0;
+  int last_slip = 0;
+  LoopUpdate update(const Correction &correction, const Mode &mode);
+};
 
 // equalizer
 struct Equalizer {

@@ -1,0 +1,32 @@
+bind ok_ofdm_rx ok_ofdm_rx_checker u_ok_ofdm_rx_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .soft_reset(cfg.soft_reset),
+    .mode(cfg.mode),
+    .burst_open(status.burst_open),
+    .burst_open_bank(status.burst_open_bank),
+    .burst_open_id(status.burst_open_id),
+    .burst_close(status.burst_close),
+    .burst_close_id(status.burst_close_id),
+    .timing_valid(status.timing_valid),
+    .first_path(status.first_path),
+    .job_valid(job.valid),
+    .job_ready(job.ready),
+    .job_header(job.header),
+    .job_bubble(job.bubble),
+    .job_marker(job.marker),
+    .job_antenna(job.antenna),
+    .job_index(job.index),
+    .job_first(job.first),
+    .stage_take({
+      symbols.valid && symbols.ready,
+      data_bins.valid && data_bins.ready,
+      fft_bins.valid && fft_bins.ready
+    }),
+    .stage_header({symbols.header, data_bins.header, fft_bins.header}),
+    .llr_valid(llrs.valid),
+    .llr_ready(llrs.ready),
+    .llr_header(llrs.header),
+    .llr_marker(llrs.marker),
+    .llr_last(llrs.last)
+);
