@@ -102,7 +102,7 @@ V is exact. A bin is used when q is not zero. Antenna 1 is processed in one-ante
 Copy 1
 ~~~~~~
 
-For a used bin, copy 1 is stored as H1 = V / q, each part converted to binary16 by ``ok_fp16_from_fixed`` (value V, exponent 1 - q), with rounding to nearest even and saturation at +-65,504. An unused bin stores zero (0x0000) in both parts.
+For a used bin, copy 1 is stored as H1 = V / q, each part converted to binary16 by ``ok_fp16_from_fixed_pipe`` (value V, exponent 1 - q), with rounding to nearest even and saturation at +-65,504. An unused bin stores zero (0x0000) in both parts.
 
 Copy 2
 ~~~~~~
@@ -268,7 +268,7 @@ A refresh job carries N bins in frequency order, and each part of each antenna o
 
    H \leftarrow \mathrm{binary16}\left(2^{-8} \left(2^8 H + 2^8 Y(k)\right)\right)
 
-where 2^8 H is the stored value converted by ``ok_fp16_to_fixed`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. The sum is rounded to binary16 to nearest even and saturated at +-65,504, as for the copies, so the store never holds an infinity. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
+where 2^8 H is the stored value converted by ``ok_fp16_to_fixed_pipe`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. The sum is rounded to binary16 to nearest even and saturated at +-65,504, as for the copies, so the store never holds an infinity. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
 
 The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The parameter ``SYNC_LANES`` of ``ok_chest`` sets the elements per read and must match the width of ``cfg.sync_rd_data``. It is 1 while the configuration port is 16 bits wide, and the product then takes 1,032 cycles (1,024 reads and eight stages). ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
 
@@ -280,7 +280,7 @@ A request (``store.req`` with ``store.bin``) returns ``store.channel`` for both 
 Latency
 -------
 
-Copy-2 results reach the working store through a 20-cycle pipeline. A used bin waits in the smoothing window until three more used bins have arrived, or until the window is flushed with three steps after the job's last bin, so its write follows the acceptance of that later bin by 20 cycles. ``status.snr_valid`` is high 25 cycles after the cycle in which copy 2's last bin is accepted, and a data beat waiting behind copy 2 is accepted in the same cycle, so it appears on ``data_bins`` one cycle later. A copy-1 bin is written 4 cycles after it is accepted and the next LTS job can start 9 cycles after copy 1's last bin. These figures hold with smoothing on or off. A refresh job of N bins takes 2N - 1 cycles at full input rate, and its last store write is made 7 cycles after its last bin is accepted.
+Every binary16 conversion of the unit runs through the library's pipelined operators, so none of them shares a stage with other logic. Copy-2 results reach the working store through a 25-cycle pipeline. A used bin waits in the smoothing window until three more used bins have arrived, or until the window is flushed with three steps after the job's last bin, so its write follows the acceptance of that later bin by 25 cycles. ``status.snr_valid`` is high 30 cycles after the cycle in which copy 2's last bin is accepted, and a data beat waiting behind copy 2 is accepted in the same cycle, so it appears on ``data_bins`` one cycle later. A copy-1 bin is written 8 cycles after it is accepted and the next LTS job can start 10 cycles after copy 1's last bin. These figures hold with smoothing on or off. A refresh job of N bins takes 2N - 1 cycles at full input rate, and its last store write is made 11 cycles after its last bin is accepted.
 
 Reset
 -----

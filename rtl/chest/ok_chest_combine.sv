@@ -1,5 +1,6 @@
 module ok_chest_combine
   import ok_pkg::*;
+  import ok_fp16_pkg::*;
   import ok_chest_pkg::*;
 (
     input logic clk,
@@ -38,6 +39,8 @@ module ok_chest_combine
 );
 
   localparam int STAGES = 7;
+  localparam int COPY_WRITE_STAGE = 3 + FP16_FROM_FIXED_LATENCY;
+  localparam int PIPE_STAGES = COPY_WRITE_STAGE > STAGES ? COPY_WRITE_STAGE : STAGES;
   localparam int PRODUCT_W = BIN_IDX_W + GUARD_W;
   localparam int FP16_PARTS = 2 * NANT;
 
@@ -48,8 +51,8 @@ module ok_chest_combine
     logic [BIN_IDX_W-1:0] bin;
   } control_t;
 
-  logic        [      STAGES:1] valid;
-  control_t    [      STAGES:1] control;
+  logic        [ PIPE_STAGES:1] valid;
+  control_t    [ PIPE_STAGES:1] control;
 
   bin_t        [      NANT-1:0] data_s1;
   bin_t        [      NANT-1:0] data_s2;
@@ -67,20 +70,18 @@ module ok_chest_combine
   logic        [           1:0] weight_s4;
   logic        [           1:0] weight_s5;
   logic        [           1:0] weight_s6;
-  logic signed [    COPY_W-1:0] copy_fixed    [FP16_PARTS];
-  logic signed [    COPY_W-1:0] copy_s3       [FP16_PARTS];
-  logic signed [    COPY_W-1:0] copy_s4       [FP16_PARTS];
-  logic signed [    COPY_W-1:0] copy_s5       [FP16_PARTS];
-  logic signed [    COPY_W-1:0] copy_s6       [FP16_PARTS];
+  logic        [           1:0] weight_copy   [COPY_WRITE_STAGE:4];
+  logic signed [    COPY_W-1:0] copy_fixed    [        FP16_PARTS];
+  logic signed [    COPY_W-1:0] copy_s6       [        FP16_PARTS];
 
   // copy 1 conversion
   logic signed [           7:0] copy_exponent;
-  logic        [    FP16_W-1:0] copy_half     [FP16_PARTS];
+  logic        [    FP16_W-1:0] copy_half     [        FP16_PARTS];
 
   // copy 2 rotation
   sum_t        [      NANT-1:0] second;
-  logic signed [     ROT_W-1:0] rotated_re    [      NANT];
-  logic signed [     ROT_W-1:0] rotated_im    [      NANT];
+  logic signed [     ROT_W-1:0] rotated_re    [              NANT];
+  logic signed [     ROT_W-1:0] rotated_im    [              NANT];
 
   function automatic logic signed [1:0] decode(logic [1:0] code);
     case (code)
@@ -111,13 +112,13 @@ module ok_chest_combine
     if (!rst_n) begin
       valid <= '0;
     end else begin
-      valid <= {valid[STAGES-1:1], in_valid};
+      valid <= {valid[PIPE_STAGES-1:1], in_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     control[1] <= '{copy2: in_copy2, start: in_start, last: in_last, bin: in_bin};
-    for (int s = 2; s <= STAGES; s++) begin
+    for (int s = 2; s <= PIPE_STAGES; s++) begin
       control[s] <= control[s-1];
     end
   end
@@ -141,12 +142,14 @@ module ok_chest_combine
   assign code_im = decode(lts_code[3:2]);
 
   for (genvar part = 0; part < FP16_PARTS; part++) begin : g_copy_in
-    ok_fp16_to_fixed #(
+    ok_fp16_to_fixed_pipe #(
         .OUT_W(COPY_W),
         .FRAC (COPY_FRAC)
     ) u_to_fixed (
-        .a(copy_word[part*FP16_W+:FP16_W]),
-        .y(copy_fixed[part])
+        .clk(clk),
+        .en (1'b1),
+        .a  (copy_word[part*FP16_W+:FP16_W]),
+        .y  (copy_fixed[part])
     );
   end
 
@@ -156,24 +159,27 @@ module ok_chest_combine
       ls_s3[a].im <= scale(data_s2[a].im, code_re) - scale(data_s2[a].re, code_im);
     end
     weight_s3 <= {1'b0, code_re[0]} + {1'b0, code_im[0]};
-    copy_s3   <= copy_fixed;
   end
 
   // copy 1 to binary16
   assign copy_exponent = weight_s3 == 2'd2 ? -8'sd1 : 8'sd0;
 
   for (genvar a = 0; a < NANT; a++) begin : g_copy_out
-    ok_fp16_from_fixed #(
+    ok_fp16_from_fixed_pipe #(
         .IN_W(V_W)
     ) u_re (
+        .clk(clk),
+        .en(1'b1),
         .value(ls_s3[a].re),
         .exponent(copy_exponent),
         .y(copy_half[2*a+1])
     );
 
-    ok_fp16_from_fixed #(
+    ok_fp16_from_fixed_pipe #(
         .IN_W(V_W)
     ) u_im (
+        .clk(clk),
+        .en(1'b1),
         .value(ls_s3[a].im),
         .exponent(copy_exponent),
         .y(copy_half[2*a])
@@ -181,13 +187,21 @@ module ok_chest_combine
   end
 
   always_ff @(posedge clk) begin
-    for (int part = 0; part < FP16_PARTS; part++) begin
-      copy_data[part*FP16_W+:FP16_W] <= weight_s3 == 2'd0 ? '0 : clamp_half(copy_half[part]);
+    weight_copy[4] <= weight_s3;
+    for (int s = 5; s <= COPY_WRITE_STAGE; s++) begin
+      weight_copy[s] <= weight_copy[s-1];
     end
   end
 
-  assign copy_write = valid[4] && !control[4].copy2;
-  assign copy_addr  = control[4].bin;
+  always_comb begin
+    for (int part = 0; part < FP16_PARTS; part++) begin
+      copy_data[part*FP16_W+:FP16_W] = weight_copy[COPY_WRITE_STAGE] == 2'd0 ? '0 :
+          clamp_half(copy_half[part]);
+    end
+  end
+
+  assign copy_write = valid[COPY_WRITE_STAGE] && !control[COPY_WRITE_STAGE].copy2;
+  assign copy_addr  = control[COPY_WRITE_STAGE].bin;
 
   // copy 2 rotation onto copy 1
   for (genvar a = 0; a < NANT; a++) begin : g_rotate
@@ -213,9 +227,7 @@ module ok_chest_combine
     weight_s4 <= weight_s3;
     weight_s5 <= weight_s4;
     weight_s6 <= weight_s5;
-    copy_s4   <= copy_s3;
-    copy_s5   <= copy_s4;
-    copy_s6   <= copy_s5;
+    copy_s6   <= copy_fixed;
   end
 
   // sum and difference of the copies

@@ -1,5 +1,6 @@
 module ok_chest_refresh
   import ok_pkg::*;
+  import ok_fp16_pkg::*;
   import ok_chest_pkg::*;
 (
     input logic clk,
@@ -18,21 +19,19 @@ module ok_chest_refresh
     output logic busy
 );
 
-  localparam int STAGES = 6;
+  // the store word arrives two cycles after the read, and the sum is formed one cycle after it
+  localparam int READ_STAGE = 2;
+  localparam int SUM_STAGE = READ_STAGE + FP16_TO_FIXED_LATENCY;
+  localparam int STAGES = SUM_STAGE + 1 + FP16_FROM_FIXED_LATENCY;
   localparam int PARTS = 2 * NANT;
 
   logic        [         STAGES:1] valid;
-  logic        [    BIN_IDX_W-1:0] bin          [STAGES:1];
-  logic signed [        BIN_W-1:0] change       [   PARTS];
-  logic signed [        BIN_W-1:0] change_s1    [   PARTS];
-  logic signed [        BIN_W-1:0] change_s2    [   PARTS];
-  logic signed [        BIN_W-1:0] change_s3    [   PARTS];
-  logic signed [REFRESH_FIX_W-1:0] stored_s3    [   PARTS];
-  logic        [      STORE_W-1:0] converted_s6;
-  logic signed [REFRESH_FIX_W-1:0] stored       [   PARTS];
-  logic signed [REFRESH_FIX_W-1:0] updated      [   PARTS];
-  logic        [       FP16_W-1:0] half_value   [   PARTS];
-  logic        [      STORE_W-1:0] converted;
+  logic        [    BIN_IDX_W-1:0] bin       [   STAGES:1];
+  logic signed [        BIN_W-1:0] change    [      PARTS];
+  logic signed [        BIN_W-1:0] change_d  [SUM_STAGE:1] [PARTS];
+  logic signed [REFRESH_FIX_W-1:0] stored    [      PARTS];
+  logic signed [REFRESH_FIX_W-1:0] updated   [      PARTS];
+  logic        [       FP16_W-1:0] half_value[      PARTS];
 
   function automatic logic [FP16_W-1:0] clamp_half(logic [FP16_W-1:0] value);
     if (value[14:10] == 5'h1f) begin
@@ -61,25 +60,29 @@ module ok_chest_refresh
     for (int s = 2; s <= STAGES; s++) begin
       bin[s] <= bin[s-1];
     end
-    change_s1 <= change;
-    change_s2 <= change_s1;
-    change_s3 <= change_s2;
-    stored_s3 <= stored;
+    change_d[1] <= change;
+    for (int s = 2; s <= SUM_STAGE; s++) begin
+      change_d[s] <= change_d[s-1];
+    end
   end
 
-  // store value plus the refresh bin, data read two cycles after the request
+  // store value plus the refresh bin
   for (genvar part = 0; part < PARTS; part++) begin : g_part
-    ok_fp16_to_fixed #(
+    ok_fp16_to_fixed_pipe #(
         .OUT_W(REFRESH_FIX_W),
         .FRAC (REFRESH_FRAC)
     ) u_to_fixed (
-        .a(store_word[part*FP16_W+:FP16_W]),
-        .y(stored[part])
+        .clk(clk),
+        .en (1'b1),
+        .a  (store_word[part*FP16_W+:FP16_W]),
+        .y  (stored[part])
     );
 
-    ok_fp16_from_fixed #(
+    ok_fp16_from_fixed_pipe #(
         .IN_W(REFRESH_FIX_W)
     ) u_from_fixed (
+        .clk(clk),
+        .en(1'b1),
         .value(updated[part]),
         .exponent(-8'(REFRESH_FRAC)),
         .y(half_value[part])
@@ -88,31 +91,19 @@ module ok_chest_refresh
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < PARTS; part++) begin
-      updated[part] <= stored_s3[part] + (REFRESH_FIX_W'(change_s3[part]) <<< REFRESH_FRAC);
+      updated[part] <= stored[part] + (REFRESH_FIX_W'(change_d[SUM_STAGE][part]) <<< REFRESH_FRAC);
     end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int part = 0; part < PARTS; part++) begin
-      converted[part*FP16_W+:FP16_W] <= clamp_half(half_value[part]);
-    end
-    converted_s6 <= converted;
   end
 
   // the write lands on an odd cycle after the read, between the half-rate reads
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      store_write <= 1'b0;
-    end else begin
-      store_write <= valid[STAGES];
+  always_comb begin
+    for (int part = 0; part < PARTS; part++) begin
+      store_data[part*FP16_W+:FP16_W] = clamp_half(half_value[part]);
     end
   end
 
-  always_ff @(posedge clk) begin
-    store_addr <= bin[STAGES];
-    store_data <= converted_s6;
-  end
-
-  assign busy = |valid || store_write;
+  assign store_write = valid[STAGES];
+  assign store_addr  = bin[STAGES];
+  assign busy        = |valid;
 
 endmodule

@@ -1,5 +1,6 @@
 module ok_chest_smooth
   import ok_pkg::*;
+  import ok_fp16_pkg::*;
   import ok_chest_pkg::*;
 (
     input logic clk,
@@ -94,7 +95,7 @@ module ok_chest_smooth
   smooth_t     [       NANT-1:0] filtered;
 
   // ramp restore and conversion
-  localparam int RESTORE_STAGES = 3;
+  localparam int RESTORE_STAGES = 3 + FP16_FROM_FIXED_LATENCY;
   logic    [RESTORE_STAGES:1] restore_valid;
   slot_t   [RESTORE_STAGES:1] restore_slot;
   phasor_t                    restore_phasor;
@@ -329,17 +330,21 @@ module ok_chest_smooth
 
   // binary16 in bin LSB
   for (genvar a = 0; a < NANT; a++) begin : g_half
-    ok_fp16_from_fixed #(
+    ok_fp16_from_fixed_pipe #(
         .IN_W(SMOOTH_W)
     ) u_re (
+        .clk(clk),
+        .en(1'b1),
         .value(restored[a].re),
         .exponent(-8'(STORE_FRAC)),
         .y(half_value[2*a+1])
     );
 
-    ok_fp16_from_fixed #(
+    ok_fp16_from_fixed_pipe #(
         .IN_W(SMOOTH_W)
     ) u_im (
+        .clk(clk),
+        .en(1'b1),
         .value(restored[a].im),
         .exponent(-8'(STORE_FRAC)),
         .y(half_value[2*a])

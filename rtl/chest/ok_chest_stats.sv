@@ -1,5 +1,6 @@
 module ok_chest_stats
   import ok_pkg::*;
+  import ok_fp16_pkg::*;
   import ok_chest_pkg::*;
 (
     input logic clk,
@@ -31,7 +32,7 @@ module ok_chest_stats
   localparam int RECIP_OUT_W = MANT_W + 1;
   localparam int NOISE_PRODUCT_W = MANT_W + RECIP_W + 1;
   localparam int SNR_PRODUCT_W = MANT_W + RECIP_OUT_W + 1;
-  localparam int FINISH_STAGES = 9;
+  localparam int FINISH_STAGES = 8 + FP16_FROM_FIXED_LATENCY;
   localparam int DIFF_SHIFT = COPY_FRAC - 2;
   localparam int SUM_SHIFT = COPY_FRAC + 1;
   localparam logic signed [SUM_W-1:0] STAT_MAX = SUM_W'((1 << (STAT_W - 1)) - 1);
@@ -242,17 +243,21 @@ module ok_chest_stats
   assign noise_scale = noise_exp - NOISE_BIAS - EXP_W'(two_ant);
   assign snr_scale   = power_exp - noise_exp - SNR_BIAS;
 
-  ok_fp16_from_fixed #(
+  ok_fp16_from_fixed_pipe #(
       .IN_W(NOISE_PRODUCT_W)
   ) u_noise_half (
+      .clk(clk),
+      .en(1'b1),
       .value(noise_product),
       .exponent(noise_scale),
       .y(noise_half_raw)
   );
 
-  ok_fp16_from_fixed #(
+  ok_fp16_from_fixed_pipe #(
       .IN_W(SNR_PRODUCT_W)
   ) u_snr_half (
+      .clk(clk),
+      .en(1'b1),
       .value(snr_product),
       .exponent(snr_scale),
       .y(snr_half_raw)

@@ -5,7 +5,7 @@ module tb_chest;
   localparam int SIZE_MAX = NMAX;
   localparam int MAX_UPDATES = 16;
   // status.snr_valid after the cycle in which copy 2's last bin is accepted
-  localparam int UPDATE_CYCLES = 25;
+  localparam int UPDATE_CYCLES = 30;
 
   typedef struct {
     job_header_t header;
