@@ -280,7 +280,7 @@ A request (``store.req`` with ``store.bin``) returns ``store.channel`` for both 
 Latency
 -------
 
-Every binary16 conversion of the unit runs through the library's pipelined operators, so none of them shares a stage with other logic. Copy-2 results reach the working store through a 25-cycle pipeline. A used bin waits in the smoothing window until three more used bins have arrived, or until the window is flushed with three steps after the job's last bin, so its write follows the acceptance of that later bin by 25 cycles. ``status.snr_valid`` is high 30 cycles after the cycle in which copy 2's last bin is accepted, and a data beat waiting behind copy 2 is accepted in the same cycle, so it appears on ``data_bins`` one cycle later. A copy-1 bin is written 8 cycles after it is accepted and the next LTS job can start 10 cycles after copy 1's last bin. These figures hold with smoothing on or off. A refresh job of N bins takes 2N - 1 cycles at full input rate, and its last store write is made 11 cycles after its last bin is accepted.
+Every binary16 conversion of the unit uses the library's pipelined operators, which spread it over several stages. Copy-2 results reach the working store through a 25-cycle pipeline. A used bin waits in the smoothing window until three more used bins have arrived, or until the window is flushed with three steps after the job's last bin, so its write follows the acceptance of that later bin by 25 cycles. ``status.snr_valid`` is high 30 cycles after the cycle in which copy 2's last bin is accepted, and a data beat waiting behind copy 2 is accepted in the same cycle, so it appears on ``data_bins`` one cycle later. A copy-1 bin is written 8 cycles after it is accepted and the next LTS job can start 10 cycles after copy 1's last bin. These figures hold with smoothing on or off. A refresh job of N bins takes 2N - 1 cycles at full input rate, and its last store write is made 11 cycles after its last bin is accepted.
 
 Reset
 -----
