@@ -604,6 +604,19 @@ int main(int argc, char **argv) {
         setup.bound = 0.6;
         ok &= check(setup, "sync");
         runs++;
+        if (constellation == 4) {
+          // the largest size, at a back-off of half the guard
+          setup.log2n = 11;
+          setup.guard = 512;
+          setup.backoff = 256;
+          setup.repeat = 64;
+          setup.nsym = 7;
+          setup.sync_period = 2;
+          setup.sync_len = 255;
+          setup.two_ant = true;
+          ok &= check(setup, "sync");
+          runs++;
+        }
       } else if (which == "loops") {
         // a carrier step after the long training, then a sampling clock offset, loops on and off
         setup.constellation = constellation < 3 ? constellation : 2;
