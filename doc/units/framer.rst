@@ -1,7 +1,7 @@
 Derotator and symbol framer
 ===========================
 
-The framer (``ok_framer``) turns a detection into the timing plan of a burst and cuts the plan's jobs from the ring buffers. It has a plan sequencer and two read engines. The correlator feeder reads both antennas at once for the LTS search and for the fine frequency estimate. The FFT feeder reads the FFT jobs, antenna 0 then antenna 1, and is the only source of FFT input. Each engine has a derotator that evaluates the one NCO phase function of the burst, so every job of a burst shares one phase reference.
+The framer (``ok_framer``) turns a detection into the timing plan of a burst and cuts the plan's jobs from the ring buffers. It has a plan sequencer and two read engines. The correlator feeder reads both antennas at once for the LTS search, the fine frequency estimate and the sync-word correlations. The FFT feeder reads the FFT jobs, antenna 0 then antenna 1, and is the only source of FFT input. Each engine has a derotator that evaluates the one NCO phase function of the burst, so every job of a burst shares one phase reference.
 
 The sequencer has two halves. The acquisition half follows the detector, starts the LTS search and, once the burst is accepted, forms the fine frequency estimate. The plan half issues the FFT jobs and the end marker. A burst moves from the first half to the second when the plan half is idle, so the acquisition of a new burst can overlap the remaining jobs of the previous one.
 
@@ -38,10 +38,10 @@ Ports
      - LTS search samples to the fine timing unit
    * - timing
      - ok_timing_if.sink
-     - Search result
+     - Search result and one result per sync word
    * - cir
      - ok_tap_if.sink
-     - Not used yet. ``ready`` is held high and every beat is dropped.
+     - CIR change of a refresh word from the channel estimator (``WIDTH`` = ``DERO_W``)
    * - job
      - ok_job_if.source
      - FFT jobs, bubbles and end markers
@@ -60,14 +60,14 @@ Every position is a 32-bit sample index, and every comparison between two positi
 Settings
 --------
 
-At ``acq.detect`` the framer latches ``burst_id``, ``bank`` and these fields of ``cfg.mode[bank]``: ``log2n``, ``two_ant``, ``guard`` (G), ``backoff`` (B), ``nsym``, ``freq_loop_en``, ``time_loop_en``, ``sync_len`` (L) and ``sync_period`` (K). ``repeat_len`` (D) and ``fall_dwell`` are read at the plateau fall. N is 2^``log2n``. The settings stay in force for the whole burst. A burst with ``two_ant`` clear reads antenna 0 only.
+At ``acq.detect`` the framer latches ``burst_id``, ``bank`` and these fields of ``cfg.mode[bank]``: ``log2n``, ``two_ant``, ``guard`` (G), ``backoff`` (B), ``nsym``, ``freq_loop_en``, ``time_loop_en``, ``sync_len`` (L), ``sync_period`` (K) and ``refresh_period`` (R, where 0 is taken as 1). ``repeat_len`` (D) and ``fall_dwell`` are read at the plateau fall. N is 2^``log2n``. The settings stay in force for the whole burst. A burst with ``two_ant`` clear reads antenna 0 only.
 
 Burst sequence
 --------------
 
 #. ``acq.detect`` opens a burst. The framer ignores ``detect`` until the burst has been handed to the plan half.
 #. ``acq.fall`` gives the search start c0 = ``fall_index`` - D - ``fall_dwell``. ``acq.timeout`` before the fall rejects the burst.
-#. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on.
+#. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on. When it has not come ``COARSE_WAIT`` = 1,024 cycles after the cycle of ``acq.fall``, the burst is aborted (see End of a burst).
 #. Once the fall and the coarse word have been received and sample c0 + N + 62 has arrived, the LTS search job is read (N + 63 samples from c0 on each antenna) and sent to the fine timing unit on ``corr``. The search is derotated with the coarse anchor below, and its beats carry ``header.job_type`` = JOB_LTS_SEARCH, ``first`` on the first beat and ``last`` on the final one.
 #. The search result with the matching ``burst_id`` decides. A poisoned search aborts the burst, a rejected one rejects it, and an accepted one sets S1 = ``first_path``.
 #. When the plan half is idle, the burst is handed over. A rejected or aborted burst gets only its end marker.
@@ -93,9 +93,9 @@ The plan is anchored at S1. Each FFT job reads a window of N samples per antenna
      - S1 + N - B
    * - data symbol m
      - JOB_DATA, ``symbol`` = m
-     - S1 + 2N + m(N + G) + G - B + floor(m / K) L + sigma(m)
+     - W_m = S1 + 2N + m(N + G) + G - B + floor(m / K) L + sigma(m)
 
-Here sigma(m) is the sum of the slips that apply to symbol m, and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 2 also waits for the fine estimate, and data symbol m waits for loop update m - 2 when a loop is enabled. After the last data symbol comes an end marker with ``END_DONE``.
+Here sigma(m) is the sum of the timing corrections that apply to symbol m (loop slips and sync-word shifts, below), and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above, with the refresh jobs of sync words placed between data jobs as described in Sync words. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 2 also waits for the fine estimate, data symbol m waits for loop update m - 2 when a loop is enabled, and it waits for the result of a sync word that precedes symbol m - 1. After the last data symbol (and its refresh job, if any) comes an end marker with ``END_DONE``.
 
 The plan ends at E = W + B + N for the last data symbol's window W, one past the last sample of that symbol. E is worked out at the hand-over from the layout above,
 
@@ -103,7 +103,24 @@ The plan ends at E = W + B + N for the last data symbol's window W, one past the
 
    E = S1 + 2N + N_{sym}(N + G) + \lfloor (N_{sym} - 1) / K \rfloor L + \Sigma
 
-where the sync term is zero when Nsym, L or K is zero and Σ is the sum of the slips applied to windows so far. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent. The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. With a timing loop enabled, a slip that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given. The plan leaves room for a sync word of L samples after every K-th data symbol, but no sync job is issued yet.
+where the sync term is zero when Nsym, L or K is zero and Σ is the sum of the corrections applied to windows so far. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent. The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
+
+Sync words
+----------
+
+Sync words are on when L and K are both nonzero. Word w (w = 0, 1, ... within the burst) follows data symbol m_w = (w + 1)K - 1, and only when m_w < Nsym - 1, so no word follows the last data symbol and a burst has floor((Nsym - 1) / K) words. The word's first chip lies at V_w = W_(m_w) + B + N, so it moves with every correction applied to symbol m_w and with no later one.
+
+Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the search of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first.
+
+The fine timing unit answers every word with one ``timing.sync_valid`` whose ``burst_id`` is the burst's and ``sync_word`` = w. A found word (``sync_found`` set) adds ``sync_shift`` (signed samples, positive meaning later) to sigma of every data symbol from m_w + 2 on, and so to every later word and to E. A word that is not found changes nothing. Data job m_w + 2 waits for the result of word w, as it waits for a loop update. A result whose ``burst_id`` does not match the burst in the plan half is ignored.
+
+Found words are counted per burst (f = 1, 2, ...). Found word f is a channel word when (f - 1) mod R = 0. The first channel word is the baseline of the channel estimator's averaging and gets no refresh. Every later channel word gets one refresh job, which runs after data job m_w + 1 and before data job m_w + 2 (or before the end marker when m_w + 1 is the last data symbol). The job waits for the word's CIR set on ``cir`` and then, like every FFT job, for a reorder bank, so no symbol is dropped while it waits. The following data jobs wait behind it, and a wait long enough to push their windows out of the ring aborts the burst by the rules in Overrun.
+
+A CIR set is 32 beats, tap 0 first and ``last`` on tap 31, with ``header.burst_id`` and ``header.symbol`` = w of its word. Tap t of antenna a is d_a(t) = (``value[a][0]``, ``value[a][1]``) as real and imaginary part. ``cir.ready`` is high while the framer holds no set. A set is kept when the plan half holds a burst with its ``burst_id`` and has not yet run the refresh of word w, and is dropped otherwise.
+
+The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B + t) mod N for a tap t, and zero elsewhere, so tap 0 sits where the first path lies in a data window. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
+
+A soft reset clears the framer with the rest of the datapath, so no half job is left on any port. An abort never cuts a job short either. A correlation job that has started is sent to its last beat, and a refresh job that has started is sent in full. A correlation or refresh job that has not started when the burst is aborted is dropped, and a CIR set that arrives for it later is dropped. A poisoned correlation job aborts the burst like a poisoned FFT job, without waiting for its result.
 
 NCO phase function
 ------------------
@@ -138,7 +155,7 @@ The fine anchor keeps the phase continuous at the start of copy 1, so the LTS co
 Derotator
 ---------
 
-Each sample x of a job at index n is multiplied by e^(-j 2 pi phase(n) / 2^32). The job's start phase phase(W) is computed from the anchor, and the phase then steps by f for each sample, restarting at phase(W) for antenna 1. The search job starts at phase(c0) = 0.
+Each sample x of a job at index n is multiplied by e^(-j 2 pi phase(n) / 2^32). The job's start phase phase(W) is computed from the anchor, and the phase then steps by f for each sample, restarting at phase(W) for antenna 1. The correlator feeder rotates both antennas of a beat by the same phase. The search job starts at phase(c0) = 0.
 
 The phase is rounded to 1/1024 of a turn, k = (phase >> 22) + bit 21 of phase, modulo 1024. The sine table has 257 entries T(i) = round(32767 sin(2 pi i / 1024)), i = 0 to 256. With q = k mod 256, the coefficients are
 
@@ -210,14 +227,14 @@ The FFT feeder drives ``job`` with three kinds of beat.
    * - marker
      - ``marker`` high, ``header.job_type`` = JOB_END, ``end_kind`` and ``symbol`` = the number of clean data jobs sent
 
-A job is N samples of antenna 0 in index order, then N samples of antenna 1 when ``two_ant`` is set. Every beat holds its payload until ``ready`` is high, a bubble included. The FFT raises ``ready`` for the first beat of a job once it has reserved a reorder bank and keeps it high to the job's last beat. ``valid`` can be low between beats of a job while the ring catches up, but no bubble or marker is placed between the first and last beats of a job. The second beat can lag the first by several cycles while the head read is still arriving, and ``valid`` is low meanwhile. Before a job whose ``log2n`` differs from that of the previous job, the feeder waits until 2^(previous log2n) + 64 bubbles have been accepted.
+A job is N samples of antenna 0 in index order, then N samples of antenna 1 when ``two_ant`` is set. A refresh job has the same shape with the content given in Sync words. Every beat holds its payload until ``ready`` is high, a bubble included. The FFT raises ``ready`` for the first beat of a job once it has reserved a reorder bank and keeps it high to the job's last beat. ``valid`` can be low between beats of a job while the ring catches up, but no bubble or marker is placed between the first and last beats of a job. The second beat can lag the first by several cycles while the head read is still arriving, and ``valid`` is low meanwhile. Before a job whose ``log2n`` differs from that of the previous job, the feeder waits until 2^(previous log2n) + 64 bubbles have been accepted.
 
 The header of a job carries ``burst_id``, ``bank``, ``job_type``, ``symbol`` (zero for the copies), ``log2n``, ``two_ant``, ``last`` (set on every beat of the last data symbol) and ``poison``.
 
 Ring reads
 ----------
 
-The FFT feeder reads a job in up to three requests: 8 samples of antenna 0 from W, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. The correlator feeder reads the search in one request of N + 63 samples with both antennas, and the fine estimate in 2N/32 requests of 32 samples. Both engines read antenna 1 only when ``two_ant`` is set. Each engine has one request in flight at a time.
+The FFT feeder reads a job in up to three requests: 8 samples of antenna 0 from W, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. The correlator feeder reads the search in one request of N + 63 samples with both antennas, a sync word in one request of L + 63 samples with both antennas, and the fine estimate in 2N/32 requests of 32 samples. Both engines read antenna 1 only when ``two_ant`` is set. Each engine has one request in flight at a time.
 
 Overrun
 -------
@@ -228,7 +245,7 @@ A job is read only if its first sample will still be in the ring when its last r
 
    (\mathtt{wr\_index} - W) + \lfloor (R + 64) / 4 \rfloor > 4092
 
-where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. No further job is issued, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search or fine read aborts the burst in the same way without further FFT jobs. Jobs already sent are not affected.
+where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. No further job is issued, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search, fine read or sync-word read aborts the burst in the same way without further FFT jobs. Jobs already sent are not affected.
 
 Loop updates
 ------------
@@ -259,6 +276,9 @@ Every burst handed to the plan half gets exactly one end marker, and ``acq.rearm
    * - overrun after the re-arm at the plan end
      - END_ABORT
      - ``status.overrun`` at the decision, no further ``acq.rearm``
+   * - no coarse word ``COARSE_WAIT`` cycles after the fall
+     - END_ABORT
+     - no status pulse, ``acq.rearm`` after the marker is accepted
 
 The re-arm after a rejection or an abort also waits until any fine estimate in progress has finished.
 
@@ -273,21 +293,20 @@ Status
 
    * - Signal
      - Meaning
-   * - timing_valid, first_path
-     - Accepted burst handed to the plan half, first_path = S1
+   * - timing_valid, first_path, peak_index, peak_magnitude
+     - Accepted burst handed to the plan half, first_path = S1, with the peak index and magnitude of its search result
    * - fine_valid, fine_freq
      - Fine estimate sent, fine_freq = ff
    * - reject
      - Burst rejected
    * - overrun
      - Burst aborted on a ring overrun
+   * - slip
+     - The loop slip (-1, 0 or +1) in the cycle it is applied to a window, zero in every other cycle
+   * - sync_valid, sync_found, sync_shift
+     - One pulse per ``timing.sync_valid``, one cycle later, with its ``sync_found`` and ``sync_shift``. ``sync_found`` and ``sync_shift`` are zero when ``sync_valid`` is low.
 
 Reset
 -----
 
-Reset returns both halves and both engines to idle, drops any burst in flight and clears the loop-update queue. ``job.valid``, ``corr.valid``, ``fine.valid``, ``acq.rearm`` and every status pulse are low during reset. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
-
-Not built yet
--------------
-
-Sync words, the sync correlation and refresh jobs and the ``cir`` port are later steps. The ``cir`` port holds ``ready`` high and drops every beat.
+Reset returns both halves and both engines to idle, drops any burst in flight, any CIR set held and any pending sync job, and clears the loop-update and sync-result queues. ``job.valid``, ``corr.valid``, ``fine.valid``, ``acq.rearm`` and every status pulse are low during reset. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
