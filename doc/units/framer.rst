@@ -67,7 +67,7 @@ Burst sequence
 
 #. ``acq.detect`` opens a burst. The framer ignores ``detect`` until the burst has been handed to the plan half.
 #. ``acq.fall`` gives the search start c0 = ``fall_index`` - D - ``fall_dwell``. ``acq.timeout`` before the fall rejects the burst.
-#. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on. When it has not come ``COARSE_WAIT`` = 1,024 cycles after the cycle of ``acq.fall``, the burst is aborted (see End of a burst).
+#. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on. When none has come in the ``COARSE_WAIT`` = 1,024 cycles that start with the cycle of ``acq.fall``, the burst is aborted (see End of a burst).
 #. Once the fall and the coarse word have been received and sample c0 + N + 62 has arrived, the LTS search job is read (N + 63 samples from c0 on each antenna) and sent to the fine timing unit on ``corr``. The search is derotated with the coarse anchor below, and its beats carry ``header.job_type`` = JOB_LTS_SEARCH, ``first`` on the first beat and ``last`` on the final one.
 #. The search result with the matching ``burst_id`` decides. A poisoned search aborts the burst, a rejected one rejects it, and an accepted one sets S1 = ``first_path``.
 #. When the plan half is idle, the burst is handed over. A rejected or aborted burst gets only its end marker.
@@ -234,7 +234,7 @@ The header of a job carries ``burst_id``, ``bank``, ``job_type``, ``symbol`` (ze
 Ring reads
 ----------
 
-The FFT feeder reads a job in up to three requests: 8 samples of antenna 0 from W, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. The correlator feeder reads the search in one request of N + 63 samples with both antennas, a sync word in one request of L + 63 samples with both antennas, and the fine estimate in 2N/32 requests of 32 samples. Both engines read antenna 1 only when ``two_ant`` is set. Each engine has one request in flight at a time.
+The FFT feeder reads a job in up to three requests: 20 samples of antenna 0 from W, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. A request is made as soon as the ring port takes it, so the antenna 1 request and the head of the next job queue behind the reads in progress, and up to four requests can be outstanding. The derotated samples pass through a buffer of 40 beats, which holds the head of one job behind the tail of the one before. The correlator feeder reads the search in one request of N + 63 samples with both antennas, a sync word in one request of L + 63 samples with both antennas, and the fine estimate in 2N/32 requests of 32 samples. Both engines read antenna 1 only when ``two_ant`` is set. The correlator feeder has one request in flight at a time.
 
 Overrun
 -------
@@ -245,7 +245,7 @@ A job is read only if its first sample will still be in the ring when its last r
 
    (\mathtt{wr\_index} - W) + \lfloor (R + 64) / 4 \rfloor > 4092
 
-where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. No further job is issued, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search, fine read or sync-word read aborts the burst in the same way without further FFT jobs. Jobs already sent are not affected.
+where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A job that was issued before the abort decision is still sent in full, and every beat after the first poisoned beat of a burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search, fine read or sync-word read aborts the burst in the same way without further FFT jobs. Jobs already sent are not affected.
 
 Loop updates
 ------------
@@ -309,4 +309,10 @@ Status
 Reset
 -----
 
-Reset returns both halves and both engines to idle, drops any burst in flight, any CIR set held and any pending sync job, and clears the loop-update and sync-result queues. ``job.valid``, ``corr.valid``, ``fine.valid``, ``acq.rearm`` and every status pulse are low during reset. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
+Reset returns both halves and both engines to idle, drops any burst in flight, any CIR set held and any pending sync job, and clears the loop-update and sync-result queues. ``job.valid``, ``corr.valid``, ``fine.valid``, ``acq.rearm``, ``cir.ready`` and every status pulse are low during reset, and ``cir.ready`` stays low in the first cycle after it. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
+
+Latency
+-------
+
+A data job is issued as soon as the reads of the job before it have all been requested, so the plan's own steps overlap the reads in progress. When the windows are already in the ring and the FFT takes every beat, the first beat of a job follows the last beat of the job before it in the next cycle, and the beats of a job leave in 2N consecutive cycles. The framer unit test checks both (run ``back_to_back``). When a job waits for its window, its last beat leaves at most 150 cycles after the cycle in which the window's last sample arrived, at N = 64 with both antennas (run ``latency``, 2N = 128 of them carrying samples). The rest is the arrival check, the phase evaluation, the ring latency, the derotator and the output register.
+

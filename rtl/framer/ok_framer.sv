@@ -20,26 +20,51 @@ module ok_framer
 
   localparam int SUM_W = 40;
 
+  logic acq_cmd_valid;
+  logic acq_cmd_ready;
+  logic acq_cmd_fine;
+  job_header_t acq_cmd_header;
+  index_t acq_cmd_start;
+  logic [RING_COUNT_W-1:0] acq_cmd_count;
+  logic [PHASE_W-1:0] acq_cmd_phase;
+  logic signed [PHASE_W-1:0] acq_cmd_freq;
+  logic acq_done;
   logic corr_cmd_valid;
   logic corr_cmd_ready;
   logic corr_cmd_fine;
   job_header_t corr_cmd_header;
   index_t corr_cmd_start;
+  logic [RING_COUNT_W-1:0] corr_cmd_count;
   logic [PHASE_W-1:0] corr_cmd_phase;
   logic signed [PHASE_W-1:0] corr_cmd_freq;
   logic corr_done;
   logic corr_done_poison;
+  logic sync_cmd_valid;
+  logic sync_cmd_ready;
+  job_header_t sync_cmd_header;
+  index_t sync_cmd_start;
+  logic [RING_COUNT_W-1:0] sync_cmd_count;
+  logic [PHASE_W-1:0] sync_cmd_phase;
+  logic signed [PHASE_W-1:0] sync_cmd_freq;
+  logic sync_done;
+  logic sync_owner;
+  logic sync_running;
+  logic corr_idle;
   logic signed [SUM_W-1:0] lag_re;
   logic signed [SUM_W-1:0] lag_im;
   logic fft_cmd_valid;
   logic fft_cmd_ready;
   logic fft_cmd_marker;
+  logic fft_cmd_refresh;
   job_header_t fft_cmd_header;
   index_t fft_cmd_start;
   logic [PHASE_W-1:0] fft_cmd_phase;
   logic signed [PHASE_W-1:0] fft_cmd_freq;
   logic fft_done;
-  logic fft_done_poison;
+  logic fft_poisoned;
+  logic tap_antenna;
+  logic [$clog2(CIR_TAPS)-1:0] tap_index;
+  dero_t tap_value;
 
   logic handoff_valid;
   logic handoff;
@@ -49,7 +74,31 @@ module ok_framer
   burst_mode_t acq_mode;
   index_t search_start;
   index_t first_path;
+  index_t peak_index;
+  logic [31:0] peak_magnitude;
   logic signed [PHASE_W-1:0] coarse_freq;
+  logic plan_open;
+  burst_id_t plan_burst;
+  logic sync_clear;
+  logic sync_request;
+  job_header_t sync_header;
+  index_t sync_start;
+  logic [RING_COUNT_W-1:0] sync_count;
+  logic [PHASE_W-1:0] sync_phase;
+  logic signed [PHASE_W-1:0] sync_freq;
+  logic sync_pending;
+  logic result_valid;
+  logic [NSYM_W-1:0] result_word;
+  logic result_found;
+  logic signed [7:0] result_shift;
+  logic result_pop;
+  logic report_valid;
+  logic report_found;
+  logic signed [7:0] report_shift;
+  logic set_valid;
+  burst_id_t set_burst;
+  logic [NSYM_W-1:0] set_word;
+  logic set_release;
   logic fine_busy;
   logic fine_ready;
   logic fine_poison;
@@ -72,14 +121,15 @@ module ok_framer
       .fall_index(acq.fall_index),
       .timeout(acq.timeout),
       .corr_written(corr_ring.wr_index),
-      .corr_cmd_valid(corr_cmd_valid),
-      .corr_cmd_ready(corr_cmd_ready),
-      .corr_cmd_fine(corr_cmd_fine),
-      .corr_cmd_header(corr_cmd_header),
-      .corr_cmd_start(corr_cmd_start),
-      .corr_cmd_phase(corr_cmd_phase),
-      .corr_cmd_freq(corr_cmd_freq),
-      .corr_done(corr_done),
+      .corr_cmd_valid(acq_cmd_valid),
+      .corr_cmd_ready(acq_cmd_ready),
+      .corr_cmd_fine(acq_cmd_fine),
+      .corr_cmd_header(acq_cmd_header),
+      .corr_cmd_start(acq_cmd_start),
+      .corr_cmd_count(acq_cmd_count),
+      .corr_cmd_phase(acq_cmd_phase),
+      .corr_cmd_freq(acq_cmd_freq),
+      .corr_done(acq_done),
       .corr_done_poison(corr_done_poison),
       .lag_re(lag_re),
       .lag_im(lag_im),
@@ -91,6 +141,8 @@ module ok_framer
       .acq_mode(acq_mode),
       .search_start(search_start),
       .first_path(first_path),
+      .peak_index(peak_index),
+      .peak_magnitude(peak_magnitude),
       .coarse_freq(coarse_freq),
       .fine_busy(fine_busy),
       .fine_ready(fine_ready),
@@ -114,6 +166,8 @@ module ok_framer
       .acq_mode(acq_mode),
       .search_start(search_start),
       .first_path(first_path),
+      .peak_index(peak_index),
+      .peak_magnitude(peak_magnitude),
       .coarse_freq(coarse_freq),
       .fine_busy(fine_busy),
       .fine_ready(fine_ready),
@@ -124,13 +178,103 @@ module ok_framer
       .fft_cmd_valid(fft_cmd_valid),
       .fft_cmd_ready(fft_cmd_ready),
       .fft_cmd_marker(fft_cmd_marker),
+      .fft_cmd_refresh(fft_cmd_refresh),
       .fft_cmd_header(fft_cmd_header),
       .fft_cmd_start(fft_cmd_start),
       .fft_cmd_phase(fft_cmd_phase),
       .fft_cmd_freq(fft_cmd_freq),
       .fft_done(fft_done),
-      .fft_done_poison(fft_done_poison)
+      .fft_poisoned(fft_poisoned),
+      .open(plan_open),
+      .open_burst(plan_burst),
+      .sync_clear(sync_clear),
+      .sync_request(sync_request),
+      .sync_header(sync_header),
+      .sync_start(sync_start),
+      .sync_count(sync_count),
+      .sync_phase(sync_phase),
+      .sync_freq(sync_freq),
+      .sync_pending(sync_pending),
+      .sync_done(sync_done),
+      .sync_done_poison(corr_done_poison),
+      .sync_running(sync_running),
+      .result_valid(result_valid),
+      .result_word(result_word),
+      .result_found(result_found),
+      .result_shift(result_shift),
+      .result_pop(result_pop),
+      .report_valid(report_valid),
+      .report_found(report_found),
+      .report_shift(report_shift),
+      .set_valid(set_valid),
+      .set_burst(set_burst),
+      .set_word(set_word),
+      .set_release(set_release)
   );
+
+  ok_framer_sync u_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .timing(timing),
+      .cir(cir),
+      .burst(plan_burst),
+      .open(plan_open),
+      .clear(sync_clear),
+      .request(sync_request),
+      .request_header(sync_header),
+      .request_start(sync_start),
+      .request_count(sync_count),
+      .request_phase(sync_phase),
+      .request_freq(sync_freq),
+      .pending(sync_pending),
+      .corr_written(corr_ring.wr_index),
+      .cmd_valid(sync_cmd_valid),
+      .cmd_ready(sync_cmd_ready),
+      .cmd_header(sync_cmd_header),
+      .cmd_start(sync_cmd_start),
+      .cmd_count(sync_cmd_count),
+      .cmd_phase(sync_cmd_phase),
+      .cmd_freq(sync_cmd_freq),
+      .result_valid(result_valid),
+      .result_word(result_word),
+      .result_found(result_found),
+      .result_shift(result_shift),
+      .result_pop(result_pop),
+      .report_valid(report_valid),
+      .report_found(report_found),
+      .report_shift(report_shift),
+      .set_valid(set_valid),
+      .set_burst(set_burst),
+      .set_word(set_word),
+      .set_release(set_release),
+      .tap_antenna(tap_antenna),
+      .tap_index(tap_index),
+      .tap_value(tap_value)
+  );
+
+  // a sync word goes ahead of a waiting search
+  assign sync_cmd_ready  = corr_cmd_ready;
+  assign acq_cmd_ready   = corr_cmd_ready && !sync_cmd_valid;
+  assign corr_cmd_valid  = sync_cmd_valid || acq_cmd_valid;
+  assign corr_cmd_fine   = !sync_cmd_valid && acq_cmd_fine;
+  assign corr_cmd_header = sync_cmd_valid ? sync_cmd_header : acq_cmd_header;
+  assign corr_cmd_start  = sync_cmd_valid ? sync_cmd_start : acq_cmd_start;
+  assign corr_cmd_count  = sync_cmd_valid ? sync_cmd_count : acq_cmd_count;
+  assign corr_cmd_phase  = sync_cmd_valid ? sync_cmd_phase : acq_cmd_phase;
+  assign corr_cmd_freq   = sync_cmd_valid ? sync_cmd_freq : acq_cmd_freq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_owner <= 1'b0;
+    end else if (corr_cmd_valid && corr_cmd_ready) begin
+      sync_owner <= sync_cmd_valid;
+    end
+  end
+
+  assign corr_idle = corr_cmd_ready;
+  assign sync_running = sync_owner && !corr_idle;
+  assign sync_done = corr_done && sync_owner;
+  assign acq_done = corr_done && !sync_owner;
 
   ok_framer_corr_feeder #(
       .SUM_W(SUM_W)
@@ -142,6 +286,7 @@ module ok_framer
       .cmd_fine(corr_cmd_fine),
       .cmd_header(corr_cmd_header),
       .cmd_start(corr_cmd_start),
+      .cmd_count(corr_cmd_count),
       .cmd_phase(corr_cmd_phase),
       .cmd_freq(corr_cmd_freq),
       .done(corr_done),
@@ -158,22 +303,18 @@ module ok_framer
       .cmd_valid(fft_cmd_valid),
       .cmd_ready(fft_cmd_ready),
       .cmd_marker(fft_cmd_marker),
+      .cmd_refresh(fft_cmd_refresh),
       .cmd_header(fft_cmd_header),
       .cmd_start(fft_cmd_start),
       .cmd_phase(fft_cmd_phase),
       .cmd_freq(fft_cmd_freq),
       .done(fft_done),
-      .done_poison(fft_done_poison),
+      .poisoned(fft_poisoned),
+      .tap_antenna(tap_antenna),
+      .tap_index(tap_index),
+      .tap_value(tap_value),
       .ring(fft_ring),
       .job(job)
   );
-
-  // sync refresh taps are not used yet, so they are accepted and dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic cir_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign cir.ready = 1'b1;
-  assign cir_beat  = cir.valid || cir.last || |cir.header || |cir.tap || |cir.value;
 
 endmodule

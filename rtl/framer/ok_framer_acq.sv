@@ -25,6 +25,7 @@ module ok_framer_acq
     output logic corr_cmd_fine,
     output job_header_t corr_cmd_header,
     output index_t corr_cmd_start,
+    output logic [RING_COUNT_W-1:0] corr_cmd_count,
     output logic [PHASE_W-1:0] corr_cmd_phase,
     output logic signed [PHASE_W-1:0] corr_cmd_freq,
     input logic corr_done,
@@ -40,6 +41,8 @@ module ok_framer_acq
     output burst_mode_t acq_mode,
     output index_t search_start,
     output index_t first_path,
+    output index_t peak_index,
+    output logic [31:0] peak_magnitude,
     output logic signed [PHASE_W-1:0] coarse_freq,
     output logic fine_busy,
     output logic fine_ready,
@@ -50,15 +53,13 @@ module ok_framer_acq
 
   localparam int TAIL = LTS_REF_TAPS - 1;
 
-  // the peak report and the sync-word fields are not used by the plan yet
+  localparam int WAIT_W = $clog2(COARSE_WAIT + 1);
+
+  // sync-word results go to the plan half
   /* verilator lint_off UNUSEDSIGNAL */
-  index_t peak_index;
-  logic [31:0] peak_magnitude;
   logic sync_result;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign peak_index = timing.peak_index;
-  assign peak_magnitude = timing.peak_magnitude;
   assign sync_result = timing.sync_valid || timing.sync_found || |timing.sync_word ||
       |timing.sync_shift;
 
@@ -83,6 +84,8 @@ module ok_framer_acq
   logic result_seen;
   logic result_accept;
   logic fine_start;
+  logic [WAIT_W-1:0] coarse_wait;
+  logic coarse_late;
   logic fine_angle_valid;
   logic signed [PHASE_W-1:0] fine_angle_freq;
   logic [PHASE_W-1:0] fine_angle_copy;
@@ -119,6 +122,9 @@ module ok_framer_acq
             acq_state <= A_HANDOFF;
           end else if (fall_seen && coarse_seen) begin
             acq_state <= A_SEARCH_WAIT;
+          end else if (coarse_late) begin
+            outcome   <= OUTCOME_LATE;
+            acq_state <= A_HANDOFF;
           end
         end
         A_SEARCH_WAIT: begin
@@ -178,7 +184,8 @@ module ok_framer_acq
           freq_loop: cfg.mode[detect_bank].freq_loop_en,
           time_loop: cfg.mode[detect_bank].time_loop_en,
           sync_len: cfg.mode[detect_bank].sync_len,
-          sync_period: cfg.mode[detect_bank].sync_period
+          sync_period: cfg.mode[detect_bank].sync_period,
+          refresh_period: cfg.mode[detect_bank].refresh_period
       };
       search_start <= detect_index;
     end
@@ -197,6 +204,19 @@ module ok_framer_acq
     if (acq_state == A_SEARCH && timing.lts_valid && timing.burst_id == acq_burst) begin
       result_accept <= timing.accept;
       first_path <= timing.first_path;
+      peak_index <= timing.peak_index;
+      peak_magnitude <= timing.peak_magnitude;
+    end
+  end
+
+  // a coarse word that never comes must not hold the burst open
+  assign coarse_late = acq_state == A_COARSE && coarse_wait == WAIT_W'(COARSE_WAIT) && !coarse_seen;
+
+  always_ff @(posedge clk) begin
+    if (acq_state != A_COARSE) begin
+      coarse_wait <= WAIT_W'(1);
+    end else if (coarse_wait != WAIT_W'(COARSE_WAIT)) begin
+      coarse_wait <= coarse_wait + 1'b1;
     end
   end
 
@@ -211,6 +231,7 @@ module ok_framer_acq
   )) || acq_state == A_FINE_WAIT;
   assign corr_cmd_fine = acq_state == A_FINE_WAIT;
   assign corr_cmd_start = acq_state == A_FINE_WAIT ? first_path : search_start;
+  assign corr_cmd_count = RING_COUNT_W'(length_of(acq_mode.log2n)) + RING_COUNT_W'(TAIL);
   assign corr_cmd_phase = '0;
   assign corr_cmd_freq = coarse_freq;
   assign corr_cmd_header = '{

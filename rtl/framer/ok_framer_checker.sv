@@ -51,7 +51,9 @@ module ok_framer_checker
     input logic timing_valid
 );
 
-  logic fft_busy;
+  localparam int FFT_REQUESTS_MAX = 4;
+
+  logic [2:0] fft_outstanding;
   logic corr_busy;
   logic job_open;
   logic job_poisoned;
@@ -65,17 +67,14 @@ module ok_framer_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fft_busy <= 1'b0;
+      fft_outstanding <= '0;
       corr_busy <= 1'b0;
       job_open <= 1'b0;
       job_poisoned <= 1'b0;
       search_open <= 1'b0;
     end else begin
-      if (fft_req_valid && fft_req_ready) begin
-        fft_busy <= 1'b1;
-      end else if (fft_rsp_valid && fft_rsp_last) begin
-        fft_busy <= 1'b0;
-      end
+      fft_outstanding <= fft_outstanding + 3'(fft_req_valid && fft_req_ready) -
+          3'(fft_rsp_valid && fft_rsp_last);
       if (corr_req_valid && corr_req_ready) begin
         corr_busy <= 1'b1;
       end else if (corr_rsp_valid && corr_rsp_last) begin
@@ -195,8 +194,10 @@ module ok_framer_checker
       corr_req_antennas
   ));
 
-  fft_one_request_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_busy |-> !fft_req_valid);
+  // the FFT feeder queues requests behind one another, never more than its tag queue holds
+  fft_requests_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_outstanding == 3'(FFT_REQUESTS_MAX) |-> !fft_req_valid);
 
   corr_one_request_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n) corr_busy |-> !corr_req_valid);

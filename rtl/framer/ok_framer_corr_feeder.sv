@@ -11,6 +11,7 @@ module ok_framer_corr_feeder
     input logic cmd_fine,
     input job_header_t cmd_header,
     input index_t cmd_start,
+    input logic [RING_COUNT_W-1:0] cmd_count,
     input logic [PHASE_W-1:0] cmd_phase,
     input logic signed [PHASE_W-1:0] cmd_freq,
 
@@ -25,7 +26,6 @@ module ok_framer_corr_feeder
 
   localparam int CHUNK = 32;
   localparam int CHUNK_W = $clog2(CHUNK);
-  localparam int TAIL = LTS_REF_TAPS - 1;
   localparam int START_SLACK = 64;
   localparam int LENGTH_W = LOG2N_MAX + 2;
   localparam int PRODUCT_W = 2 * SAMPLE_W + 1;
@@ -54,6 +54,7 @@ module ok_framer_corr_feeder
   state_e state;
   job_header_t header;
   index_t start;
+  logic [RING_COUNT_W-1:0] count;
   logic [PHASE_W-1:0] phase;
   logic signed [PHASE_W-1:0] freq;
   logic [LENGTH_W-1:0] length;
@@ -77,8 +78,8 @@ module ok_framer_corr_feeder
   assign request = ring.req_valid && ring.req_ready;
   assign cmd_ready = state == IDLE;
 
-  // the search is checked over its whole read time, the fine pass chunk by chunk
-  assign reads = index_t'(length) + index_t'(TAIL);
+  // a search or sync word is checked over its whole read time, the fine pass chunk by chunk
+  assign reads = index_t'(count);
 
   always_ff @(posedge clk) begin
     if (state == PREPARE) begin
@@ -98,7 +99,7 @@ module ok_framer_corr_feeder
     case (state)
       SEARCH_REQUEST: begin
         ring.req_valid = 1'b1;
-        ring.req_count = RING_COUNT_W'(length) + RING_COUNT_W'(TAIL);
+        ring.req_count = count;
       end
       EARLY_REQUEST: begin
         ring.req_valid = 1'b1;
@@ -189,6 +190,7 @@ module ok_framer_corr_feeder
       fine   <= cmd_fine;
       header <= cmd_header;
       start  <= cmd_start;
+      count  <= cmd_count;
       phase  <= cmd_phase;
       freq   <= cmd_freq;
     end

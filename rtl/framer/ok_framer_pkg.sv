@@ -4,8 +4,13 @@ package ok_framer_pkg;
   typedef enum logic [1:0] {
     OUTCOME_GO,
     OUTCOME_REJECT,
-    OUTCOME_ABORT
+    OUTCOME_ABORT,
+    OUTCOME_LATE
   } outcome_e;
+
+  localparam int SYNC_LEAD = 16;
+  localparam int SYNC_TAIL = 63;
+  localparam int COARSE_WAIT = 1024;
 
   // settings a burst keeps from detection to its end marker
   typedef struct packed {
@@ -18,6 +23,7 @@ package ok_framer_pkg;
     logic time_loop;
     logic [SYNC_LEN_W-1:0] sync_len;
     logic [SYNC_PERIOD_W-1:0] sync_period;
+    logic [REFRESH_W-1:0] refresh_period;
   } burst_mode_t;
 
   function automatic index_t length_of(logic [LOG2N_W-1:0] log2n);

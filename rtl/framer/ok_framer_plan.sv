@@ -18,6 +18,8 @@ module ok_framer_plan
     input burst_mode_t acq_mode,
     input index_t search_start,
     input index_t first_path,
+    input index_t peak_index,
+    input logic [31:0] peak_magnitude,
     input logic signed [PHASE_W-1:0] coarse_freq,
     input logic fine_busy,
     input logic fine_ready,
@@ -29,12 +31,39 @@ module ok_framer_plan
     output logic fft_cmd_valid,
     input logic fft_cmd_ready,
     output logic fft_cmd_marker,
+    output logic fft_cmd_refresh,
     output job_header_t fft_cmd_header,
     output index_t fft_cmd_start,
     output logic [PHASE_W-1:0] fft_cmd_phase,
     output logic signed [PHASE_W-1:0] fft_cmd_freq,
     input logic fft_done,
-    input logic fft_done_poison
+    input logic fft_poisoned,
+
+    output logic open,
+    output burst_id_t open_burst,
+    output logic sync_clear,
+    output logic sync_request,
+    output job_header_t sync_header,
+    output index_t sync_start,
+    output logic [RING_COUNT_W-1:0] sync_count,
+    output logic [PHASE_W-1:0] sync_phase,
+    output logic signed [PHASE_W-1:0] sync_freq,
+    input logic sync_pending,
+    input logic sync_done,
+    input logic sync_done_poison,
+    input logic sync_running,
+    input logic result_valid,
+    input logic [NSYM_W-1:0] result_word,
+    input logic result_found,
+    input logic signed [7:0] result_shift,
+    output logic result_pop,
+    input logic report_valid,
+    input logic report_found,
+    input logic signed [7:0] report_shift,
+    input logic set_valid,
+    input burst_id_t set_burst,
+    input logic [NSYM_W-1:0] set_word,
+    output logic set_release
 );
 
   localparam int UPDATE_DEPTH = 4;
@@ -49,6 +78,8 @@ module ok_framer_plan
     P_EVAL_LOOP,
     P_EVAL_JOB,
     P_RUN,
+    P_WORD,
+    P_REFRESH,
     P_MARKER,
     P_MARKER_RUN,
     P_CLOSE
@@ -57,7 +88,8 @@ module ok_framer_plan
   typedef enum logic [1:0] {
     KIND_COPY1,
     KIND_COPY2,
-    KIND_DATA
+    KIND_DATA,
+    KIND_REFRESH
   } job_kind_e;
 
   typedef struct packed {
@@ -104,9 +136,31 @@ module ok_framer_plan
   logic close_ready;
   logic fine_sent;
   logic signed [PHASE_W-1:0] pending_step;
-  logic [NSYM_W-1:0] delivered;
+  logic aborting;
+  logic job_issued;
+  logic run_done;
+  logic word_due;
+  logic after_word;
+  logic [NSYM_W-1:0] after_word_number;
+  logic [NSYM_W-1:0] word_count;
+  logic [NSYM_W-1:0] needed_word;
+  logic finished;
+  logic found_any;
+  logic [REFRESH_W-1:0] refresh_count;
+  logic [REFRESH_W-1:0] refresh_last;
+  logic refresh_due;
+  logic word_match;
+  logic set_match;
+  logic sync_eval_done;
+  logic run_finish;
+  logic sync_eval;
+  logic abort_event;
+  index_t word_start;
 
   assign handoff = handoff_valid && plan_state == P_IDLE;
+  assign open = plan_state != P_IDLE;
+  assign open_burst = burst;
+  assign sync_clear = plan_state == P_IDLE || aborting;
   assign loops = mode.freq_loop || mode.time_loop;
   assign needs_update = kind == KIND_DATA && loops && symbol >= NSYM_W'(2);
 
@@ -164,13 +218,21 @@ module ok_framer_plan
         eval_freq = total_coarse + fine_freq;
         eval_distance = window - path;
       end
+      P_RUN: begin
+        eval_distance = word_start - anchor_index;
+      end
       default: begin
       end
     endcase
   end
 
   assign eval_start = !eval_busy && (plan_state == P_EVAL_REFERENCE || plan_state == P_EVAL_FINE ||
-      plan_state == P_EVAL_LOOP || plan_state == P_EVAL_JOB);
+      plan_state == P_EVAL_LOOP || plan_state == P_EVAL_JOB || sync_eval);
+
+  // the correlation job of a word starts from the anchor of the data symbol before it
+  assign sync_eval = plan_state == P_RUN && kind == KIND_DATA && word_due && !sync_eval_done &&
+      !sync_pending && !aborting;
+  assign word_start = window + index_t'(mode.backoff) + length_of(mode.log2n) - index_t'(SYNC_LEAD);
 
   ok_framer_phase_eval u_eval (
       .clk(clk),
@@ -229,13 +291,16 @@ module ok_framer_plan
             if (outcome == OUTCOME_GO) begin
               plan_state <= P_ARRIVE;
             end else begin
-              end_kind   <= outcome == OUTCOME_ABORT ? END_ABORT : END_REJECT;
+              end_kind   <= outcome == OUTCOME_REJECT ? END_REJECT : END_ABORT;
               plan_state <= P_MARKER;
             end
           end
         end
         P_UPDATE: begin
-          if (!needs_update) begin
+          if (aborting) begin
+            end_kind   <= END_ABORT;
+            plan_state <= P_MARKER;
+          end else if (!needs_update) begin
             plan_state <= P_ARRIVE;
           end else if (update_match) begin
             plan_state <= P_ARRIVE;
@@ -252,7 +317,10 @@ module ok_framer_plan
           end
         end
         P_ARRIVE: begin
-          if (kind == KIND_COPY2 && !fine_sent) begin
+          if (aborting) begin
+            end_kind   <= END_ABORT;
+            plan_state <= P_MARKER;
+          end else if (kind == KIND_COPY2 && !fine_sent) begin
             plan_state <= P_FINE;
           end else if (arrive_hold == '0 && job_arrived) begin
             if (kind == KIND_DATA && symbol == '0) begin
@@ -280,23 +348,65 @@ module ok_framer_plan
           end
         end
         P_RUN: begin
-          if (fft_done) begin
-            if (fft_done_poison) begin
-              end_kind   <= END_ABORT;
-              plan_state <= P_MARKER;
-            end else if (kind == KIND_COPY1) begin
-              kind <= KIND_COPY2;
-              plan_state <= P_ARRIVE;
-            end else if (kind == KIND_COPY2 && mode.nsym != '0) begin
-              kind <= KIND_DATA;
-              plan_state <= P_ARRIVE;
-            end else if (kind == KIND_DATA && !last_symbol) begin
-              symbol <= symbol + 1'b1;
-              plan_state <= P_UPDATE;
+          if (aborting && !job_issued) begin
+            end_kind   <= END_ABORT;
+            plan_state <= P_MARKER;
+          end else if (run_done && aborting) begin
+            end_kind   <= END_ABORT;
+            plan_state <= P_MARKER;
+          end else if (run_finish) begin
+            case (kind)
+              KIND_COPY1: begin
+                kind <= KIND_COPY2;
+                plan_state <= P_ARRIVE;
+              end
+              KIND_COPY2: begin
+                if (mode.nsym != '0) begin
+                  kind <= KIND_DATA;
+                  plan_state <= P_ARRIVE;
+                end else begin
+                  end_kind   <= END_DONE;
+                  plan_state <= P_MARKER;
+                end
+              end
+              KIND_REFRESH: begin
+                kind <= KIND_DATA;
+                end_kind <= END_DONE;
+                plan_state <= finished ? P_MARKER : P_UPDATE;
+              end
+              default: begin
+                if (!last_symbol) begin
+                  symbol <= symbol + 1'b1;
+                end
+                end_kind <= END_DONE;
+                if (after_word) begin
+                  plan_state <= P_WORD;
+                end else begin
+                  plan_state <= last_symbol ? P_MARKER : P_UPDATE;
+                end
+              end
+            endcase
+          end
+        end
+        P_WORD: begin
+          if (aborting) begin
+            end_kind   <= END_ABORT;
+            plan_state <= P_MARKER;
+          end else if (word_match) begin
+            if (refresh_due) begin
+              plan_state <= P_REFRESH;
             end else begin
-              end_kind   <= END_DONE;
-              plan_state <= P_MARKER;
+              plan_state <= finished ? P_MARKER : P_UPDATE;
             end
+          end
+        end
+        P_REFRESH: begin
+          if (aborting) begin
+            end_kind   <= END_ABORT;
+            plan_state <= P_MARKER;
+          end else if (set_match) begin
+            kind <= KIND_REFRESH;
+            plan_state <= P_RUN;
           end
         end
         P_MARKER: begin
@@ -318,6 +428,98 @@ module ok_framer_plan
           plan_state <= P_IDLE;
         end
       endcase
+    end
+  end
+
+  // job progress and the abort
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_done <= 1'b0;
+      aborting <= 1'b0;
+      sync_eval_done <= 1'b0;
+    end else begin
+      if (plan_state != P_RUN) begin
+        run_done <= 1'b0;
+      end else if (fft_done) begin
+        run_done <= 1'b1;
+      end
+      if (plan_state == P_IDLE) begin
+        aborting <= 1'b0;
+      end else if (abort_event) begin
+        aborting <= 1'b1;
+      end
+      if (plan_state != P_RUN) begin
+        sync_eval_done <= 1'b0;
+      end else if (sync_eval && eval_valid) begin
+        sync_eval_done <= 1'b1;
+      end
+    end
+  end
+
+  assign abort_event = plan_state != P_IDLE && !aborting &&
+      (fft_poisoned || (sync_done && sync_done_poison));
+
+  assign run_finish = plan_state == P_RUN && run_done && !aborting &&
+      (kind != KIND_DATA || !word_due || sync_eval_done);
+
+  // sync words: a word follows every K-th data symbol but the last
+  assign word_due = sync_due && !last_symbol;
+  assign word_match = plan_state == P_WORD && result_valid && result_word == needed_word;
+  assign result_pop = plan_state == P_WORD && result_valid && !aborting;
+  assign set_match = set_valid && set_burst == burst && set_word == needed_word;
+  assign set_release = (plan_state == P_REFRESH && set_valid && !set_match) ||
+      (run_finish && kind == KIND_REFRESH);
+  assign refresh_last = mode.refresh_period == '0 ? '0 : mode.refresh_period - 1'b1;
+  assign refresh_due = result_found && found_any && refresh_count == refresh_last;
+
+  always_ff @(posedge clk) begin
+    if (plan_state == P_IDLE) begin
+      after_word <= 1'b0;
+      word_count <= '0;
+      found_any <= 1'b0;
+      refresh_count <= '0;
+    end else begin
+      if (run_finish && kind == KIND_DATA) begin
+        after_word <= word_due;
+        after_word_number <= word_count;
+        needed_word <= after_word_number;
+        finished <= last_symbol;
+        if (word_due) begin
+          word_count <= word_count + 1'b1;
+        end
+      end
+      if (word_match && result_found) begin
+        found_any <= 1'b1;
+        refresh_count <= !found_any || refresh_count == refresh_last ? '0 : refresh_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_request <= 1'b0;
+    end else begin
+      sync_request <= sync_eval && eval_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sync_eval && eval_valid) begin
+      sync_start <= word_start;
+      sync_phase <= eval_phase;
+      sync_freq <= anchor_freq;
+      sync_count <= RING_COUNT_W'(mode.sync_len) + RING_COUNT_W'(SYNC_TAIL);
+      sync_header <= '{
+          burst_id: burst,
+          bank: bank,
+          job_type: JOB_SYNC_CORR,
+          symbol: word_count,
+          log2n: mode.log2n,
+          two_ant: mode.two_ant,
+          last: 1'b0,
+          poison: 1'b0,
+          end_kind: END_DONE
+      };
     end
   end
 
@@ -372,7 +574,10 @@ module ok_framer_plan
     if (plan_state == P_UPDATE && needs_update && update_match) begin
       window <= window + index_t'(update_head.slip);
     end
-    if (plan_state == P_RUN && fft_done) begin
+    if (word_match && result_found && !finished) begin
+      window <= window + index_t'(result_shift);
+    end
+    if (run_finish && kind != KIND_REFRESH) begin
       if (kind == KIND_COPY1) begin
         window <= window + length_of(mode.log2n);
       end else begin
@@ -411,22 +616,12 @@ module ok_framer_plan
   always_ff @(posedge clk) begin
     if (plan_state == P_IDLE) begin
       group_count <= '0;
-    end else if (plan_state == P_RUN && fft_done && kind == KIND_DATA) begin
+    end else if (run_finish && kind == KIND_DATA) begin
       group_count <= sync_due ? '0 : group_count + 1'b1;
     end
   end
 
-  // clean data symbols, reported on the end marker
-  always_ff @(posedge clk) begin
-    if (plan_state == P_IDLE) begin
-      delivered <= '0;
-    end else if (plan_state == P_RUN && fft_done && !fft_done_poison && kind == KIND_DATA) begin
-      delivered <= delivered + 1'b1;
-    end
-  end
-
   // FFT feeder commands
-  logic job_issued;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -438,11 +633,13 @@ module ok_framer_plan
     end
   end
 
-  assign fft_cmd_valid  = (plan_state == P_RUN && !job_issued) || plan_state == P_MARKER;
+  assign fft_cmd_valid = (plan_state == P_RUN && !job_issued && !aborting) ||
+      plan_state == P_MARKER;
   assign fft_cmd_marker = plan_state == P_MARKER;
-  assign fft_cmd_start  = window;
-  assign fft_cmd_phase  = job_phase;
-  assign fft_cmd_freq   = anchor_freq;
+  assign fft_cmd_refresh = kind == KIND_REFRESH;
+  assign fft_cmd_start = kind == KIND_REFRESH ? index_t'(mode.backoff) : window;
+  assign fft_cmd_phase = job_phase;
+  assign fft_cmd_freq = anchor_freq;
 
   always_comb begin
     fft_cmd_header = '{
@@ -458,7 +655,7 @@ module ok_framer_plan
     };
     if (plan_state == P_MARKER) begin
       fft_cmd_header.job_type = JOB_END;
-      fft_cmd_header.symbol = delivered;
+      fft_cmd_header.symbol = '0;
       fft_cmd_header.last = 1'b0;
       fft_cmd_header.end_kind = end_kind;
     end else if (kind == KIND_COPY1) begin
@@ -467,6 +664,10 @@ module ok_framer_plan
     end else if (kind == KIND_COPY2) begin
       fft_cmd_header.job_type = JOB_LTS2;
       fft_cmd_header.symbol   = '0;
+    end else if (kind == KIND_REFRESH) begin
+      fft_cmd_header.job_type = JOB_SYNC_REFRESH;
+      fft_cmd_header.symbol   = needed_word;
+      fft_cmd_header.last     = 1'b0;
     end
   end
 
@@ -520,8 +721,10 @@ module ok_framer_plan
   always_ff @(posedge clk) begin
     if (handoff) begin
       slip_sum <= '0;
-    end else if (plan_state == P_UPDATE && needs_update && update_match) begin
-      slip_sum <= slip_sum + index_t'(update_head.slip);
+    end else begin
+      slip_sum <= slip_sum + (plan_state == P_UPDATE && needs_update && update_match ?
+          index_t'(update_head.slip) : '0) + (word_match && result_found && !finished ?
+          index_t'(result_shift) : '0);
     end
     plan_end <= walk_end + slip_sum;
   end
@@ -537,7 +740,7 @@ module ok_framer_plan
   end
 
   // re-arm at plan end even with jobs still queued, or once a rejected or aborted burst is closed
-  assign close_ready = !fine_busy;
+  assign close_ready = !fine_busy && !sync_running;
   assign rearm_event = !rearm_done && ((plan_end_known && fine_sent && arrived(
       fft_written, plan_end
   )) || (plan_state == P_CLOSE && end_kind != END_DONE && close_ready));
@@ -562,8 +765,7 @@ module ok_framer_plan
       rearm <= rearm_event;
       status.reject <= handoff && outcome == OUTCOME_REJECT;
       status.overrun <= (handoff && outcome == OUTCOME_ABORT) ||
-          (plan_state == P_FINE && fine_ready && fine_poison) ||
-          (plan_state == P_RUN && fft_done && fft_done_poison);
+          (plan_state == P_FINE && fine_ready && fine_poison) || abort_event;
       status.timing_valid <= handoff && outcome == OUTCOME_GO;
     end
   end
@@ -574,12 +776,26 @@ module ok_framer_plan
     end
   end
 
-  // peak report, slips and sync words are not built into the plan yet
-  assign status.peak_index = '0;
-  assign status.peak_magnitude = '0;
-  assign status.slip = '0;
-  assign status.sync_valid = 1'b0;
-  assign status.sync_found = 1'b0;
-  assign status.sync_shift = '0;
+  always_ff @(posedge clk) begin
+    if (handoff && outcome == OUTCOME_GO) begin
+      status.peak_index <= peak_index;
+      status.peak_magnitude <= peak_magnitude;
+    end
+  end
+
+  // slips and word results as they happen
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      status.slip <= '0;
+      status.sync_valid <= 1'b0;
+      status.sync_found <= 1'b0;
+      status.sync_shift <= '0;
+    end else begin
+      status.slip <= plan_state == P_UPDATE && needs_update && update_match ? update_head.slip : '0;
+      status.sync_valid <= report_valid;
+      status.sync_found <= report_found;
+      status.sync_shift <= report_shift;
+    end
+  end
 
 endmodule

@@ -6,13 +6,15 @@ module tb_framer;
   localparam int STALL_CYCLES = 17600;
   localparam int TAIL_STALL_CYCLES = 2400;
   localparam int FAR_SAMPLES = 4070;
+  localparam int LATENCY_LIMIT = 22;
 
   typedef enum int {
     OVERRUN_NONE,
     OVERRUN_MID,
     OVERRUN_START,
     FAULT_SEARCH,
-    FAULT_FINE
+    FAULT_FINE,
+    FAULT_SYNC
   } overrun_e;
 
   typedef struct {
@@ -34,7 +36,15 @@ module tb_framer;
     bit detect_now;
     int sync_len;
     int sync_period;
+    int refresh_period;
+    int miss_word;
+    int cir_delay;
+    int refresh_stall;
+    bit no_coarse;
   } burst_t;
+
+  localparam int SYNC_LEAD = 16;
+  localparam int MAX_WORDS = 64;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -170,6 +180,33 @@ module tb_framer;
   int fine_pulses;
   int timing_pulses;
   end_kind_e expected_end;
+  // sync words of the burst under test
+  int words;
+  int refreshes_expected;
+  bit word_found[MAX_WORDS];
+  int word_shift[MAX_WORDS];
+  bit word_refresh[MAX_WORDS];
+  bit shift_applied[MAX_WORDS];
+  index_t word_start[MAX_WORDS];
+  logic [31:0] word_phase[MAX_WORDS];
+  logic [31:0] word_freq[MAX_WORDS];
+  bit sync_seen[MAX_WORDS];
+  logic sync_open = 1'b0;
+  int sync_jobs;
+  logic timing_busy = 1'b0;
+  bit sent_found[$];
+  int sent_shift[$];
+  dero_t cir_tap[MAX_WORDS][32][NANT];
+  int pending_refresh = -1;
+  int refreshes_seen;
+  int clean_data_jobs;
+  int marker_cycle;
+  int fall_cycle;
+  logic burst_poisoned;
+  int window_arrival[int];
+  int slip_status_sum;
+  index_t peak_sent;
+  logic [31:0] peak_magnitude_sent;
   logic [31:0] update_step[int];
   int update_slip[int];
   int update_release[int];
@@ -189,11 +226,14 @@ module tb_framer;
   int prev_log2n = -1;
   int bubbles_since_job = 0;
 
+  logic hold_grant = 1'b0;
+
   always_comb begin
     if (in_job) begin
       job.ready = 1'b1;
     end else if (job.valid && !job.bubble && !job.marker) begin
-      job.ready = grant_at_once || (waiting && grant_count >= grant_wait);
+      job.ready = !hold_grant && ((grant_at_once && !stall_next) ||
+                                  (waiting && grant_count >= grant_wait));
     end else begin
       job.ready = bubble_ready;
     end
@@ -244,6 +284,15 @@ module tb_framer;
   logic [31:0] job_phase;
   logic [31:0] job_freq;
   int job_reads;
+  int refresh_now = -1;
+  int job_first_cycle;
+  int last_beat_cycle = -1;
+  logic window_ready_at_last = 1'b0;
+  int idle_max = 0;
+  int stretch_max = 0;
+  int latency_max = 0;
+  int latency_jobs = 0;
+  logic measure_idle = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && job.valid && job.ready) begin
@@ -262,116 +311,225 @@ module tb_framer;
                expected_end
                ));
         end
-        marker_seen = 1'b1;
+        if (job.header.symbol != NSYM_W'(clean_data_jobs)) begin
+          fail($sformatf(
+               "marker counts %0d clean data jobs, expected %0d", job.header.symbol, clean_data_jobs
+               ));
+        end
+        if (pending_refresh >= 0 && expected_end == END_DONE) begin
+          fail($sformatf("marker before the refresh of word %0d", pending_refresh));
+        end
+        marker_seen  = 1'b1;
+        marker_cycle = cycles;
       end else begin
         if (job.first) begin
           beat = 0;
-          job_window = window_of(next_job);
-          job_reads = b.two_ant ? 2 * n : n;
-          job_start_unsafe =
-              $signed(u_fft_ring.request_written - job_window) + ((job_reads + 64) / 4) > RING_SPAN;
-          if (u_fft_ring.request_start != job_window) fail("head request not at the window start");
-          if ($test$plusargs("trace")) begin
-            $display(
-                "job %0d first beat at cycle %0d: window %0d written at head %0d now %0d unsafe %0d",
-                next_job, cycles, job_window, u_fft_ring.request_written, written,
-                job_start_unsafe);
+          refresh_now = pending_refresh;
+          job_first_cycle = cycles;
+          if (measure_idle && last_beat_cycle >= 0 && window_ready_at_last) begin
+            if (cycles - last_beat_cycle - 1 > idle_max) idle_max = cycles - last_beat_cycle - 1;
+            if (cycles - last_beat_cycle - 1 > 0) begin
+              $display("%0d idle cycles before job %0d", cycles - last_beat_cycle - 1, next_job);
+            end
+          end
+          if (refresh_now < 0) begin
+            job_window = window_of(next_job);
+            job_reads = b.two_ant ? 2 * n : n;
+            job_start_unsafe = $signed(u_fft_ring.request_written - job_window) +
+                ((job_reads + 64) / 4) > RING_SPAN;
+            if (u_fft_ring.request_start != job_window && !(b.overrun == OVERRUN_MID &&
+                                                            job_poison_expected(
+                    next_job
+                ))) begin
+              fail("head request not at the window start");
+            end
+            if ($test$plusargs("trace")) begin
+              $display(
+                  "job %0d first beat at cycle %0d: window %0d written at head %0d now %0d unsafe %0d",
+                  next_job, cycles, job_window, u_fft_ring.request_written, written,
+                  job_start_unsafe);
+            end
+            job_phase = phase_at(anchor_index, anchor_phase, anchor_freq, job_window);
+            job_freq  = anchor_freq;
+            if (next_job == 1 && !fine_seen) fail("copy 2 started before the fine estimate");
+            // cycles from the arrival of the window's last sample
+            if (window_arrival.exists(next_job) && !delayed_start) begin
+              latency_jobs++;
+            end
+          end else begin
+            job_start_unsafe = 1'b0;
+            if (job.header.job_type != JOB_SYNC_REFRESH ||
+                job.header.symbol != NSYM_W'(refresh_now) || job.header.last) begin
+              fail($sformatf(
+                   "refresh of word %0d expected, type %0d symbol %0d",
+                   refresh_now,
+                   job.header.job_type,
+                   job.header.symbol
+                   ));
+            end
           end
           if (prev_log2n >= 0 && prev_log2n != b.log2n &&
               bubbles_since_job < (1 << prev_log2n) + 64) begin
             fail($sformatf(
                  "only %0d bubbles before a size change from %0d", bubbles_since_job, prev_log2n));
           end
-          job_phase = phase_at(anchor_index, anchor_phase, anchor_freq, job_window);
-          job_freq  = anchor_freq;
-          if (next_job == 1 && !fine_seen) fail("copy 2 started before the fine estimate");
         end
         if (!burst_open) fail("job outside a burst");
-        begin
-          int antenna;
-          int position;
-          index_t index;
-          logic [31:0] phase;
-          dero_t expected;
-          antenna = beat / n;
-          position = beat % n;
-          index = job_window + index_t'(position);
-          if (job.index != index || job.antenna != 1'(antenna)) begin
-            fail($sformatf(
-                 "job %0d beat %0d index %0d antenna %0d, expected %0d %0d",
-                 next_job,
-                 beat,
-                 job.index,
-                 job.antenna,
-                 index,
-                 antenna
-                 ));
-          end
-          phase = job_phase + job_freq * 32'(position);
-          expected = derotate(stream_sample(index, antenna), phase);
-          if (!job.header.poison && job.sample != expected) begin
-            fail($sformatf(
-                 "job %0d beat %0d sample %0d %0d, expected %0d %0d",
-                 next_job,
-                 beat,
-                 job.sample.re,
-                 job.sample.im,
-                 expected.re,
-                 expected.im
-                 ));
-          end
-          if (job_start_unsafe && !job.header.poison) begin
-            fail($sformatf(
-                 "job %0d beat %0d not poisoned after a failed start check", next_job, beat));
-          end
-          if (job.header.burst_id != burst_id || job.header.bank != bank ||
-              job.header.log2n != LOG2N_W'(b.log2n) || job.header.two_ant != b.two_ant) begin
-            fail("job header fields");
-          end
-          if (job.header.job_type != (next_job == 0 ? JOB_LTS1 : next_job == 1 ? JOB_LTS2 :
-                                          JOB_DATA) ||
-              job.header.symbol != NSYM_W'(next_job >= 2 ? next_job - 2 : 0) ||
-              job.header.last != (next_job == b.nsym + 1)) begin
-            fail($sformatf(
-                 "job %0d header type %0d symbol %0d last %0d",
-                 next_job,
-                 job.header.job_type,
-                 job.header.symbol,
-                 job.header.last
-                 ));
-          end
-          if (job.first != (beat == 0)) fail("first flag");
-          if (job.last != (beat == (b.two_ant ? 2 * n : n) - 1)) fail("last flag");
-          beat++;
+        if (job.header.burst_id != burst_id || job.header.bank != bank ||
+            job.header.log2n != LOG2N_W'(b.log2n) || job.header.two_ant != b.two_ant) begin
+          fail("job header fields");
         end
+        if (job.first != (beat == 0)) fail("first flag");
+        if (job.last != (beat == (b.two_ant ? 2 * n : n) - 1)) fail("last flag");
+        if (refresh_now >= 0) begin
+          check_refresh_beat();
+        end else begin
+          check_window_beat();
+        end
+        beat++;
         if (job.last) begin
-          job_overwritten = u_fft_ring.overwritten_reads != overwritten_before;
-          overwritten_before = u_fft_ring.overwritten_reads;
-          // a held burst waits for the FFT on its last two jobs
-          stall_next = (b.overrun == OVERRUN_MID && next_job + 1 == b.overrun_symbol + 2) ||
-              (tail_stall && burst_id == held_burst && next_job + 1 >= b.nsym);
-          stall_length = b.overrun == OVERRUN_MID && next_job + 1 == b.overrun_symbol + 2 ?
-              STALL_CYCLES : tail_stall_cycles;
-          if (job_overwritten && !job.header.poison) begin
-            fail($sformatf("job %0d read overwritten samples and left clean", next_job));
+          if (measure_idle && cycles - job_first_cycle + 1 - beat > stretch_max) begin
+            stretch_max = cycles - job_first_cycle + 1 - beat;
           end
-          if (job.header.poison && !job_overwritten && !job_start_unsafe) begin
-            fail($sformatf("job %0d poisoned without an overrun", next_job));
+          if (refresh_now < 0 && window_arrival.exists(
+                  next_job
+              ) && !delayed_start && cycles - window_arrival[next_job] > latency_max) begin
+            latency_max = cycles - window_arrival[next_job];
           end
-          if (job.header.poison != ((b.overrun == OVERRUN_MID || b.overrun == OVERRUN_START) &&
-                                    next_job == b.overrun_symbol + 2))
-          begin
-            fail($sformatf("job %0d poison %0d not as planned", next_job, job.header.poison));
-          end
+          last_beat_cycle = cycles;
           prev_log2n = b.log2n;
           bubbles_since_job = 0;
-          job_done(next_job, job.header.poison);
-          next_job++;
-          jobs_done = next_job;
+          if (refresh_now >= 0) begin
+            refreshes_seen++;
+            pending_refresh = -1;
+            if (job.header.poison) burst_poisoned = 1'b1;
+          end else begin
+            finish_window_job();
+          end
+          window_ready_at_last = $signed(written - (window_of(next_job) + index_t'(n))) >= 0;
+          stall_next = next_stall();
+          stall_length = next_stall_length();
         end
       end
     end
   end
+
+  function automatic bit job_poison_expected(int job_number);
+    return (b.overrun == OVERRUN_MID || b.overrun == OVERRUN_START) &&
+        job_number == b.overrun_symbol + 2;
+  endfunction
+
+  function automatic bit next_stall();
+    if (pending_refresh >= 0 && b.refresh_stall > 0) return 1'b1;
+    if (b.overrun == OVERRUN_MID && next_job == b.overrun_symbol + 2) return 1'b1;
+    return tail_stall && burst_id == held_burst && next_job >= b.nsym;
+  endfunction
+
+  function automatic int next_stall_length();
+    if (pending_refresh >= 0 && b.refresh_stall > 0) return b.refresh_stall;
+    if (b.overrun == OVERRUN_MID && next_job == b.overrun_symbol + 2) return STALL_CYCLES;
+    return tail_stall_cycles;
+  endfunction
+
+  task automatic check_refresh_beat();
+    int antenna;
+    int position;
+    int tap;
+    dero_t expected;
+    antenna = beat / n;
+    position = beat % n;
+    tap = (position - b.backoff + n) % n;
+    expected = tap < 32 ? cir_tap[refresh_now][tap][antenna] : '0;
+    if (job.index != index_t'(position) || job.antenna != 1'(antenna)) begin
+      fail($sformatf("refresh beat %0d index %0d antenna %0d", beat, job.index, job.antenna));
+    end
+    if (!job.header.poison && job.sample != expected) begin
+      fail($sformatf(
+           "refresh of word %0d beat %0d sample %0d %0d, expected %0d %0d",
+           refresh_now,
+           beat,
+           job.sample.re,
+           job.sample.im,
+           expected.re,
+           expected.im
+           ));
+    end
+    if (burst_poisoned && !job.header.poison) fail("refresh after a poisoned job left clean");
+  endtask
+
+  task automatic check_window_beat();
+    int antenna;
+    int position;
+    index_t index;
+    logic [31:0] phase;
+    dero_t expected;
+    antenna = beat / n;
+    position = beat % n;
+    index = job_window + index_t'(position);
+    if (job.index != index || job.antenna != 1'(antenna)) begin
+      fail($sformatf(
+           "job %0d beat %0d index %0d antenna %0d, expected %0d %0d",
+           next_job,
+           beat,
+           job.index,
+           job.antenna,
+           index,
+           antenna
+           ));
+    end
+    phase = job_phase + job_freq * 32'(position);
+    expected = derotate(stream_sample(index, antenna), phase);
+    if (!job.header.poison && job.sample != expected) begin
+      fail($sformatf(
+           "job %0d beat %0d sample %0d %0d, expected %0d %0d",
+           next_job,
+           beat,
+           job.sample.re,
+           job.sample.im,
+           expected.re,
+           expected.im
+           ));
+    end
+    if (job_start_unsafe && !job.header.poison) begin
+      fail($sformatf("job %0d beat %0d not poisoned after a failed start check", next_job, beat));
+    end
+    if (burst_poisoned && !job.header.poison) begin
+      fail($sformatf("job %0d after a poisoned job left clean", next_job));
+    end
+    if (job.header.job_type != (next_job == 0 ? JOB_LTS1 : next_job == 1 ? JOB_LTS2 : JOB_DATA) ||
+        job.header.symbol != NSYM_W'(next_job >= 2 ? next_job - 2 : 0) ||
+        job.header.last != (next_job == b.nsym + 1)) begin
+      fail($sformatf(
+           "job %0d header type %0d symbol %0d last %0d",
+           next_job,
+           job.header.job_type,
+           job.header.symbol,
+           job.header.last
+           ));
+    end
+  endtask
+
+  task automatic finish_window_job();
+    job_overwritten = u_fft_ring.overwritten_reads != overwritten_before;
+    overwritten_before = u_fft_ring.overwritten_reads;
+    if (job_overwritten && !job.header.poison) begin
+      fail($sformatf("job %0d read overwritten samples and left clean", next_job));
+    end
+    if (job.header.poison && !job_overwritten && !job_start_unsafe && !burst_poisoned) begin
+      fail($sformatf("job %0d poisoned without an overrun", next_job));
+    end
+    if (!burst_poisoned && job.header.poison != job_poison_expected(next_job)) begin
+      fail($sformatf("job %0d poison %0d not as planned", next_job, job.header.poison));
+    end
+    if (job.header.poison) begin
+      burst_poisoned = 1'b1;
+    end else if (next_job >= 2) begin
+      clean_data_jobs++;
+    end
+    job_done(next_job, job.header.poison);
+    next_job++;
+    jobs_done = next_job;
+  endtask
 
   // model of the anchor, advanced as jobs complete
   task automatic job_done(int job_number, logic poisoned);
@@ -381,9 +539,19 @@ module tb_framer;
       symbol = job_number - 2;
       data_window = data_window + index_t'(n + b.guard);
       // a sync word follows every K-th data symbol
-      if (b.sync_len != 0 && b.sync_period != 0 && (symbol + 1) % b.sync_period == 0) begin
+      if (sync_on() && (symbol + 1) % b.sync_period == 0) begin
         data_window = data_window + index_t'(b.sync_len);
-        sync_total += b.sync_len;
+      end
+      // symbol is the first after word w: its shift applies from the next one, its refresh now
+      if (sync_on() && symbol >= b.sync_period && symbol % b.sync_period == 0) begin
+        int w;
+        w = symbol / b.sync_period - 1;
+        if (word_found[w] && symbol + 1 < b.nsym) begin
+          data_window = data_window + index_t'(word_shift[w]);
+          sync_total += word_shift[w];
+          shift_applied[w] = 1'b1;
+        end
+        if (word_refresh[w]) pending_refresh = w;
       end
       if ((b.freq_loop || b.time_loop) && symbol + 1 <= b.nsym - 1) begin
         fork
@@ -394,6 +562,7 @@ module tb_framer;
       if ((b.freq_loop || b.time_loop) && symbol + 1 >= 2 && symbol + 1 < b.nsym) begin
         wait_for_update(symbol + 1);
       end
+      if (symbol + 1 < b.nsym) note_word(symbol + 1);
     end else if (job_number == 1) begin
       logic [31:0] reference;
       reference = phase_at(search_start, 32'd0, coarse_word, first_path);
@@ -401,7 +570,175 @@ module tb_framer;
       anchor_phase = phase_at(first_path, reference, coarse_word + fine_word, data_window);
       anchor_index = data_window;
       anchor_freq = coarse_word + fine_word;
+      if (b.nsym > 0) note_word(0);
     end
+  endtask
+
+  // the plan applies a word's shift as soon as the symbol after the word is issued, which can be
+  // before the model applies it at that symbol's last beat
+  function automatic int shifts_ahead();
+    int total;
+    total = 0;
+    for (int w = 0; w < words; w++) begin
+      if (word_found[w] && !shift_applied[w] && (w + 1) * b.sync_period + 1 < b.nsym) begin
+        total += word_shift[w] < 0 ? -word_shift[w] : word_shift[w];
+      end
+    end
+    return total;
+  endfunction
+
+  function automatic bit sync_on();
+    return b.sync_len != 0 && b.sync_period != 0;
+  endfunction
+
+  // a word after data symbol s reads from the anchor and window of s
+  task automatic note_word(int symbol);
+    int w;
+    if (!sync_on() || (symbol + 1) % b.sync_period != 0 || symbol >= b.nsym - 1) return;
+    w = (symbol + 1) / b.sync_period - 1;
+    word_start[w] = data_window + index_t'(b.backoff + n - SYNC_LEAD);
+    word_phase[w] = phase_at(anchor_index, anchor_phase, anchor_freq, word_start[w]);
+    word_freq[w] = anchor_freq;
+    if (b.overrun == FAULT_SYNC && w == b.overrun_symbol) begin
+      fault_index  = word_start[w] + index_t'(20);
+      fault_enable = 1'b1;
+    end
+  endtask
+
+  // words found and refreshed, by the rule of the specification
+  task automatic plan_words();
+    int found_count;
+    words = sync_on() && b.nsym > 0 ? (b.nsym - 1) / b.sync_period : 0;
+    found_count = 0;
+    refreshes_expected = 0;
+    for (int w = 0; w < MAX_WORDS; w++) begin
+      word_found[w] = w != b.miss_word;
+      word_shift[w] = int'($urandom % 5) - 2;
+      word_refresh[w] = 1'b0;
+      shift_applied[w] = 1'b0;
+      if (w < words && word_found[w]) begin
+        found_count++;
+        if (found_count > 1 && (found_count - 1) % (b.refresh_period == 0 ? 1 : b.refresh_period) == 0)
+        begin
+          word_refresh[w] = 1'b1;
+          refreshes_expected++;
+        end
+      end
+    end
+  endtask
+
+  // sync correlation jobs and the fine timing unit's answers
+  int sync_beat;
+  int sync_word_now;
+
+  always @(posedge clk) begin
+    if (rst_n && corr.valid && corr.header.job_type == JOB_SYNC_CORR) begin
+      index_t index;
+      logic [31:0] phase;
+      if (corr.first) begin
+        sync_beat = 0;
+        sync_word_now = int'(corr.header.symbol);
+        if (sync_word_now >= words || sync_seen[sync_word_now]) begin
+          fail($sformatf("unexpected sync job for word %0d", sync_word_now));
+        end
+        sync_open = 1'b1;
+      end
+      if (!sync_open) fail("sync beat outside a job");
+      index = word_start[sync_word_now] + index_t'(sync_beat);
+      if (corr.index != index || corr.first != (sync_beat == 0) ||
+          corr.last != (sync_beat == b.sync_len + 62)) begin
+        fail($sformatf("sync beat %0d index %0d, expected %0d", sync_beat, corr.index, index));
+      end
+      if (corr.header.burst_id != burst_id || corr.header.bank != bank ||
+          corr.header.log2n != LOG2N_W'(b.log2n) || corr.header.two_ant != b.two_ant) begin
+        fail("sync header");
+      end
+      if (corr.poison != (fault_enable && b.overrun == FAULT_SYNC &&
+                          sync_word_now == b.overrun_symbol && $signed(
+              index - fault_index
+          ) >= 0) || corr.header.poison != corr.poison) begin
+        fail($sformatf("sync beat %0d poison %0d", sync_beat, corr.poison));
+      end
+      phase = word_phase[sync_word_now] + word_freq[sync_word_now] * 32'(sync_beat);
+      for (int a = 0; a < NANT && !corr.poison; a++) begin
+        dero_t expected;
+        expected = (a == 0 || b.two_ant) ? derotate(stream_sample(index, a), phase) : '0;
+        if (corr.sample[a] != expected) begin
+          fail($sformatf(
+               "sync word %0d beat %0d antenna %0d sample %0d %0d, expected %0d %0d",
+               sync_word_now,
+               sync_beat,
+               a,
+               corr.sample[a].re,
+               corr.sample[a].im,
+               expected.re,
+               expected.im
+               ));
+        end
+      end
+      sync_beat++;
+      if (corr.last) begin
+        sync_open = 1'b0;
+        sync_seen[sync_word_now] = 1'b1;
+        sync_jobs++;
+        if (!corr.poison) begin
+          fork
+            respond_sync(sync_word_now, burst_id);
+          join_none
+        end
+      end
+    end
+  end
+
+  task automatic respond_sync(int w, burst_id_t id);
+    repeat (20 + $urandom % 100) @(posedge clk);
+    while (timing_busy) @(posedge clk);
+    timing_busy = 1'b1;
+    timing.sync_valid <= 1'b1;
+    timing.burst_id   <= id;
+    timing.sync_word  <= NSYM_W'(w);
+    timing.sync_found <= word_found[w];
+    timing.sync_shift <= 8'(word_shift[w]);
+    sent_found.push_back(word_found[w]);
+    sent_shift.push_back(word_shift[w]);
+    @(posedge clk);
+    timing.sync_valid <= 1'b0;
+    timing_busy = 1'b0;
+    if (word_refresh[w]) begin
+      send_cir(w, id);
+    end
+  endtask
+
+  // the channel estimator's CIR change, with a stray set of another burst first
+  task automatic send_cir(int w, burst_id_t id);
+    repeat (b.cir_delay + $urandom % 100) @(posedge clk);
+    if (w == 0 || $urandom % 3 == 0) send_set(w, id + 8'd77, 1'b0);
+    send_set(w, id, 1'b1);
+  endtask
+
+  task automatic send_set(int w, burst_id_t id, bit keep);
+    for (int t = 0; t < 32; t++) begin
+      cir.valid <= 1'b1;
+      cir.header <= '0;
+      cir.header.burst_id <= id;
+      cir.header.symbol <= NSYM_W'(w);
+      cir.header.job_type <= JOB_SYNC_REFRESH;
+      cir.tap <= 5'(t);
+      cir.last <= t == 31;
+      for (int a = 0; a < NANT; a++) begin
+        dero_t value;
+        value.re = DERO_W'(int'($urandom % 8001) - 4000);
+        value.im = DERO_W'(int'($urandom % 8001) - 4000);
+        cir.value[a][0] <= value.re;
+        cir.value[a][1] <= value.im;
+        if (keep) cir_tap[w][t][a] = value;
+      end
+      @(negedge clk);
+      while (!cir.ready) @(negedge clk);
+      @(posedge clk);
+    end
+    cir.valid <= 1'b0;
+    cir.last  <= 1'b0;
   endtask
 
   // the model takes the update as soon as it is sent, since the job waits for it
@@ -448,7 +785,7 @@ module tb_framer;
   int search_beat;
 
   always @(posedge clk) begin
-    if (rst_n && corr.valid) begin
+    if (rst_n && corr.valid && corr.header.job_type != JOB_SYNC_CORR) begin
       index_t index;
       logic [31:0] phase;
       if (corr.first) search_beat = 0;
@@ -496,14 +833,19 @@ module tb_framer;
 
   task automatic respond_timing();
     repeat (20 + $urandom % 40) @(posedge clk);
+    while (timing_busy) @(posedge clk);
+    timing_busy = 1'b1;
+    peak_sent = acq_first_path + index_t'($urandom % 8);
+    peak_magnitude_sent = $urandom;
     timing.lts_valid <= 1'b1;
     timing.burst_id <= acq_id;
     timing.accept <= acq_b.accept;
     timing.first_path <= acq_first_path;
-    timing.peak_index <= acq_first_path;
-    timing.peak_magnitude <= 32'd1000;
+    timing.peak_index <= peak_sent;
+    timing.peak_magnitude <= peak_magnitude_sent;
     @(posedge clk);
     timing.lts_valid <= 1'b0;
+    timing_busy = 1'b0;
   endtask
 
   function automatic real magnitude(real value);
@@ -563,6 +905,17 @@ module tb_framer;
     end
   end
 
+  // arrival of each job's window, for the latency figure
+  always @(posedge clk) begin
+    if (rst_n && burst_open && next_job >= 2 && next_job < b.nsym + 2 && !window_arrival.exists(
+            next_job
+        ) && pending_refresh < 0 && $signed(
+            written - (window_of(next_job) + index_t'(n))
+        ) >= 0) begin
+      window_arrival[next_job] = cycles;
+    end
+  end
+
   // status and re-arm
   index_t plan_end;
 
@@ -573,7 +926,7 @@ module tb_framer;
         if (!burst_open) fail("re-arm outside a burst");
         if (expected_end == END_DONE && $signed(
                 written_before - plan_end - index_t'(slip_total + sync_total)
-            ) < 0) begin
+            ) + shifts_ahead() < 0) begin
           fail($sformatf("re-arm before the plan end %0d (written %0d)", plan_end, written_before));
         end
         // an aborted burst can have been re-armed at its plan end before the abort
@@ -583,6 +936,7 @@ module tb_framer;
             ) < 0)) begin
           fail("re-arm before the end marker");
         end
+        if (expected_end != END_DONE && sync_open) fail("re-arm while a sync job runs");
         if (expect_held) begin
           if (next_job > b.nsym + 1 || (next_job == b.nsym + 1 && in_job)) begin
             fail("re-arm waited for the last job");
@@ -603,6 +957,31 @@ module tb_framer;
       if (status.timing_valid) begin
         timing_pulses++;
         if (status.first_path != first_path) fail("status first path");
+        if (status.peak_index != peak_sent || status.peak_magnitude != peak_magnitude_sent) begin
+          fail("status peak");
+        end
+      end
+      slip_status_sum += int'(status.slip);
+      if (status.sync_valid) begin
+        if (sent_found.size() == 0) begin
+          fail("sync status without a result");
+        end else begin
+          bit found;
+          int shift;
+          found = sent_found.pop_front();
+          shift = sent_shift.pop_front();
+          if (status.sync_found != found || int'(status.sync_shift) != shift) begin
+            fail($sformatf(
+                 "sync status found %0d shift %0d, expected %0d %0d",
+                 status.sync_found,
+                 status.sync_shift,
+                 found,
+                 shift
+                 ));
+          end
+        end
+      end else if (status.sync_found || status.sync_shift != 0) begin
+        fail("sync status fields without sync_valid");
       end
     end
   end
@@ -631,6 +1010,7 @@ module tb_framer;
     cfg.mode[acq_bank].time_loop_en = acq_b.time_loop;
     cfg.mode[acq_bank].sync_len = SYNC_LEN_W'(acq_b.sync_len);
     cfg.mode[acq_bank].sync_period = SYNC_PERIOD_W'(acq_b.sync_period);
+    cfg.mode[acq_bank].refresh_period = REFRESH_W'(acq_b.refresh_period);
     if (!overlap) cfg.mode[!acq_bank] = '1;
 
     // the stream carries the long training from S1 on
@@ -647,6 +1027,7 @@ module tb_framer;
     fall_index = acq_search_start + index_t'(acq_b.repeat_len + acq_b.fall_dwell);
     detect_index = acq_first_path - index_t'(acq_b.guard + 6 * acq_b.repeat_len);
     fault_enable = acq_b.overrun == FAULT_SEARCH || acq_b.overrun == FAULT_FINE;
+    fall_cycle = -1;
     fault_index = acq_b.overrun == FAULT_SEARCH ?
         acq_search_start + index_t'(acq_b.offset + 7) : acq_first_path + index_t'(acq_n + 60);
     acq_open = 1'b1;
@@ -678,13 +1059,16 @@ module tb_framer;
       acq.fall <= 1'b1;
       acq.fall_index <= fall_index;
       @(posedge clk);
+      fall_cycle = cycles - 1;
       acq.fall <= 1'b0;
       repeat (30) @(posedge clk);
-      coarse.valid <= 1'b1;
-      coarse.burst_id <= acq_id;
-      coarse.freq <= acq_coarse;
-      @(posedge clk);
-      coarse.valid <= 1'b0;
+      if (!acq_b.no_coarse) begin
+        coarse.valid <= 1'b1;
+        coarse.burst_id <= acq_id;
+        coarse.freq <= acq_coarse;
+        @(posedge clk);
+        coarse.valid <= 1'b0;
+      end
     end
 
     // job side, from the close of the previous burst
@@ -714,10 +1098,22 @@ module tb_framer;
     anchor_phase = '0;
     anchor_freq = coarse_word;
     stall_next = 1'b0;
-    delayed_start = overlap || (prev_log2n >= 0 && prev_log2n != b.log2n);
+    delayed_start = overlap || hold_grant || (prev_log2n >= 0 && prev_log2n != b.log2n);
     expected_end = (b.timeout || !b.accept) ? END_REJECT :
-        b.overrun != OVERRUN_NONE ? END_ABORT : END_DONE;
+        b.overrun != OVERRUN_NONE || b.no_coarse ? END_ABORT : END_DONE;
+    for (int w = 0; w < MAX_WORDS; w++) sync_seen[w] = 1'b0;
+    sync_jobs = 0;
+    refreshes_seen = 0;
+    pending_refresh = -1;
+    clean_data_jobs = 0;
+    burst_poisoned = 1'b0;
+    window_arrival.delete();
+    slip_status_sum = 0;
+    sent_found.delete();
+    sent_shift.delete();
     plan_end = first_path + index_t'(2 * n + b.nsym * (n + b.guard));
+    plan_words();
+    plan_end = plan_end + index_t'(words * b.sync_len);
 
     start_cycle = cycles;
     fork
@@ -726,7 +1122,16 @@ module tb_framer;
       end
       begin
         repeat (300000) @(posedge clk);
-        $display("FAIL burst %0d never ended (jobs %0d)", burst_id, jobs_done);
+        $display(
+            "FAIL burst %0d never ended (jobs %0d, plan state %0d, sync jobs %0d, refreshes %0d)",
+            burst_id, jobs_done, dut.u_plan.plan_state, sync_jobs, refreshes_seen);
+        $display("feeder %0d entries %b run_done %0d issued %0d kind %0d aborting %0d",
+                 dut.u_fft_feeder.read_state, dut.u_fft_feeder.entry_valid, dut.u_plan.run_done,
+                 dut.u_plan.job_issued, dut.u_plan.kind, dut.u_plan.aborting);
+        $display(
+            "job valid %0d ready %0d first %0d bubble %0d count %0d waiting %0d grant %0d/%0d stall %0d",
+            job.valid, job.ready, job.first, job.bubble, dut.u_fft_feeder.buffer_count, waiting,
+            grant_count, grant_wait, stall_next);
         $fatal(1);
       end
     join_any
@@ -737,17 +1142,42 @@ module tb_framer;
     if (expected_end == END_DONE && jobs_done != b.nsym + 2) begin
       fail($sformatf("%0d jobs, expected %0d", jobs_done, b.nsym + 2));
     end
-    if (expected_end == END_ABORT && jobs_done != (b.overrun == FAULT_SEARCH ? 0 :
-                                                   b.overrun == FAULT_FINE ? 1 :
-                                                   b.overrun_symbol + 3)) begin
+    if (expected_end == END_ABORT && b.overrun != FAULT_SYNC &&
+        jobs_done != (b.overrun == FAULT_SEARCH || b.no_coarse ? 0 :
+                      b.overrun == FAULT_FINE ? 1 : b.overrun_symbol + 3)) begin
       fail($sformatf("%0d jobs before the abort", jobs_done));
+    end
+    // the poisoned word follows data symbol (w + 1)K - 1, and the next symbol may be in flight
+    if (b.overrun == FAULT_SYNC && (jobs_done < (b.overrun_symbol + 1) * b.sync_period + 2 ||
+                                    jobs_done > (b.overrun_symbol + 1) * b.sync_period + 3)) begin
+      fail($sformatf("%0d jobs before the abort in a sync word", jobs_done));
+    end
+    if (b.overrun == FAULT_SYNC && sync_jobs != b.overrun_symbol + 1) begin
+      fail($sformatf("%0d sync jobs before the abort", sync_jobs));
+    end
+    if (expected_end == END_DONE && sync_jobs != words) begin
+      fail($sformatf("%0d sync jobs, expected %0d", sync_jobs, words));
+    end
+    if (expected_end == END_DONE && refreshes_seen != refreshes_expected) begin
+      fail($sformatf("%0d refresh jobs, expected %0d", refreshes_seen, refreshes_expected));
+    end
+    if (sync_open) fail("sync job still open at the end of the burst");
+    if (slip_status_sum != slip_total) begin
+      fail($sformatf("status slips sum to %0d, applied %0d", slip_status_sum, slip_total));
+    end
+    if (b.no_coarse && !(marker_cycle - fall_cycle >= 1024 && marker_cycle - fall_cycle < 1100)) begin
+      fail($sformatf("coarse wait ended %0d cycles after the fall", marker_cycle - fall_cycle));
     end
     if (expected_end == END_REJECT && jobs_done != 0) fail("jobs sent for a rejected burst");
     if (rearms != 1) fail($sformatf("%0d re-arms", rearms));
     if (rejects != (expected_end == END_REJECT)) fail("reject status");
-    if (overruns != (expected_end == END_ABORT)) fail("overrun status");
-    if (fine_pulses != (expected_end == END_REJECT || fault_enable ? 0 : 1)) fail("fine pulses");
-    if (timing_pulses != (expected_end == END_REJECT || b.overrun == FAULT_SEARCH ? 0 : 1)) begin
+    if (overruns != (expected_end == END_ABORT && !b.no_coarse)) fail("overrun status");
+    if (fine_pulses != (expected_end == END_REJECT || b.no_coarse ||
+                        b.overrun == FAULT_SEARCH || b.overrun == FAULT_FINE ? 0 : 1)) begin
+      fail("fine pulses");
+    end
+    if (timing_pulses != (expected_end == END_REJECT || b.no_coarse ||
+                          b.overrun == FAULT_SEARCH ? 0 : 1)) begin
       fail("timing status pulses");
     end
     fault_enable = 1'b0;
@@ -778,6 +1208,11 @@ module tb_framer;
     setting.detect_now = 1'b0;
     setting.sync_len = 0;
     setting.sync_period = 0;
+    setting.refresh_period = 1;
+    setting.miss_word = -1;
+    setting.cir_delay = 200;
+    setting.refresh_stall = 0;
+    setting.no_coarse = 1'b0;
     return setting;
   endfunction
 
@@ -891,6 +1326,120 @@ module tb_framer;
         run_burst(setting);
         setting.sync_period = 0;
         run_burst(setting);
+      end
+      "sync_words": begin
+        // K, L, R and a missing word from plusargs
+        setting = basic(6);
+        setting.nsym = 12;
+        void'($value$plusargs("nsym=%d", setting.nsym));
+        void'($value$plusargs("sync_period=%d", setting.sync_period));
+        void'($value$plusargs("sync_len=%d", setting.sync_len));
+        void'($value$plusargs("refresh_period=%d", setting.refresh_period));
+        void'($value$plusargs("miss_word=%d", setting.miss_word));
+        void'($value$plusargs("cir_delay=%d", setting.cir_delay));
+        void'($value$plusargs("refresh_stall=%d", setting.refresh_stall));
+        if ($test$plusargs("one_antenna")) setting.two_ant = 1'b0;
+        if ($test$plusargs("loops")) begin
+          setting.freq_loop = 1'b1;
+          setting.time_loop = 1'b1;
+        end
+        if ($test$plusargs("large")) begin
+          setting.log2n = 9;
+          setting.guard = 128;
+          setting.backoff = 40;
+          setting.repeat_len = 64;
+          setting.offset = 300;
+          setting.residual = 0.2 / 512;
+        end
+        run_burst(setting);
+        run_burst(setting);
+        run_burst(basic(6));
+      end
+      "sync_fault": begin
+        // a sync read is overwritten in the middle of the word
+        setting = basic(6);
+        setting.nsym = 12;
+        setting.sync_period = 2;
+        setting.sync_len = 127;
+        setting.overrun = FAULT_SYNC;
+        setting.overrun_symbol = 1;
+        run_burst(setting);
+        run_burst(basic(6));
+      end
+      "sync_reset": begin
+        // reset in the middle of a sync correlation job
+        setting = basic(6);
+        setting.nsym = 12;
+        setting.sync_period = 1;
+        setting.sync_len = 255;
+        fork
+          run_burst(setting);
+        join_none
+        while (!(sync_open && sync_beat > 100 && sync_jobs >= 2)) @(posedge clk);
+        disable fork;
+        rst_n <= 1'b0;
+        @(posedge clk);
+        @(posedge clk);
+        if (job.valid || corr.valid || acq.rearm || fine.valid || cir.ready ||
+            status.sync_valid || status.slip != 0) begin
+          fail("outputs active during reset");
+        end
+        rst_n <= 1'b1;
+        burst_open = 1'b0;
+        sync_open = 1'b0;
+        pending_refresh = -1;
+        prev_log2n = -1;
+        bubbles_since_job = 0;
+        overwritten_before = u_fft_ring.overwritten_reads;
+        repeat (400) @(posedge clk);
+        run_burst(setting);
+        run_burst(basic(6));
+      end
+      "coarse_timeout": begin
+        // no coarse word after the fall
+        setting = basic(6);
+        setting.no_coarse = 1'b1;
+        run_burst(setting);
+        run_burst(basic(6));
+        setting.sync_period = 3;
+        setting.sync_len = 31;
+        run_burst(setting);
+        setting.no_coarse = 1'b0;
+        run_burst(setting);
+      end
+      "back_to_back": begin
+        // every window is in the ring once copy 1 is granted, so jobs must follow with no gap
+        grant_at_once = 1'b1;
+        setting = basic(6);
+        setting.nsym = 12;
+        hold_grant = 1'b1;
+        fork
+          begin
+            wait (job.valid && !job.bubble && !job.marker);
+            repeat (4400) @(posedge clk);
+            hold_grant <= 1'b0;
+          end
+        join_none
+        measure_idle = 1'b1;
+        run_burst(setting);
+        measure_idle = 1'b0;
+        $display("back to back: %0d idle cycles between jobs at most, %0d inside a job", idle_max,
+                 stretch_max);
+        if (idle_max != 0 || stretch_max != 0) fail("idle cycles between back-to-back jobs");
+        run_burst(basic(6));
+      end
+      "latency": begin
+        // cycles from a window's last sample to its job's last beat, with the FFT always ready
+        grant_at_once = 1'b1;
+        setting = basic(6);
+        setting.nsym = 10;
+        run_burst(setting);
+        setting.guard   = 0;
+        setting.backoff = 0;
+        run_burst(setting);
+        $display("window to last beat: %0d cycles at most over %0d jobs (2N = 128)", latency_max,
+                 latency_jobs);
+        if (latency_max > 2 * 64 + LATENCY_LIMIT) fail("job latency");
       end
       "faults": begin
         setting = basic(6);
