@@ -584,6 +584,8 @@ module tb_framer;
         total += word_shift[w] < 0 ? -word_shift[w] : word_shift[w];
       end
     end
+    // so can the slip of the next data symbol
+    if (b.time_loop) total += 1;
     return total;
   endfunction
 
