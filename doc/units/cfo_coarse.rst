@@ -1,7 +1,7 @@
 Coarse frequency estimator
 ==========================
 
-The coarse frequency estimator (``ok_cfo_coarse``) measures the carrier offset of each burst from the repeat correlation P = P0 + P1 of the detector. Between the detection and the plateau fall it takes one value of P every D samples, sums these terms in binary16, takes the angle of the sum with ``ok_cordic`` and scales it by 1/D into a 32-bit frequency word. One estimate is made per burst.
+The coarse frequency estimator (``ok_cfo_coarse``) measures the carrier offset of each burst from the repeat correlation P = P0 + P1 of the detector. From the detection on it takes one value of P every D samples, keeps the terms that the plateau fall shows to lie inside the short training, sums them in binary16, takes the angle of the sum with ``ok_cordic`` and scales it by 1/D into a 32-bit frequency word. One estimate is made per burst.
 
 The terms are taken D samples apart, so their correlation windows do not overlap and their noise is independent. At most 64 terms are summed, which keeps the binary16 sum well away from stalling. The angle of P is 2 pi D f for an offset of f cycles per sample, so the estimate is unambiguous for offsets within plus or minus fs / (2D).
 
@@ -20,7 +20,7 @@ Ports
      - Clock and synchronous active-low reset
    * - cfg
      - ok_cfg_if.reader
-     - ``repeat_len`` and ``repeat_recip`` of the bank named by ``acq.bank``
+     - ``repeat_len``, ``repeat_recip`` and ``fall_dwell`` of the bank named by ``acq.bank``
    * - acq
      - ok_acq_if.coarse
      - ``detect``, ``bank``, ``burst_id``, ``fall``, ``timeout``, ``rearm`` and the correlation stream
@@ -34,18 +34,31 @@ Ports
 Terms
 -----
 
-At the detection the unit latches the burst id, and D and ``repeat_recip`` of the bank in ``acq.bank``. The detector gives the detection and the fall in the same cycle as the correlation of that sample, so the terms are the values of ``acq.corr`` at the samples
+At the detection the unit latches the burst id, and D, ``repeat_recip`` and ``fall_dwell`` of the bank in ``acq.bank``. The detector gives one ``acq.corr_valid`` per sample in index order, with the detection and the fall in the same cycle as the correlation of their sample. The age of a sample is its index minus ``detect_index``, modulo 2^32, which is also the number of correlation beats since the detection. Term k is the value of ``acq.corr`` at age kD. With F = max(``fall_dwell``, 1), as in the detector, and the fall at age a_f = ``fall_index`` - ``detect_index`` (modulo 2^32), the sum contains exactly the terms
 
 .. code-block:: text
 
-   detect_index + k D,   k = 0, 1, ...   up to and including fall_index, and k < 64
+   k = 0, and every k with 1 <= k <= 63 and kD + F + D <= a_f
 
-A timeout, or ``acq.rearm`` before the fall, ends the collection and no estimate is made for the burst.
+Term 0 is always included, so a burst that falls early still has an estimate. The condition holds for a run of k from 1 upwards, so the terms kept are the first ones that qualify and at most 64 of them. A term with kD + F + D = a_f becomes safe in the sample of the fall itself and is included.
+
+The rule leaves out every term taken in the last F + D samples before the fall. The last F samples before the fall failed the plateau test, so the short training had ended within their windows, and a term taken up to D samples before the first of them can read long-training samples, whose lag-D products have random phase at full power. Such terms would bias the angle by a growing part of a subcarrier spacing as ``fall_dwell`` grows and D shrinks.
+
+A timeout, or ``acq.rearm`` in any cycle after the detection up to and including the cycle of the fall, ends the collection: the pending terms are dropped and no estimate is made for the burst. A detection while a burst is collecting starts the new burst and drops the pending terms of the old one.
+
+Pending terms
+-------------
+
+A term cannot be judged until F + D samples after it, so every term after term 0 waits in a FIFO of pending terms. The term is converted to binary16 with the block exponent of the burst, as described below, and its pair of binary16 parts enters the FIFO 10 cycles after its sample. The FIFO has 64 entries of 32 bits in flip-flops. At most 63 terms are ever pending, because terms 1 to 63 are the only ones pushed.
+
+A release counter is loaded at the detection with F + 2D - 1. It counts down by one on every later sample, and on reaching zero it is loaded with D - 1, so it is zero on the samples of age kD + F + D for k >= 1. On each such sample the head of the FIFO, which is term k, is popped into the sum when the FIFO is not empty. Term k is pushed at least F + D >= 17 samples before its release, so the head is always present for k <= 63, and the FIFO is empty on the releases after term 63.
+
+At the fall the release of the fall sample is made first, and the FIFO is then emptied. A term still in the conversion at the fall, or at a timeout or re-arm, is never pushed. The sum is not drained at the fall, so the estimate leaves a fixed time after it (see Output).
 
 Binary16 sum
 ------------
 
-The first term T0 sets a block exponent for the burst. With ``m = max(|T0.re|, |T0.im|)``, the exponent is x = 6 - floor(log2 m), or x = 0 when m = 0, so the larger part of T0 lies in [64, 128) after scaling. Every term Tk, the first included, is then converted and added in order:
+The first term T0 sets a block exponent for the burst. With ``m = max(|T0.re|, |T0.im|)``, the exponent is x = 6 - floor(log2 m), or x = 0 when m = 0, so the larger part of T0 lies in [64, 128) after scaling. Every included term Tk, term 0 first, is then converted and added in order of k:
 
 .. code-block:: text
 
@@ -53,7 +66,7 @@ The first term T0 sets a block exponent for the burst. With ``m = max(|T0.re|, |
    Sre = add(Sre, fp16(Tk.re * 2^x))
    Sim = add(Sim, fp16(Tk.im * 2^x))
 
-fp16() and add are the library's binary16 operators, built from the pipelined forms ``ok_fp16_from_fixed_pipe`` (5 cycles) and ``ok_fp16_add_pipe`` (5 cycles). Terms arrive at least 16 samples apart, far more than the 14 cycles from a term to its sum, so the accumulator needs no forwarding. The block exponent takes three cycles ahead of the conversion: the magnitudes of both parts are ORed, since the leading one of the larger part is the leading one of the OR, then the leading one is found within 6-bit groups, and then across them. The angle does not depend on the common scale, so the scale is not undone.
+fp16() and add are the library's binary16 operators, built from the pipelined forms ``ok_fp16_from_fixed_pipe`` (5 cycles) and ``ok_fp16_add_pipe`` (5 cycles). Term 0 reaches the sum 16 cycles after its sample, and a pending term 7 cycles after its release. The first release comes at least 33 samples after the detection and the releases are D samples apart, so the accumulator needs no forwarding. The block exponent takes three cycles ahead of the conversion: the magnitudes of both parts are ORed, since the leading one of the larger part is the leading one of the OR, then the leading one is found within 6-bit groups, and then across them. The angle does not depend on the common scale, so the scale is not undone.
 
 Angle and frequency word
 ------------------------
@@ -78,14 +91,14 @@ where ``repeat_recip`` = round(2^24 / D) is formed by the register file at commi
 Accuracy
 --------
 
-The arithmetic is not the limit. The binary16 sums keep 11 significant bits over at most 64 terms, the CORDIC input 15 bits and the angle 2^-18 turn, all well below the angle error of half a subcarrier spacing (2 pi D / (2N) radians) that the fine estimate can still correct. The limit is the choice of terms. Terms are taken up to the fall, which comes ``fall_dwell`` samples after the plateau has ended, so the windows of the last terms hold samples of the long training, whose lag-D products have random phase at full power. Their weight grows with ``fall_dwell`` and shrinks as 1 / sqrt(D). At N = 2,048 with D = 16 the resulting error reaches half a spacing, so the residual frequency target is not met in that mode, while D = 64 meets it (top.residual_cfo, runs n2048_10db and n2048_d64_10db). A rule that leaves out the terms of the last ``fall_dwell`` + D samples before the fall would remove this error, and it needs the same change in the reference model.
+The arithmetic is not the limit. The binary16 sums keep 11 significant bits over at most 64 terms, the CORDIC input 15 bits and the angle 2^-18 turn, all well below the angle error of half a subcarrier spacing (2 pi D / (2N) radians) that the fine estimate can still correct. The limits are the noise of the terms kept and the samples of the short training that the rule of Terms leaves out. With few repeats, a short D and a large N, the noise alone can take the word past half a spacing at low SNR.
 
 Output
 ------
 
-The estimate leaves on ``coarse`` as one ``valid`` pulse with ``burst_id`` of the burst, ``symbol`` 0, ``slip`` 0 and ``freq``. It comes a fixed number of cycles after the fall (18 cycles from ``acq.corr_valid`` of the fall to the aligned parts, the CORDIC latency and 31 cycles for the scaling). ``status.coarse_valid`` and ``status.coarse_freq`` are the same signals. The fields hold their values until the next estimate, and are undefined before the first one after reset.
+The estimate leaves on ``coarse`` as one ``valid`` pulse with ``burst_id`` of the burst, ``symbol`` 0, ``slip`` 0 and ``freq``. ``coarse.valid`` is high exactly 69 cycles after the cycle of ``acq.corr_valid`` of the fall, whatever D, F and the sample rate. Of these, 18 cycles take the sum to the aligned parts, 20 are the CORDIC latency and 31 the scaling. ``status.coarse_valid`` and ``status.coarse_freq`` are the same signals. The fields hold their values until the next estimate, and are undefined before the first one after reset.
 
-A detection while the previous estimate is still in its pipeline (within about 70 cycles of the fall) discards that estimate. The detector stays busy until the framer re-arms it, so this does not happen in operation.
+A detection in the 15 cycles after the fall discards the estimate of the fall. A later detection does not stop it, and the estimate then leaves with the old ``burst_id`` while the new burst collects. The detector stays busy until the framer re-arms it, so neither happens in operation.
 
 Reset
 -----
