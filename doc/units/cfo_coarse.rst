@@ -53,7 +53,7 @@ A term cannot be judged until F + D samples after it, so every term after term 0
 
 A release counter is loaded at the detection with F + 2D - 1. It counts down by one on every later sample, and on reaching zero it is loaded with D - 1, so it is zero on the samples of age kD + F + D for k >= 1. On each such sample the head of the FIFO, which is term k, is popped into the sum when the FIFO is not empty. Term k is pushed at least F + D >= 17 samples before its release, so the head is always present for k <= 63, and the FIFO is empty on the releases after term 63.
 
-At the fall the release of the fall sample is made first, and the FIFO is then emptied. A term still in the conversion at the fall, or at a timeout or re-arm, is never pushed. The sum is not drained at the fall, so the estimate leaves a fixed time after it (see Output).
+At the fall the release of the fall sample is made first, and the FIFO is then emptied. The FIFO is also emptied at every detection, timeout and re-arm, and a term is pushed only while the burst is collecting, so it is empty whenever no burst collects and a term never outlives its burst. A term taken at the fall sample could never qualify and is not taken. Term 0 does not pass through the FIFO. It goes straight from its conversion into the sum, so it is in the sum however early the fall comes. The sum is not drained at the fall, so the estimate leaves a fixed time after it (see Output).
 
 Binary16 sum
 ------------
@@ -92,6 +92,8 @@ Accuracy
 --------
 
 The arithmetic is not the limit. The binary16 sums keep 11 significant bits over at most 64 terms, the CORDIC input 15 bits and the angle 2^-18 turn, all well below the angle error of half a subcarrier spacing (2 pi D / (2N) radians) that the fine estimate can still correct. The limits are the noise of the terms kept and the samples of the short training that the rule of Terms leaves out. With few repeats, a short D and a large N, the noise alone can take the word past half a spacing at low SNR.
+
+Two cases remain in which a kept term can read long-training samples. Term 0 is kept even when the detection itself comes late in the short training, so that every fall has an estimate, and a late detection at low SNR can then leave an error of several spacings at N = 2,048. And the bound trusts the last passing sample before the fall: a single spurious pass inside the fall dwell moves the fall, and with it the bound, later by up to F samples, so the risk grows with F. Neither case is flagged in the status.
 
 Output
 ------
