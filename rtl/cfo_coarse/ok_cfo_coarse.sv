@@ -12,6 +12,10 @@ module ok_cfo_coarse
 
   localparam int TERMS_MAX = 64;
   localparam int TERMS_W = $clog2(TERMS_MAX + 1);
+  localparam int PENDING_DEPTH = TERMS_MAX;
+  localparam int PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
+  localparam int DWELL_W = 10;
+  localparam int RELEASE_W = REPEAT_W + 2;
   localparam int MAGNITUDE_W = CORR_W + 1;
   localparam int LEAD_W = $clog2(MAGNITUDE_W);
   localparam int GROUP_W = 6;
@@ -53,6 +57,15 @@ module ok_cfo_coarse
   logic due;
   logic take;
   logic finish;
+  logic [RELEASE_W-1:0] release_countdown;
+  logic [RELEASE_W-1:0] release_start;
+  logic [DWELL_W-1:0] fall_dwell;
+  logic release_due;
+  logic pop;
+  logic push;
+  logic flush;
+  logic [2*FP16_W-1:0] pending_head;
+  logic [PENDING_COUNT_W-1:0] pending_count;
 
   corr_t term;
   logic term_valid;
@@ -75,12 +88,16 @@ module ok_cfo_coarse
   logic signed [EXP_W-1:0] scale_exponent;
   logic scaled_valid;
   corr_t scaled;
+  logic scaled_first;
   logic signed [EXP_W-1:0] scaled_exponent;
   logic [FP16_W-1:0] term_re;
   logic [FP16_W-1:0] term_im;
   logic [FP16_W-1:0] half_re;
   logic [FP16_W-1:0] half_im;
   logic [CONVERT_DELAY-1:0] convert_delay;
+  logic [CONVERT_DELAY-1:0] convert_first;
+  logic first_done;
+  logic pending_done;
   logic half_valid;
   logic [SUM_DELAY-1:0] sum_delay;
   logic [FP16_W-1:0] sum_re;
@@ -120,9 +137,19 @@ module ok_cfo_coarse
   burst_id_t product_id;
 
   // one term every D samples from detection to fall
-  assign due = acq.detect || (state == COLLECT && countdown == '0);
-  assign take = acq.corr_valid && due && (acq.detect || terms != TERMS_W'(TERMS_MAX));
   assign finish = state == COLLECT && acq.corr_valid && acq.fall;
+  assign due = acq.detect || (state == COLLECT && countdown == '0 && !acq.fall);
+  assign take = acq.corr_valid && due && (acq.detect || terms != TERMS_W'(TERMS_MAX));
+
+  // term k is safe at age kD + F + D, and is dropped if the fall comes earlier
+  assign fall_dwell = cfg.mode[acq.bank].fall_dwell == '0 ? DWELL_W'(1)
+      : cfg.mode[acq.bank].fall_dwell;
+  assign release_start = RELEASE_W'(fall_dwell) + RELEASE_W'({cfg.mode[acq.bank].repeat_len, 1'b0})
+      - 1'b1;
+  assign release_due = state == COLLECT && acq.corr_valid && !acq.detect && release_countdown == '0;
+  assign pop = release_due && pending_count != '0;
+  assign push = pending_done && state == COLLECT;
+  assign flush = acq.detect || (state == COLLECT && (acq.timeout || acq.rearm || finish));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -151,9 +178,20 @@ module ok_cfo_coarse
       repeat_len <= cfg.mode[acq.bank].repeat_len;
       recip <= cfg.mode[acq.bank].repeat_recip;
       burst_id <= acq.burst_id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      countdown <= '0;
+      release_countdown <= '0;
+    end else if (acq.detect) begin
       countdown <= cfg.mode[acq.bank].repeat_len - 1'b1;
+      release_countdown <= release_start;
     end else if (acq.corr_valid) begin
       countdown <= countdown == '0 ? repeat_len - 1'b1 : countdown - 1'b1;
+      release_countdown <= release_countdown == '0 ? RELEASE_W'(repeat_len) - 1'b1
+          : release_countdown - 1'b1;
     end
   end
 
@@ -187,7 +225,7 @@ module ok_cfo_coarse
     if (!rst_n) begin
       either_valid <= 1'b0;
     end else begin
-      either_valid <= term_valid;
+      either_valid <= term_valid && !acq.detect;
     end
   end
 
@@ -215,7 +253,7 @@ module ok_cfo_coarse
     if (!rst_n) begin
       grouped_valid <= 1'b0;
     end else begin
-      grouped_valid <= either_valid;
+      grouped_valid <= either_valid && !acq.detect;
     end
   end
 
@@ -243,13 +281,14 @@ module ok_cfo_coarse
     if (!rst_n) begin
       scaled_valid <= 1'b0;
     end else begin
-      scaled_valid <= grouped_valid;
+      scaled_valid <= grouped_valid && !acq.detect;
     end
   end
 
   always_ff @(posedge clk) begin
     if (grouped_valid) begin
       scaled <= grouped;
+      scaled_first <= grouped_first;
       scaled_exponent <= grouped_first ? first_exponent : scale_exponent;
       if (grouped_first) begin
         scale_exponent <= first_exponent;
@@ -278,26 +317,54 @@ module ok_cfo_coarse
       .y(term_im)
   );
 
+  // a detection drops the terms of the old burst still in flight
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       convert_delay <= '0;
+      convert_first <= '0;
+      half_valid <= 1'b0;
+      sum_delay <= '0;
+    end else if (acq.detect) begin
+      convert_delay <= '0;
+      convert_first <= '0;
       half_valid <= 1'b0;
       sum_delay <= '0;
     end else begin
       convert_delay <= {convert_delay[CONVERT_DELAY-2:0], scaled_valid};
-      half_valid <= convert_delay[CONVERT_DELAY-1];
+      convert_first <= {convert_first[CONVERT_DELAY-2:0], scaled_first};
+      half_valid <= first_done || pop;
       sum_delay <= {sum_delay[SUM_DELAY-2:0], half_valid};
     end
   end
 
+  assign first_done   = convert_delay[CONVERT_DELAY-1] && convert_first[CONVERT_DELAY-1];
+  assign pending_done = convert_delay[CONVERT_DELAY-1] && !convert_first[CONVERT_DELAY-1];
+
+  // terms after the first wait until they are safe
+  ok_cfo_coarse_pending #(
+      .WIDTH(2 * FP16_W),
+      .DEPTH(PENDING_DEPTH)
+  ) u_pending (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .push(push),
+      .push_data({term_re, term_im}),
+      .pop(pop),
+      .head(pending_head),
+      .count(pending_count)
+  );
+
   always_ff @(posedge clk) begin
-    if (convert_delay[CONVERT_DELAY-1]) begin
+    if (pop) begin
+      {half_re, half_im} <= pending_head;
+    end else if (first_done) begin
       half_re <= term_re;
       half_im <= term_im;
     end
   end
 
-  // binary16 accumulation, restarted by the first term of a burst
+  // binary16 accumulation, restarted at the detection
   ok_fp16_add_pipe u_sum_re (
       .clk(clk),
       .en (1'b1),

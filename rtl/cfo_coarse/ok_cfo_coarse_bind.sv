@@ -9,5 +9,11 @@ bind ok_cfo_coarse ok_cfo_coarse_checker u_ok_cfo_coarse_checker (
     .slip(coarse.slip),
     .collecting(state == COLLECT),
     .take(take),
-    .terms(terms)
+    .terms(terms),
+    .release_due(release_due),
+    .pop(pop),
+    .push(push),
+    .flush(flush),
+    .pending_count(pending_count),
+    .first_done(first_done)
 );

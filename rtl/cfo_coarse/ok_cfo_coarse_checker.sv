@@ -11,10 +11,20 @@ module ok_cfo_coarse_checker
     input logic signed [       1:0] slip,
     input logic                     collecting,
     input logic                     take,
-    input logic        [       6:0] terms
+    input logic        [       6:0] terms,
+    input logic                     release_due,
+    input logic                     pop,
+    input logic                     push,
+    input logic                     flush,
+    input logic        [       6:0] pending_count,
+    input logic                     first_done
 );
 
   logic owed;
+  logic [6:0] released;
+  logic term_owed;
+
+  assign term_owed = {1'b0, released} + 8'd2 <= {1'b0, terms};
 
   // one estimate per fall, never more
   always_ff @(posedge clk) begin
@@ -44,5 +54,38 @@ module ok_cfo_coarse_checker
 
   detect_with_corr :
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> corr_valid);
+
+  // release k finds term k at the head, k counted from 1
+  always_ff @(posedge clk) begin
+    if (!rst_n || detect) begin
+      released <= '0;
+    end else if (release_due && released != 7'd127) begin
+      released <= released + 1'b1;
+    end
+  end
+
+  term_waiting_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_due && term_owed |-> pending_count != '0)
+  else $error("release %0d of %0d terms found no pending term", released + 1, terms);
+
+  nothing_left_after_last_term :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_due && !term_owed |-> pending_count == '0);
+
+  pop_only_at_release :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> release_due);
+
+  push_only_while_collecting :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> collecting);
+
+  first_and_pending_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(first_done && pop));
+
+  empty_unless_collecting :
+  assert property (@(posedge clk) disable iff (!rst_n) !collecting |-> pending_count == '0);
+
+  flush_at_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) fall && collecting && corr_valid |-> flush);
 
 endmodule

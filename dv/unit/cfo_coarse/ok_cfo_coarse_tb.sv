@@ -1,11 +1,11 @@
 module ok_cfo_coarse_tb;
   import ok_pkg::*;
 
-  localparam int SPACING = 5;
-  localparam longint WATCHDOG = 2_000_000;
+  localparam longint WATCHDOG = 5_000_000;
   localparam int ANGLE_W = 18;
   localparam real ANGLE_TOLERANCE = 2.0;
-  localparam int RESET_BURST = 5;
+  localparam int LATENCY = 69;
+  localparam int MIN_ESTIMATES = 41;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,6 +34,9 @@ module ok_cfo_coarse_tb;
   int seen_valid[$];
   longint seen_freq[$];
   int seen_id[$];
+  longint seen_cycle[$];
+  longint fall_cycle;
+  int spacing;
 
   task automatic fail(string text);
     errors++;
@@ -46,8 +49,10 @@ module ok_cfo_coarse_tb;
       seen_valid.push_back(1);
       seen_freq.push_back(longint'($signed(coarse.freq)));
       seen_id.push_back(int'(coarse.burst_id));
+      seen_cycle.push_back(cycle);
       if (coarse.symbol != '0 || coarse.slip != '0) fail("coarse symbol or slip not zero");
     end
+    if (rst_n && acq.corr_valid && acq.fall) fall_cycle = cycle;
     if (rst_n && (status.coarse_valid != coarse.valid || status.coarse_freq != coarse.freq))
       fail("status differs from the coarse port");
   end
@@ -62,7 +67,7 @@ module ok_cfo_coarse_tb;
     acq.detect = 1'b0;
     acq.fall = 1'b0;
     acq.timeout = 1'b0;
-    repeat (SPACING - 1) @(negedge clk);
+    repeat (spacing - 1) @(negedge clk);
   endtask
 
   initial begin
@@ -90,6 +95,9 @@ module ok_cfo_coarse_tb;
     for (int burst = 0; burst < count; burst++) begin
       int repeat_len;
       int recip;
+      int dwell;
+      int clean;
+      int kept;
       int bank;
       int id;
       string ending;
@@ -105,25 +113,33 @@ module ok_cfo_coarse_tb;
       real error_lsb;
       void'($fscanf(
           file,
-          "%d %d %d %d %s %d %d %f %f %d",
+          "%d %d %d %d %d %s %d %d %d %f %f %d %d %d",
           repeat_len,
           recip,
+          dwell,
           bank,
           id,
           ending,
           detect,
           last,
+          spacing,
           angle,
           cfo,
+          clean,
+          kept,
           base
       ));
       cfg.mode[bank].repeat_len = 10'(repeat_len);
       cfg.mode[bank].repeat_recip = RECIP_W'(recip);
+      cfg.mode[bank].fall_dwell = 10'(dwell);
       cfg.mode[!bank].repeat_len = 10'(repeat_len == 16 ? 64 : 16);
       cfg.mode[!bank].repeat_recip = '0;
+      cfg.mode[!bank].fall_dwell = 10'(dwell == 1 ? 1023 : 1);
       seen_valid.delete();
       seen_freq.delete();
       seen_id.delete();
+      seen_cycle.delete();
+      fall_cycle = -1;
       for (int k = detect - 3; k <= last + 3; k++) begin
         void'($fscanf(file, "%d %d", re, im));
         if (k == detect) begin
@@ -133,13 +149,13 @@ module ok_cfo_coarse_tb;
           acq.bank = 1'(bank);
           acq.busy = 1'b1;
         end
-        if (k == last && (ending == "fall" || ending == "long")) begin
+        if (k == last && (ending == "fall" || ending == "reset")) begin
           acq.fall = 1'b1;
           acq.fall_index = 32'(base + k);
         end
         if (k == last && ending == "timeout") acq.timeout = 1'b1;
         // reset in mid-collection, the burst then owes nothing
-        if (burst == RESET_BURST && k == detect + 2 * repeat_len) begin
+        if (ending == "reset" && k == detect + 2 * repeat_len) begin
           rst_n = 1'b0;
           repeat (2) @(negedge clk);
           rst_n = 1'b1;
@@ -151,13 +167,16 @@ module ok_cfo_coarse_tb;
           acq.rearm = 1'b0;
         end
       end
-      repeat (80) @(negedge clk);
-      acq.rearm = 1'b1;
-      acq.busy  = 1'b0;
-      @(negedge clk);
-      acq.rearm = 1'b0;
+      // a cut burst is followed at once by the next detection
+      if (ending != "cut") begin
+        repeat (80) @(negedge clk);
+        acq.rearm = 1'b1;
+        acq.busy  = 1'b0;
+        @(negedge clk);
+        acq.rearm = 1'b0;
+      end
 
-      if (ending == "timeout" || ending == "rearm" || burst == RESET_BURST) begin
+      if (ending != "fall") begin
         if (seen_valid.size() != 0)
           fail($sformatf("burst %0d (%s) gave an estimate", burst, ending));
         continue;
@@ -169,6 +188,13 @@ module ok_cfo_coarse_tb;
       estimates++;
       if (seen_id[0] != id)
         fail($sformatf("burst %0d has id %0d, expected %0d", burst, seen_id[0], id));
+      if (seen_cycle[0] - fall_cycle != LATENCY)
+        fail($sformatf(
+             "burst %0d estimate %0d cycles after the fall, expected %0d",
+             burst,
+             seen_cycle[0] - fall_cycle,
+             LATENCY
+             ));
       // against the model's binary16 sum, within the CORDIC's angle error, modulo one turn
       expected  = angle * (2.0 ** ANGLE_W) * recip / 1024.0;
       error_lsb = (seen_freq[0] - expected) / (recip / 1024.0);
@@ -176,7 +202,16 @@ module ok_cfo_coarse_tb;
       if (error_lsb < 0) error_lsb = -error_lsb;
       if (error_lsb > worst_model) worst_model = error_lsb;
       if (error_lsb > ANGLE_TOLERANCE)
-        fail($sformatf("burst %0d freq %0d, model %f", burst, seen_freq[0], expected));
+        fail($sformatf(
+             "burst %0d (D %0d, dwell %0d, %0d terms) freq %0d, model %f",
+             burst,
+             repeat_len,
+             dwell,
+             kept,
+             seen_freq[0],
+             expected
+             ));
+      if (clean == 0) continue;
       // against the true offset, modulo the alias spacing 1/D
       error_turns = (seen_freq[0] / (2.0 ** 32) - cfo) * repeat_len;
       error_turns = error_turns - $floor(error_turns + 0.5);
@@ -194,7 +229,7 @@ module ok_cfo_coarse_tb;
     $display(
         "estimates %0d, worst error against the model %f angle LSB, against the offset %f turns",
         estimates, worst_model, worst_true);
-    if (estimates < 39) fail("too few estimates");
+    if (estimates < MIN_ESTIMATES) fail("too few estimates");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL %0d errors", errors);
     $finish;

@@ -1,17 +1,14 @@
 """Writes the coarse CFO test's bursts, with the estimate a model of the chapter predicts."""
 
-import subprocess
 import sys
-
-try:
-    import numpy as np  # noqa: F401
-except ImportError:
-    subprocess.run([sys.executable, "-m", "pip", "install", "--quiet", "numpy"], check=True)
 
 import numpy as np
 
 rng = np.random.default_rng(11)
 TERMS_MAX = 64
+ANGLE_LSB = 2.0 ** -18
+# an included or dropped term must move the angle by more than this, or the case proves nothing
+MARGIN_LSB = 8
 
 
 def f16_bits(value):
@@ -33,7 +30,7 @@ def model_angle(terms):
     x = 0 if largest == 0 else 6 - (largest.bit_length() - 1)
     s_re = np.float16(0.0)
     s_im = np.float16(0.0)
-    for re, im in terms[:TERMS_MAX]:
+    for re, im in terms:
         s_re = np.float16(s_re + np.float16(float(re) * 2.0 ** x))
         s_im = np.float16(s_im + np.float16(float(im) * 2.0 ** x))
     bits_re = f16_bits(s_re)
@@ -44,15 +41,20 @@ def model_angle(terms):
     return np.arctan2(align(bits_im, top), align(bits_re, top)) / (2 * np.pi)
 
 
+def included(repeat, dwell, fall_age):
+    """Term numbers the sum holds: term 0, then every k <= 63 safe by the fall."""
+    dwell = max(dwell, 1)
+    return [0] + [k for k in range(1, TERMS_MAX) if k * repeat + dwell + repeat <= fall_age]
+
+
 def correlation(signal, repeat):
     """P(n) of both antennas combined, exact integers."""
     total = None
     for a in range(signal.shape[0]):
-        r = signal[a]
-        product = np.zeros(len(r), dtype=np.int64), np.zeros(len(r), dtype=np.int64)
-        re, im = r.real.astype(np.int64), r.imag.astype(np.int64)
-        pre = np.zeros(len(r), dtype=np.int64)
-        pim = np.zeros(len(r), dtype=np.int64)
+        re = signal[a].real.astype(np.int64)
+        im = signal[a].imag.astype(np.int64)
+        pre = np.zeros(len(re), dtype=np.int64)
+        pim = np.zeros(len(re), dtype=np.int64)
         pre[repeat:] = re[repeat:] * re[:-repeat] + im[repeat:] * im[:-repeat]
         pim[repeat:] = im[repeat:] * re[:-repeat] - re[repeat:] * im[:-repeat]
         cre = np.cumsum(pre)
@@ -62,56 +64,112 @@ def correlation(signal, repeat):
         wre[repeat:] -= cre[:-repeat]
         wim[repeat:] -= cim[:-repeat]
         total = (wre, wim) if total is None else (total[0] + wre, total[1] + wim)
-        del product
     return total
 
 
-def make_burst(repeat, cfo, snr_db, length, cfo_after=None):
+def make_signal(repeat, cfo, snr_db, training, length):
+    """Repeated short training, then random symbols at the same power as a long training."""
     n = np.arange(length)
     pattern = rng.choice([-1, 1], (2, repeat)) + 1j * rng.choice([-1, 1], (2, repeat))
-    clean = np.tile(pattern, length // repeat + 1)[:, :length] * 500
-    phase = 2 * np.pi * cfo * n
-    if cfo_after is not None:
-        switch = 40 + TERMS_MAX * repeat + repeat
-        phase[switch:] = phase[switch] + 2 * np.pi * cfo_after * (n[switch:] - switch)
-    signal = clean * np.exp(1j * phase)
+    clean = np.tile(pattern, length // repeat + 1)[:, :length]
+    tail = rng.choice([-1, 1], (2, length)) + 1j * rng.choice([-1, 1], (2, length))
+    clean[:, training:] = tail[:, training:]
+    signal = 500 * clean * np.exp(2j * np.pi * cfo * n)
     sigma = 500 / 10 ** (snr_db / 20)
     signal = signal + sigma * (rng.standard_normal((2, length)) + 1j * rng.standard_normal((2, length)))
     return np.clip(np.floor(signal.real + 0.5), -2048, 2047) + 1j * np.clip(
         np.floor(signal.imag + 0.5), -2048, 2047)
 
 
-bursts = []
-for repeat in (16, 32, 64):
-    limit = 1.0 / (2 * repeat)
-    for cfo in list(np.linspace(-0.97, 0.97, 9) * limit) + [limit - 1e-5, -limit + 1e-5]:
-        bursts.append((repeat, cfo, 25, "fall", None))
-    bursts.append((repeat, limit, 30, "fall", None))
-    bursts.append((repeat, -limit, 30, "fall", None))
-for cfo in (0.01, -0.02):
-    bursts.append((16, cfo, 6, "fall", None))
-bursts.append((16, 0.005, 30, "long", -0.02))
-bursts.append((32, 0.004, 25, "timeout", None))
-bursts.append((16, 0.002, 25, "rearm", None))
-bursts.append((64, -0.003, 25, "fall", None))
+def turns_apart(a, b):
+    d = a - b
+    return abs(d - np.floor(d + 0.5))
 
-index = 0xFFFFFF00
-with open("bursts.txt", "w") as handle:
-    handle.write(f"{len(bursts)}\n")
-    for number, (repeat, cfo, snr, end, cfo_after) in enumerate(bursts):
-        plateau = 70 * repeat if end == "long" else 8 * repeat + int(rng.integers(0, repeat))
-        length = plateau + 200 + repeat
-        signal = make_burst(repeat, cfo, snr, length, cfo_after)
+
+# (D, fall_dwell, cfo as a share of the limit, SNR, repeats, end, end age or None, spacing, label)
+# end: fall, timeout, rearm, or cut (a new detection while collecting); an end age of None puts
+# the fall where a detector would, half a repeat after the training plus the dwell
+CASES = []
+for repeat in (16, 64, 512):
+    for share in (-0.97, -0.5, 0.0, 0.5, 0.97, 0.9999):
+        CASES.append((repeat, 8, share, 25, 10, "fall", None, 4, "range"))
+for dwell in (1, 8, 1023):
+    for repeat in (16, 64, 512):
+        CASES.append((repeat, dwell, 0.3, 20, 70 if dwell == 1023 and repeat == 16 else 12, "fall",
+                      None, 4, "dwell"))
+CASES += [
+    # only term 0 qualifies, at the smallest fall and one sample short of term 1
+    (16, 1, 0.2, 25, 10, "fall", 1, 4, "only term 0"),
+    (16, 8, -0.4, 25, 10, "fall", 8 + 2 * 16 - 1, 4, "only term 0"),
+    (64, 30, 0.6, 25, 10, "fall", 30 + 2 * 64 - 1, 4, "only term 0"),
+    # term 3 safe in the fall sample, and one sample before it
+    (16, 4, 0.1, 25, 10, "fall", 3 * 16 + 4 + 16, 4, "safe at fall"),
+    (16, 4, 0.1, 25, 10, "fall", 3 * 16 + 4 + 16 - 1, 4, "one short"),
+    (64, 13, -0.7, 25, 10, "fall", 5 * 64 + 13 + 64, 4, "safe at fall"),
+    # a fall one sample after a term is taken, with that term still in its conversion
+    (16, 8, 0.2, 25, 10, "fall", 5 * 16 + 1, 4, "term in flight"),
+    # terms pending at a timeout (one still in its conversion), a re-arm and a new detection,
+    # each followed by a burst
+    # whose own terms would sit behind any stale entry
+    (16, 32, 0.4, 25, 10, "timeout", 6 * 16 + 1, 4, "timeout"),
+    (16, 8, -0.3, 25, 10, "fall", 8 + 3 * 16, 4, "after timeout"),
+    (16, 32, 0.4, 25, 10, "rearm", 100, 4, "rearm"),
+    (16, 8, -0.3, 25, 10, "fall", 8 + 3 * 16, 4, "after rearm"),
+    (16, 40, -0.2, 25, 10, "cut", 120, 4, "cut"),
+    (16, 8, 0.3, 25, 10, "fall", 8 + 2 * 16, 4, "after cut"),
+    # more than 64 terms safe: the first 64 are summed
+    (16, 8, 0.05, 8, 80, "fall", 66 * 16 + 8 + 16, 4, "cap"),
+    (16, 1023, -0.05, 8, 140, "fall", 64 * 16 + 1023 + 16 + 40, 4, "cap"),
+    # sample strobes every 64 cycles
+    (16, 8, 0.8, 25, 10, "fall", None, 64, "slow"),
+    (64, 1, -0.8, 25, 6, "fall", None, 64, "slow"),
+    # a reset in mid-collection, the burst then owes nothing
+    (32, 8, 0.1, 25, 10, "reset", None, 4, "reset"),
+]
+
+index = 0xFFFFF000
+lines = []
+for number, (repeat, dwell, share, snr, repeats, end, end_age, spacing, label) in enumerate(CASES):
+    cfo = share / (2 * repeat)
+    training = repeats * repeat
+    detect = 2 * repeat + 5
+    if end_age is None:
+        end_age = training - 1 - detect + repeat // 2 + max(dwell, 1)
+    last = detect + end_age
+    length = last + 8
+    # a wrong set must be told apart: one term more (as far as the sum could reach) or one fewer,
+    # so a draw where either lands too close to the expected angle is replaced
+    for attempt in range(8):
+        signal = make_signal(repeat, cfo, snr, training, length)
         corr_re, corr_im = correlation(signal, repeat)
-        detect = 2 * repeat + 10
-        last = detect + plateau
-        terms = [(int(corr_re[k]), int(corr_im[k])) for k in range(detect, last + 1, repeat)]
-        angle = model_angle(terms)
-        recip = int(np.floor(2 ** 24 / repeat + 0.5))
-        bank = number % 2
-        handle.write(f"{repeat} {recip} {bank} {number % 256} {end} {detect} {last} "
-                     f"{angle:.12f} {cfo:.12f} {index}\n")
-        for k in range(detect - 3, last + 4):
-            handle.write(f"{int(corr_re[k])} {int(corr_im[k])}\n")
-        index = (index + length) % (1 << 32)
-print("bursts", len(bursts))
+        term = [(int(corr_re[detect + k * repeat]), int(corr_im[detect + k * repeat]))
+                for k in range(0, end_age // repeat + 1)]
+        kept = included(repeat, dwell, end_age)
+        if end != "fall":
+            angle = 0.0
+            break
+        angle = model_angle([term[k] for k in kept])
+        margins = []
+        extra = kept[-1] + 1
+        if extra < len(term) and extra <= TERMS_MAX:
+            margins.append(turns_apart(model_angle([term[k] for k in kept + [extra]]), angle))
+        if len(kept) > 1:
+            margins.append(turns_apart(model_angle([term[k] for k in kept[:-1]]), angle))
+        if not margins or min(margins) >= MARGIN_LSB * ANGLE_LSB:
+            break
+    else:
+        sys.exit(f"case {number} ({label}) cannot tell its terms apart")
+    # the true offset is checked only where every kept window lies inside the training
+    clean = int(end == "fall" and detect + kept[-1] * repeat <= training - 1 and snr >= 20)
+    recip = int(np.floor(2 ** 24 / repeat + 0.5))
+    bank = number % 2
+    lines.append(f"{repeat} {recip} {dwell} {bank} {number % 256} {end} {detect} {last} {spacing} "
+                 f"{angle:.12f} {cfo:.12f} {clean} {len(kept)} {index}")
+    for k in range(detect - 3, last + 4):
+        lines.append(f"{int(corr_re[k])} {int(corr_im[k])}")
+    index = (index + length) % (1 << 32)
+
+with open("bursts.txt", "w") as handle:
+    handle.write(f"{len(CASES)}\n")
+    handle.write("\n".join(lines) + "\n")
+print("bursts", len(CASES))
