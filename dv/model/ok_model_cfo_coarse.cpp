@@ -4,8 +4,15 @@
 
 namespace okm {
 
-int32_t coarse_frequency(const std::vector<Cint> &terms, uint32_t repeat_recip) {
-  if (terms.empty()) unsupported("coarse estimate without terms");
+int32_t coarse_frequency(const std::vector<Cint> &taken, uint32_t span, int fall_dwell, int repeat,
+                         uint32_t repeat_recip) {
+  if (taken.empty()) unsupported("coarse estimate without terms");
+
+  // term 0, and every later term that lies at least F + D samples before the fall
+  std::vector<Cint> terms;
+  for (size_t k = 0; k < taken.size() && k < 64; k++) {
+    if (k == 0 || int64_t(k) * repeat + fall_dwell + repeat <= int64_t(span)) terms.push_back(taken[k]);
+  }
 
   // block exponent from the first term
   int64_t largest = std::max(std::llabs(terms[0].re), std::llabs(terms[0].im));

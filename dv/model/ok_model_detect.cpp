@@ -109,7 +109,8 @@ void State::detect(uint32_t n) {
     if (det.fall >= fall_dwell) {
       det.state = kHold;
       burst.c0 = n - static_cast<uint32_t>(burst.mode.repeat) - static_cast<uint32_t>(burst.mode.fall_dwell);
-      burst.coarse = coarse_frequency(burst.terms, burst.mode.repeat_recip);
+      burst.coarse = coarse_frequency(burst.terms, n - burst.detect_index, std::max(burst.mode.fall_dwell, 1),
+                                      burst.mode.repeat, burst.mode.repeat_recip);
       regs.coarse_cfo = static_cast<uint32_t>(burst.coarse);
       burst.collecting = false;
       burst.phase = BurstPlan::kWaitSearch;

@@ -8,6 +8,7 @@
 
 #include "../../../sw/ok_ofdm_rx_regs.h"
 #include "../ok_model.h"
+#include "../ok_model_units.h"
 
 namespace {
 
@@ -72,6 +73,10 @@ struct Setup {
 
   double bound = 0.25;
   int repeats = 1;
+
+  // plateau fall dwell, and the largest coarse error in subcarrier spacings (0 leaves it unchecked)
+  int fall_dwell = 8;
+  double coarse_bound = 0.0;
 
   // loop status at the end of the burst
   double loop_freq_min = 0.0;
@@ -206,6 +211,7 @@ struct Result {
   int32_t loop_freq = 0;
   uint32_t irq = 0;
   double tail_power = 0.0;
+  int32_t coarse = 0;
 };
 
 Result run_burst(const Setup &setup) {
@@ -341,7 +347,7 @@ Result run_burst(const Setup &setup) {
   put(OK_RX_BANK_LTS_USED, 2 * used);
   put(OK_RX_BANK_BACKOFF, setup.backoff);
   put(OK_RX_BANK_DET_THRESHOLD, 0x3800);
-  put(OK_RX_BANK_DET_DWELL, 8 | (8u << 16));
+  put(OK_RX_BANK_DET_DWELL, 8 | (uint32_t(setup.fall_dwell) << 16));
   put(OK_RX_BANK_DET_MIN_POWER, 1000);
   put(OK_RX_BANK_DET_TIMEOUT, 4000);
   put(OK_RX_BANK_PEAK_QUALITY, 0x0400);
@@ -466,6 +472,7 @@ Result run_burst(const Setup &setup) {
   result.early_count = model.apb_read(OK_RX_SLIP_EARLY_COUNT);
   result.loop_freq = static_cast<int32_t>(model.apb_read(OK_RX_LOOP_FREQ));
   result.irq = model.apb_read(OK_RX_IRQ_STATUS);
+  result.coarse = static_cast<int32_t>(model.apb_read(OK_RX_COARSE_CFO));
 
   // masked status, then a counter clear that keeps every status value
   model.apb_write(OK_RX_IRQ_ENABLE, OK_RX_IRQ_SYNC_MISSED | OK_RX_IRQ_BURST_DONE);
@@ -486,6 +493,42 @@ Result run_burst(const Setup &setup) {
   return result;
 }
 
+// term 0 at a quarter turn, the others real but for a large term j at minus a quarter turn, D = 16 and
+// F = 8: term j enters the sum exactly when jD + F + D <= the age of the fall
+bool check_term_edge() {
+  const int repeat = 16;
+  const int dwell = 8;
+  const uint32_t recip = (1u << 24) / repeat;
+  const double quarter = std::ldexp(1.0, 30) / repeat;
+  bool ok = true;
+  for (int j : {1, 5, 63}) {
+    std::vector<okm::Cint> terms(64, okm::Cint{1000, 0});
+    terms[0] = okm::Cint{0, 1000};
+    terms[j] = okm::Cint{0, -50000};
+    uint32_t edge = static_cast<uint32_t>(j * repeat + dwell + repeat);
+    int32_t before = okm::coarse_frequency(terms, edge - 1, dwell, repeat, recip);
+    int32_t at = okm::coarse_frequency(terms, edge, dwell, repeat, recip);
+
+    double scale = std::ldexp(1.0, 32) / (2.0 * kPi * repeat);
+    double expected_before = std::atan2(1000.0, 1000.0 * (j - 1)) * scale;
+    double expected_at = std::atan2(1000.0 - 50000.0, 1000.0 * (j - 1)) * scale;
+    bool edge_ok = std::abs(before - expected_before) < 0.002 * quarter && std::abs(at - expected_at) < 0.002 * quarter;
+    std::printf("%s coarse_terms edge term %d: word %d one sample before its release (expected %.0f), %d at it "
+                "(expected %.0f)\n",
+                edge_ok ? "ok  " : "ERROR", j, before, expected_before, at, expected_at);
+    ok &= edge_ok;
+  }
+
+  // a fall before any release leaves term 0 alone
+  std::vector<okm::Cint> terms(64, okm::Cint{1000, 0});
+  terms[0] = okm::Cint{0, 1000};
+  int32_t alone = okm::coarse_frequency(terms, 0, dwell, repeat, recip);
+  bool alone_ok = std::abs(alone - quarter) < 0.002 * quarter;
+  std::printf("%s coarse_terms fall at the detection: word %d (expected %.0f)\n", alone_ok ? "ok  " : "ERROR", alone,
+              quarter);
+  return ok && alone_ok;
+}
+
 bool check(const Setup &setup, const char *name) {
   Result result = run_burst(setup);
   // the lts copies carry the coarse error as a small frequency shift, which leaves a few percent of
@@ -498,6 +541,16 @@ bool check(const Setup &setup, const char *name) {
               ok ? "ok  " : "ERROR", name, 1 << setup.log2n, setup.two_ant ? 2 : 1, setup.constellation,
               setup.backoff, setup.smooth, setup.offset, result.beats, result.bit_errors, result.zero_llrs, result.format_errors,
               result.worst_error);
+
+  // coarse word against the carrier offset
+  if (setup.coarse_bound > 0.0) {
+    double coarse = std::ldexp(static_cast<double>(result.coarse), setup.log2n - 32);
+    bool coarse_ok = std::abs(coarse - setup.offset) <= setup.coarse_bound;
+    std::printf("%s %s N=%d D=%d fall dwell %d: COARSE_CFO %.4f subcarrier, offset %.4f (within %.3f)\n",
+                coarse_ok ? "ok  " : "ERROR", name, 1 << setup.log2n, setup.repeat, setup.fall_dwell, coarse,
+                setup.offset, setup.coarse_bound);
+    ok &= coarse_ok;
+  }
 
   // sync words, found or missed, and the correction of the last one
   if (setup.sync_len != 0) {
@@ -668,6 +721,21 @@ int main(int argc, char **argv) {
                     better ? "ok  " : "ERROR", setup.weight, gain, tracked.bit_errors);
         ok &= better;
         runs++;
+      } else if (which == "coarse_terms") {
+        // terms whose windows reach the long training must stay out of the coarse sum at every fall dwell
+        if (constellation == 0) ok &= check_term_edge();
+        const int dwells[5] = {1, 4, 8, 16, 32};
+        for (int log2n = 10; log2n <= 11; log2n++) {
+          setup.log2n = log2n;
+          setup.guard = (1 << log2n) / 4;
+          setup.nsym = 2;
+          setup.fall_dwell = dwells[constellation];
+          setup.offset = (constellation % 2 ? 1.0 : -1.0) * (0.13 + 0.9 * constellation) * (log2n - 9);
+          setup.seed = 40 * log2n + constellation;
+          setup.coarse_bound = 0.02;
+          ok &= check(setup, "coarse_terms");
+          runs++;
+        }
       } else if (which == "sync_events") {
         // a word that is never found, and words that arrive late or early
         setup.constellation = constellation == 4 ? 2 : constellation;
