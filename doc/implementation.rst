@@ -163,7 +163,7 @@ The worst path has two cells between its registers. Its delay comes from the unb
 
 The core in ``syn/config.mk`` (5,760 um square, 33.2 mm2) leaves 26.0 mm2 beside the macros and their halos, so the standard cells fill 54% of it. ``make pnr`` has not been run, so the core size, the macro placement and the power grid above are untried.
 
-Hierarchical synthesis (``SYNTH_HIERARCHICAL = 1``) was tried as a way to shorten the mapping. It stops at Yosys's hierarchy check, because ``ok_frontend_port`` holds the ring side of ``ok_ring_rd_if`` with ``wr_index`` as an output, but ``ok_frontend_ring`` drives ``corr_ring.wr_index`` itself. Flat synthesis accepts the design.
+The figures above predate the sync-word lag bank, the third FFT reorder slot, the pipelined binary16 operators and the block first-path search, so they do not describe the current RTL. Hierarchical synthesis (``SYNTH_HIERARCHICAL = 1`` with ``SYNTH_MINIMUM_KEEP_SIZE``) was started on an earlier tree to obtain figures per unit. Before the front end's ring ports drove their own ``wr_index``, Yosys reported conflicting drivers on that net and carried on. That run was stopped in technology mapping after about two and a half hours, so no figure per unit exists yet. Each ring port module now drives ``wr_index`` of its own interface.
 
 Latency
 -------
@@ -223,3 +223,5 @@ The requirements allow two symbol periods from a symbol's last sample to its las
 The pilot pass is the equalizer's pilot latency of 20 cycles, one cycle per pilot, and the tracker's 41 cycles from the last pilot to the post, given in the pilot tracker chapter. The tracker took 69 cycles before its angles were started as soon as each sum is complete, the slope division left out the steps of its dividend's leading zeros and the second division was left out for a symmetric pilot list. Together with the third reorder slot this took symbol 0 from 745 to 719 cycles and later symbols from 660 to 638 (top.latency/g0). unit.pilot checks the tracker's time exactly, and unit.eq_chain measures it with the equalizer in front (MEASURE last_pilot_to_post_cycles, 84 cycles there, 20 + 64 for its asymmetric pilot lists). The FFT figure is N + E + 8 cycles in steady state. Symbol 0 waits 15 cycles more because the next job is already being fed and the engine then advances only on that job's samples. With two reorder slots a data job also waited up to four cycles for a slot while the framer caught up. The third slot, which real-time input needs in any case (FFT chapter), removes that wait.
 
 Symbol 0 misses the target because its job starts 284 cycles after its window is complete. The LTS search result arrives about 410 cycles after copy 1 is complete, and the framer then reads copy 1, copy 2 and data symbol 0 back to back. Each job takes 176 cycles in the feeder (128 samples, 22 cycles of head-read lag and 26 cycles between jobs), and copy 2 also waits about 50 cycles for the fine estimate. Later symbols at G = 0 take longer than at G = 16 for the same reason. No stage runs below one symbol per symbol period in steady state, but the backlog of symbol 0 drains only at the symbol period less the feeder's 176 cycles per job, 80 cycles per symbol at G = 0 (symbols 1 to 3 start 204, 124 and 44 cycles late) against 144 at G = 16, where it is gone by symbol 1. The feeder's per-job time is therefore the stage that sets the later-symbol latency, and the acquisition sequence sets that of symbol 0. Both sit in the framer and the fine timing unit, and they hold the rest of the 207-cycle miss at symbol 0 and the 126-cycle miss at symbol 1.
+
+The framer's FFT feeder was then rebuilt to request reads behind those in progress, so back-to-back jobs leave no idle cycles (unit.framer back_to_back, and at most 150 cycles from a window's last sample to its last beat in unit.framer latency). With it top.latency/g0 measures 657 cycles for symbol 0 and 540 for later symbols, and top.latency/g16 measures 523 and 437 (``make test``). The stage table above was not measured again after that change.

@@ -7,13 +7,13 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
  gain/freeze <--   | ring buffers          |                    |
                    v                       v                    v
                 ok_framer: FFT feeder + correlator feeder, shared NCO anchor
-                   |      ^ first path
-                   +--> ok_timing (LTS correlator, first path)
-                   v
+                   |      ^ first path, sync shift     ^ loop updates
+                   +--> ok_timing (LTS correlator, sync lag bank, first path)
+                   v                        | sync taps
                 ok_fft (radix-2^2 SDF, 64 to 2,048, reorder, list readout)
-                   v
-                ok_chest <-> channel store --> ok_eq <-> ok_pilot
-                                                 v
+                   v                        v
+                ok_chest <-> channel store --> ok_eq <-> ok_pilot (loops)
+                 ^ CIR taps to the framer's refresh jobs   v
                                   ok_demap --> ok_packer --> AXI4-Stream
  APB4 <--> ok_regs (registers, two banks, tables, status, irq)
 ```
@@ -21,15 +21,18 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 ## Features
 
 - DC removal, power measurement, AGC with clip fast-attack, and a 4,096-sample ring buffer per antenna.
-- Delay-and-correlate burst detection with a binary16 normalized metric, minimum power, rise and fall dwell and a fall timeout.
-- Coarse CFO from a binary16 accumulation of the repeat correlation through a pipelined CORDIC, and fine CFO from the lag-N product over LTS copy 2.
-- LTS timing with a 64-tap adder-only correlator, a peak-quality check and a first-path search.
+- Delay-and-correlate burst detection with a binary16 normalized metric, minimum power, rise and fall dwell and a fall timeout. Every sample is decided on the bank it started with.
+- Coarse CFO from a binary16 sum of the repeat correlation, limited to the terms clear of the plateau fall, through a pipelined CORDIC, and fine CFO from the lag-N product over LTS copy 2.
+- LTS timing with a 64-tap adder-only correlator, a peak-quality check and a first-path search in blocks of 32 candidates with a fixed time of 11 cycles.
+- Sync words of 31 to 255 chips after every K-th data symbol: the same adder cells form a 64-lag bank, a found word corrects the timing from the second symbol after it, and every R-th found word refreshes the channel estimate through a CIR step, an FFT job and averaging by 2^-w.
+- Second-order residual-frequency and timing-drift loops from the pilots, applied from symbol m + 2 through the NCO anchor and sample slips.
 - One shared NCO phase anchor per burst for both read engines, derotation with two-stage complex multipliers.
-- One radix-2² FFT engine for every size from 64 to 2,048 with full word growth and a list-driven reorder readout.
+- One radix-2² FFT engine for every size from 64 to 2,048 with full word growth, three reorder slots and a list-driven readout.
 - Least-squares channel estimation on both LTS copies with copy combining, noise variance and SNR, smoothing with the window phase ramp removed, and a binary16 channel store.
 - MRC equalization with a Newton reciprocal, common phase and slope correction from the pilots, channel-state weights, and max-log LLRs for BPSK to 256-QAM.
+- One library of pipelined binary16 operators (add, multiply, conversions, compare) used by the detector, the coarse estimator and the channel estimator.
 - AXI4-Stream output with a per-symbol header on tuser, complete symbols only, and a clean close-out after a soft reset.
-- APB4 register file with two configuration banks, commit checks, reciprocals formed at commit, bank states with open-burst counts, counters and interrupts. The C header is `sw/ok_ofdm_rx_regs.h`.
+- APB4 register file with two configuration banks, commit checks, reciprocals formed at commit, bank states with open-burst counts, saturating counters, peak, loop, slip and sync status, and interrupts with enable, raw and masked status. The C header is `sw/ok_ofdm_rx_regs.h`.
 
 ## Layout
 
@@ -50,8 +53,8 @@ The test command is `make lint test elab formal mutants`, which `.ci/run` calls 
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
 | `make test` | Every unit and top-level test, assertions on, random initial state |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
-| `make test-extended` | Adds the full-size acquisition runs (400 bursts, one million noise samples) |
-| `make formal` | SymbiYosys proofs of the FIFO, packer stream, register banks and FFT input rule |
+| `make test-extended` | Adds the long runs: 400 bursts and one million noise samples, every ordered pair of FFT sizes, 2,048 points at 1.25 MSps, 30-burst residual frequency runs at 2,048 points |
+| `make formal` | SymbiYosys proofs of the FIFO, packer stream, register banks, interrupt and counter rules, and FFT input rule |
 | `make mutants` | The mutant table's faults for the units listed in `dv/mutants/ci_units.txt` |
 | `make mutant-proofs` | eqy proof of the mutant shown equivalent |
 | `make coverage` | Line, branch and cover-point coverage of the whole suite (not in CI yet) |
