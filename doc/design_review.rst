@@ -37,7 +37,7 @@ Plan review
    * - A sync-word refresh set the store to about 2.25 H with 30% ripple, because the lag bank gives h convolved with the word's autocorrelation.
      - high
      - The word's 32 correlations times its loaded inverse autocorrelation matrix give the CIR taps.
-     - unit.chest (sync). The lag bank and the refresh jobs in the framer are not built.
+     - unit.chest (sync), unit.chest.sync, unit.timing (sync cases), unit.framer (sync refresh runs), model.test (sync, sync_tracking). No top-level run carries sync words yet.
    * - N = 64, G = 16, back-off 8: smoothing across the window phase ramp scaled the estimate by 0.647.
      - high
      - The known ramp is removed before the FIR and restored after it.
@@ -45,7 +45,7 @@ Plan review
    * - N = 64, G = 0, L = 255: correlating the sync word after it arrived delayed the next symbol's last LLR to about 880 cycles against 512.
      - high
      - A second read engine correlates both antennas alongside the FFT feeder. Corrections take effect from the second symbol after the word.
-     - Not covered: the sync correlation is not built.
+     - unit.framer (sync_k1, sync_k8, sync_k64 with the correlator feeder alongside the FFT feeder). Not measured at the top level: no top-level run carries sync words yet.
    * - N = 64, G = 0: search, re-read and copy FFTs put data symbol 0's last LLR at 520 to 940 cycles against 512.
      - high
      - The search runs just behind the live stream, its magnitudes are buffered for the first-path scan, and the fine CFO is formed during copy 2.

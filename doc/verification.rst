@@ -38,7 +38,7 @@ Top-level testbench
 
 The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst and insert ±1 sync words after every K-th data symbol, and the bank programming writes the sync length, period, refresh period, averaging weight and chips. No run uses these two yet, because the sync-word units and the software's sync matrix are not specified at the top level in this tree. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
 
-In the range runs (``+test=range``) the mode of every burst is drawn on the run's seed from the lists given on the command line: FFT size, guard as a fraction of N, repeat length, antennas and constellation, in turn (``+cycle``), at random, or with every ordered pair of sizes following once (``+pairs``). Each mode is staged on the free bank and committed while the burst before it is in flight, so the change applies at the burst boundary. Every burst must leave complete, in order and in its own mode, with at most 10% of its hard decisions wrong, a bound that catches only a wrong map or order because the model decides every value. After every burst whose last symbol leaves before the next burst starts, the counters (OVERRUN_COUNT included), frequency words, first path, SNR, noise variance, last-burst and abort records, bank states, IRQ_STATUS and IRQ_MASKED are read and compared with the model, GAIN with the gain ports, and FIRST_PATH with the generated position. The peak, loop, slip and sync status registers (PEAK_INDEX to SYNC_MISSED_COUNT) are compared only in the runs given ``+status_all`` (top.range/n64 and n2048, top.resets/irq_sources), because the fine timing unit does not drive the peak yet and would fail every run for that one reason.
+In the range runs (``+test=range``) the mode of every burst is drawn on the run's seed from the lists given on the command line: FFT size, guard as a fraction of N, repeat length, antennas and constellation, in turn (``+cycle``), at random, or with every ordered pair of sizes following once (``+pairs``). Each mode is staged on the free bank and committed while the burst before it is in flight, so the change applies at the burst boundary. Every burst must leave complete, in order and in its own mode, with at most 10% of its hard decisions wrong, a bound that catches only a wrong map or order because the model decides every value. After every burst whose last symbol leaves before the next burst starts, the counters (OVERRUN_COUNT included), frequency words, first path, SNR, noise variance, last-burst and abort records, bank states, IRQ_STATUS and IRQ_MASKED are read and compared with the model, GAIN with the gain ports, and FIRST_PATH with the generated position. The peak, loop, slip and sync status registers (PEAK_INDEX to SYNC_MISSED_COUNT) are compared only in the runs given ``+status_all`` (top.range/n64 and n2048, top.resets/irq_sources). They were kept to those runs while the peak registers read zero, and the other runs have not been widened since the framer started to load them.
 
 .. list-table::
    :header-rows: 1

@@ -64,47 +64,60 @@ ml-dtypes provides no IEEE binary16 type, so the binary16 reference values come 
 
 ## Measured results
 
-Each figure was measured by the named test under the named make target on 2026-12-20, at N = 64, D = 16, G = 16, two antennas unless stated. A target not listed here has not been measured.
+Each figure was measured by the named test under the named make target on 2026-12-20, two antennas unless stated. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`.
 
 | Target (requirements) | Required | Measured | Make target, test |
 |---|---|---|---|
-| Burst detection at 6 dB SNR per antenna, four-tap channel, 64 points | at least 99% of 400 bursts | 100% (400 of 400) | `make test-extended`, top.acquisition_full/detect_6db_400 |
+| Burst detection at 6 dB SNR per antenna, four-tap channel, 64 points | at least 99% of 400 bursts | see the note below the table | `make test-extended`, top.acquisition_full/detect_6db_400 |
 | Same, short run | | 100% (40 of 40) | `make test`, top.acquisition/detect_6db |
-| False detections on noise only | at most 2 in 1,000,000 samples | 0 in 1,000,000 | `make test-extended`, top.acquisition_full/noise_1m |
+| False detections on noise only | at most 2 in 1,000,000 samples | see the note below the table | `make test-extended`, top.acquisition_full/noise_1m |
 | Same, short run | | 0 in 100,000 | `make test`, top.acquisition/noise_100k |
-| Residual frequency error after the long training, 10 dB | under 1% of the subcarrier spacing RMS at 64, 512 and 2,048 | 0.40% RMS at 64 points, offsets up to 1.9 subcarriers | `make test`, top.residual_cfo/n64_10db |
-| Equalized EVM against the float64 model, 30 dB, 256-QAM | within 0.5 dB at every FFT size | 0.57 dB at back-off 0 (-28.41 against -28.98 dB), 0.45 dB at back-off 8, 64 points only | `make test`, top.evm/qam256_30db and qam256_30db_backoff8 |
-| Latency, last LLR after the symbol's last sample, no backpressure | two symbol periods, 640 cycles at G = 16 | 617 cycles (data symbol 0), 475 for later symbols | `make test`, top.latency/g16 |
-| Same at G = 0 | 512 cycles | 745 cycles (data symbol 0), 660 for later symbols | `make test`, top.latency/g0 |
+| Residual frequency error after the long training, 10 dB, N = 64, D = 16 | under 1% of the subcarrier spacing RMS | 0.399% over 30 bursts | `make test`, top.residual_cfo/n64_10db |
+| Same, N = 512, D = 16 | | 0.186% over 30 bursts, but 1 burst lost | `make test`, top.residual_cfo/n512_10db (listed) |
+| Same, N = 2,048, D = 16 | | 0.096% over 10 bursts, but 3 bursts lost | `make test`, top.residual_cfo/n2048_10db (listed) |
+| Same, N = 2,048, D = 64 | | 0.081% over 10 bursts | `make test`, top.residual_cfo/n2048_d64_10db |
+| Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4 (G = 16 at N = 64), back-off 0 | within 0.5 dB at every FFT size | D = 16: 0.02, -0.08, 0.04, 0.05, 0.04 and 0.42 dB at N = 64 to 2,048. D = 64: 0.02, 0.02, 0.08, 0.07 and 1.01 dB at N = 128 to 2,048 | `make test`, top.evm (n2048_d64_qam256_30db listed) |
+| Same, back-off G/2 | | D = 16: 0.01, 0.07, 0.19, 0.15 and 0.91 dB at N = 64 to 512 and 2,048, and a burst lost at 1,024. D = 64: 0.01, 0.04, 0.00, 0.13 and 0.04 dB at N = 128 to 2,048 | `make test`, top.evm (two D = 16 runs listed) |
+| Latency, last LLR after the symbol's last sample, no backpressure, N = 64 | two symbol periods, 640 cycles at G = 16 and 512 at G = 0 | G = 16: 523 cycles for data symbol 0, 437 for later symbols. G = 0: 657 and 540 | `make test`, top.latency/g16, g0 (g0 listed) |
+| Same, N = 128 to 2,048, G = 0 and G = N/4 | 8(N + G) cycles | 737 (limit 1,024), 1,172, 2,157, 4,107 and 8,023 cycles at G = 0; 681, 1,166, 2,161, 4,089 and 8,017 at G = N/4 | `make test`, top.latency/n128_g0 to n2048_g512 |
 
-Every LLR beat of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification. The residual frequency error and EVM at 512 and 2,048 points have not been measured at the top level. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft).
+The extended acquisition runs were last measured before the detector moved onto the pipelined binary16 operators, at 100% of 400 bursts and 0 false detections in 1,000,000 samples. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft). `make synth` and `make pnr` were not run on the current RTL (see the implementation chapter).
 
 ## Known issues
 
-Failing tests stay in the suite and are listed in `dv/known_issues.txt`, which keeps them from failing CI while they are reported. Missed targets, features not built and weaknesses found by tests, probes or reading are listed here, one line each.
+Failing tests stay in the suite and are listed in `dv/known_issues.txt` with their measured figures, which keeps them from failing CI while they are reported. Missed targets, features not built and weaknesses found by tests, probes, reviews or reading are listed here, one line each.
 
 | Issue | Kind | Reason or state |
 |---|---|---|
-| Latency at G = 0 is 745 cycles against 512 (top.latency/g0) | missed target | The pilot pass takes about 90 cycles against the plan's 60, and the FFT feeder adds about 50 cycles per job. The rest of the gap is not traced. |
-| EVM at back-off 0 is 0.57 dB above the float model against 0.5 dB (top.evm/qam256_30db) | missed target | The RTL equals the reference model bit for bit, so the loss is in the specified arithmetic. The LTS copies are derotated by the coarse word only, which leaves a fixed error per subcarrier. |
-| Residual CFO and EVM not measured at 512 and 2,048 points | target not measured | The top-level tests run at 64 points only. |
-| Back-to-back FFT jobs stall a few cycles each with two reorder slots (unit.fft back_to_back_256, back_to_back_2048) | failing test | A slot is held for 4N + E + 5 cycles. Real-time input is not affected. A third slot removes the stall (unit.fft.three_slots). |
-| Sync words | not built | The timing unit's lag bank, the framer's sync correlation and refresh jobs, and the generator's sync words are missing. The channel estimator's side is built and tested alone (unit.chest sync). Findings 6 and 8 of the plan review and the correlator half of the NCO anchor case are open with it. |
-| Residual-frequency and timing-drift loops | not built | The pilot tracker posts zero updates. The framer's side of the updates and slips is built and tested (unit.framer loops). |
-| First-path search reads the magnitude buffer sequentially from the span start to the first hit | departs from a rule | The requirements forbid a loop that searches a RAM. The scan is bounded by FIRST_PATH SPAN and runs once per burst, as the plan describes, but it is such a loop. |
-| Binary16 stages in the detector and coarse estimator still measure 41 to 55 logic levels in generic Yosys mapping | timing risk | About 25 to 30 levels fit 80 MHz. The channel estimator's binary16 conversions and the FFT's widest twiddle multiplies sit in single stages too. No placed timing has been run. |
-| A detector sample already inside the metric pipeline when the active bank changes can be decided with the new threshold | weakness | Found by reading. Activation happens only while the detector is idle, so the effect is limited to that one sample. |
-| The framer waits forever if a coarse estimate never arrives after a fall | possible hang | The coarse estimator drops an estimate only when a detection comes within about 34 cycles of the previous fall, which the detector's busy period prevents. No test forces it. |
-| A burst that follows a very long output hold gets its copy 1 only after the hand-over and can be aborted by an overrun | weakness | Documented in the framer chapter. The hold that top-level bursts tolerate has not been measured. |
-| Sync refresh CIR takes about 1,030 cycles, late at N = 64 and 128 | weakness | The matrix is read one element per cycle. Matters only once sync words are built. |
-| Plan invariants without a bound assertion: settings change only at a burst's first job, one LLR set per data-list entry, one end marker per burst, window starts across jobs | weakness | The top-level scoreboard checks the LLR count per symbol and the markers. Some checker assertions restate the RTL line they check. |
-| AGC at the top level, ADC clipping during AGC settling, a pre-echo stronger than the first path, a mode change while a 2,048-point burst is in flight, and the sample index wrap at the top level | not tested at the top level | The unit tests cover AGC settling with clipping (unit.frontend), the pre-echo case (unit.timing) and the wrap (unit.framer, unit.timing, unit.detect). |
+| Latency at N = 64, G = 0: 657 cycles for data symbol 0 and 540 for later symbols against 512 (top.latency/g0) | missed target | The LTS search result comes late, and copy 1, copy 2 and symbol 0 are then read back to back, so the backlog of symbol 0 carries into later symbols. |
+| EVM at N = 2,048: 1.01 dB at D = 64, back-off 0, and 0.91 dB at D = 16, back-off G/2, against 0.5 dB | missed target | The LTS copies go through the FFT derotated by the coarse word only, and the pilot slope estimate follows the first and last pilots rather than all of them. The shares are not separated. |
+| A burst is lost at N = 1,024, D = 16, back-off 128 (top.evm/n1024_qam256_30db_backoff128) | data loss | The plateau test passed 23 samples past the short training, so the coarse term at the F + D boundary still held long training. A margin of F + 2D moved the loss to another run. |
+| Bursts lost at 10 dB with D = 16: 1 of 30 at N = 512 and 3 of 10 at N = 2,048, with every frequency word within the target | data loss | Not traced. |
+| The LTS search locks on copy 2 when the plateau fall comes late, and the burst completes with wrong LLRs (top.range/antennas) | data corruption | The framer's search start needs a margin before copy 1 or a bound on how late the fall may come. The timing unit cannot tell the copies apart. |
+| A burst closes late after a coarse alias at N = 2,048 (top.range/cfo_wrap_outside_n2048) | missed target | Its LLRs match the model but leave later than the latency target allows. Not traced. |
+| Pre-echo at N = 2,048, D = 16: the plateau falls 19 samples after the detection, only term 0 enters the coarse sum, and both bursts are lost (top.range/pre_echo_below_ratio_n2048) | data loss | The D = 64 variant passes. |
+| A detection during the clip fast-attack freezes an unsettled gain, so the data clip (top.range_mix/agc_clip) | corner case fails | Needs a settling signal from the front end to the detector and the same rule in the reference model. |
+| 16-QAM with a 50 ppm clock offset and the loops off: 11 bit errors in 4,608 against the run's bound of 0.002, about 9 (top.single_burst/qam16_sco) | test that passed now fails | It rose from 9 to 11 errors with the coarse terms rule, which made ten EVM, range and latency runs pass. Seeds 1 to 12 are otherwise unchanged. |
+| LTS copies derotated by the coarse word only | weakness | Derotating them by the full fine estimate was reviewed and refused (copy 1 lost from the ring at 2,048 points, latency at 64). A variant with an early estimate from the first 32 samples of the fine pass is not reviewed. |
+| A late detection puts long-training samples into coarse term 0, and one spurious plateau pass inside the fall dwell moves the fall | weakness | Needs the detector's per-sample pass bit and a rule to reject such a burst. Found in the review of the coarse terms rule. |
+| The float64 receiver in `dv/pymodel` still sums the coarse terms up to the fall | weakness | The EVM reference therefore uses the old coarse rule. |
+| Sync words do not run at the top level | feature not tested | The timing, framer, channel-estimator and register parts are built and have unit tests, and the reference model has them, but no top-level run carries sync words and the testbench does not compute the sync matrix. |
+| K = 1: a sync word is placed before the previous word's shift applies, so the same offset is corrected twice and the windows swing | specification fault | Reproduced in the reference model, which follows the framer chapter. The chapter, the RTL and the model must change together. |
+| The first sync word's estimation noise stays in the store at full weight, and the late sync taps include samples of the next data symbol | weakness | Stated in the channel estimator and timing chapters. |
+| The sync-word CIR product takes 1,032 cycles with one matrix element per read, so a refresh is late at N = 64, G = 0, K = 1, L = 255 | missed target | The four-lane product is built and tested (unit.chest.sync). Its 64-bit matrix port was reviewed and needs lane write enables in the RAM wrapper first. |
+| The last sync product can outlive its draining bank | weakness | Found in review. Hold the end marker while a product runs. |
+| Frequency and timing loops are not run at the top level by a committed test | feature not tested | unit.pilot.loop checks every update against its own model, and a temporary top-level run with the loops on matched the reference model on 28,800 beats with slips. |
+| The pilot slope estimator reduces to the phase difference of the first and last pilots when their magnitudes are equal | weakness | Found by reasoning. A least-squares fit over the pilots would average them. |
+| The sample index across its 32-bit wrap, a clear meeting an event, and counter saturation are not tested at the top level | not tested at the top level | The ports cannot preset the index or align an event to a cycle. Unit tests and the regs/status proof cover them. |
+| An abort caused by a poisoned sync read can let a data job already issued leave clean, depending on scheduling | weakness | Found by reading the framer. |
+| The framer's checker has no assertions for sync and refresh jobs, and the top checker's window rule has no sync shift yet | weakness | Sync words do not run at the top level. |
+| Deep fixed-point stages: the detector's antenna sum (71 gates) and moving sums (63), a CORDIC stage (46) and the magnitude stage (32) of the coarse estimator | timing risk | Generic Yosys mapping. About 25 to 30 gates fit 80 MHz. |
+| The fine timing unit grew from 1.96 to 3.04 mm2 in a synthesis of the unit alone, mostly buffers | area | Measured outside the make targets with a temporary wrapper. |
+| Synthesis figures in the implementation chapter predate this RTL, and `make pnr` has not been run | not run | A hierarchical synthesis of an earlier tree was stopped after two and a half hours in technology mapping. |
+| The combinational binary16 operators in `rtl/common` are no longer used by any unit | dead code | The library chapter defines the pipelined forms against them, and unit.fp16 still tests them. |
+| Coverage is not in CI | check not in CI | The last full run, before this work, gave 96.1% of lines and 97.4% of branches. |
+| `make elab` flattens the design, so it cannot see an undriven net inside one module's interface port | weakness | Found when the ring ports' `wr_index` was fixed. A pass that keeps the hierarchy would see it. |
+| Mutant M29 survives | waived | Equivalent in use, with the reason in `dv/mutants/waivers.tsv`, not proved by a tool. M19 left the table because its line is gone, and M32 was drawn in its place. |
+| The packer's order proof is bounded at 15 cycles | bounded proof | abc pdr did not converge. |
 | The PILOT_LIST tables (256 x 12 bits per bank) are flip-flops | area | The RAM wrapper keeps arrays of 4,096 bits or less in flip-flops. |
 | Gate-level simulation of the netlist | not run | Icarus cannot read the interface ports of the units, so it needs a flat wrapper. |
-| Coverage is not in CI | check not in CI | A full run takes about 18 minutes on four jobs. The last run gave 96.1% of lines and 97.4% of branches against 90%, but the cover point for a rejected detection was never hit and the model test does not build with the coverage flags (`make coverage`). |
-| Design size: 1.3 million cells, 14.1 mm² of standard cells and 54 SRAM macros (5.7 mm²) after synthesis | area | Measured by the flow's synthesis step on the RTL of 13:04. The timing unit's register arrays and the flip-flops (2.9 mm²) dominate. |
-| Setup slack -216 ns at the slow corner after synthesis | timing not closed | From the flow's synthesis report; the worst path is the unbuffered fanout of the timing unit's input valid, so placement buffering is needed before the figure means anything. Fast-corner and hold slack were not analysed. |
-| `make pnr` | not run | A flat run of 1.3 million cells takes many hours. Hierarchical synthesis stops because the front end's ring port module leaves the `wr_index` of its interface instance undriven. |
-| Mutants M19 and M29 survive | waived | Both are equivalent in use, with the reasons in `dv/mutants/waivers.tsv`. Neither is proved by a tool yet. |
-| The packer's order proof is bounded at 15 cycles | bounded proof | abc pdr did not converge. |
-| The detector's three-stage binary16 operators copy the library operators' logic | duplication | A pipelined form of the library operators would serve the detector, the coarse estimator and the channel estimator alike. |
