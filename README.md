@@ -68,9 +68,9 @@ Each figure was measured by the named test under the named make target on 2026-1
 
 | Target (requirements) | Required | Measured | Make target, test |
 |---|---|---|---|
-| Burst detection at 6 dB SNR per antenna, four-tap channel, 64 points | at least 99% of 400 bursts | see the note below the table | `make test-extended`, top.acquisition_full/detect_6db_400 |
+| Burst detection at 6 dB SNR per antenna, four-tap channel, 64 points | at least 99% of 400 bursts | 100% (400 of 400) | `make test-extended`, top.acquisition_full/detect_6db_400 |
 | Same, short run | | 100% (40 of 40) | `make test`, top.acquisition/detect_6db |
-| False detections on noise only | at most 2 in 1,000,000 samples | see the note below the table | `make test-extended`, top.acquisition_full/noise_1m |
+| False detections on noise only | at most 2 in 1,000,000 samples | 0 in 1,000,000 | `make test-extended`, top.acquisition_full/noise_1m |
 | Same, short run | | 0 in 100,000 | `make test`, top.acquisition/noise_100k |
 | Residual frequency error after the long training, 10 dB, N = 64, D = 16 | under 1% of the subcarrier spacing RMS | 0.399% over 30 bursts | `make test`, top.residual_cfo/n64_10db |
 | Same, N = 512, D = 16 | | 0.186% over 30 bursts, but 1 burst lost | `make test`, top.residual_cfo/n512_10db (listed) |
@@ -81,7 +81,7 @@ Each figure was measured by the named test under the named make target on 2026-1
 | Latency, last LLR after the symbol's last sample, no backpressure, N = 64 | two symbol periods, 640 cycles at G = 16 and 512 at G = 0 | G = 16: 523 cycles for data symbol 0, 437 for later symbols. G = 0: 657 and 540 | `make test`, top.latency/g16, g0 (g0 listed) |
 | Same, N = 128 to 2,048, G = 0 and G = N/4 | 8(N + G) cycles | 737 (limit 1,024), 1,172, 2,157, 4,107 and 8,023 cycles at G = 0; 681, 1,166, 2,161, 4,089 and 8,017 at G = N/4 | `make test`, top.latency/n128_g0 to n2048_g512 |
 
-The extended acquisition runs were last measured before the detector moved onto the pipelined binary16 operators, at 100% of 400 bursts and 0 false detections in 1,000,000 samples. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft). `make synth` and `make pnr` were not run on the current RTL (see the implementation chapter).
+In the extended runs the detector found 400 of 400 bursts (100%) and made 0 false detections in 1,000,000 noise samples (`make test-extended`, top.acquisition_full/detect_6db_400 and noise_1m). The 30-burst residual frequency runs at N = 2,048 gave 0.066% RMS at D = 16 and 0.088% at D = 64, but 4 and 1 of their bursts were lost (top.residual_cfo_full, both listed). The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft). `make synth` and `make pnr` were not run on the current RTL (see the implementation chapter).
 
 ## Known issues
 
@@ -98,6 +98,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | Pre-echo at N = 2,048, D = 16: the plateau falls 19 samples after the detection, only term 0 enters the coarse sum, and both bursts are lost (top.range/pre_echo_below_ratio_n2048) | data loss | The D = 64 variant passes. |
 | A detection during the clip fast-attack freezes an unsettled gain, so the data clip (top.range_mix/agc_clip) | corner case fails | Needs a settling signal from the front end to the detector and the same rule in the reference model. |
 | 16-QAM with a 50 ppm clock offset and the loops off: 11 bit errors in 4,608 against the run's bound of 0.002, about 9 (top.single_burst/qam16_sco) | test that passed now fails | It rose from 9 to 11 errors with the coarse terms rule, which made ten EVM, range and latency runs pass. Seeds 1 to 12 are otherwise unchanged. |
+| One burst of 30 lost at N = 2,048, D = 64, 10 dB (top.residual_cfo_full/n2048_d64_10db_30, `make test-extended`) | test that passed now fails | It passed on the tree just before the coarse terms rule with the same residual frequency error. Not traced. |
 | LTS copies derotated by the coarse word only | weakness | Derotating them by the full fine estimate was reviewed and refused (copy 1 lost from the ring at 2,048 points, latency at 64). A variant with an early estimate from the first 32 samples of the fine pass is not reviewed. |
 | A late detection puts long-training samples into coarse term 0, and one spurious plateau pass inside the fall dwell moves the fall | weakness | Needs the detector's per-sample pass bit and a rule to reject such a burst. Found in the review of the coarse terms rule. |
 | The float64 receiver in `dv/pymodel` still sums the coarse terms up to the fall | weakness | The EVM reference therefore uses the old coarse rule. |
