@@ -1,10 +1,7 @@
 module ok_chest
   import ok_pkg::*;
   import ok_chest_pkg::*;
-#(
-    // matrix elements per sync_rd read, which must match the width of cfg.sync_rd_data
-    parameter int SYNC_LANES = 1
-) (
+(
     input logic clk,
     input logic rst_n,
 

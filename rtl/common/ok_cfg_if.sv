@@ -22,11 +22,11 @@ interface ok_cfg_if;
   logic [BIN_IDX_W-1:0] list_rd_addr;
   logic [BIN_IDX_W:0] list_rd_data;
 
-  // sync-word inverse autocorrelation matrix, binary16, row-major
+  // sync-word inverse autocorrelation matrix, binary16, row-major, SYNC_LANES elements a word
   logic sync_rd_en;
   logic sync_rd_bank;
-  logic [$clog2(SYNC_MATRIX_SIZE)-1:0] sync_rd_addr;
-  logic [FP16_W-1:0] sync_rd_data;
+  logic [$clog2(SYNC_WORDS)-1:0] sync_rd_addr;
+  logic [SYNC_LANES*FP16_W-1:0] sync_rd_data;
 
   modport regs(
       output mode, active_valid, active_bank, bank_activate, global_cfg, soft_reset,
