@@ -8,14 +8,18 @@ folder before the first run. A run passes when it exits 0, prints a line
 starting with PASS and prints no line starting with FAIL. A folder holding a
 file named `extended` is left out of a run that names no test, and the file's
 text, its reason, is printed; name it, or give --extended, to run it.
+Folders whose sources.f are the same text in the same parent folder share
+one build, and every run is scheduled on its own.
 """
 
 import argparse
 import concurrent.futures
 import os
 import re
+import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -82,19 +86,47 @@ def read_known():
     return known
 
 
+BUILT = {}
+BUILD_LOCKS = {}
+BUILD_LOCKS_GUARD = threading.Lock()
+
+
+def build_key(folder, extra):
+    return (folder.parent, (folder / "sources.f").read_text(), tuple(extra))
+
+
+def prepare(folder, out, log):
+    if not (folder / "prepare.py").exists():
+        return True
+    with open(log, "a") as handle:
+        result = subprocess.run([sys.executable, str(folder / "prepare.py")], cwd=out,
+                                stdout=handle, stderr=subprocess.STDOUT)
+    return result.returncode == 0
+
+
 def build(name, folder, build_root, extra):
     out = build_root / name
     out.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-F", str(folder / "sources.f"),
-           "--Mdir", str(out / "obj"), "-o", "../sim"]
     log = out / "build.log"
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, cwd=out, stdout=handle, stderr=subprocess.STDOUT)
-    if result.returncode == 0 and (folder / "prepare.py").exists():
-        with open(log, "a") as handle:
-            result = subprocess.run([sys.executable, str(folder / "prepare.py")], cwd=out,
-                                    stdout=handle, stderr=subprocess.STDOUT)
-    return result.returncode == 0, log
+    key = build_key(folder, extra)
+    with BUILD_LOCKS_GUARD:
+        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    with lock:
+        if key in BUILT:
+            first_ok, first_out = BUILT[key]
+            if not first_ok:
+                log.write_text(f"shared build in {first_out} failed\n")
+                return False, log
+            shutil.copy2(first_out / "sim", out / "sim")
+            log.write_text(f"sim copied from {first_out}\n")
+            return prepare(folder, out, log), log
+        cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-F", str(folder / "sources.f"),
+               "--Mdir", str(out / "obj"), "-o", "../sim"]
+        with open(log, "w") as handle:
+            result = subprocess.run(cmd, cwd=out, stdout=handle, stderr=subprocess.STDOUT)
+        ok = result.returncode == 0
+        BUILT[key] = (ok, out)
+    return ok and prepare(folder, out, log), log
 
 
 def run(name, out, run_name, plusargs, timeout):
@@ -143,25 +175,45 @@ def main():
     def one(item):
         name, folder = item
         ok, log = build(name, folder, build_root, extra)
-        if not ok:
-            return [(name, "build", False, "build error", 0.0, log)]
-        rows = []
-        for run_name, plusargs in read_runs(folder):
-            passed, code, seconds, log = run(name, build_root / name, run_name, plusargs, args.timeout)
-            rows.append((name, run_name, passed, code, seconds, log))
-        return rows
+        return name, folder, ok, log
+
+    def one_run(name, run_name, plusargs):
+        passed, code, seconds, log = run(name, build_root / name, run_name, plusargs, args.timeout)
+        return name, run_name, passed, code, seconds, log
+
+    def report(name, run_name, passed, code, seconds, log):
+        key = f"{name}/{run_name}"
+        listed = key in known or name in known
+        if passed:
+            verdict = "PASS" if not listed else "PASS (listed as a known issue)"
+        else:
+            verdict = "KNOWN" if listed else "FAIL"
+        print(f"{verdict:6} {key:50} {seconds:7.1f} s  exit {code}  {log}", flush=True)
+        results.append((passed, listed))
+
+    # the first folder of each shared build goes first, so the others wait on it last
+    leaders = {}
+    for name, folder in tests.items():
+        leaders.setdefault(build_key(folder, extra), name)
+    order = sorted(tests, key=lambda name: (leaders[build_key(tests[name], extra)] != name,
+                                            not name.startswith("top.")))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for rows in pool.map(one, tests.items()):
-            for name, run_name, passed, code, seconds, log in rows:
-                key = f"{name}/{run_name}"
-                listed = key in known or name in known
-                if passed:
-                    verdict = "PASS" if not listed else "PASS (listed as a known issue)"
+        pending = {pool.submit(one, (name, tests[name])) for name in order}
+        while pending:
+            done, pending = concurrent.futures.wait(pending,
+                                                    return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                outcome = future.result()
+                if len(outcome) == 4:
+                    name, folder, ok, log = outcome
+                    if not ok:
+                        report(name, "build", False, "build error", 0.0, log)
+                        continue
+                    for run_name, plusargs in read_runs(folder):
+                        pending.add(pool.submit(one_run, name, run_name, plusargs))
                 else:
-                    verdict = "KNOWN" if listed else "FAIL"
-                print(f"{verdict:6} {key:50} {seconds:7.1f} s  exit {code}  {log}", flush=True)
-                results.append((passed, listed))
+                    report(*outcome)
 
     passed = sum(1 for p, _ in results if p)
     failed = sum(1 for p, k in results if not p and not k)
