@@ -9,7 +9,7 @@ starting with PASS and prints no line starting with FAIL. A folder holding a
 file named `extended` is left out of a run that names no test, and the file's
 text, its reason, is printed; name it, or give --extended, to run it.
 Folders whose sources.f are the same text in the same parent folder share
-one build, and every run is scheduled on its own.
+one build, and every run is scheduled on its own, in a folder of its own.
 """
 
 import argparse
@@ -129,13 +129,27 @@ def build(name, folder, build_root, extra):
     return ok and prepare(folder, out, log), log
 
 
+def run_folder(out, run_name):
+    return out / "runs" / run_name
+
+
 def run(name, out, run_name, plusargs, timeout):
+    # runs of one folder go in parallel and some write files, so each works in its own folder
+    # with a copy of what prepare.py left
+    work = run_folder(out, run_name)
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for item in out.iterdir():
+        if item.is_file() and item.suffix != ".log" and item.name != "sim":
+            shutil.copy2(item, work / item.name)
     log = out / f"{run_name}.log"
     cmd = [str(out / "sim"), "+verilator+rand+reset+2", *plusargs]
     start = time.time()
     try:
         with open(log, "w") as handle:
-            result = subprocess.run(cmd, cwd=out, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+            result = subprocess.run(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=timeout)
         code = result.returncode
     except subprocess.TimeoutExpired:
         code = "timeout"

@@ -144,7 +144,7 @@ def main():
 
         def run(name, out, run_name, plusargs, timeout):
             data = out / f"coverage_{run_name}.dat"
-            dump = out / "coverage_dump.dat"
+            dump = runner.run_folder(out, run_name) / "coverage_dump.dat"
             data.unlink(missing_ok=True)
             dump.unlink(missing_ok=True)
             result = plain_run(name, out, run_name, [*plusargs, f"+verilator+coverage+file+{data}"],
