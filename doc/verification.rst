@@ -248,7 +248,7 @@ Every proof also has a ``reach`` task, a cover run that shows the checked situat
      - Engine
      - Depth
    * - fifo
-     - ``ok_fifo`` at DEPTH 1 to 5: ``count`` equals an independent occupancy count, no write when full and no read when empty, ready and valid follow the occupancy, and a word chosen at random at its write (the chosen-element method) is at the head, unchanged, exactly when every word written before it has left. Order, loss and duplication are covered by the last rule.
+     - ``ok_fifo`` at DEPTH 1 to 5 with a free flush input: ``count`` equals an independent occupancy count that a flush clears, no write when full and no read when empty, ready and valid follow the occupancy, and a word chosen at random at its write (the chosen-element method) is at the head, unchanged, exactly when every word written before it has left. Order, loss and duplication are covered by the last rule.
      - abc pdr
      - unbounded
    * - packer stream

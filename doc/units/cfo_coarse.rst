@@ -49,7 +49,7 @@ A timeout, or ``acq.rearm`` in any cycle after the detection up to and including
 Pending terms
 -------------
 
-A term cannot be judged until F + D samples after it, so every term after term 0 waits in a FIFO of pending terms. The term is converted to binary16 with the block exponent of the burst, as described below, and its pair of binary16 parts enters the FIFO 10 cycles after its sample. The FIFO has 64 entries of 32 bits in flip-flops. At most 63 terms are ever pending, because terms 1 to 63 are the only ones pushed.
+A term cannot be judged until F + D samples after it, so every term after term 0 waits in a FIFO of pending terms. The term is converted to binary16 with the block exponent of the burst, as described below, and its pair of binary16 parts enters the FIFO 10 cycles after its sample. The FIFO is the library's ``ok_fifo`` with 64 entries of 32 bits, and its flush input empties it. At most 63 terms are ever pending, because terms 1 to 63 are the only ones pushed.
 
 A release counter is loaded at the detection with F + 2D - 1. It counts down by one on every later sample, and on reaching zero it is loaded with D - 1, so it is zero on the samples of age kD + F + D for k >= 1. On each such sample the head of the FIFO, which is term k, is popped into the sum when the FIFO is not empty. Term k is pushed at least F + D >= 17 samples before its release, so the head is always present for k <= 63, and the FIFO is empty on the releases after term 63.
 

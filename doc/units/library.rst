@@ -203,6 +203,9 @@ FIFO
    * - clk, rst_n
      - 1
      - Clock and synchronous active-low reset
+   * - flush
+     - 1
+     - Synchronous flush, active high
    * - in_valid, in_ready, in_data
      - 1, 1, WIDTH
      - Write side. A word is written in each cycle with both valid and ready high
@@ -213,7 +216,7 @@ FIFO
      - $clog2(DEPTH+1)
      - Words held
 
-``in_ready`` is high exactly when count is below DEPTH, and ``out_valid`` exactly when count is above 0. Both depend only on registered state, never on the other side's handshake in the same cycle. A full FIFO therefore accepts no word in a cycle in which it delivers one, and a word written into an empty FIFO appears on ``out_data`` in the next cycle. Reset empties the FIFO. The storage is not reset, and ``out_data`` is undefined while ``out_valid`` is low. DEPTH x WIDTH must stay within 4,096 bits, since the storage is never a RAM.
+``in_ready`` is high exactly when count is below DEPTH, and ``out_valid`` exactly when count is above 0. Both depend only on registered state, never on the other side's handshake in the same cycle. A full FIFO therefore accepts no word in a cycle in which it delivers one, and a word written into an empty FIFO appears on ``out_data`` in the next cycle. Reset empties the FIFO, and so does ``flush`` in one cycle. A flush drops every word, including one written in the same cycle, and a word read in that cycle has still been delivered. The handshake outputs are not changed by ``flush`` in its own cycle, and the FIFO is empty in the next. The storage is not reset, and ``out_data`` is undefined while ``out_valid`` is low. DEPTH x WIDTH must stay within 4,096 bits, since the storage is never a RAM.
 
 Binary16 operators
 ------------------
@@ -409,7 +412,7 @@ The angle error comes from the residual rotation after N steps, the rounding of 
 Checkers
 --------
 
-``ok_fifo_checker`` is bound to every ``ok_fifo``. It asserts that ``count`` never exceeds DEPTH, that ``in_ready`` and ``out_valid`` follow ``count``, that no word is written when full or read when empty, that ``count`` changes by exactly the transfers of the previous cycle, that reset empties the FIFO, and that ``out_data`` and ``out_valid`` hold while ``out_valid`` is high and ``out_ready`` low.
+``ok_fifo_checker`` is bound to every ``ok_fifo``. It asserts that ``count`` never exceeds DEPTH, that ``in_ready`` and ``out_valid`` follow ``count``, that no word is written when full or read when empty, that ``count`` changes by exactly the transfers of the previous cycle, that reset and flush empty the FIFO, and that ``out_data`` and ``out_valid`` hold while ``out_valid`` is high and ``out_ready`` and ``flush`` are low.
 
 ``ok_ram_sp_checker`` and ``ok_ram_2p_checker`` are bound to every RAM wrapper. They assert that every enabled address is below DEPTH and, for ``ok_ram_2p``, that no address is read in the cycle in which it is written. The wrappers have no reset, so these checks start from the fourth clock edge.
 
@@ -429,7 +432,7 @@ Each module has a unit test under ``dv/unit``. Expected values come from models 
    * - unit.cmul
      - Six parameter sets, with random stalls and frequent extreme operands, against a 64-bit model
    * - unit.fifo
-     - Depths 1, 2, 4, 5 and 16 under random valid and ready rates and resets in mid-traffic, against a queue model
+     - Depths 1, 2, 4, 5 and 16 under random valid and ready rates, flushes (one cycle in 200, at any fill level and with a write or read in the same cycle) and resets in mid-traffic, against a queue model
    * - unit.fp16
      - Addition and multiplication of 233,188 operand pairs (special values crossed with each other, all 1,024 exponent pairs with random signs and fractions, near cancellations and random pairs), all 65,536 inputs of five ``ok_fp16_to_fixed`` formats, and 18,874 cases of each of three ``ok_fp16_from_fixed`` widths covering every exponent, bit for bit
    * - unit.fp16.pipe

@@ -1,2 +1,1 @@
-ok_cfo_coarse_pending.sv
 ok_cfo_coarse.sv

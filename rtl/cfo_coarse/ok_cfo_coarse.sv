@@ -64,6 +64,8 @@ module ok_cfo_coarse
   logic pop;
   logic push;
   logic flush;
+  logic pending_ready;
+  logic pending_valid;
   logic [2*FP16_W-1:0] pending_head;
   logic [PENDING_COUNT_W-1:0] pending_count;
 
@@ -147,7 +149,7 @@ module ok_cfo_coarse
   assign release_start = RELEASE_W'(fall_dwell) + RELEASE_W'({cfg.mode[acq.bank].repeat_len, 1'b0})
       - 1'b1;
   assign release_due = state == COLLECT && acq.corr_valid && !acq.detect && release_countdown == '0;
-  assign pop = release_due && pending_count != '0;
+  assign pop = release_due && pending_valid;
   assign push = pending_done && state == COLLECT;
   assign flush = acq.detect || (state == COLLECT && (acq.timeout || acq.rearm || finish));
 
@@ -341,19 +343,25 @@ module ok_cfo_coarse
   assign pending_done = convert_delay[CONVERT_DELAY-1] && !convert_first[CONVERT_DELAY-1];
 
   // terms after the first wait until they are safe
-  ok_cfo_coarse_pending #(
+  ok_fifo #(
       .WIDTH(2 * FP16_W),
       .DEPTH(PENDING_DEPTH)
   ) u_pending (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .push(push),
-      .push_data({term_re, term_im}),
-      .pop(pop),
-      .head(pending_head),
+      .in_valid(push),
+      .in_ready(pending_ready),
+      .in_data({term_re, term_im}),
+      .out_valid(pending_valid),
+      .out_ready(release_due),
+      .out_data(pending_head),
       .count(pending_count)
   );
+
+  // room and fill level are read by the checker only
+  logic unused_pending;
+  assign unused_pending = ^{pending_ready, pending_count};
 
   always_ff @(posedge clk) begin
     if (pop) begin

@@ -13,6 +13,7 @@ bind ok_cfo_coarse ok_cfo_coarse_checker u_ok_cfo_coarse_checker (
     .release_due(release_due),
     .pop(pop),
     .push(push),
+    .pending_ready(pending_ready),
     .flush(flush),
     .pending_count(pending_count),
     .first_done(first_done)

@@ -15,6 +15,7 @@ module ok_cfo_coarse_checker
     input logic                     release_due,
     input logic                     pop,
     input logic                     push,
+    input logic                     pending_ready,
     input logic                     flush,
     input logic        [       6:0] pending_count,
     input logic                     first_done
@@ -75,6 +76,10 @@ module ok_cfo_coarse_checker
 
   pop_only_at_release :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> release_due);
+
+  // at most 63 terms wait, so a push always finds room
+  push_finds_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> pending_ready);
 
   push_only_while_collecting :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> collecting);

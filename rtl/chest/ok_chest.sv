@@ -338,6 +338,7 @@ module ok_chest
   ) u_forward (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .in_valid(fifo_in_valid),
       .in_ready(fifo_in_ready),
       .in_data(head_beat),

@@ -4,6 +4,7 @@ module ok_fifo #(
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       flush,
     input  logic                       in_valid,
     output logic                       in_ready,
     input  logic [          WIDTH-1:0] in_data,
@@ -35,8 +36,9 @@ module ok_fifo #(
     end
   end
 
+  // a flush empties the fifo, dropping a word pushed in the same cycle
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       write_pointer <= '0;
       read_pointer <= '0;
       count <= '0;

@@ -4,6 +4,7 @@ module ok_fifo_checker #(
 ) (
     input logic                       clk,
     input logic                       rst_n,
+    input logic                       flush,
     input logic                       in_valid,
     input logic                       in_ready,
     input logic [          WIDTH-1:0] in_data,
@@ -41,6 +42,8 @@ module ok_fifo_checker #(
   count_follows_transfers :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
+  ) && !$past(
+      flush
   ) |-> count == $past(
       count
   ) + COUNT_W'($past(
@@ -52,9 +55,13 @@ module ok_fifo_checker #(
   // output handshake
   out_data_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(
+      out_valid && !out_ready && !flush |=> out_valid && $stable(
       out_data
   ));
+
+  // flush and reset
+  empty_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == '0);
 
   empty_after_reset :
   assert property (@(posedge clk) !rst_n |=> count == '0);

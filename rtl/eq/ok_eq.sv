@@ -608,6 +608,7 @@ module ok_eq
   ) u_fifo (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .in_valid(fifo_push),
       .in_ready(fifo_in_ready),
       .in_data(fifo_in),

@@ -150,6 +150,7 @@ module ok_fft_reorder
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (accept_job || accept_marker),
       .in_ready (queue_ready),
       .in_data  (queue_in),
@@ -452,6 +453,7 @@ module ok_fft_reorder
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (out_push),
       .in_ready (out_ready),
       .in_data  (out_in),

@@ -211,6 +211,7 @@ module ok_framer_fft_feeder
   ) u_tags (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .in_valid(tag_push),
       .in_ready(tag_in_ready),
       .in_data(tag_in),
@@ -452,6 +453,7 @@ module ok_framer_fft_feeder
   ) u_buffer (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .in_valid(buffer_push),
       .in_ready(buffer_in_ready),
       .in_data(buffer_in),

@@ -195,6 +195,7 @@ module ok_framer_plan
   ) u_updates (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .in_valid(update_push),
       .in_ready(update_in_ready),
       .in_data(update_in),

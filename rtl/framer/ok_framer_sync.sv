@@ -107,6 +107,7 @@ module ok_framer_sync
   ) u_results (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .in_valid(result_push),
       .in_ready(result_in_ready),
       .in_data(result_in),

@@ -130,6 +130,7 @@ module ok_frontend_port
   ) u_buffer (
       .clk(clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .in_valid(pending[READ_LATENCY-1]),
       .in_ready(),
       .in_data(incoming),

@@ -88,6 +88,7 @@ module ok_packer
   ) u_fifo (
       .clk(clk),
       .rst_n(datapath_rst_n),
+      .flush(1'b0),
       .in_valid(llrs.valid && datapath_rst_n),
       .in_ready(fifo_in_ready),
       .in_data(in_entry),

@@ -4,6 +4,7 @@ module ok_fifo_formal #(
 ) (
     input logic             clk,
     input logic             rst_n,
+    input logic             flush,
     input logic             in_valid,
     input logic [WIDTH-1:0] in_data,
     input logic             out_ready,
@@ -33,6 +34,7 @@ module ok_fifo_formal #(
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (in_valid),
       .in_ready (in_ready),
       .in_data  (in_data),
@@ -48,6 +50,7 @@ module ok_fifo_formal #(
   ) order (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (in_valid),
       .in_ready (in_ready),
       .in_data  (in_data),

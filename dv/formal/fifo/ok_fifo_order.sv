@@ -4,6 +4,7 @@ module ok_fifo_order #(
 ) (
     input logic                       clk,
     input logic                       rst_n,
+    input logic                       flush,
     input logic                       in_valid,
     input logic                       in_ready,
     input logic [          WIDTH-1:0] in_data,
@@ -41,7 +42,7 @@ module ok_fifo_order #(
 
   // reference occupancy
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       held <= '0;
     end else begin
       held <= held + HELD_W'(push) - HELD_W'(pop);
@@ -50,7 +51,7 @@ module ok_fifo_order #(
 
   // chosen word and the number of words in front of it
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || flush) begin
       tracking <= 1'b0;
       ahead <= '0;
     end else if (!tracking) begin
@@ -85,6 +86,7 @@ module ok_fifo_order #(
       assert (!tracking || ahead < held);
       assert (!(tracking && ahead == '0) || (out_valid && out_data == chosen));
       cover (chosen_leaves && held == HELD_W'(DEPTH));
+      cover (flush && tracking && held == HELD_W'(DEPTH));
     end
   end
 `else
@@ -115,6 +117,9 @@ module ok_fifo_order #(
 
   chosen_leaves_once :
   cover property (@(posedge clk) disable iff (!rst_n) chosen_leaves && ahead == '0);
+
+  flushed_while_full :
+  cover property (@(posedge clk) disable iff (!rst_n) flush && held == HELD_W'(DEPTH));
 `endif
 
 endmodule

@@ -4,6 +4,7 @@ bind ok_fifo ok_fifo_order #(
 ) u_ok_fifo_order (
     .clk      (clk),
     .rst_n    (rst_n),
+    .flush    (flush),
     .in_valid (in_valid),
     .in_ready (in_ready),
     .in_data  (in_data),

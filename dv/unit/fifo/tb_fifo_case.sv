@@ -8,6 +8,7 @@ module tb_fifo_case #(
 );
 
   logic                       rst_n;
+  logic                       flush;
   logic                       in_valid;
   logic                       in_ready;
   logic [          WIDTH-1:0] in_data;
@@ -22,6 +23,7 @@ module tb_fifo_case #(
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (flush),
       .in_valid (in_valid),
       .in_ready (in_ready),
       .in_data  (in_data),
@@ -35,18 +37,23 @@ module tb_fifo_case #(
   int pushes;
   int pops;
   int full_cycles;
+  int flushes;
+  int flushed_words;
 
   initial begin
     int in_rate;
     int out_rate;
     done = 0;
     rst_n = 0;
+    flush = 0;
     in_valid = 0;
     out_ready = 0;
     in_data = '0;
     pushes = 0;
     pops = 0;
     full_cycles = 0;
+    flushes = 0;
+    flushed_words = 0;
     in_rate = 2;
     out_rate = 2;
     repeat (3) @(negedge clk);
@@ -78,6 +85,7 @@ module tb_fifo_case #(
       in_valid  = ($urandom % 4) < in_rate;
       out_ready = ($urandom % 4) < out_rate;
       in_data   = WIDTH'($urandom);
+      flush     = ($urandom % 200) == 0;
       @(posedge clk);
       if (out_valid && out_ready) begin
         void'(model.pop_front());
@@ -87,14 +95,20 @@ module tb_fifo_case #(
         model.push_back(in_data);
         pushes++;
       end
+      // a flush drops what is left, including the word pushed with it
+      if (flush) begin
+        flushes++;
+        flushed_words += model.size();
+        model.delete();
+      end
       @(negedge clk);
     end
-    if (pops < CYCLES / 8 || full_cycles < CYCLES / 50) begin
-      $fatal(1, "FAIL fifo %0d: too little traffic (%0d pops, %0d full cycles)", DEPTH, pops,
-             full_cycles);
+    if (pops < CYCLES / 8 || full_cycles < CYCLES / 50 || flushed_words < CYCLES / 1000) begin
+      $fatal(1, "FAIL fifo %0d: too little traffic (%0d pops, %0d full cycles, %0d flushed)",
+             DEPTH, pops, full_cycles, flushed_words);
     end
-    $display("fifo %0dx%0d: %0d pushes, %0d pops, %0d full cycles", DEPTH, WIDTH, pushes, pops,
-             full_cycles);
+    $display("fifo %0dx%0d: %0d pushes, %0d pops, %0d full cycles, %0d flushes (%0d words)", DEPTH,
+             WIDTH, pushes, pops, full_cycles, flushes, flushed_words);
     done = 1;
   end
 
