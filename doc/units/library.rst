@@ -1,7 +1,7 @@
 Library
 =======
 
-The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic``, the binary16 operators (pipelined ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their package ``ok_fp16_pkg``, and combinational ``ok_fp16_add``, ``ok_fp16_mul``, ``ok_fp16_from_fixed`` and ``ok_fp16_to_fixed``), and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
+The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
 
 Every clocked module samples on the rising edge of ``clk``. A latency of n cycles means that inputs sampled at one edge (with the enable high, where there is one) appear on the outputs after the n-th such edge, counting the sampling edge as the first.
 
@@ -223,9 +223,30 @@ Binary16 operators
 
 The binary16 operators follow IEEE 754 binary16 with rounding to nearest, ties to even. Subnormal inputs are used at their value, and subnormal results are produced, never flushed to zero. A result too large for binary16 becomes an infinity of the right sign. Every NaN result is the quiet NaN 0x7E00, whatever the sign or payload of a NaN input.
 
-Each operator exists in a pipelined form, with a register after every stage, and in a combinational form that gives bit for bit the same results. The detector and the coarse frequency estimator use the pipelined form, and the channel estimator uses the combinational one. The combinational logic is close to a full clock period at the slow corner, so its inputs must come straight from registers and its result must go straight into one.
+Every operator is pipelined with a register after each stage, and the detector, the coarse frequency estimator and the channel estimator use them. The results are defined below, and the pipeline is described under Pipelined operators.
 
-The results of the operators are defined as follows. ``ok_fp16_add`` has the ports a, b and y, ``ok_fp16_mul`` a, b and y, ``ok_fp16_from_fixed`` #(IN_W) value, exponent and y, and ``ok_fp16_to_fixed`` #(OUT_W, FRAC) a and y. The pipelined forms have the same ports and parameters plus ``clk`` and ``en``.
+.. list-table:: Binary16 operators
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Module
+     - Parameters
+     - Ports
+   * - ``ok_fp16_add_pipe``
+     -
+     - clk, en, a [15:0], b [15:0], y [15:0]
+   * - ``ok_fp16_mul_pipe``
+     -
+     - clk, en, a [15:0], b [15:0], y [15:0]
+   * - ``ok_fp16_from_fixed_pipe``
+     - IN_W (16)
+     - clk, en, value [IN_W-1:0], exponent [7:0], y [15:0]
+   * - ``ok_fp16_to_fixed_pipe``
+     - OUT_W (16), FRAC (14)
+     - clk, en, a [15:0], y [OUT_W-1:0]
+   * - ``ok_fp16_compare_pipe``
+     -
+     - clk, en, a [15:0], b [15:0], less, equal, greater, unordered
 
 Addition
    y is a + b rounded once. Either input NaN, or infinities of opposite signs, gives 0x7E00. Otherwise an infinite input gives that infinity. An exact zero sum is +0, except that -0 + -0 is -0.
@@ -240,7 +261,7 @@ Conversion to fixed point
    y is the signed OUT_W-bit integer nearest a x 2^FRAC, ties to even, saturated to -2^(OUT_W-1) to 2^(OUT_W-1) - 1. FRAC may be negative. Infinities saturate to the limit of their sign, and a NaN gives 0.
 
 Comparison
-   ``ok_fp16_compare_pipe`` (ports clk, en, a, b, less, equal, greater, unordered) orders a against b as IEEE 754 does. ``unordered`` is set when either input is a NaN, and then the other three are clear. Otherwise exactly one of ``less``, ``equal`` and ``greater`` is set, and +0 equals -0. There is no combinational form.
+   a is ordered against b as IEEE 754 does. ``unordered`` is set when either input is a NaN, and then the other three are clear. Otherwise exactly one of ``less``, ``equal`` and ``greater`` is set, and +0 equals -0.
 
 Pipelined operators
 ~~~~~~~~~~~~~~~~~~~
@@ -276,7 +297,7 @@ A pipelined operator samples its inputs at every rising edge of ``clk`` with ``e
      - 1
      - 19
 
-The stages split the combinational algorithm without changing it. The adder orders the operands by exponent, then aligns the smaller one with a sticky bit and forms the near-path differences, then adds and normalizes the near path, then picks the path and decides the rounding, and finally rounds and packs. The multiplier unpacks, forms three partial products of 11 x 4, 11 x 4 and 11 x 3 bits, reduces them to two words with a row of full adders and adds those with the upper half formed for both carries, normalizes in two stages, decides the rounding and packs. The conversion from fixed point forms the magnitude, normalizes in two stages, decides the rounding and packs. The conversion to fixed point places the significand, rounds, and then saturates and restores the sign. Negations and increments use log-depth prefix OR and AND trees (``below_any`` and ``below_all`` in ``ok_fp16_pkg``) instead of carry chains.
+The adder orders the operands by exponent, then aligns the smaller one with a sticky bit and forms the near-path differences, then adds and normalizes the near path, then picks the path and decides the rounding, and finally rounds and packs. The multiplier unpacks, forms three partial products of 11 x 4, 11 x 4 and 11 x 3 bits, reduces them to two words with a row of full adders and adds those with the upper half formed for both carries, normalizes in two stages, decides the rounding and packs. The conversion from fixed point forms the magnitude, normalizes in two stages, decides the rounding and packs. The conversion to fixed point places the significand, rounds, and then saturates and restores the sign. Negations and increments use log-depth prefix OR and AND trees (``below_any`` and ``below_all`` in ``ok_fp16_pkg``) instead of carry chains.
 
 Logic depth
 ~~~~~~~~~~~
@@ -434,8 +455,6 @@ Each module has a unit test under ``dv/unit``. Expected values come from models 
    * - unit.fifo
      - Depths 1, 2, 4, 5 and 16 under random valid and ready rates, flushes (one cycle in 200, at any fill level and with a write or read in the same cycle) and resets in mid-traffic, against a queue model
    * - unit.fp16
-     - Addition and multiplication of 233,188 operand pairs (special values crossed with each other, all 1,024 exponent pairs with random signs and fractions, near cancellations and random pairs), all 65,536 inputs of five ``ok_fp16_to_fixed`` formats, and 18,874 cases of each of three ``ok_fp16_from_fixed`` widths covering every exponent, bit for bit
-   * - unit.fp16.pipe
-     - The five pipelined operators on the same operand pairs plus 4,000 pairs whose exact sum or product is a rounding tie, every compare outcome of those pairs, the three conversion widths plus IN_W 37 and the five output formats, bit for bit against NumPy float16. Operands are fed with the enable high 75% of the time, with random operands in disabled cycles, and one lane of each kind runs with the enable always high. Every result is checked exactly at its documented latency in enabled cycles, and must hold while the enable is low
+     - Addition and multiplication of 237,188 operand pairs (special values crossed with each other, all 1,024 exponent pairs with random signs and fractions, near cancellations, random pairs, and 4,000 pairs whose exact sum or product is a rounding tie), every compare outcome of the same pairs without the ties, 18,874 conversions from fixed point at each of IN_W 12, 16, 36 and 37 covering every exponent, and all 65,536 inputs of five conversion formats to fixed point, bit for bit against NumPy float16 and exact rationals. The vector script fails unless each set reaches zero, subnormal, overflowing and tied results (and results that round to zero, where the operator can produce them). Operands are fed with the enable high 75% of the time, with random operands in disabled cycles, and one lane of each kind runs with the enable always high. Every result is checked exactly at its documented latency in enabled cycles, and must hold while the enable is low
    * - unit.cordic
      - The axes, the half-turn wrap, extremes, every output angle code of a full-circle sweep and random vectors of every magnitude, with random stalls, bit for bit against a C++ model, against atan2 within the stated bound, and with the latency counted in enabled cycles

@@ -22,10 +22,6 @@ ok_ram_2p.sv
 ok_cmul.sv
 ok_fifo.sv
 ok_fp16_pkg.sv
-ok_fp16_add.sv
-ok_fp16_mul.sv
-ok_fp16_from_fixed.sv
-ok_fp16_to_fixed.sv
 ok_fp16_add_pipe.sv
 ok_fp16_mul_pipe.sv
 ok_fp16_from_fixed_pipe.sv

@@ -44,10 +44,6 @@ opt -fast
 ../../../rtl/common/ok_ram_2p.sv
 ../../../rtl/common/ok_cmul.sv
 ../../../rtl/common/ok_fifo.sv
-../../../rtl/common/ok_fp16_add.sv
-../../../rtl/common/ok_fp16_mul.sv
-../../../rtl/common/ok_fp16_from_fixed.sv
-../../../rtl/common/ok_fp16_to_fixed.sv
 ../../../rtl/common/ok_fp16_pkg.sv
 ../../../rtl/common/ok_fp16_add_pipe.sv
 ../../../rtl/common/ok_fp16_mul_pipe.sv

@@ -5,7 +5,9 @@ Sums and products are formed in float64, where every sum and product of two
 binary16 values is exact, and rounded once to binary16. The same results are
 also formed with float16 arithmetic and the two must agree. The limits of the
 format come from ml_dtypes.finfo. Conversions to fixed point are modelled with
-exact rationals.
+exact rationals. Each vector file must reach every class of result it is meant
+to cover (zero, underflow to zero, subnormal, overflow to infinity, rounding tie), or the script
+fails.
 """
 
 import subprocess
@@ -21,9 +23,12 @@ except ImportError:
     import numpy as np
 
 RNG = np.random.default_rng(20261220)
+TIE_RNG = np.random.default_rng(20261221)
 QUIET_NAN = 0x7E00
+TIES_WANTED = 4000
+CLASS_MINIMUM = 10
 
-FROM_FIXED_WIDTHS = [12, 16, 36]
+FROM_FIXED_WIDTHS = [12, 16, 36, 37]
 TO_FIXED_FORMATS = [(16, 14), (36, 24), (12, -2), (32, 30), (18, 0)]
 
 
@@ -40,6 +45,14 @@ def canonical(bits, values):
     out = bits.copy()
     out[np.isnan(values)] = QUIET_NAN
     return out
+
+
+def require(name, counts, wanted, minimum=CLASS_MINIMUM):
+    """Fail unless every wanted class of result occurs often enough."""
+    short = [f"{key} {counts[key]}" for key in wanted if counts[key] < minimum]
+    if short:
+        sys.exit(f"{name}: too few vectors of class {', '.join(short)}")
+    print(f"{name}: " + ", ".join(f"{key} {value}" for key, value in counts.items()))
 
 
 def format_limits():
@@ -74,21 +87,76 @@ def operand_pairs():
     return np.array(pairs, dtype=np.uint16)
 
 
-def binary_vectors(name, exact, native):
-    pairs = operand_pairs()
+def is_tie(wide):
+    """True where a float64 value lies exactly halfway between two binary16 values."""
+    with np.errstate(all="ignore"):
+        near = wide.astype(np.float16)
+        other = np.nextafter(near, np.where(wide > near, np.float16(np.inf), np.float16(-np.inf)))
+        middle = (near.astype(np.float64) + other.astype(np.float64)) / 2
+    return np.isfinite(middle) & (middle == wide) & (near.astype(np.float64) != wide)
+
+
+def tie_pairs(exact):
+    """Random operand pairs whose exact result is a rounding tie, found by search."""
+    found = []
+    while len(found) < TIES_WANTED:
+        a_bits = TIE_RNG.integers(0, 0x7C00, 200000, dtype=np.uint32)
+        b_bits = (a_bits.astype(np.int64) + TIE_RNG.integers(-0x1800, 0x1800, 200000)).clip(0, 0x7BFF)
+        signs = TIE_RNG.integers(0, 4, 200000)
+        a_bits = (a_bits | ((signs & 1) << 15)).astype(np.uint16)
+        b_bits = (b_bits.astype(np.uint32) | ((signs >> 1) << 15)).astype(np.uint16)
+        wide = exact(as_half(a_bits).astype(np.float64), as_half(b_bits).astype(np.float64))
+        ties = is_tie(wide)
+        found += list(zip(a_bits[ties].tolist(), b_bits[ties].tolist()))
+    return np.array(found[:TIES_WANTED], dtype=np.uint16)
+
+
+def result_classes(wide, result, finite_inputs):
+    magnitude = np.abs(result.astype(np.float64))
+    tiny = float(ml_dtypes.finfo(np.float16).smallest_normal)
+    return {
+        "zero": int(np.sum(finite_inputs & (result == 0))),
+        "underflow": int(np.sum(finite_inputs & (wide != 0) & (result == 0))),
+        "subnormal": int(np.sum((magnitude > 0) & (magnitude < tiny))),
+        "overflow": int(np.sum(finite_inputs & np.isinf(result))),
+        "tie": int(np.sum(is_tie(wide))),
+    }
+
+
+def binary_vectors(name, exact):
+    pairs = np.concatenate([operand_pairs(), tie_pairs(exact)])
     a = as_half(pairs[:, 0])
     b = as_half(pairs[:, 1])
     with np.errstate(all="ignore"):
         wide = exact(a.astype(np.float64), b.astype(np.float64))
         once = wide.astype(np.float16)
-        direct = native(a, b)
+        direct = exact(a, b)
     expected = canonical(half_bits(once), once)
-    check = canonical(half_bits(direct), direct)
-    if not np.array_equal(expected, check):
+    if not np.array_equal(expected, canonical(half_bits(direct), direct)):
         sys.exit(f"{name}: float64 model and float16 arithmetic disagree")
+    counts = result_classes(wide, once, np.isfinite(a) & np.isfinite(b))
+    # a sum that is not exactly zero is never below the smallest subnormal
+    wanted = ["zero", "subnormal", "overflow", "tie"] + (["underflow"] if name == "mul" else [])
+    require(name, counts, wanted)
     with open(f"{name}.hex", "w") as handle:
         for (x, y), z in zip(pairs, expected):
             handle.write(f"{x:04x} {y:04x} {z:04x}\n")
+    return len(pairs)
+
+
+def compare_vectors():
+    pairs = operand_pairs()
+    a = as_half(pairs[:, 0])
+    b = as_half(pairs[:, 1])
+    with np.errstate(all="ignore"):
+        flags = ((a < b).astype(int) << 3) | ((a == b).astype(int) << 2) | ((a > b).astype(int) << 1)
+        flags |= (np.isnan(a) | np.isnan(b)).astype(int)
+    counts = {"less": int(np.sum(flags == 8)), "equal": int(np.sum(flags == 4)),
+              "greater": int(np.sum(flags == 2)), "unordered": int(np.sum(flags == 1))}
+    require("compare", counts, list(counts))
+    with open("compare.hex", "w") as handle:
+        for (x, y), z in zip(pairs, flags):
+            handle.write(f"{x:04x} {y:04x} {z:x}\n")
     return len(pairs)
 
 
@@ -112,6 +180,7 @@ def half_value(bits):
 
 def to_fixed_vectors(width, frac):
     top = (1 << (width - 1)) - 1
+    counts = {"zero": 0, "saturated": 0, "tie": 0}
     with open(f"to_fixed_{width}_{frac}.hex", "w") as handle:
         for bits in range(65536):
             exponent = (bits >> 10) & 31
@@ -121,10 +190,19 @@ def to_fixed_vectors(width, frac):
                 result = 0
             elif exponent == 31:
                 result = -top - 1 if negative else top
+                counts["saturated"] += 1
             else:
-                result = round_even(half_value(bits) * Fraction(2) ** frac)
+                scaled = half_value(bits) * Fraction(2) ** frac
+                result = round_even(scaled)
+                counts["tie"] += (scaled - (scaled.numerator // scaled.denominator)) == Fraction(1, 2)
+                counts["zero"] += scaled != 0 and result == 0
+                counts["saturated"] += not -top - 1 <= result <= top
                 result = max(-top - 1, min(top, result))
             handle.write(f"{bits:04x} {result & ((1 << width) - 1):x}\n")
+    # with 2^-24 x 2^FRAC >= 1 no input falls between two integers, and the two infinities are
+    # the only inputs that saturate in some formats
+    require(f"to_fixed {width} {frac}", counts, ["saturated"] + (["zero", "tie"] if frac < 24 else []),
+            minimum=2)
 
 
 def from_fixed_vectors(width):
@@ -140,20 +218,22 @@ def from_fixed_vectors(width):
             rows.append((int(value), exponent))
     for value in values:
         rows.append((value, int(RNG.integers(-40, 10))))
+    # value x 2^exponent is exact in float64 for these widths
+    wide = np.array([np.float64(value) * np.float64(2.0) ** exponent for value, exponent in rows])
+    with np.errstate(all="ignore"):
+        once = wide.astype(np.float16)
+    counts = result_classes(wide, once, np.ones(len(rows), dtype=bool))
+    require(f"from_fixed {width}", counts, ["zero", "underflow", "subnormal", "overflow", "tie"])
     with open(f"from_fixed_{width}.hex", "w") as handle:
-        for value, exponent in rows:
-            # value * 2^exponent is exact in float64 for these widths
-            wide = np.float64(value) * np.float64(2.0) ** exponent
-            with np.errstate(all="ignore"):
-                result = int(half_bits(np.float64(wide).astype(np.float16)))
-            handle.write(f"{value & ((1 << width) - 1):x} {exponent & 255:02x} {result:04x}\n")
+        for (value, exponent), result in zip(rows, half_bits(once)):
+            handle.write(f"{value & ((1 << width) - 1):x} {exponent & 255:02x} {int(result):04x}\n")
     return len(rows)
 
 
 def main():
-    count = binary_vectors("add", lambda x, y: x + y, lambda x, y: x + y)
-    binary_vectors("mul", lambda x, y: x * y, lambda x, y: x * y)
-    print(f"{count} pairs each for add and mul")
+    binary_vectors("add", lambda x, y: x + y)
+    binary_vectors("mul", lambda x, y: x * y)
+    compare_vectors()
     for width in FROM_FIXED_WIDTHS:
         from_fixed_vectors(width)
     for width, frac in TO_FIXED_FORMATS:

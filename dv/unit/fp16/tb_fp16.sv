@@ -1,127 +1,141 @@
 module tb_fp16;
 
-  localparam int CASES = 8;
+  localparam int CASES = 15;
+  localparam int ADD_LATENCY = 5;
+  localparam int MUL_LATENCY = 7;
+  localparam int FROM_FIXED_LATENCY = 5;
+  localparam int TO_FIXED_LATENCY = 3;
+  localparam int COMPARE_LATENCY = 1;
 
-  logic [15:0] add_a;
-  logic [15:0] add_b;
-  logic [15:0] add_y;
-  logic [15:0] mul_a;
-  logic [15:0] mul_b;
-  logic [15:0] mul_y;
-  logic start = 0;
+  logic clk = 1'b0;
   logic [CASES-1:0] done;
-  logic binary_done = 0;
 
-  ok_fp16_add u_add (
-      .a(add_a),
-      .b(add_b),
-      .y(add_y)
+  always #5 clk = !clk;
+
+  tb_fp16_binary_case #(
+      .NAME("add"),
+      .LATENCY(ADD_LATENCY)
+  ) u_add (
+      .clk (clk),
+      .done(done[0])
   );
-
-  ok_fp16_mul u_mul (
-      .a(mul_a),
-      .b(mul_b),
-      .y(mul_y)
+  tb_fp16_binary_case #(
+      .NAME("mul"),
+      .LATENCY(MUL_LATENCY)
+  ) u_mul (
+      .clk (clk),
+      .done(done[1])
   );
-
+  tb_fp16_binary_case #(
+      .NAME("compare"),
+      .LATENCY(COMPARE_LATENCY)
+  ) u_compare (
+      .clk (clk),
+      .done(done[2])
+  );
   tb_fp16_from_fixed_case #(
-      .IN_W(12)
+      .IN_W(12),
+      .LATENCY(FROM_FIXED_LATENCY)
   ) u_from_12 (
-      .start(start),
-      .done (done[0])
+      .clk (clk),
+      .done(done[3])
   );
   tb_fp16_from_fixed_case #(
-      .IN_W(16)
+      .IN_W(16),
+      .LATENCY(FROM_FIXED_LATENCY)
   ) u_from_16 (
-      .start(start),
-      .done (done[1])
+      .clk (clk),
+      .done(done[4])
   );
   tb_fp16_from_fixed_case #(
-      .IN_W(36)
+      .IN_W(36),
+      .LATENCY(FROM_FIXED_LATENCY)
   ) u_from_36 (
-      .start(start),
-      .done (done[2])
+      .clk (clk),
+      .done(done[5])
+  );
+  tb_fp16_from_fixed_case #(
+      .IN_W(37),
+      .LATENCY(FROM_FIXED_LATENCY),
+      .ENABLE_PERCENT(100)
+  ) u_from_37 (
+      .clk (clk),
+      .done(done[6])
   );
   tb_fp16_to_fixed_case #(
       .OUT_W(16),
-      .FRAC (14)
+      .FRAC(14),
+      .LATENCY(TO_FIXED_LATENCY)
   ) u_to_16_14 (
-      .start(start),
-      .done (done[3])
+      .clk (clk),
+      .done(done[7])
   );
   tb_fp16_to_fixed_case #(
       .OUT_W(36),
-      .FRAC (24)
+      .FRAC(24),
+      .LATENCY(TO_FIXED_LATENCY)
   ) u_to_36_24 (
-      .start(start),
-      .done (done[4])
+      .clk (clk),
+      .done(done[8])
   );
   tb_fp16_to_fixed_case #(
       .OUT_W(12),
-      .FRAC (-2)
+      .FRAC(-2),
+      .LATENCY(TO_FIXED_LATENCY)
   ) u_to_12_m2 (
-      .start(start),
-      .done (done[5])
+      .clk (clk),
+      .done(done[9])
   );
   tb_fp16_to_fixed_case #(
       .OUT_W(32),
-      .FRAC (30)
+      .FRAC(30),
+      .LATENCY(TO_FIXED_LATENCY),
+      .ENABLE_PERCENT(100)
   ) u_to_32_30 (
-      .start(start),
-      .done (done[6])
+      .clk (clk),
+      .done(done[10])
   );
   tb_fp16_to_fixed_case #(
       .OUT_W(18),
-      .FRAC (0)
+      .FRAC(0),
+      .LATENCY(TO_FIXED_LATENCY)
   ) u_to_18_0 (
-      .start(start),
-      .done (done[7])
+      .clk (clk),
+      .done(done[11])
+  );
+  tb_fp16_binary_case #(
+      .NAME("add"),
+      .LATENCY(ADD_LATENCY),
+      .ENABLE_PERCENT(100)
+  ) u_add_streaming (
+      .clk (clk),
+      .done(done[12])
+  );
+  tb_fp16_binary_case #(
+      .NAME("mul"),
+      .LATENCY(MUL_LATENCY),
+      .ENABLE_PERCENT(100)
+  ) u_mul_streaming (
+      .clk (clk),
+      .done(done[13])
+  );
+  tb_fp16_binary_case #(
+      .NAME("compare"),
+      .LATENCY(COMPARE_LATENCY),
+      .ENABLE_PERCENT(100)
+  ) u_compare_streaming (
+      .clk (clk),
+      .done(done[14])
   );
 
-  function automatic bit is_nan(logic [15:0] bits);
-    return bits[14:10] == 5'h1f && bits[9:0] != 0;
-  endfunction
-
-  // NaN results must be NaN and, as documented, exactly the one quiet NaN
-  task automatic run_binary(string name);
-    int file;
-    int count;
-    int nans;
-    logic [15:0] a;
-    logic [15:0] b;
-    logic [15:0] expected;
-    logic [15:0] y;
-    file = $fopen({name, ".hex"}, "r");
-    if (file == 0) $fatal(1, "FAIL fp16: no %s.hex", name);
-    count = 0;
-    nans  = 0;
-    while ($fscanf(
-        file, "%h %h %h\n", a, b, expected
-    ) == 3) begin
-      add_a = a;
-      add_b = b;
-      mul_a = a;
-      mul_b = b;
-      #1;
-      y = name == "add" ? add_y : mul_y;
-      if (is_nan(expected)) begin
-        nans++;
-        if (!is_nan(y)) $fatal(1, "FAIL fp16 %s: %h, %h gave %h, expected NaN", name, a, b, y);
-      end
-      if (y !== expected) begin
-        $fatal(1, "FAIL fp16 %s: %h, %h gave %h, expected %h", name, a, b, y, expected);
-      end
-      count++;
-    end
-    $fclose(file);
-    if (count < 100000 || nans == 0) $fatal(1, "FAIL fp16 %s: %0d vectors", name, count);
-    $display("%s: %0d vectors, %0d NaN results", name, count, nans);
-  endtask
-
+  // the documented latencies are the package's
   initial begin
-    run_binary("add");
-    run_binary("mul");
-    start = 1;
+    if (ADD_LATENCY != ok_fp16_pkg::FP16_ADD_LATENCY
+        || MUL_LATENCY != ok_fp16_pkg::FP16_MUL_LATENCY
+        || FROM_FIXED_LATENCY != ok_fp16_pkg::FP16_FROM_FIXED_LATENCY
+        || TO_FIXED_LATENCY != ok_fp16_pkg::FP16_TO_FIXED_LATENCY
+        || COMPARE_LATENCY != ok_fp16_pkg::FP16_COMPARE_LATENCY)
+      $fatal(1, "FAIL fp16: package latencies differ from the documented figures");
     wait (&done);
     $display("PASS fp16");
     $finish;

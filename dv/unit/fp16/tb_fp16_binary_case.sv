@@ -1,4 +1,4 @@
-module tb_fp16_pipe_binary_case #(
+module tb_fp16_binary_case #(
     parameter string NAME = "add",
     parameter int LATENCY = 5,
     parameter int ENABLE_PERCENT = 75
@@ -68,7 +68,7 @@ module tb_fp16_pipe_binary_case #(
     done = 1'b0;
     en   = 1'b0;
     file = $fopen({NAME, ".hex"}, "r");
-    if (file == 0) $fatal(1, "FAIL fp16 pipe: no %s.hex", NAME);
+    if (file == 0) $fatal(1, "FAIL fp16: no %s.hex", NAME);
     while ($fscanf(
         file, "%h %h %h\n", x, z, w
     ) == 3) begin
@@ -88,7 +88,7 @@ module tb_fp16_pipe_binary_case #(
           if (result() !== expected_list[index])
             $fatal(
                 1,
-                "FAIL fp16 pipe %s: %h, %h gave %h, expected %h",
+                "FAIL fp16 %s: %h, %h gave %h, expected %h",
                 NAME,
                 a_list[index],
                 b_list[index],
@@ -98,7 +98,7 @@ module tb_fp16_pipe_binary_case #(
           checked++;
         end
       end else if (in_flight.size() == LATENCY && result() !== held) begin
-        $fatal(1, "FAIL fp16 pipe %s: result changed with the enable low", NAME);
+        $fatal(1, "FAIL fp16 %s: result changed with the enable low", NAME);
       end
       held = result();
       enabled = $urandom_range(99) < ENABLE_PERCENT;
@@ -120,7 +120,7 @@ module tb_fp16_pipe_binary_case #(
       end
       @(negedge clk);
     end
-    if (a_list.size() < 100000) $fatal(1, "FAIL fp16 pipe %s: %0d vectors", NAME, a_list.size());
+    if (a_list.size() < 100000) $fatal(1, "FAIL fp16 %s: %0d vectors", NAME, a_list.size());
     $display("%s: %0d vectors, latency %0d", NAME, checked, LATENCY);
     done = 1'b1;
   end
