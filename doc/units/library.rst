@@ -1,7 +1,7 @@
 Library
 =======
 
-The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
+The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its ``ok_segmented_adder``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
 
 Every clocked module samples on the rising edge of ``clk``. A latency of n cycles means that inputs sampled at one edge (with the enable high, where there is one) appear on the outputs after the n-th such edge, counting the sampling edge as the first.
 
@@ -428,7 +428,47 @@ The magnitude is not compensated. It equals about K x sqrt(x^2 + y^2), where K i
 Accuracy
 ~~~~~~~~
 
-The angle error comes from the residual rotation after N steps, the rounding of the table and the output, and the truncation in the x and y datapath. The last term grows as the input shrinks, so callers should scale their vectors towards full scale. For inputs of magnitude 2^(IN_W-4) or more the angle is within 1.5 LSB of the double-precision atan2, rounded to the same LSB, for the configurations in the unit test (IN_W/ANGLE_W/N/G/H of 16/16/16/4/4, 36/24/24/4/4 and 18/12/12/2/3). The worst errors seen there were 1.14, 1.00 and 1.15 LSB. The magnitude is within 2 + N x 2^-G LSB of K x sqrt(x^2 + y^2) for the same inputs. Below that magnitude the angle error grows roughly as 1 / sqrt(x^2 + y^2). For magnitudes from 2^(IN_W-8) to 2^(IN_W-4) the worst errors seen were 8.9 LSB in the 16/16/16/4/4 configuration and 1.24 and 0.98 LSB in the other two, where ANGLE_W is small against IN_W.
+The angle error comes from the residual rotation after N steps, the rounding of the table and the output, and the truncation in the x and y datapath. The last term grows as the input shrinks and as ANGLE_W grows against IN_W, so callers should scale their vectors towards full scale. For inputs of magnitude 2^(IN_W-4) or more the angle is within 1.5 LSB of the double-precision atan2, rounded to the same LSB, in the configurations of the unit test where ANGLE_W is at most IN_W. The magnitude is within 2 + N x 2^-G LSB of K x sqrt(x^2 + y^2) for the same inputs. Below that magnitude the angle error grows roughly as 1 / sqrt(x^2 + y^2). The coarse frequency estimator's configuration (16/18/18/4/4) has an angle LSB four times finer than its input resolution, and its bound is 4 LSB. The worst errors of the unit test's run are in the table.
+
+.. list-table:: Worst angle errors in unit.cordic (IN_W/ANGLE_W/N/G/H)
+   :header-rows: 1
+   :widths: 28 18 27 27
+
+   * - Configuration
+     - Bound
+     - Magnitude 2^(IN_W-4) or more
+     - Magnitude 2^(IN_W-8) to 2^(IN_W-4)
+   * - 16/16/16/4/4
+     - 1.5 LSB
+     - 1.27 LSB
+     - 10.2 LSB
+   * - 36/24/24/4/4
+     - 1.5 LSB
+     - 1.00 LSB
+     - 0.91 LSB
+   * - 18/12/12/2/3
+     - 1.5 LSB
+     - 1.15 LSB
+     - 1.19 LSB
+   * - 16/18/18/4/4 (coarse frequency)
+     - 4 LSB
+     - 2.41 LSB
+     - 36.4 LSB
+   * - 30/16/16/4/4 (pilot tracker)
+     - 1.5 LSB
+     - 0.94 LSB
+     - 0.96 LSB
+
+Timing
+~~~~~~
+
+Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 26 gates in the coarse frequency configuration, 25 in the fine frequency one (18/16/16/4/4) and 27 in the pilot one. With plain adders the deepest stages had 47, 52 and 75 gates.
+
+Segmented adder
+---------------
+
+``ok_segmented_adder`` is a combinational adder with parameters WIDTH (16) and SEGMENT_W (8). It returns ``sum`` = (a + b + carry_in) mod 2^WIDTH on WIDTH-bit ports ``a``, ``b`` and ``sum``. Each segment of SEGMENT_W bits (the top one may be narrower) forms its sum without a carry in, and the sum plus one with a log-depth increment (``below_all`` in ``ok_fp16_pkg``). The carry into the segment selects one of them. A segment's carry out is its own carry out, or its carry in when every bit propagates (``a`` XOR ``b`` all ones). The propagate flag carries a ``keep`` attribute, because Yosys otherwise merges the carry into the AND tree of the flag and the carry again crosses every bit.
+
 
 Checkers
 --------
@@ -457,4 +497,4 @@ Each module has a unit test under ``dv/unit``. Expected values come from models 
    * - unit.fp16
      - Addition and multiplication of 237,188 operand pairs (special values crossed with each other, all 1,024 exponent pairs with random signs and fractions, near cancellations, random pairs, and 4,000 pairs whose exact sum or product is a rounding tie), every compare outcome of the same pairs without the ties, 18,874 conversions from fixed point at each of IN_W 12, 16, 36 and 37 covering every exponent, and all 65,536 inputs of five conversion formats to fixed point, bit for bit against NumPy float16 and exact rationals. The vector script fails unless each set reaches zero, subnormal, overflowing and tied results (and results that round to zero, where the operator can produce them). Operands are fed with the enable high 75% of the time, with random operands in disabled cycles, and one lane of each kind runs with the enable always high. Every result is checked exactly at its documented latency in enabled cycles, and must hold while the enable is low
    * - unit.cordic
-     - The axes, the half-turn wrap, extremes, every output angle code of a full-circle sweep and random vectors of every magnitude, with random stalls, bit for bit against a C++ model, against atan2 within the stated bound, and with the latency counted in enabled cycles
+     - The five configurations of the accuracy table. The axes, the half-turn wrap, extremes, every output angle code of a full-circle sweep and random vectors of every magnitude, with random stalls, bit for bit against a C++ model, against atan2 within the stated bound, and with the latency counted in enabled cycles

@@ -27,4 +27,5 @@ ok_fp16_mul_pipe.sv
 ok_fp16_from_fixed_pipe.sv
 ok_fp16_to_fixed_pipe.sv
 ok_fp16_compare_pipe.sv
+ok_segmented_adder.sv
 ok_cordic.sv

@@ -22,6 +22,7 @@ module ok_cordic #(
 
   localparam int XY_W = IN_W + 2 + XY_GUARD;
   localparam int Z_W = ANGLE_W + ANGLE_GUARD;
+  localparam int SEGMENT_W = 8;
   localparam int TABLE_W = 48;
   localparam int TABLE_SIZE = 40;
   localparam logic [XY_W-1:0] XY_HALF = XY_GUARD > 0 ? XY_W'(1) << (XY_GUARD - 1) : '0;
@@ -88,23 +89,49 @@ module ok_cordic #(
     $error("ok_cordic supports at most 40 iterations and 48 angle bits");
   end
 
-  logic signed [XY_W-1:0] stage_x    [ITERATIONS+1];
-  logic signed [XY_W-1:0] stage_y    [ITERATIONS+1];
-  logic        [ Z_W-1:0] stage_z    [ITERATIONS+1];
-  logic                   stage_zero [ITERATIONS+1];
-  logic                   stage_valid[ITERATIONS+1];
+  logic signed [XY_W-1:0] stage_x       [ITERATIONS+1];
+  logic signed [XY_W-1:0] stage_y       [ITERATIONS+1];
+  logic        [ Z_W-1:0] stage_z       [ITERATIONS+1];
+  logic                   stage_zero    [ITERATIONS+1];
+  logic                   stage_valid   [ITERATIONS+1];
   logic signed [XY_W-1:0] x_wide;
   logic signed [XY_W-1:0] y_wide;
+  logic signed [XY_W-1:0] x_negated;
+  logic signed [XY_W-1:0] y_negated;
+  logic        [ Z_W-1:0] angle_rounded;
+  logic        [XY_W-1:0] mag_rounded;
 
   assign x_wide = XY_W'(x) <<< XY_GUARD;
   assign y_wide = XY_W'(y) <<< XY_GUARD;
+
+  // every sum goes through a segmented adder, because a ripple carry across the datapath
+  // does not fit one cycle
+  ok_segmented_adder #(
+      .WIDTH(XY_W),
+      .SEGMENT_W(SEGMENT_W)
+  ) u_negate_x (
+      .a(~x_wide),
+      .b('0),
+      .carry_in(1'b1),
+      .sum(x_negated)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(XY_W),
+      .SEGMENT_W(SEGMENT_W)
+  ) u_negate_y (
+      .a(~y_wide),
+      .b('0),
+      .carry_in(1'b1),
+      .sum(y_negated)
+  );
 
   // quadrant pre-rotation by half a turn into the right half plane
   always_ff @(posedge clk) begin
     if (en) begin
       if (x < 0) begin
-        stage_x[0] <= -x_wide;
-        stage_y[0] <= -y_wide;
+        stage_x[0] <= x_negated;
+        stage_y[0] <= y_negated;
         stage_z[0] <= HALF_TURN;
       end else begin
         stage_x[0] <= x_wide;
@@ -119,17 +146,53 @@ module ok_cordic #(
   for (genvar i = 0; i < ITERATIONS; i++) begin : g_iteration
     localparam logic [Z_W-1:0] STEP = atan_step(i);
 
+    logic                   clockwise;
+    logic signed [XY_W-1:0] x_shifted;
+    logic signed [XY_W-1:0] y_shifted;
+    logic signed [XY_W-1:0] x_next;
+    logic signed [XY_W-1:0] y_next;
+    logic        [ Z_W-1:0] z_next;
+
+    // y >= 0 turns clockwise. A subtraction adds the complement with a carry in.
+    assign clockwise = !stage_y[i][XY_W-1];
+    assign x_shifted = stage_x[i] >>> i;
+    assign y_shifted = stage_y[i] >>> i;
+
+    ok_segmented_adder #(
+        .WIDTH(XY_W),
+        .SEGMENT_W(SEGMENT_W)
+    ) u_x (
+        .a(stage_x[i]),
+        .b(clockwise ? y_shifted : ~y_shifted),
+        .carry_in(!clockwise),
+        .sum(x_next)
+    );
+
+    ok_segmented_adder #(
+        .WIDTH(XY_W),
+        .SEGMENT_W(SEGMENT_W)
+    ) u_y (
+        .a(stage_y[i]),
+        .b(clockwise ? ~x_shifted : x_shifted),
+        .carry_in(clockwise),
+        .sum(y_next)
+    );
+
+    ok_segmented_adder #(
+        .WIDTH(Z_W),
+        .SEGMENT_W(SEGMENT_W)
+    ) u_z (
+        .a(stage_z[i]),
+        .b(clockwise ? STEP : ~STEP),
+        .carry_in(!clockwise),
+        .sum(z_next)
+    );
+
     always_ff @(posedge clk) begin
       if (en) begin
-        if (stage_y[i] >= 0) begin
-          stage_x[i+1] <= stage_x[i] + (stage_y[i] >>> i);
-          stage_y[i+1] <= stage_y[i] - (stage_x[i] >>> i);
-          stage_z[i+1] <= stage_z[i] + STEP;
-        end else begin
-          stage_x[i+1] <= stage_x[i] - (stage_y[i] >>> i);
-          stage_y[i+1] <= stage_y[i] + (stage_x[i] >>> i);
-          stage_z[i+1] <= stage_z[i] - STEP;
-        end
+        stage_x[i+1] <= x_next;
+        stage_y[i+1] <= y_next;
+        stage_z[i+1] <= z_next;
         stage_zero[i+1] <= stage_zero[i];
       end
     end
@@ -152,10 +215,30 @@ module ok_cordic #(
   end
 
   // round half up to the output widths
+  ok_segmented_adder #(
+      .WIDTH(Z_W),
+      .SEGMENT_W(SEGMENT_W)
+  ) u_round_angle (
+      .a(stage_z[ITERATIONS]),
+      .b(Z_HALF),
+      .carry_in(1'b0),
+      .sum(angle_rounded)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(XY_W),
+      .SEGMENT_W(SEGMENT_W)
+  ) u_round_mag (
+      .a(stage_x[ITERATIONS]),
+      .b(XY_HALF),
+      .carry_in(1'b0),
+      .sum(mag_rounded)
+  );
+
   always_ff @(posedge clk) begin
     if (en) begin
-      angle <= stage_zero[ITERATIONS] ? '0 : ANGLE_W'((stage_z[ITERATIONS] + Z_HALF) >> ANGLE_GUARD);
-      mag <= (IN_W + 1)'((stage_x[ITERATIONS] + XY_HALF) >> XY_GUARD);
+      angle <= stage_zero[ITERATIONS] ? '0 : ANGLE_W'(angle_rounded >> ANGLE_GUARD);
+      mag   <= (IN_W + 1)'(mag_rounded >> XY_GUARD);
     end
   end
 

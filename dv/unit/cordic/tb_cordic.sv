@@ -1,6 +1,6 @@
 module tb_cordic;
 
-  localparam int CASES = 3;
+  localparam int CASES = 5;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -44,6 +44,32 @@ module tb_cordic;
       .clk  (clk),
       .rst_n(rst_n),
       .done (done[2])
+  );
+
+  // the coarse frequency and pilot configurations
+  tb_cordic_case #(
+      .IN_W(16),
+      .ANGLE_W(18),
+      .ITERATIONS(18),
+      .SWEEP(65536),
+      .RANDOM(40000),
+      .ANGLE_BOUND(4.0)
+  ) u_coarse (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done[3])
+  );
+
+  tb_cordic_case #(
+      .IN_W(30),
+      .ANGLE_W(16),
+      .ITERATIONS(16),
+      .SWEEP(65536),
+      .RANDOM(40000)
+  ) u_pilot (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .done (done[4])
   );
 
   initial begin
