@@ -1,7 +1,7 @@
 Library
 =======
 
-The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic``, the binary16 operators (pipelined ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their package ``ok_fp16_pkg``, and combinational ``ok_fp16_add``, ``ok_fp16_mul``, ``ok_fp16_from_fixed`` and ``ok_fp16_to_fixed``), and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
+The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its ``ok_segmented_adder``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
 
 Every clocked module samples on the rising edge of ``clk``. A latency of n cycles means that inputs sampled at one edge (with the enable high, where there is one) appear on the outputs after the n-th such edge, counting the sampling edge as the first.
 
@@ -203,6 +203,9 @@ FIFO
    * - clk, rst_n
      - 1
      - Clock and synchronous active-low reset
+   * - flush
+     - 1
+     - Synchronous flush, active high
    * - in_valid, in_ready, in_data
      - 1, 1, WIDTH
      - Write side. A word is written in each cycle with both valid and ready high
@@ -213,16 +216,37 @@ FIFO
      - $clog2(DEPTH+1)
      - Words held
 
-``in_ready`` is high exactly when count is below DEPTH, and ``out_valid`` exactly when count is above 0. Both depend only on registered state, never on the other side's handshake in the same cycle. A full FIFO therefore accepts no word in a cycle in which it delivers one, and a word written into an empty FIFO appears on ``out_data`` in the next cycle. Reset empties the FIFO. The storage is not reset, and ``out_data`` is undefined while ``out_valid`` is low. DEPTH x WIDTH must stay within 4,096 bits, since the storage is never a RAM.
+``in_ready`` is high exactly when count is below DEPTH, and ``out_valid`` exactly when count is above 0. Both depend only on registered state, never on the other side's handshake in the same cycle. A full FIFO therefore accepts no word in a cycle in which it delivers one, and a word written into an empty FIFO appears on ``out_data`` in the next cycle. Reset empties the FIFO, and so does ``flush`` in one cycle. A flush drops every word, including one written in the same cycle, and a word read in that cycle has still been delivered. The handshake outputs are not changed by ``flush`` in its own cycle, and the FIFO is empty in the next. The storage is not reset, and ``out_data`` is undefined while ``out_valid`` is low. DEPTH x WIDTH must stay within 4,096 bits, since the storage is never a RAM.
 
 Binary16 operators
 ------------------
 
 The binary16 operators follow IEEE 754 binary16 with rounding to nearest, ties to even. Subnormal inputs are used at their value, and subnormal results are produced, never flushed to zero. A result too large for binary16 becomes an infinity of the right sign. Every NaN result is the quiet NaN 0x7E00, whatever the sign or payload of a NaN input.
 
-Each operator exists in a pipelined form, with a register after every stage, and in a combinational form that gives bit for bit the same results. The detector and the coarse frequency estimator use the pipelined form, and the channel estimator uses the combinational one. The combinational logic is close to a full clock period at the slow corner, so its inputs must come straight from registers and its result must go straight into one.
+Every operator is pipelined with a register after each stage, and the detector, the coarse frequency estimator and the channel estimator use them. The results are defined below, and the pipeline is described under Pipelined operators.
 
-The results of the operators are defined as follows. ``ok_fp16_add`` has the ports a, b and y, ``ok_fp16_mul`` a, b and y, ``ok_fp16_from_fixed`` #(IN_W) value, exponent and y, and ``ok_fp16_to_fixed`` #(OUT_W, FRAC) a and y. The pipelined forms have the same ports and parameters plus ``clk`` and ``en``.
+.. list-table:: Binary16 operators
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Module
+     - Parameters
+     - Ports
+   * - ``ok_fp16_add_pipe``
+     -
+     - clk, en, a [15:0], b [15:0], y [15:0]
+   * - ``ok_fp16_mul_pipe``
+     -
+     - clk, en, a [15:0], b [15:0], y [15:0]
+   * - ``ok_fp16_from_fixed_pipe``
+     - IN_W (16)
+     - clk, en, value [IN_W-1:0], exponent [7:0], y [15:0]
+   * - ``ok_fp16_to_fixed_pipe``
+     - OUT_W (16), FRAC (14)
+     - clk, en, a [15:0], y [OUT_W-1:0]
+   * - ``ok_fp16_compare_pipe``
+     -
+     - clk, en, a [15:0], b [15:0], less, equal, greater, unordered
 
 Addition
    y is a + b rounded once. Either input NaN, or infinities of opposite signs, gives 0x7E00. Otherwise an infinite input gives that infinity. An exact zero sum is +0, except that -0 + -0 is -0.
@@ -237,7 +261,7 @@ Conversion to fixed point
    y is the signed OUT_W-bit integer nearest a x 2^FRAC, ties to even, saturated to -2^(OUT_W-1) to 2^(OUT_W-1) - 1. FRAC may be negative. Infinities saturate to the limit of their sign, and a NaN gives 0.
 
 Comparison
-   ``ok_fp16_compare_pipe`` (ports clk, en, a, b, less, equal, greater, unordered) orders a against b as IEEE 754 does. ``unordered`` is set when either input is a NaN, and then the other three are clear. Otherwise exactly one of ``less``, ``equal`` and ``greater`` is set, and +0 equals -0. There is no combinational form.
+   a is ordered against b as IEEE 754 does. ``unordered`` is set when either input is a NaN, and then the other three are clear. Otherwise exactly one of ``less``, ``equal`` and ``greater`` is set, and +0 equals -0.
 
 Pipelined operators
 ~~~~~~~~~~~~~~~~~~~
@@ -273,7 +297,7 @@ A pipelined operator samples its inputs at every rising edge of ``clk`` with ``e
      - 1
      - 19
 
-The stages split the combinational algorithm without changing it. The adder orders the operands by exponent, then aligns the smaller one with a sticky bit and forms the near-path differences, then adds and normalizes the near path, then picks the path and decides the rounding, and finally rounds and packs. The multiplier unpacks, forms three partial products of 11 x 4, 11 x 4 and 11 x 3 bits, reduces them to two words with a row of full adders and adds those with the upper half formed for both carries, normalizes in two stages, decides the rounding and packs. The conversion from fixed point forms the magnitude, normalizes in two stages, decides the rounding and packs. The conversion to fixed point places the significand, rounds, and then saturates and restores the sign. Negations and increments use log-depth prefix OR and AND trees (``below_any`` and ``below_all`` in ``ok_fp16_pkg``) instead of carry chains.
+The adder orders the operands by exponent, then aligns the smaller one with a sticky bit and forms the near-path differences, then adds and normalizes the near path, then picks the path and decides the rounding, and finally rounds and packs. The multiplier unpacks, forms three partial products of 11 x 4, 11 x 4 and 11 x 3 bits, reduces them to two words with a row of full adders and adds those with the upper half formed for both carries, normalizes in two stages, decides the rounding and packs. The conversion from fixed point forms the magnitude, normalizes in two stages, decides the rounding and packs. The conversion to fixed point places the significand, rounds, and then saturates and restores the sign. Negations and increments use log-depth prefix OR and AND trees (``below_any`` and ``below_all`` in ``ok_fp16_pkg``) instead of carry chains.
 
 Logic depth
 ~~~~~~~~~~~
@@ -404,12 +428,52 @@ The magnitude is not compensated. It equals about K x sqrt(x^2 + y^2), where K i
 Accuracy
 ~~~~~~~~
 
-The angle error comes from the residual rotation after N steps, the rounding of the table and the output, and the truncation in the x and y datapath. The last term grows as the input shrinks, so callers should scale their vectors towards full scale. For inputs of magnitude 2^(IN_W-4) or more the angle is within 1.5 LSB of the double-precision atan2, rounded to the same LSB, for the configurations in the unit test (IN_W/ANGLE_W/N/G/H of 16/16/16/4/4, 36/24/24/4/4 and 18/12/12/2/3). The worst errors seen there were 1.14, 1.00 and 1.15 LSB. The magnitude is within 2 + N x 2^-G LSB of K x sqrt(x^2 + y^2) for the same inputs. Below that magnitude the angle error grows roughly as 1 / sqrt(x^2 + y^2). For magnitudes from 2^(IN_W-8) to 2^(IN_W-4) the worst errors seen were 8.9 LSB in the 16/16/16/4/4 configuration and 1.24 and 0.98 LSB in the other two, where ANGLE_W is small against IN_W.
+The angle error comes from the residual rotation after N steps, the rounding of the table and the output, and the truncation in the x and y datapath. The last term grows as the input shrinks and as ANGLE_W grows against IN_W, so callers should scale their vectors towards full scale. For inputs of magnitude 2^(IN_W-4) or more the angle is within 1.5 LSB of the double-precision atan2, rounded to the same LSB, in the configurations of the unit test where ANGLE_W is at most IN_W. The magnitude is within 2 + N x 2^-G LSB of K x sqrt(x^2 + y^2) for the same inputs. Below that magnitude the angle error grows roughly as 1 / sqrt(x^2 + y^2). The coarse frequency estimator's configuration (16/18/18/4/4) has an angle LSB four times finer than its input resolution, and its bound is 4 LSB. The worst errors of the unit test's run are in the table.
+
+.. list-table:: Worst angle errors in unit.cordic (IN_W/ANGLE_W/N/G/H)
+   :header-rows: 1
+   :widths: 28 18 27 27
+
+   * - Configuration
+     - Bound
+     - Magnitude 2^(IN_W-4) or more
+     - Magnitude 2^(IN_W-8) to 2^(IN_W-4)
+   * - 16/16/16/4/4
+     - 1.5 LSB
+     - 1.27 LSB
+     - 10.2 LSB
+   * - 36/24/24/4/4
+     - 1.5 LSB
+     - 1.00 LSB
+     - 0.91 LSB
+   * - 18/12/12/2/3
+     - 1.5 LSB
+     - 1.15 LSB
+     - 1.19 LSB
+   * - 16/18/18/4/4 (coarse frequency)
+     - 4 LSB
+     - 2.41 LSB
+     - 36.4 LSB
+   * - 30/16/16/4/4 (pilot tracker)
+     - 1.5 LSB
+     - 0.94 LSB
+     - 0.96 LSB
+
+Timing
+~~~~~~
+
+Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 26 gates in the coarse frequency configuration, 25 in the fine frequency one (18/16/16/4/4) and 27 in the pilot one. With plain adders the deepest stages had 47, 52 and 75 gates.
+
+Segmented adder
+---------------
+
+``ok_segmented_adder`` is a combinational adder with parameters WIDTH (16) and SEGMENT_W (8). It returns ``sum`` = (a + b + carry_in) mod 2^WIDTH on WIDTH-bit ports ``a``, ``b`` and ``sum``. Each segment of SEGMENT_W bits (the top one may be narrower) forms its sum without a carry in, and the sum plus one with a log-depth increment (``below_all`` in ``ok_fp16_pkg``). The carry into the segment selects one of them. A segment's carry out is its own carry out, or its carry in when every bit propagates (``a`` XOR ``b`` all ones). The propagate flag carries a ``keep`` attribute, because Yosys otherwise merges the carry into the AND tree of the flag and the carry again crosses every bit.
+
 
 Checkers
 --------
 
-``ok_fifo_checker`` is bound to every ``ok_fifo``. It asserts that ``count`` never exceeds DEPTH, that ``in_ready`` and ``out_valid`` follow ``count``, that no word is written when full or read when empty, that ``count`` changes by exactly the transfers of the previous cycle, that reset empties the FIFO, and that ``out_data`` and ``out_valid`` hold while ``out_valid`` is high and ``out_ready`` low.
+``ok_fifo_checker`` is bound to every ``ok_fifo``. It asserts that ``count`` never exceeds DEPTH, that ``in_ready`` and ``out_valid`` follow ``count``, that no word is written when full or read when empty, that ``count`` changes by exactly the transfers of the previous cycle, that reset and flush empty the FIFO, and that ``out_data`` and ``out_valid`` hold while ``out_valid`` is high and ``out_ready`` and ``flush`` are low.
 
 ``ok_ram_sp_checker`` and ``ok_ram_2p_checker`` are bound to every RAM wrapper. They assert that every enabled address is below DEPTH and, for ``ok_ram_2p``, that no address is read in the cycle in which it is written. The wrappers have no reset, so these checks start from the fourth clock edge.
 
@@ -429,10 +493,8 @@ Each module has a unit test under ``dv/unit``. Expected values come from models 
    * - unit.cmul
      - Six parameter sets, with random stalls and frequent extreme operands, against a 64-bit model
    * - unit.fifo
-     - Depths 1, 2, 4, 5 and 16 under random valid and ready rates and resets in mid-traffic, against a queue model
+     - Depths 1, 2, 4, 5 and 16 under random valid and ready rates, flushes (one cycle in 200, at any fill level and with a write or read in the same cycle) and resets in mid-traffic, against a queue model
    * - unit.fp16
-     - Addition and multiplication of 233,188 operand pairs (special values crossed with each other, all 1,024 exponent pairs with random signs and fractions, near cancellations and random pairs), all 65,536 inputs of five ``ok_fp16_to_fixed`` formats, and 18,874 cases of each of three ``ok_fp16_from_fixed`` widths covering every exponent, bit for bit
-   * - unit.fp16.pipe
-     - The five pipelined operators on the same operand pairs plus 4,000 pairs whose exact sum or product is a rounding tie, every compare outcome of those pairs, the three conversion widths plus IN_W 37 and the five output formats, bit for bit against NumPy float16. Operands are fed with the enable high 75% of the time, with random operands in disabled cycles, and one lane of each kind runs with the enable always high. Every result is checked exactly at its documented latency in enabled cycles, and must hold while the enable is low
+     - Addition and multiplication of 237,188 operand pairs (special values crossed with each other, all 1,024 exponent pairs with random signs and fractions, near cancellations, random pairs, and 4,000 pairs whose exact sum or product is a rounding tie), every compare outcome of the same pairs without the ties, 18,874 conversions from fixed point at each of IN_W 12, 16, 36 and 37 covering every exponent, and all 65,536 inputs of five conversion formats to fixed point, bit for bit against NumPy float16 and exact rationals. The vector script fails unless each set reaches zero, subnormal, overflowing and tied results (and results that round to zero, where the operator can produce them). Operands are fed with the enable high 75% of the time, with random operands in disabled cycles, and one lane of each kind runs with the enable always high. Every result is checked exactly at its documented latency in enabled cycles, and must hold while the enable is low
    * - unit.cordic
-     - The axes, the half-turn wrap, extremes, every output angle code of a full-circle sweep and random vectors of every magnitude, with random stalls, bit for bit against a C++ model, against atan2 within the stated bound, and with the latency counted in enabled cycles
+     - The five configurations of the accuracy table. The axes, the half-turn wrap, extremes, every output angle code of a full-circle sweep and random vectors of every magnitude, with random stalls, bit for bit against a C++ model, against atan2 within the stated bound, and with the latency counted in enabled cycles
