@@ -121,14 +121,17 @@ Results
      - Count
      - Size (um)
    * - ``RM_IHPSG13_1P_1024x16_c2_bm_bist``
-     - 30
+     - 40
      - 236.8 x 336.5
    * - ``RM_IHPSG13_1P_1024x32_c2_bm_bist``
-     - 8
+     - 6
      - 416.6 x 336.5
    * - ``RM_IHPSG13_1P_2048x64_c2_bm_bist``
      - 2
      - 784.5 x 626.7
+   * - ``RM_IHPSG13_1P_256x64_c2_bm_bist``
+     - 6
+     - 784.5 x 118.8
    * - ``RM_IHPSG13_1P_512x16_c2_bm_bist``
      - 2
      - 236.8 x 191.3
@@ -142,7 +145,7 @@ Results
      - 3
      - 402.6 x 219.8
 
-The 54 macros cover 5.66 mm2, or 7.13 mm2 with the 20 um placement halo.
+The 68 macros cover 6.74 mm2, or 8.61 mm2 with the 20 um placement halo. The two sync matrices are one 256x64 macro per bank, written a 16-bit lane at a time through the bit mask. The synthesis figures below come from an earlier tree, which had 54 macros.
 
 In ``make synth`` the flow's memory check passed, and every array above 4,096 bits was one of the 17 read-only tables. ABC mapped 786,161 generic gates, and synthesis took 98 minutes on one core.
 

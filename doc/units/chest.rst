@@ -270,7 +270,7 @@ A refresh job carries N bins in frequency order, and each part of each antenna o
 
 where 2^8 H is the stored value converted by ``ok_fp16_to_fixed_pipe`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. The sum is rounded to binary16 to nearest even and saturated at +-65,504, as for the copies, so the store never holds an infinity. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
 
-The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. It is 1 while the configuration port is 16 bits wide, and the product then takes 1,032 cycles (1,024 reads and eight stages). ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
+The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
 
 Store reads
 -----------

@@ -26,6 +26,9 @@ RAM wrappers
    * - we
      - 1
      - With ``en``, write ``wdata`` to ``addr``; without ``we``, read ``addr``
+   * - lane_we
+     - LANES
+     - With ``en`` and ``we``, write lane l (bits [(l + 1)W - 1 : lW], W = WIDTH / LANES) only where bit l is set. Left unconnected it is all ones.
    * - addr
      - $clog2(DEPTH)
      - Word address, below DEPTH
@@ -56,16 +59,16 @@ RAM wrappers
      - WIDTH
      - Read data
 
-A read made in cycle t (``en`` high and ``we`` low, or ``rd_en`` high) puts the word on ``rdata`` or ``rd_data`` from cycle t + 2. The value is held until the data of the next read replaces it, so cycles without a read, and writes, leave the output alone. A write in cycle t is seen by any read from cycle t + 1 on. In ``ok_ram_2p`` a read of the address that is written in the same cycle returns undefined data and must never be made. DEPTH must be 2 or more and need not be a power of two.
+The parameter LANES (1 by default) of ``ok_ram_sp`` sets the number of write lanes and must divide WIDTH. A write leaves the lanes whose ``lane_we`` bit is low unchanged. A read made in cycle t (``en`` high and ``we`` low, or ``rd_en`` high) puts the word on ``rdata`` or ``rd_data`` from cycle t + 2. The value is held until the data of the next read replaces it, so cycles without a read, and writes, leave the output alone. A write in cycle t is seen by any read from cycle t + 1 on. In ``ok_ram_2p`` a read of the address that is written in the same cycle returns undefined data and must never be made. DEPTH must be 2 or more and need not be a power of two.
 
 Implementation
 ~~~~~~~~~~~~~~
 
 Simulation always uses a behavioral array. In synthesis (``SYNTHESIS`` defined) an array of at most 4,096 bits (DEPTH x WIDTH) stays a register array, and a larger one is built from IHP SG13G2 SRAM macros. Either way the output register is the same, so the latency does not change.
 
-A macro array uses one macro size, tiled in rows (depth) and columns (width). For each macro size of the right port type the wrapper counts ceil(DEPTH / macro depth) x ceil(WIDTH / macro width) macros and multiplies by the macro area. The size with the smallest total area is used, and the first in table order wins a tie. The upper address bits select the row. Each macro gets ``MEN`` only when its row is addressed, and a registered copy of the row of the last read selects the output word. Spare columns above WIDTH are written with zeros and never read.
+A macro array uses one macro size, tiled in rows (depth) and columns (width). For each macro size of the right port type the wrapper counts ceil(DEPTH / macro depth) x ceil(WIDTH / macro width) macros and multiplies by the macro area. The size with the smallest total area is used, and the first in table order wins a tie. With LANES above 1 the 8192x32 macro is left out, because it has no bit mask. The upper address bits select the row. Each macro gets ``MEN`` only when its row is addressed, and a registered copy of the row of the last read selects the output word. Spare columns above WIDTH are never written or read.
 
-Every macro pin not listed here is tied off: ``A_DLY`` and ``B_DLY`` are 1 as the datasheets require, the bit masks are all ones, and every BIST pin is 0. One-port macros get ``A_MEN`` = enable, ``A_WEN`` = write and ``A_REN`` = enable and not write. A two-port macro writes through port A (``A_MEN`` = ``A_WEN`` = row write, ``A_REN`` = 0) and reads through port B (``B_MEN`` = ``B_REN`` = row read, ``B_WEN`` = 0).
+Every macro pin not listed here is tied off: ``A_DLY`` and ``B_DLY`` are 1 as the datasheets require, the bit masks of two-port macros are all ones, and every BIST pin is 0. A one-port macro's bit mask ``A_BM`` carries ``lane_we``, each bit repeated over its lane, and is zero in spare columns. One-port macros get ``A_MEN`` = enable, ``A_WEN`` = write and ``A_REN`` = enable and not write. A two-port macro writes through port A (``A_MEN`` = ``A_WEN`` = row write, ``A_REN`` = 0) and reads through port B (``B_MEN`` = ``B_REN`` = row read, ``B_WEN`` = 0).
 
 .. list-table:: Macros and the areas used by the tiling rule
    :header-rows: 1
@@ -106,9 +109,9 @@ Every macro pin not listed here is tied off: ``A_DLY`` and ``B_DLY`` are 1 as th
      - 2048 x 11
      - 2 macros of 1024x16 (2 rows)
    * - sync inverse matrix, per bank
-     - sp
-     - 1024 x 16
-     - 1 macro of 1024x16
+     - sp, 4 lanes
+     - 256 x 64
+     - 1 macro of 256x64
    * - pilot list, per bank
      - sp
      - 256 x 12
@@ -411,7 +414,7 @@ Checkers
 
 ``ok_fifo_checker`` is bound to every ``ok_fifo``. It asserts that ``count`` never exceeds DEPTH, that ``in_ready`` and ``out_valid`` follow ``count``, that no word is written when full or read when empty, that ``count`` changes by exactly the transfers of the previous cycle, that reset empties the FIFO, and that ``out_data`` and ``out_valid`` hold while ``out_valid`` is high and ``out_ready`` low.
 
-``ok_ram_sp_checker`` and ``ok_ram_2p_checker`` are bound to every RAM wrapper. They assert that every enabled address is below DEPTH and, for ``ok_ram_2p``, that no address is read in the cycle in which it is written. The wrappers have no reset, so these checks start from the fourth clock edge.
+``ok_ram_sp_checker`` and ``ok_ram_2p_checker`` are bound to every RAM wrapper. They assert that every enabled address is below DEPTH, that ``lane_we`` is known in every write of ``ok_ram_sp`` and, for ``ok_ram_2p``, that no address is read in the cycle in which it is written. The wrappers have no reset, so these checks start from the fourth clock edge.
 
 Verification
 ------------
@@ -425,7 +428,7 @@ Each module has a unit test under ``dv/unit``. Expected values come from models 
    * - Test
      - What it checks
    * - unit.ram, unit.ram.tiled
-     - Random reads and writes with idle cycles on one-port sizes 64x16, 100x100, 2048x36, 4096x24, 8192x32 and 1000x64 and two-port sizes 64x16, 300x20, 2048x36, 1024x96 and 2048x16, against a reference array, every cycle, including the hold of the read data. The second run builds the macro tiling with ``OK_RAM_TILE_SIM``
+     - Random reads and writes with idle cycles on one-port sizes 64x16, 100x100, 2048x36, 4096x24, 8192x32 and 1000x64, the one-port sizes 256x64, 1000x64 and 100x100 with four write lanes and 8192x32 with two (random lane enables, a read checks the lanes written so far), and two-port sizes 64x16, 300x20, 2048x36, 1024x96 and 2048x16, against a reference array, every cycle, including the hold of the read data. The second run builds the macro tiling with ``OK_RAM_TILE_SIM``
    * - unit.cmul
      - Six parameter sets, with random stalls and frequent extreme operands, against a 64-bit model
    * - unit.fifo

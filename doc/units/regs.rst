@@ -104,7 +104,7 @@ Register writes follow ``pstrb`` byte by byte, and reserved bits are dropped. Bi
 Tables
 ------
 
-Each bank holds its own four tables in ``ok_ram_sp`` memories. LTS_VALUES is packed four entries to a 16-bit word, entry k in bits [4(k mod 4) + 3 : 4(k mod 4)] of word k / 4, and the other tables hold one entry a word.
+Each bank holds its own four tables in ``ok_ram_sp`` memories. LTS_VALUES is packed four entries to a 16-bit word, entry k in bits [4(k mod 4) + 3 : 4(k mod 4)] of word k / 4. SYNC_MATRIX is packed ``SYNC_LANES`` = 4 entries to a 64-bit word, entry k in bits [16(k mod 4) + 15 : 16(k mod 4)] of word k / 4, and its memory has one write enable per 16-bit lane, so an APB write changes its own entry alone and needs no read first. DATA_LIST and PILOT_LIST hold one entry a word.
 
 .. list-table::
    :header-rows: 1
@@ -129,11 +129,11 @@ Each bank holds its own four tables in ``ok_ram_sp`` memories. LTS_VALUES is pac
    * - SYNC_MATRIX
      - 1,024
      - 16
-     - ``sync_rd``
+     - ``sync_rd``, four entries a read
 
 The APB reaches a bank's tables only while the bank is writable, and the datapath must read only banks that are COMMITTED, ACTIVE or DRAINING, so the two never meet on one memory. A datapath read of a FREE or STAGED bank is a protocol error that the checker flags. It is carried out, but an APB table access to the same memory in the same cycle wins the port.
 
-A datapath read made in cycle t with ``*_rd_en`` high returns the entry of bank ``*_rd_bank`` at ``*_rd_addr`` on ``*_rd_data`` in cycle t + 2, and the data is held until the next read of that port. The ports accept one read per cycle and never stall. ``list_rd_data`` is the pilot entry (bin in bits [10:0], negative flag in bit 11) for a pilot read, using ``list_rd_addr[7:0]``, and the data list entry with bit 11 zero for a data read. Table contents are undefined after reset.
+A datapath read made in cycle t with ``*_rd_en`` high returns the entry of bank ``*_rd_bank`` at ``*_rd_addr`` on ``*_rd_data`` in cycle t + 2, and the data is held until the next read of that port. The ports accept one read per cycle and never stall. ``list_rd_data`` is the pilot entry (bin in bits [10:0], negative flag in bit 11) for a pilot read, using ``list_rd_addr[7:0]``, and the data list entry with bit 11 zero for a data read. ``sync_rd_addr`` is a word address from 0 to 255, and ``sync_rd_data`` returns entries 4a to 4a + 3 of word a, entry 4a + l in bits [16l + 15 : 16l]. Row r of the matrix is therefore words 8r to 8r + 7. Table contents are undefined after reset.
 
 Commit
 ------
@@ -292,7 +292,7 @@ The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB a
    * - Soft reset
      - In mid-burst with a DRAINING bank, staging and commit during it, an access in the first cycle after it, staging again
    * - Tables
-     - Full write and read-back of both banks, every entry of both banks through the read ports with the banks interleaved every cycle
+     - Full write and read-back of both banks, with the SYNC_MATRIX entries written one at a time in order so that four writes share each word, and every entry of both banks through the read ports with the banks interleaved every cycle
    * - Interrupts
      - Each of the eight events, enable, IRQ_MASKED, clear, and an event in the cycle of a clearing write
    * - Status values

@@ -43,7 +43,7 @@ package ok_pkg;
   localparam int unsigned LTS_REF_TAPS = 64;
   localparam int unsigned CIR_TAPS = 32;
   localparam int unsigned SYNC_MATRIX_SIZE = CIR_TAPS * CIR_TAPS;
-  localparam int unsigned SYNC_LANES = 1;
+  localparam int unsigned SYNC_LANES = 4;
   localparam int unsigned SYNC_WORDS = SYNC_MATRIX_SIZE / SYNC_LANES;
   localparam int unsigned SMOOTH_TAPS = 4;
   localparam int unsigned BURST_ID_W = 8;

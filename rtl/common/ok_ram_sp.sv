@@ -1,10 +1,13 @@
 module ok_ram_sp #(
     parameter int DEPTH = 256,
-    parameter int WIDTH = 16
+    parameter int WIDTH = 16,
+    parameter int LANES = 1
 ) (
     input  logic                     clk,
     input  logic                     en,
     input  logic                     we,
+    // a user that writes whole words leaves this port open
+    input  logic [        LANES-1:0] lane_we = '1,
     input  logic [$clog2(DEPTH)-1:0] addr,
     input  logic [        WIDTH-1:0] wdata,
     output logic [        WIDTH-1:0] rdata
@@ -12,6 +15,7 @@ module ok_ram_sp #(
 
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int FLOP_MAX_BITS = 4096;
+  localparam int LANE_W = WIDTH / LANES;
 
   // one-port macros, area in units of 100 um2
   localparam int MACRO_COUNT = 18;
@@ -76,6 +80,28 @@ module ok_ram_sp #(
       9399
   };
 
+  // the 8192x32 macro has no bit mask, so it cannot take lane writes
+  localparam bit MACRO_MASKED[MACRO_COUNT] = '{
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b0
+  };
+
   // the table index never needs all 32 bits of int
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int tiled_area(int index);
@@ -91,7 +117,7 @@ module ok_ram_sp #(
     int best;
     best = 0;
     for (int index = 1; index < MACRO_COUNT; index++) begin
-      if (tiled_area(index) < tiled_area(best)) begin
+      if ((LANES == 1 || MACRO_MASKED[index]) && tiled_area(index) < tiled_area(best)) begin
         best = index;
       end
     end
@@ -109,6 +135,10 @@ module ok_ram_sp #(
 
   logic             read_pending;
   logic [WIDTH-1:0] read_word;
+
+  if (WIDTH % LANES != 0) begin : g_bad_lanes
+    $error("WIDTH must be a multiple of LANES");
+  end
 
   // output register
   always_ff @(posedge clk) begin
@@ -132,7 +162,9 @@ module ok_ram_sp #(
     logic [       ROW_W-1:0] read_row;
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [      WIDE_W-1:0] wide_wdata;
-    // padding columns above WIDTH are never read
+    logic [       WIDTH-1:0] write_mask;
+    logic [      WIDE_W-1:0] wide_mask;
+    // padding columns above WIDTH are never written or read
     /* verilator lint_off UNUSEDSIGNAL */
     logic [      WIDE_W-1:0] row_rdata  [ROWS];
     /* verilator lint_on UNUSEDSIGNAL */
@@ -145,7 +177,12 @@ module ok_ram_sp #(
       assign macro_addr = MACRO_ADDR_W'(addr);
     end
 
+    for (genvar l = 0; l < LANES; l++) begin : g_lane_mask
+      assign write_mask[l*LANE_W+:LANE_W] = {LANE_W{lane_we[l]}};
+    end
+
     assign wide_wdata = WIDE_W'(wdata);
+    assign wide_mask  = WIDE_W'(write_mask);
 
     always_ff @(posedge clk) begin
       if (en && !we) begin
@@ -165,6 +202,7 @@ module ok_ram_sp #(
             .enable(en && row == ROW_W'(r)),
             .write (we),
             .addr  (macro_addr),
+            .mask  (wide_mask[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .wdata (wide_wdata[c*MACRO_WIDTH+:MACRO_WIDTH]),
             .rdata (row_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH])
         );
@@ -175,8 +213,10 @@ module ok_ram_sp #(
     logic [WIDTH-1:0] read_register;
 
     always_ff @(posedge clk) begin
-      if (en && we) begin
-        memory[addr] <= wdata;
+      for (int l = 0; l < LANES; l++) begin
+        if (en && we && lane_we[l]) begin
+          memory[addr][l*LANE_W+:LANE_W] <= wdata[l*LANE_W+:LANE_W];
+        end
       end
       if (en && !we) begin
         read_register <= memory[addr];

@@ -1,10 +1,12 @@
 module ok_ram_sp_checker #(
     parameter int DEPTH = 256,
-    parameter int WIDTH = 16
+    parameter int WIDTH = 16,
+    parameter int LANES = 1
 ) (
     input logic                     clk,
     input logic                     en,
     input logic                     we,
+    input logic [        LANES-1:0] lane_we,
     input logic [$clog2(DEPTH)-1:0] addr,
     input logic [        WIDTH-1:0] wdata,
     input logic [        WIDTH-1:0] rdata
@@ -29,6 +31,10 @@ module ok_ram_sp_checker #(
   assert property (@(posedge clk) disable iff (age != 2'd3)
       en |-> {1'b0, addr} < (ADDR_W + 1)'(DEPTH))
   else $error("ram address %0d outside depth %0d", addr, DEPTH);
+
+  lanes_known_on_write :
+  assert property (@(posedge clk) disable iff (age != 2'd3) en && we |-> !$isunknown(lane_we))
+  else $error("ram lane write enables unknown in a write");
 
   logic unused_data;
   assign unused_data = ^{we, wdata, rdata};

@@ -6,6 +6,7 @@ module ok_ram_sp_macro #(
     input  logic                           enable,
     input  logic                           write,
     input  logic [$clog2(MACRO_DEPTH)-1:0] addr,
+    input  logic [        MACRO_WIDTH-1:0] mask,
     input  logic [        MACRO_WIDTH-1:0] wdata,
     output logic [        MACRO_WIDTH-1:0] rdata
 );
@@ -25,7 +26,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -45,7 +46,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -65,7 +66,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -85,7 +86,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -105,7 +106,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -125,7 +126,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -145,7 +146,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -165,7 +166,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -185,7 +186,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -205,7 +206,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -225,7 +226,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -245,7 +246,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -265,7 +266,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -285,7 +286,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -305,7 +306,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -325,7 +326,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -345,7 +346,7 @@ module ok_ram_sp_macro #(
         .A_DIN(wdata),
         .A_DLY(1'b1),
         .A_DOUT(rdata),
-        .A_BM({MACRO_WIDTH{1'b1}}),
+        .A_BM(mask),
         .A_BIST_CLK(1'b0),
         .A_BIST_EN(1'b0),
         .A_BIST_MEN(1'b0),
@@ -356,6 +357,7 @@ module ok_ram_sp_macro #(
         .A_BIST_BM('0)
     );
   end else if (MACRO_DEPTH == 8192 && MACRO_WIDTH == 32) begin : g_8192x32
+    // no bit mask on this macro, so the wrapper never picks it for lane writes
     RM_IHPSG13_1P_8192x32_c4 u_macro (
         .A_CLK (clk),
         .A_MEN (enable),
@@ -375,7 +377,7 @@ module ok_ram_sp_macro #(
 
   always_ff @(posedge clk) begin
     if (enable && write) begin
-      memory[addr] <= wdata;
+      memory[addr] <= memory[addr] & ~mask | wdata & mask;
     end
     if (read) begin
       rdata <= memory[addr];

@@ -91,7 +91,7 @@ module ok_regs
   logic [1:0][LTS_WORD_W-1:0] lts_word;
   logic [1:0][DATA_ENTRY_W-1:0] data_data;
   logic [1:0][PILOT_ENTRY_W-1:0] pilot_data;
-  logic [1:0][SYNC_ENTRY_W-1:0] sync_data;
+  logic [1:0][SYNC_WORD_W-1:0] sync_data;
   logic [CFG_DELAY-1:0] lts_bank_delay;
   logic [CFG_DELAY-1:0][LTS_PACK_W-1:0] lts_lane_delay;
   logic [LTS_WORD_W-1:0] lts_read_word;

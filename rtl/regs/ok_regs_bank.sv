@@ -25,18 +25,18 @@ module ok_regs_bank
     input  logic   [ TABLE_DATA_W-1:0] table_wdata,
     output logic   [ TABLE_DATA_W-1:0] table_rdata,
 
-    input  logic                                lts_en,
-    input  logic [    BIN_IDX_W-LTS_PACK_W-1:0] lts_word_addr,
-    output logic [              LTS_WORD_W-1:0] lts_word,
-    input  logic                                data_en,
-    input  logic [               BIN_IDX_W-1:0] data_addr,
-    output logic [            DATA_ENTRY_W-1:0] data_data,
-    input  logic                                pilot_en,
-    input  logic [     $clog2(PILOT_DEPTH)-1:0] pilot_addr,
-    output logic [           PILOT_ENTRY_W-1:0] pilot_data,
-    input  logic                                sync_en,
-    input  logic [$clog2(SYNC_MATRIX_SIZE)-1:0] sync_addr,
-    output logic [            SYNC_ENTRY_W-1:0] sync_data
+    input  logic                            lts_en,
+    input  logic [BIN_IDX_W-LTS_PACK_W-1:0] lts_word_addr,
+    output logic [          LTS_WORD_W-1:0] lts_word,
+    input  logic                            data_en,
+    input  logic [           BIN_IDX_W-1:0] data_addr,
+    output logic [        DATA_ENTRY_W-1:0] data_data,
+    input  logic                            pilot_en,
+    input  logic [ $clog2(PILOT_DEPTH)-1:0] pilot_addr,
+    output logic [       PILOT_ENTRY_W-1:0] pilot_data,
+    input  logic                            sync_en,
+    input  logic [  $clog2(SYNC_DEPTH)-1:0] sync_addr,
+    output logic [         SYNC_WORD_W-1:0] sync_data
 );
 
   localparam int unsigned PILOT_ADDR_W = $clog2(PILOT_DEPTH);
@@ -51,6 +51,9 @@ module ok_regs_bank
   logic apb_lts;
   logic [LTS_PACK_W-1:0] lts_lane;
   logic [LTS_WORD_W-1:0] lts_merged;
+  logic [SYNC_ADDR_W-1:0] sync_apb_addr;
+  logic [SYNC_LANES-1:0] sync_apb_lane;
+  logic [SYNC_ENTRY_W-1:0] sync_apb_rdata;
 
   // register words
   always_ff @(posedge clk) begin
@@ -190,17 +193,32 @@ module ok_regs_bank
       .rdata(pilot_data)
   );
 
+  // SYNC_LANES matrix entries a word, an APB write enables the lane of its entry alone
+  assign sync_apb_addr = SYNC_ADDR_W'(table_index >> SYNC_LANE_W);
+  assign sync_apb_lane = SYNC_LANES'(1) << (table_index & TABLE_INDEX_W'(SYNC_LANES - 1));
+
   ok_ram_sp #(
       .DEPTH(SYNC_DEPTH),
-      .WIDTH(SYNC_ENTRY_W)
+      .WIDTH(SYNC_WORD_W),
+      .LANES(SYNC_LANES)
   ) u_sync_matrix (
       .clk(clk),
       .en(apb_table[TABLE_SYNC] || sync_en),
       .we(apb_table[TABLE_SYNC] && table_write),
-      .addr(apb_table[TABLE_SYNC] ? table_index[SYNC_ADDR_W-1:0] : sync_addr),
-      .wdata(table_wdata),
+      .lane_we(sync_apb_lane),
+      .addr(apb_table[TABLE_SYNC] ? sync_apb_addr : sync_addr),
+      .wdata({SYNC_LANES{table_wdata[SYNC_ENTRY_W-1:0]}}),
       .rdata(sync_data)
   );
+
+  always_comb begin
+    sync_apb_rdata = '0;
+    for (int l = 0; l < SYNC_LANES; l++) begin
+      if (sync_apb_lane[l]) begin
+        sync_apb_rdata = sync_data[l*SYNC_ENTRY_W+:SYNC_ENTRY_W];
+      end
+    end
+  end
 
   // APB read-back, table_select is held for the whole transfer
   always_comb begin
@@ -208,7 +226,7 @@ module ok_regs_bank
       TABLE_LTS: table_rdata = TABLE_DATA_W'(lts_word[lts_lane*LTS_ENTRY_W+:LTS_ENTRY_W]);
       TABLE_DATA: table_rdata = TABLE_DATA_W'(data_data);
       TABLE_PILOT: table_rdata = TABLE_DATA_W'(pilot_data);
-      default: table_rdata = sync_data;
+      default: table_rdata = TABLE_DATA_W'(sync_apb_rdata);
     endcase
   end
 

@@ -172,7 +172,9 @@ package ok_regs_pkg;
   localparam int unsigned LTS_DEPTH = NMAX / LTS_PACK;
   localparam int unsigned DATA_DEPTH = NMAX;
   localparam int unsigned PILOT_DEPTH = PILOT_MAX;
-  localparam int unsigned SYNC_DEPTH = SYNC_MATRIX_SIZE;
+  localparam int unsigned SYNC_DEPTH = SYNC_WORDS;
+  localparam int unsigned SYNC_LANE_W = $clog2(SYNC_LANES);
+  localparam int unsigned SYNC_WORD_W = SYNC_LANES * SYNC_ENTRY_W;
 
   typedef enum logic [1:0] {
     ACCESS_GLOBAL = 2'd0,

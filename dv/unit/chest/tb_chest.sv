@@ -96,6 +96,9 @@ module tb_chest;
   real estimate_sum;
   int beats_forwarded;
   int copy2_done_cycle;
+  int last_tap_cycle;
+  bit cir_started;
+  int product_checks;
   int refresh_parts[MAX_UPDATES][SIZE_MAX][4];
   int refresh_count;
   int image_epoch;
@@ -106,6 +109,7 @@ module tb_chest;
   int cir_received;
   logic [15:0] sync_matrix[2][SYNC_MATRIX_SIZE];
   localparam int SYNC_LANES = $bits(cfg.sync_rd_data) / FP16_W;
+  localparam int PRODUCT_CYCLES = SYNC_MATRIX_SIZE / SYNC_LANES + 8;
   logic [SYNC_LANES-1:0][FP16_W-1:0] sync_stage;
   int read_due;
   int read_delay_max;
@@ -650,6 +654,9 @@ module tb_chest;
     read_t read;
     cycle = 0;
     idle_cycles = 0;
+    last_tap_cycle = -1;
+    cir_started = 1'b0;
+    product_checks = 0;
     forever begin
       @(negedge clk);
       cycle++;
@@ -657,6 +664,8 @@ module tb_chest;
       if (in_reset || !rst_n) begin
         store.req = 1'b0;
         data_bins.ready = 1'b0;
+        cir_started = 1'b0;
+        last_tap_cycle = -1;
         continue;
       end
       cir.ready = $urandom_range(99) < ready_pct;
@@ -694,6 +703,20 @@ module tb_chest;
       if (data_bins.valid && data_bins.ready) check_forward();
       if (store.rsp_valid) check_response();
       if (status.snr_valid) check_update();
+      // the product reads SYNC_LANES matrix entries a cycle and has eight pipeline stages
+      if (cir.valid && !cir_started) begin
+        cir_started = 1'b1;
+        if (last_tap_cycle < 0 || cycle - last_tap_cycle != PRODUCT_CYCLES + 1) begin
+          fail($sformatf(
+               "first CIR change %0d cycles after the last tap, expected %0d",
+               cycle - last_tap_cycle,
+               PRODUCT_CYCLES + 1
+               ));
+        end
+        product_checks++;
+      end
+      if (cir.valid && cir.ready && cir.last) cir_started = 1'b0;
+      if (sync_taps.valid && sync_taps.ready && sync_taps.last) last_tap_cycle = cycle;
       if (cir.valid && cir.ready) check_cir();
       if (driver_done && forward_queue.size() == 0 && read_queue.size() == 0 && response_queue.size() == 0
           && full_reads_left == 0 && full_responses_left == 0 && cir_queue.size() == 0) begin
@@ -704,12 +727,13 @@ module tb_chest;
       if (idle_cycles == 200) begin
         if (update_index != update_count)
           fail($sformatf("%0d of %0d updates seen", update_index, update_count));
+        if (cir_received != 0 && product_checks == 0) fail("no product time checked");
         if (image_epoch != refresh_count)
           fail($sformatf("%0d of %0d refreshes checked", image_epoch, refresh_count));
         $display(
-            "PASS %s: %0d updates, %0d refreshes, %0d CIR taps, %0d beats forwarded, %0d store reads checked, %0d resets",
-            case_name, update_index, image_epoch, cir_received, beats_forwarded, reads_checked,
-            resets);
+            "PASS %s: %0d updates, %0d refreshes, %0d CIR taps, %0d products timed, %0d beats forwarded, %0d store reads checked, %0d resets",
+            case_name, update_index, image_epoch, cir_received, product_checks, beats_forwarded,
+            reads_checked, resets);
         $finish;
       end
     end

@@ -1,6 +1,6 @@
 module tb_ram;
 
-  localparam int CASES = 11;
+  localparam int CASES = 15;
 
   logic clk = 0;
   logic [CASES-1:0] done;
@@ -83,6 +83,39 @@ module tb_ram;
   ) u_2p_2048x16 (
       .clk (clk),
       .done(done[10])
+  );
+
+  tb_ram_sp_case #(
+      .DEPTH(256),
+      .WIDTH(64),
+      .LANES(4)
+  ) u_sp_256x64_lanes (
+      .clk (clk),
+      .done(done[11])
+  );
+  tb_ram_sp_case #(
+      .DEPTH(1000),
+      .WIDTH(64),
+      .LANES(4)
+  ) u_sp_1000x64_lanes (
+      .clk (clk),
+      .done(done[12])
+  );
+  tb_ram_sp_case #(
+      .DEPTH(8192),
+      .WIDTH(32),
+      .LANES(2)
+  ) u_sp_8192x32_lanes (
+      .clk (clk),
+      .done(done[13])
+  );
+  tb_ram_sp_case #(
+      .DEPTH(100),
+      .WIDTH(100),
+      .LANES(4)
+  ) u_sp_100x100_lanes (
+      .clk (clk),
+      .done(done[14])
   );
 
   initial begin

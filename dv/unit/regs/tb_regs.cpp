@@ -50,10 +50,14 @@ struct Burst {
 struct PortCheck {
   uint64_t due;
   int port;
-  uint32_t expected;
+  uint64_t expected;
   int bank;
   uint32_t addr;
+  uint64_t known = ~0ull;
 };
+
+// entries of the sync matrix in one word of its read port
+constexpr int kSyncLanes = 4;
 
 class Bench {
  public:
@@ -520,11 +524,19 @@ class Bench {
         entry = model.table[bank][pilot ? regs::kPilot : regs::kData][check.addr];
         check.port = pilot ? 3 : 1;
       } else {
-        check.addr = rng_.below(OK_RX_BANK_SYNC_MATRIX_ENTRIES);
+        check.addr = rng_.below(OK_RX_BANK_SYNC_MATRIX_ENTRIES / kSyncLanes);
         dut_->sync_rd_en = 1;
         dut_->sync_rd_bank = bank;
         dut_->sync_rd_addr = check.addr;
-        entry = model.table[bank][regs::kSync][check.addr];
+        check.known = 0;
+        for (int l = 0; l < kSyncLanes; l++) {
+          int32_t lane = model.table[bank][regs::kSync][kSyncLanes * check.addr + l];
+          if (lane < 0) continue;
+          check.expected |= static_cast<uint64_t>(lane) << (16 * l);
+          check.known |= 0xFFFFull << (16 * l);
+        }
+        if (check.known != 0) port_checks_.push_back(check);
+        continue;
       }
       if (entry >= 0) {
         check.expected = static_cast<uint32_t>(entry);
@@ -535,7 +547,7 @@ class Bench {
 
  public:
   // direct read of one table entry through the datapath port, returns the value two cycles later
-  void port_read_check(int port, int bank, uint32_t addr, uint32_t expected) {
+  void port_read_check(int port, int bank, uint32_t addr, uint64_t expected) {
     PortCheck check{cycle + 2, port, expected, bank, addr};
     port_checks_.push_back(check);
     forced_port_ = port;
@@ -614,13 +626,14 @@ class Bench {
       PortCheck check = port_checks_.front();
       port_checks_.pop_front();
       if (check.due != cycle) continue;
-      uint32_t got = check.port == 0   ? dut_->lts_rd_data
+      uint64_t got = check.port == 0   ? dut_->lts_rd_data
                      : check.port == 2 ? dut_->sync_rd_data
                                        : dut_->list_rd_data;
       port_checks_done++;
-      if (got != check.expected)
-        fail("read port %d bank %d entry %u: 0x%x, expected 0x%x", check.port, check.bank,
-             check.addr, got, check.expected);
+      if ((got & check.known) != (check.expected & check.known))
+        fail("read port %d bank %d word %u: 0x%llx, expected 0x%llx", check.port, check.bank,
+             check.addr, static_cast<unsigned long long>(got & check.known),
+             static_cast<unsigned long long>(check.expected & check.known));
     }
   }
 };
@@ -1375,15 +1388,19 @@ void test_tables(Bench &bench) {
   // every entry of both banks through the ports, one read per cycle, banks interleaved
   uint64_t before = bench.port_checks_done;
   for (int r = 0; r < 4; r++) {
-    for (uint32_t i = 0; i < regions[r].entries; i++) {
+    uint32_t lanes = regions[r].port == 2 ? kSyncLanes : 1;
+    for (uint32_t i = 0; i < regions[r].entries; i += lanes) {
       for (int b = 0; b < 2; b++) {
-        bench.port_read_check(regions[r].port, b, i, value_of(b, r, i) & regions[r].mask);
+        uint64_t word = 0;
+        for (uint32_t l = 0; l < lanes; l++)
+          word |= static_cast<uint64_t>(value_of(b, r, i + l) & regions[r].mask) << (16 * l);
+        bench.port_read_check(regions[r].port, b, i / lanes, word);
         bench.idle(1);
       }
     }
   }
   bench.idle(3);
-  bench.expect(bench.port_checks_done - before == 2 * (2048 + 2048 + 256 + 1024),
+  bench.expect(bench.port_checks_done - before == 2 * (2048 + 2048 + 256 + 1024 / kSyncLanes),
                "every port read checked");
   bench.set_detector_busy(false);
   bench.idle(1);

@@ -70,8 +70,8 @@ module tb_regs_top
     output logic [11:0] list_rd_data,
     input  logic        sync_rd_en,
     input  logic        sync_rd_bank,
-    input  logic [ 9:0] sync_rd_addr,
-    output logic [15:0] sync_rd_data
+    input  logic [ 7:0] sync_rd_addr,
+    output logic [63:0] sync_rd_data
 );
 
   ok_cfg_if cfg ();
