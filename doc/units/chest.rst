@@ -272,6 +272,8 @@ where 2^8 H is the stored value converted by ``ok_fp16_to_fixed_pipe`` to 8 frac
 
 The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
 
+An end marker that reaches the unit while a matrix product runs waits on ``fft_bins`` until the product is done. The marker frees its bank once it reaches the packer, and a freed bank can be rewritten from the APB, so no matrix read may follow it. For the same reason a word of a burst whose end marker has already entered the forwarding buffer gets no product and sends no changes. Its refresh could only apply to a data symbol that has already passed the unit, so no LLR depends on it. The unit keeps the burst id of the last end marker only, and a word that arrives after the markers of two later bursts would still be multiplied. The hold lasts at most the 264 cycles of one product.
+
 Store reads
 -----------
 
@@ -290,7 +292,7 @@ After reset no update is in progress, no mode is latched, no copy phase is held,
 Checker
 -------
 
-The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes hold their payload while stalled, that a data beat enters the forwarding buffer only while no update is in progress, that the working store is written only by copy 2, never while a forwarded beat is waiting and never in the cycle of a store request, that the copy store is never read and written in one cycle, that the beats of a running job carry its job type, that every store request is answered exactly three cycles later, that refresh bins are read only in cycles with no store write or request, that ``status.snr_valid`` is a single-cycle pulse, and that ``sync_taps`` and ``cir`` hold their payload while stalled.
+The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes hold their payload while stalled, that a data beat enters the forwarding buffer only while no update is in progress, that the working store is written only by copy 2, never while a forwarded beat is waiting and never in the cycle of a store request, that the copy store is never read and written in one cycle, that the beats of a running job carry its job type, that every store request is answered exactly three cycles later, that refresh bins are read only in cycles with no store write or request, that ``status.snr_valid`` is a single-cycle pulse, that ``sync_taps`` and ``cir`` hold their payload while stalled, that no end marker enters the forwarding buffer while a matrix product runs, and that no matrix read follows the end marker of a burst until a sync word of another burst arrives.
 
 Limits
 ------

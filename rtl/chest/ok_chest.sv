@@ -75,6 +75,11 @@ module ok_chest
   logic                           copy2_ok;
   logic                           lts_ready;
   logic                           forward_ready;
+  logic                           forward_open;
+  logic                           marker_push;
+  logic                           product_busy;
+  logic                           closed_held;
+  burst_id_t                      closed_burst;
   logic                           accept_lts;
   logic                           accept_start;
 
@@ -162,7 +167,9 @@ module ok_chest
     endcase
   end
 
-  assign forward_ready = fifo_in_ready && (fft_bins.marker || engine_idle);
+  // an end marker waits for a running matrix product, so that its bank is not freed under the reads
+  assign forward_open  = fft_bins.marker ? !product_busy : engine_idle;
+  assign forward_ready = fifo_in_ready && forward_open;
 
   always_comb begin
     case (engine)
@@ -330,7 +337,19 @@ module ok_chest
           first: fft_bins.first,
           last: fft_bins.last
       };
-  assign fifo_in_valid = fft_bins.valid && head_forward && (fft_bins.marker || engine_idle);
+  assign fifo_in_valid = fft_bins.valid && head_forward && forward_open;
+  assign marker_push = fifo_in_valid && fifo_in_ready && fft_bins.marker;
+
+  // last burst closed here, its late sync words are dropped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed_held  <= 1'b0;
+      closed_burst <= '0;
+    end else if (marker_push) begin
+      closed_held  <= 1'b1;
+      closed_burst <= fft_bins.header.burst_id;
+    end
+  end
 
   ok_fifo #(
       .WIDTH($bits(beat_t)),
@@ -518,6 +537,11 @@ module ok_chest
       .tap_last(sync_taps.last),
       .refresh_period(refresh_period),
       .avg_weight(avg_weight),
+      .closing(marker_push),
+      .closing_burst(fft_bins.header.burst_id),
+      .closed_held(closed_held),
+      .closed_burst(closed_burst),
+      .product_busy(product_busy),
       .matrix_rd_en(cfg.sync_rd_en),
       .matrix_rd_bank(cfg.sync_rd_bank),
       .matrix_rd_addr(cfg.sync_rd_addr),

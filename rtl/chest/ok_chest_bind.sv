@@ -41,5 +41,7 @@ bind ok_chest ok_chest_checker u_ok_chest_checker (
     .fifo_push         (fifo_in_valid && fifo_in_ready),
     .fifo_count        (fifo_count),
     .copy_write        (copy_write),
-    .store_write       (store_write)
+    .store_write       (store_write),
+    .product_busy      (product_busy),
+    .matrix_read       (cfg.sync_rd_en)
 );

@@ -48,7 +48,9 @@ module ok_chest_checker
     input logic       fifo_push,
     input logic [1:0] fifo_count,
     input logic       copy_write,
-    input logic       store_write
+    input logic       store_write,
+    input logic       product_busy,
+    input logic       matrix_read
 );
 
   localparam logic [2:0] ENGINE_IDLE = 3'd0;
@@ -57,8 +59,30 @@ module ok_chest_checker
   localparam logic [2:0] ENGINE_REFRESH = 3'd3;
 
   logic forward_data;
+  logic marker_pushed;
+  logic closed;
+  burst_id_t closed_burst;
 
-  assign forward_data = fifo_push && !in_marker;
+  assign forward_data  = fifo_push && !in_marker;
+  assign marker_pushed = fifo_push && in_marker;
+
+  // the burst whose end marker has passed, until a sync word of another burst arrives
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed <= 1'b0;
+      closed_burst <= '0;
+    end else begin
+      if (marker_pushed) begin
+        closed_burst <= in_header.burst_id;
+      end
+      if (tap_valid && tap_ready
+          && tap_header.burst_id != (marker_pushed ? in_header.burst_id : closed_burst)) begin
+        closed <= 1'b0;
+      end else if (marker_pushed) begin
+        closed <= 1'b1;
+      end
+    end
+  end
 
   // input handshake
   input_stable :
@@ -167,5 +191,12 @@ module ok_chest_checker
   ) && $stable(
       cir_last
   ));
+
+  // an end marker frees its bank downstream, so the matrix must not be read after it
+  marker_waits_for_product :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_pushed |-> !product_busy);
+
+  no_matrix_read_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n) matrix_read |-> !closed);
 
 endmodule

@@ -17,6 +17,12 @@ module ok_chest_sync
     input logic [REFRESH_W-1:0] refresh_period[2],
     input logic [AVG_WEIGHT_W-1:0] avg_weight[2],
 
+    input  logic      closing,
+    input  burst_id_t closing_burst,
+    input  logic      closed_held,
+    input  burst_id_t closed_burst,
+    output logic      product_busy,
+
     output logic                                                  matrix_rd_en,
     output logic                                                  matrix_rd_bank,
     output logic [$clog2(SYNC_MATRIX_SIZE/LANES)-1:0]             matrix_rd_addr,
@@ -72,6 +78,7 @@ module ok_chest_sync
   logic word_done;
   logic new_burst;
   logic channel_word;
+  logic stale;
 
   // matrix product
   logic [ADDR_W-1:0] address;
@@ -137,7 +144,11 @@ module ok_chest_sync
   assign tap_accept = tap_valid && tap_ready;
   assign word_done = tap_accept && tap_last;
   assign new_burst = !burst_held || burst != tap_header.burst_id;
-  assign channel_word = new_burst || countdown == REFRESH_W'(1);
+  // a word whose end marker has passed gets no product, because its bank may be free by now
+  assign stale = closing && closing_burst == tap_header.burst_id
+      || closed_held && closed_burst == tap_header.burst_id;
+  assign channel_word = !stale && (new_burst || countdown == REFRESH_W'(1));
+  assign product_busy = state == SYNC_MULTIPLY;
 
   always_ff @(posedge clk) begin
     if (tap_accept) begin

@@ -122,7 +122,7 @@ class Scenario:
         for address, bits in enumerate(self.matrix[bank]):
             self.stim.append(f"Y {bank} {address} {bits}")
 
-    def sync_word(self, burst, bank, symbol, mode, cir, expect=True):
+    def sync_word(self, burst, bank, symbol, mode, cir, expect=True, wait=True, stale=False):
         """Sends a word's 32 correlations. cir[a][r] is the CIR at the word in FFT input units."""
         amplitude = 4.0
         taps = []
@@ -145,12 +145,16 @@ class Scenario:
             power += abs(cir[0][r]) ** 2
         if error / power > 0.01:
             sys.exit(f"{self.name}: sync-word CIR error {error / power:.4f}")
+        if stale:
+            # taps after the burst's end marker get no product and change nothing
+            return None
         changes = self.sync.word(burst, taps, self.matrix[bank], mode.refresh_period, mode.avg_weight)
         if changes is not None and expect:
             for r, row in enumerate(changes):
                 self.expect.append(f"C {burst} {r} " + " ".join(str(v) for v in row))
             self.cir_words += 1
-            self.stim.append(f"W {32 * self.cir_words}")
+            if wait:
+                self.stim.append(f"W {32 * self.cir_words}")
         return changes
 
     def refresh_job(self, burst, bank, mode, changes):
@@ -175,7 +179,7 @@ class Scenario:
 
     def burst(self, burst, bank, snr_db, fine_delay=0, fine_early=False, symbols=2, poison=False,
               refresh=False, power=3000.0 ** 2, reset_at=None, tamper=False, copy_phase=None,
-              check_truth=True, words=0, reset_after_word=None):
+              check_truth=True, words=0, reset_after_word=None, tail_word=False, late_word=False):
         mode = self.modes[bank]
         codes = self.lts[bank]
         self.select_size(mode.log2n)
@@ -288,7 +292,15 @@ class Scenario:
                     self.stim.append("X 4")
                     self.sync = SyncWords()
                     return
+        changes = None
+        if tail_word:
+            # the end marker follows the taps at once and must wait for the running product
+            changes = self.sync_word(burst, bank, symbols, mode, cir, wait=False)
         self.marker(burst, bank, mode.two_ant)
+        if changes is not None:
+            self.stim.append(f"W {32 * self.cir_words}")
+        if late_word:
+            self.sync_word(burst, bank, symbols, mode, cir, stale=True)
         if tamper:
             self.mode_line(bank, mode)
 
@@ -400,6 +412,9 @@ def main():
     s.burst(42, 0, 25, symbols=4, words=2)
     s.burst(43, 0, 25, symbols=4, words=2, reset_after_word=2)
     s.burst(44, 1, 25, symbols=6, words=4)
+    s.burst(45, 0, 25, symbols=3, words=2, tail_word=True)
+    s.burst(46, 0, 25, symbols=2, words=1, late_word=True)
+    s.burst(47, 0, 25, symbols=4, words=2)
     scenarios.append(s)
 
     s = Scenario("extreme", 17)

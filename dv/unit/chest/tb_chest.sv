@@ -99,6 +99,9 @@ module tb_chest;
   int last_tap_cycle;
   bit cir_started;
   int product_checks;
+  bit burst_closed;
+  int closed_burst;
+  int marker_wait_reads;
   int refresh_parts[MAX_UPDATES][SIZE_MAX][4];
   int refresh_count;
   int image_epoch;
@@ -657,6 +660,9 @@ module tb_chest;
     last_tap_cycle = -1;
     cir_started = 1'b0;
     product_checks = 0;
+    burst_closed = 1'b0;
+    closed_burst = -1;
+    marker_wait_reads = 0;
     forever begin
       @(negedge clk);
       cycle++;
@@ -666,6 +672,7 @@ module tb_chest;
         data_bins.ready = 1'b0;
         cir_started = 1'b0;
         last_tap_cycle = -1;
+        burst_closed = 1'b0;
         continue;
       end
       cir.ready = $urandom_range(99) < ready_pct;
@@ -717,6 +724,21 @@ module tb_chest;
       end
       if (cir.valid && cir.ready && cir.last) cir_started = 1'b0;
       if (sync_taps.valid && sync_taps.ready && sync_taps.last) last_tap_cycle = cycle;
+
+      // once a burst's end marker is in, its bank may be freed, so no matrix read may follow
+      if (cfg.sync_rd_en && burst_closed) begin
+        fail($sformatf("matrix read after the end marker of burst %0d", closed_burst));
+      end
+      if (cfg.sync_rd_en && fft_bins.valid && fft_bins.marker && !fft_bins.ready) begin
+        marker_wait_reads++;
+      end
+      if (fft_bins.valid && fft_bins.ready && fft_bins.marker) begin
+        burst_closed = 1'b1;
+        closed_burst = int'(fft_bins.header.burst_id);
+      end
+      if (sync_taps.valid && sync_taps.ready && int'(sync_taps.header.burst_id) != closed_burst) begin
+        burst_closed = 1'b0;
+      end
       if (cir.valid && cir.ready) check_cir();
       if (driver_done && forward_queue.size() == 0 && read_queue.size() == 0 && response_queue.size() == 0
           && full_reads_left == 0 && full_responses_left == 0 && cir_queue.size() == 0) begin
@@ -728,12 +750,14 @@ module tb_chest;
         if (update_index != update_count)
           fail($sformatf("%0d of %0d updates seen", update_index, update_count));
         if (cir_received != 0 && product_checks == 0) fail("no product time checked");
+        if (case_name == "sync" && marker_wait_reads == 0)
+          fail("no end marker met a running product");
         if (image_epoch != refresh_count)
           fail($sformatf("%0d of %0d refreshes checked", image_epoch, refresh_count));
         $display(
-            "PASS %s: %0d updates, %0d refreshes, %0d CIR taps, %0d products timed, %0d beats forwarded, %0d store reads checked, %0d resets",
-            case_name, update_index, image_epoch, cir_received, product_checks, beats_forwarded,
-            reads_checked, resets);
+            "PASS %s: %0d updates, %0d refreshes, %0d CIR taps, %0d products timed, %0d reads with a marker waiting, %0d beats forwarded, %0d store reads checked, %0d resets",
+            case_name, update_index, image_epoch, cir_received, product_checks, marker_wait_reads,
+            beats_forwarded, reads_checked, resets);
         $finish;
       end
     end

@@ -60,6 +60,10 @@ module tb_chest_sync;
   logic [$clog2(CIR_TAPS)-1:0] cir_tap[DUTS];
   logic signed [NANT-1:0][1:0][DERO_W-1:0] cir_value[DUTS];
   logic cir_last[DUTS];
+  // covered by the full-unit test, which sends end markers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic product_busy[DUTS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic one_rd_en;
   logic one_rd_bank;
@@ -85,6 +89,11 @@ module tb_chest_sync;
       .tap_last(tap_last[0]),
       .refresh_period(refresh_period[0]),
       .avg_weight(avg_weight[0]),
+      .closing(1'b0),
+      .closing_burst('0),
+      .closed_held(1'b0),
+      .closed_burst('0),
+      .product_busy(product_busy[0]),
       .matrix_rd_en(one_rd_en),
       .matrix_rd_bank(one_rd_bank),
       .matrix_rd_addr(one_rd_addr),
@@ -110,6 +119,11 @@ module tb_chest_sync;
       .tap_last(tap_last[1]),
       .refresh_period(refresh_period[1]),
       .avg_weight(avg_weight[1]),
+      .closing(1'b0),
+      .closing_burst('0),
+      .closed_held(1'b0),
+      .closed_burst('0),
+      .product_busy(product_busy[1]),
       .matrix_rd_en(four_rd_en),
       .matrix_rd_bank(four_rd_bank),
       .matrix_rd_addr(four_rd_addr),
