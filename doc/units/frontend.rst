@@ -67,6 +67,8 @@ A pair is accepted when it is present and at least 4 cycles (``CYCLES_PER_SAMPLE
 
 The sample index is a 32-bit count of accepted pairs. The first pair after reset has index 0, and the count wraps.
 
+The count is held in ``next_index`` of ``ok_frontend`` (``ok_ofdm_rx.u_frontend.next_index``), the index that the next accepted pair will get. The ring keeps the write position in ``wr_index`` of ``ok_frontend_ring`` (``ok_ofdm_rx.u_frontend.u_ring.wr_index``), the index below which every sample is in the RAM. A testbench that starts the count at a value S other than 0 must deposit S into both registers in the same cycle, after ``rst_n`` has risen and before the first pair is accepted. S must be a multiple of 4, because the ring packs samples 4j to 4j + 3 into one word. Every other index in the front end is copied from ``next_index`` when a pair is accepted, so nothing else needs a deposit.
+
 DC removal
 ----------
 
