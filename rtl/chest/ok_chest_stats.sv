@@ -32,7 +32,8 @@ module ok_chest_stats
   localparam int RECIP_OUT_W = MANT_W + 1;
   localparam int NOISE_PRODUCT_W = MANT_W + RECIP_W + 1;
   localparam int SNR_PRODUCT_W = MANT_W + RECIP_OUT_W + 1;
-  localparam int FINISH_STAGES = 8 + FP16_FROM_FIXED_LATENCY;
+  // the last term can move the leading one, so the SNR product settles eight stages after it
+  localparam int FINISH_STAGES = 9 + FP16_FROM_FIXED_LATENCY;
   localparam int DIFF_SHIFT = COPY_FRAC - 2;
   localparam int SUM_SHIFT = COPY_FRAC + 1;
   localparam logic signed [SUM_W-1:0] STAT_MAX = SUM_W'((1 << (STAT_W - 1)) - 1);

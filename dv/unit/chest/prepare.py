@@ -179,7 +179,8 @@ class Scenario:
 
     def burst(self, burst, bank, snr_db, fine_delay=0, fine_early=False, symbols=2, poison=False,
               refresh=False, power=3000.0 ** 2, reset_at=None, tamper=False, copy_phase=None,
-              check_truth=True, words=0, reset_after_word=None, tail_word=False, late_word=False):
+              check_truth=True, words=0, reset_after_word=None, tail_word=False, late_word=False,
+              spike_last=False):
         mode = self.modes[bank]
         codes = self.lts[bank]
         self.select_size(mode.log2n)
@@ -210,6 +211,10 @@ class Scenario:
 
         copy1 = received(1.0)
         copy2 = received(complex(math.cos(theta), math.sin(theta)))
+        if spike_last:
+            # a full-scale last bin moves the leading one of both sums with the last term
+            k, data = copy2[-1]
+            copy2[-1] = (k, [(BIN_MAX, -BIN_MAX - 1) if a < antennas else (0, 0) for a in range(2)])
         if fine_early:
             self.stim.append(f"F {burst} {copy_phase} {fine_delay}")
         for i, (k, data) in enumerate(copy1):
@@ -415,6 +420,22 @@ def main():
     s.burst(45, 0, 25, symbols=3, words=2, tail_word=True)
     s.burst(46, 0, 25, symbols=2, words=1, late_word=True)
     s.burst(47, 0, 25, symbols=4, words=2)
+    scenarios.append(s)
+
+    # the last bin in frequency order is used, so the noise sum takes its last term with the last beat
+    s = Scenario("edge_bin", 23)
+    standard_modes(s, True, False, 0)
+    for bank in range(2):
+        codes = list(s.lts[bank])
+        codes[s.size // 2 - 1] = 0x5
+        mode = s.modes[bank]
+        s.set_mode(bank, Mode(mode.log2n, mode.two_ant, mode.backoff, mode.smooth_en, mode.coef,
+                              sum(1 for c in codes if c)), codes)
+    s.burst(50, 0, 25, check_truth=False)
+    s.burst(51, 1, 20, check_truth=False)
+    s.burst(52, 0, 30, check_truth=False, symbols=1)
+    s.burst(53, 0, 30, check_truth=False, symbols=1, spike_last=True)
+    s.burst(54, 1, 10, check_truth=False, symbols=1, spike_last=True)
     scenarios.append(s)
 
     s = Scenario("extreme", 17)
