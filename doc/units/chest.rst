@@ -201,7 +201,7 @@ The reciprocal of m_n / 2^15 has 16 fraction bits. A seed is taken from a 128-en
 
    r = \lfloor r_0 (2^{32} - m_n r_0) / 2^{31} \rfloor
 
-Both binary16 results saturate at 65,504. The SNR is a linear power ratio. The combined estimate of a bin still carries noise of variance sigma^2 / (2 |X|^2), so on average the SNR reads higher than the true mean channel power to noise ratio by the mean of 1 / (2 |X|^2) over the used bins, which is between 0.25 and 0.5. The offset is at most 0.7 dB at 5 dB SNR and 0.2 dB at 13 dB.
+The four products of these formulas (m_n u, m_n r_0, r_0 times the correction, and m_e r) are formed by one multiplier, one in each of four cycles after the job's last term, because the sums change only once per job. Both binary16 results saturate at 65,504. The SNR is a linear power ratio. The combined estimate of a bin still carries noise of variance sigma^2 / (2 |X|^2), so on average the SNR reads higher than the true mean channel power to noise ratio by the mean of 1 / (2 |X|^2) over the used bins, which is between 0.25 and 0.5. The offset is at most 0.7 dB at 5 dB SNR and 0.2 dB at 13 dB.
 
 Saturation corrupts both results. When a copy-1 value saturates at 65,504 or an input bin is clipped by the FFT, the copies no longer agree and the noise variance reads high. This happens only for channel gains near the full scale of the FFT output.
 

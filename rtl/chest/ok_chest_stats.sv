@@ -32,6 +32,8 @@ module ok_chest_stats
   localparam int RECIP_OUT_W = MANT_W + 1;
   localparam int NOISE_PRODUCT_W = MANT_W + RECIP_W + 1;
   localparam int SNR_PRODUCT_W = MANT_W + RECIP_OUT_W + 1;
+  localparam int SHARED_B_W = NEWTON_W + 1;
+  localparam int SHARED_W = MANT_W + SHARED_B_W;
   // the last term can move the leading one, so the SNR product settles eight stages after it
   localparam int FINISH_STAGES = 9 + FP16_FROM_FIXED_LATENCY;
   localparam int DIFF_SHIFT = COPY_FRAC - 2;
@@ -86,13 +88,6 @@ module ok_chest_stats
     return MANT_W'(value << (LEAD_W'(MANT_W - 1) - lead));
   endfunction
 
-  function automatic logic [RECIP_OUT_W-1:0] newton(logic [SEED_W-1:0] r0,
-                                                    logic [NEWTON_W:0] correction);
-    logic [NEWTON_W+SEED_W:0] refined;
-    refined = (NEWTON_W + SEED_W + 1)'(r0) * (NEWTON_W + SEED_W + 1)'(correction);
-    return RECIP_OUT_W'(refined >> (NEWTON_W - 1));
-  endfunction
-
   function automatic logic [FP16_W-1:0] clamp_half(logic [FP16_W-1:0] value);
     if (value[14:10] == 5'h1f) begin
       return {value[15], 15'h7bff};
@@ -138,6 +133,9 @@ module ok_chest_stats
   logic [SEED_W-1:0] seed_s6;
   logic [RECIP_OUT_W-1:0] reciprocal;
   logic [SNR_PRODUCT_W-1:0] snr_product;
+  logic [MANT_W-1:0] shared_a;
+  logic [SHARED_B_W-1:0] shared_b;
+  logic [SHARED_W-1:0] shared_product;
   logic [FP16_W-1:0] noise_half;
   logic [FP16_W-1:0] snr_half;
   logic signed [EXP_W-1:0] noise_scale;
@@ -226,19 +224,44 @@ module ok_chest_stats
     power_exp <= EXP_W'(power_lead) - EXP_W'(MANT_W - 1);
 
     seed <= SEED_TABLE[noise_mant[MANT_W-2-:SEED_BITS]];
-    noise_product <= NOISE_PRODUCT_W'(noise_mant) * NOISE_PRODUCT_W'(used_recip);
-
-    newton_product <= NEWTON_W'(noise_mant) * NEWTON_W'(seed);
     noise_half <= clamp_half(noise_half_raw);
 
     correction <= ((NEWTON_W + 1)'(1) << NEWTON_W) - (NEWTON_W + 1)'(newton_product);
     seed_s6 <= seed;
 
-    reciprocal <= newton(seed_s6, correction);
-
-    snr_product <= SNR_PRODUCT_W'(power_mant) * SNR_PRODUCT_W'(reciprocal);
-
     snr_half <= noise_zero ? HALF_MAX : clamp_half(snr_half_raw);
+  end
+
+  // one multiplier for the four products, each in its own stage after the last term
+  always_comb begin
+    shared_a = noise_mant;
+    shared_b = SHARED_B_W'(used_recip);
+    if (finish[4]) begin
+      shared_b = SHARED_B_W'(seed);
+    end else if (finish[6]) begin
+      shared_a = seed_s6;
+      shared_b = correction;
+    end else if (finish[7]) begin
+      shared_a = power_mant;
+      shared_b = SHARED_B_W'(reciprocal);
+    end
+  end
+
+  assign shared_product = SHARED_W'(shared_a) * SHARED_W'(shared_b);
+
+  always_ff @(posedge clk) begin
+    if (finish[3]) begin
+      noise_product <= NOISE_PRODUCT_W'(shared_product);
+    end
+    if (finish[4]) begin
+      newton_product <= NEWTON_W'(shared_product);
+    end
+    if (finish[6]) begin
+      reciprocal <= RECIP_OUT_W'(shared_product >> (NEWTON_W - 1));
+    end
+    if (finish[7]) begin
+      snr_product <= SNR_PRODUCT_W'(shared_product);
+    end
   end
 
   assign noise_scale = noise_exp - NOISE_BIAS - EXP_W'(two_ant);
