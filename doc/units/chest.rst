@@ -256,9 +256,11 @@ h has 8 fraction bits. Software scales M so that h is the CIR in units of the FF
    * - Word
      - Action
    * - word 1
-     - A = h and P = h. Nothing is sent, so the long-training estimate stays in the store as the baseline.
+     - A = h and P = h. Nothing is sent, so the long-training estimate stays in the store as the baseline. Tap r is kept for the burst when 8 s(r) >= max s, where s(r) = |h_0(r)| + |h_1(r)|, summed over the real and imaginary parts of both antennas.
    * - later channel words
-     - A = A + floor((h - A) / 2^w), then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` and P = P + 256 d(r)
+     - A = A + floor((h - A) / 2^w) for the kept taps, while A stays unchanged for the others, then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` and P = P + 256 d(r)
+
+Taps that are weak in word 1 carry mostly the data and delayed paths that share the word's correlation window, and every tap is added to every bin of the store, so only the kept taps follow the later words. The change of a tap that is not kept is always zero.
 
 The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since word 1 is added to it. Paths beyond the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
 
@@ -270,7 +272,7 @@ A refresh job carries N bins in frequency order, and each part of each antenna o
 
 where 2^8 H is the stored value converted by ``ok_fp16_to_fixed_pipe`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. The sum is rounded to binary16 to nearest even and saturated at +-65,504, as for the copies, so the store never holds an infinity. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
 
-The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
+The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent. For word 1 it stays low for 32 more cycles, one for the strength test of each tap.
 
 An end marker that reaches the unit while a matrix product runs waits on ``fft_bins`` until the product is done. The marker frees its bank once it reaches the packer, and a freed bank can be rewritten from the APB, so no matrix read may follow it. For the same reason a word of a burst whose end marker has already entered the forwarding buffer gets no product and sends no changes. Its refresh could only apply to a data symbol that has already passed the unit, so no LLR depends on it. The unit keeps the burst id of the last end marker only, and a word that arrives after the markers of two later bursts would still be multiplied. The hold lasts at most the 264 cycles of one product.
 
@@ -347,4 +349,4 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
 
 The refresh therefore delays no data symbol.
 
-Word 1 is the baseline of the refresh, so its estimation error stays in the store for the rest of the burst at full weight, whatever w is. Once the average A has settled on the mean CIR, the store holds the long-training estimate plus the mean CIR less word 1's CIR, and averaging never removes that difference. A baseline taken from the long-training estimate's own 32 taps would avoid it, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store for the rest of the burst at full weight, whatever w is. Once the average A has settled on the mean CIR, the store holds the long-training estimate plus the mean CIR less word 1's CIR on those taps, and averaging never removes that difference. A path that is weak at word 1 and grows later in the burst is not followed. The tap mask was checked against the unit test and the reference model only. Its effect on the EVM of refreshed bursts has not been measured here. A baseline taken from the long-training estimate's own 32 taps would avoid it, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.

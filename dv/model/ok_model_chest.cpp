@@ -1,4 +1,6 @@
+#include <algorithm>
 #include <cmath>
+#include <cstdlib>
 
 #include "ok_model_units.h"
 
@@ -228,8 +230,22 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
     }
   }
 
-  // first word is the baseline, later channel words send the change of the average
+  // first word is the baseline and picks the taps within an eighth of its strongest
   bool first = word_count == 1;
+  if (first) {
+    int64_t strength[32];
+    int64_t strongest = 0;
+    for (int r = 0; r < 32; r++) {
+      strength[r] = 0;
+      for (int a = 0; a < 2; a++) {
+        for (int part = 0; part < 2; part++) strength[r] += std::llabs(h[a][r][part]);
+      }
+      strongest = std::max(strongest, strength[r]);
+    }
+    for (int r = 0; r < 32; r++) keep[r] = 8 * strength[r] >= strongest;
+  }
+
+  // later channel words send the change of the average of the kept taps
   for (int a = 0; a < 2; a++) {
     for (int r = 0; r < 32; r++) {
       int64_t d[2];
@@ -242,7 +258,7 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
           d[part] = 0;
           continue;
         }
-        avg = wrap32(avg + floor_shift(h[a][r][part] - avg, average_shift));
+        if (keep[r]) avg = wrap32(avg + floor_shift(h[a][r][part] - avg, average_shift));
         int64_t step = avg - level + 128;
         step = std::min(std::max(step, -(int64_t(1) << 23)), (int64_t(1) << 23) - 1);
         d[part] = floor_shift(step, 8);

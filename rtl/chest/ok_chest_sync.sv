@@ -53,9 +53,13 @@ module ok_chest_sync
   localparam logic signed [CIR_W:0] DELTA_MAX = (CIR_W + 1)'((1 << (DERO_W + CIR_FRAC - 1)) - 1);
   localparam logic signed [CIR_W:0] DELTA_MIN = -DELTA_MAX - 1;
 
+  localparam int STRENGTH_W = CIR_W + 2;
+  localparam int KEEP_SHIFT = 3;
+
   typedef enum logic [1:0] {
     SYNC_COLLECT,
     SYNC_MULTIPLY,
+    SYNC_MASK,
     SYNC_SEND
   } sync_e;
 
@@ -106,6 +110,11 @@ module ok_chest_sync
   tap_t row_value[PARTS];
   logic signed [DERO_W-1:0] delta[PARTS];
 
+  // taps tracked in this burst, chosen at word 1
+  logic [STRENGTH_W-1:0] strongest;
+  logic [TAP_W-1:0] mask_tap;
+  logic [CIR_TAPS-1:0] keep;
+
   function automatic tap_t clamp_tap(logic signed [SUM_BITS-1:0] value);
     if (value > TAP_MAX) begin
       return TAP_MAX[CIR_W-1:0];
@@ -133,6 +142,15 @@ module ok_chest_sync
       difference = DELTA_MIN;
     end
     return DERO_W'(difference >>> CIR_FRAC);
+  endfunction
+
+  function automatic logic [STRENGTH_W-1:0] strength(tap_t value[PARTS]);
+    logic [STRENGTH_W-1:0] total;
+    total = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      total = total + STRENGTH_W'(value[p] < 0 ? -(CIR_W + 1)'(value[p]) : (CIR_W + 1)'(value[p]));
+    end
+    return total;
   endfunction
 
   function automatic logic [TAP_W-1:0] column(logic [CHUNK_W-1:0] read_chunk, int lane);
@@ -176,7 +194,12 @@ module ok_chest_sync
         end
         SYNC_MULTIPLY: begin
           if (last_row) begin
-            state <= baseline ? SYNC_COLLECT : SYNC_SEND;
+            state <= baseline ? SYNC_MASK : SYNC_SEND;
+          end
+        end
+        SYNC_MASK: begin
+          if (mask_tap == '1) begin
+            state <= SYNC_COLLECT;
           end
         end
         default: begin
@@ -327,7 +350,7 @@ module ok_chest_sync
         if (baseline) begin
           average[row][p] <= row_value[p];
           sent[row][p] <= row_value[p];
-        end else begin
+        end else if (keep[row]) begin
           average[row][p] <= blend(average[row][p], row_value[p], weight);
         end
       end
@@ -336,6 +359,30 @@ module ok_chest_sync
       for (int p = 0; p < PARTS; p++) begin
         sent[send_tap][p] <= sent[send_tap][p] + (tap_t'(delta[p]) <<< CIR_FRAC);
       end
+    end
+  end
+
+  // word 1 keeps the taps within an eighth of its strongest, the others never change
+  always_ff @(posedge clk) begin
+    if (row_ready && baseline) begin
+      if (row == '0 || strength(row_value) > strongest) begin
+        strongest <= strength(row_value);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_tap <= '0;
+    end else if (state == SYNC_MASK) begin
+      mask_tap <= mask_tap + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == SYNC_MASK) begin
+      keep[mask_tap] <= (STRENGTH_W + KEEP_SHIFT)'(strength(average[mask_tap])) << KEEP_SHIFT >=
+          (STRENGTH_W + KEEP_SHIFT)'(strongest);
     end
   end
 

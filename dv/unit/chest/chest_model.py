@@ -214,6 +214,7 @@ class SyncWords:
         self.weight = 0
         self.average = None
         self.sent = None
+        self.keep = None
 
     def word(self, burst, taps, matrix, refresh_period, avg_weight):
         """taps[c][p] with p = ant0 re, ant0 im, ant1 re, ant1 im. Returns the 32 changes or None."""
@@ -238,8 +239,13 @@ class SyncWords:
         if baseline:
             self.average = [row[:] for row in cir]
             self.sent = [row[:] for row in cir]
+            # only taps within an eighth of the strongest (sum of absolute parts) are tracked
+            strength = [sum(abs(v) for v in row) for row in cir]
+            self.keep = [8 * x >= max(strength) for x in strength]
             return None
         for r in range(32):
+            if not self.keep[r]:
+                continue
             for p in range(4):
                 self.average[r][p] += (cir[r][p] - self.average[r][p]) >> self.weight
         changes = []

@@ -4,6 +4,7 @@ module tb_chest_sync;
   localparam int DUTS = 2;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int PRODUCT_CYCLES[DUTS] = '{1032, 264};
+  localparam int MASK_CYCLES = 32;
   localparam int MAX_WORDS = 64;
   localparam int MAX_SETS = 64;
   localparam int PARTS = 2 * NANT;
@@ -381,9 +382,13 @@ module tb_chest_sync;
         end
         if (tap_valid[d] && tap_ready[d] && tap_last[d]) begin
           pending_kind[d] = words[word_index[d]].kind;
-          if (pending_kind[d] != 0) begin
+          // a baseline word also passes its 32 taps through the strength test
+          if (pending_kind[d] == 1) begin
+            due[d] = cycle + PRODUCT_CYCLES[d] + MASK_CYCLES + 1;
+            busy_until[d] = cycle + PRODUCT_CYCLES[d] + MASK_CYCLES;
+          end else if (pending_kind[d] == 2) begin
             due[d] = cycle + PRODUCT_CYCLES[d] + 1;
-            busy_until[d] = pending_kind[d] == 2 ? WATCHDOG_CYCLES : cycle + PRODUCT_CYCLES[d];
+            busy_until[d] = WATCHDOG_CYCLES;
           end
           if (words[word_index[d]].reset) reset_at[d] = cycle + RESET_DELAY;
           word_index[d]++;
