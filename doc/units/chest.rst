@@ -349,4 +349,23 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
 
 The refresh therefore delays no data symbol.
 
-Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store for the rest of the burst at full weight, whatever w is. Once the average A has settled on the mean CIR, the store holds the long-training estimate plus the mean CIR less word 1's CIR on those taps, and averaging never removes that difference. A path that is weak at word 1 and grows later in the burst is not followed. The tap mask was checked against the unit test and the reference model only. Its effect on the EVM of refreshed bursts has not been measured here. A baseline taken from the long-training estimate's own 32 taps would avoid it, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store for the rest of the burst at full weight, whatever w is. Once the average A has settled on the mean CIR, the store holds the long-training estimate plus the mean CIR less word 1's CIR on those taps, and averaging never removes that difference. A path that is weak at word 1 and grows later in the burst is not followed. The top-level sync-word runs measured the mask's effect, with the design equal to the reference model beat for beat in each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Run (256-QAM, 30 dB, L = 255, R = 1)
+     - Refreshed
+     - Long training only
+     - Refreshed, no mask
+   * - N = 2,048, two equal paths 100 samples apart, K = 1, w = 0 (seed 518)
+     - -15.02 dB
+     - -15.63 dB
+     - -8.14 dB
+   * - N = 64, one path turning 1.5 rad over 60 symbols, K = 2, w = 2 (seed 519)
+     - -11.20 dB
+     - -5.24 dB
+     - -10.86 dB
+
+On the static channel the refresh still costs 0.6 dB, because the paths beyond tap 31 leave interference on the kept taps and word 1's error stays in the store. A baseline taken from the long-training estimate's own 32 taps would avoid it, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
