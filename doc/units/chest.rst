@@ -358,7 +358,7 @@ Word 1 is the baseline of the refresh, so its estimation error on the kept taps 
    * - Run (256-QAM, 30 dB, L = 255, R = 1)
      - Refreshed
      - Long training only
-     - Refreshed, no mask
+     - Refreshed, no mask, one-lane port
    * - N = 2,048, two equal paths 100 samples apart, K = 1, w = 0 (seed 518)
      - -15.02 dB
      - -15.63 dB
