@@ -112,7 +112,13 @@ module ok_chest_sync
 
   // taps tracked in this burst, chosen at word 1
   logic [STRENGTH_W-1:0] strongest;
+  logic row_strength_valid;
+  logic row_strength_first;
+  logic [STRENGTH_W-1:0] row_strength;
   logic [TAP_W-1:0] mask_tap;
+  logic tap_strength_valid;
+  logic [TAP_W-1:0] tap_strength_index;
+  logic [STRENGTH_W-1:0] tap_strength;
   logic [CIR_TAPS-1:0] keep;
 
   function automatic tap_t clamp_tap(logic signed [SUM_BITS-1:0] value);
@@ -363,11 +369,28 @@ module ok_chest_sync
   end
 
   // word 1 keeps the taps within an eighth of its strongest, the others never change
+  // each strength is registered before its compare, and the last compare falls in the first
+  // cycle back in collection, long before the next word's rows
   always_ff @(posedge clk) begin
-    if (row_ready && baseline) begin
-      if (row == '0 || strength(row_value) > strongest) begin
-        strongest <= strength(row_value);
-      end
+    if (!rst_n) begin
+      row_strength_valid <= 1'b0;
+      tap_strength_valid <= 1'b0;
+    end else begin
+      row_strength_valid <= row_ready && baseline;
+      tap_strength_valid <= state == SYNC_MASK;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_strength <= strength(row_value);
+    row_strength_first <= row == '0;
+    tap_strength <= strength(average[mask_tap]);
+    tap_strength_index <= mask_tap;
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_strength_valid && (row_strength_first || row_strength > strongest)) begin
+      strongest <= row_strength;
     end
   end
 
@@ -380,8 +403,8 @@ module ok_chest_sync
   end
 
   always_ff @(posedge clk) begin
-    if (state == SYNC_MASK) begin
-      keep[mask_tap] <= (STRENGTH_W + KEEP_SHIFT)'(strength(average[mask_tap])) << KEEP_SHIFT >=
+    if (tap_strength_valid) begin
+      keep[tap_strength_index] <= (STRENGTH_W + KEEP_SHIFT)'(tap_strength) << KEEP_SHIFT >=
           (STRENGTH_W + KEEP_SHIFT)'(strongest);
     end
   end
