@@ -347,7 +347,7 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
    * - last sample of data symbol m + 2 arrives
      - 1,532
 
-The refresh therefore delays no data symbol.
+The refresh therefore delays no data symbol when K = 1, because the next word lies between the word and symbol m + 2. With K of 2 or more, symbol m + 2's last sample arrives 2(N + G) samples after the word, 512 cycles at N = 64 and G = 0, before the word's last tap, so the refresh holds that symbol's job. The top-level sync-word latency run at K = 4 (seed 530) measured up to 1,094 cycles from a symbol's last sample to its last LLR, against 512. Meeting the target there needs the refresh to apply from a later symbol, which is a rule of the framer.
 
 Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store for the rest of the burst at full weight, whatever w is. Once the average A has settled on the mean CIR, the store holds the long-training estimate plus the mean CIR less word 1's CIR on those taps, and averaging never removes that difference. A path that is weak at word 1 and grows later in the burst is not followed. The top-level sync-word runs measured the mask's effect, with the design equal to the reference model beat for beat in each:
 
