@@ -1,7 +1,7 @@
 Library
 =======
 
-The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its ``ok_segmented_adder``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
+The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its ``ok_segmented_adder``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their shared rounding stages ``ok_fp16_round_pipe`` and their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
 
 Every clocked module samples on the rising edge of ``clk``. A latency of n cycles means that inputs sampled at one edge (with the enable high, where there is one) appear on the outputs after the n-th such edge, counting the sampling edge as the first.
 
@@ -297,7 +297,7 @@ A pipelined operator samples its inputs at every rising edge of ``clk`` with ``e
      - 1
      - 19
 
-The adder orders the operands by exponent, then aligns the smaller one with a sticky bit and forms the near-path differences, then adds and normalizes the near path, then picks the path and decides the rounding, and finally rounds and packs. The multiplier unpacks, forms three partial products of 11 x 4, 11 x 4 and 11 x 3 bits, reduces them to two words with a row of full adders and adds those with the upper half formed for both carries, normalizes in two stages, decides the rounding and packs. The conversion from fixed point forms the magnitude, normalizes in two stages, decides the rounding and packs. The conversion to fixed point places the significand, rounds, and then saturates and restores the sign. Negations and increments use log-depth prefix OR and AND trees (``below_any`` and ``below_all`` in ``ok_fp16_pkg``) instead of carry chains.
+The adder orders the operands by exponent, then aligns the smaller one with a sticky bit and forms the near-path differences, then adds and normalizes the near path, then picks the path and decides the rounding, and finally rounds and packs. The multiplier unpacks, forms three partial products of 11 x 4, 11 x 4 and 11 x 3 bits, reduces them to two words with a row of full adders and adds those with the upper half formed for both carries, normalizes in two stages, decides the rounding and packs. The conversion from fixed point forms the magnitude, normalizes in two stages, decides the rounding and packs. The conversion to fixed point places the significand, rounds, and then saturates and restores the sign. The adder, the multiplier and the conversion from fixed point end in the same two stages, ``ok_fp16_round_pipe``. It takes the class of the result (finite, NaN, infinite or zero), the sign, the biased exponent of the leading window bit, the window of the significand from its leading bit down and a sticky bit, decides the rounding in its first stage and rounds and packs in its second. Negations and increments use log-depth prefix OR and AND trees (``below_any`` and ``below_all`` in ``ok_fp16_pkg``) instead of carry chains.
 
 Logic depth
 ~~~~~~~~~~~
@@ -317,11 +317,11 @@ The depth of every stage was measured in generic gates after ``synth -flatten`` 
    * - ``ok_fp16_add_pipe``
      - 20, 26, 26, 10, 19
    * - ``ok_fp16_mul_pipe``
-     - 14, 29, 25, 14, 22, 11, 19
+     - 14, 29, 25, 16, 22, 11, 19
    * - ``ok_fp16_from_fixed_pipe``, IN_W 37
      - 20, 20, 17, 16, 18
    * - ``ok_fp16_from_fixed_pipe``, IN_W 36
-     - 21, 20, 21, 16, 18
+     - 19, 21, 18, 16, 19
    * - ``ok_fp16_to_fixed_pipe``, OUT_W 36, FRAC 24
      - 12, 1, 29
    * - ``ok_fp16_to_fixed_pipe``, OUT_W 16, FRAC 14

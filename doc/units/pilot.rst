@@ -177,7 +177,9 @@ The frequency loop closes through the framer's NCO, so its dynamics do include t
 Slips and the channel estimate
 ------------------------------
 
-A slip never touches the stored channel estimate, which keeps the phase reference of the long training windows. A data window that lies sigma samples off its layout position sees the channel through an extra phase ramp of -sigma / N turn per subcarrier, -sigma 2^(24 - L) in slope units. That ramp is part of the slope measured on the symbol's own pilots, and the equalizer removes the measured slope from the symbol's data, so the correction follows each new window with no separate slip term. Only the timing loop needs sigma, to measure the drift against the unslipped window. The slope range of -(2^19 - 1) to 2^19 - 1 covers a fractional error of N/32 samples, which is at least two samples at N = 64, so the error left after slips (within about half a sample) is always in range.
+A slip never touches the stored channel estimate, which keeps the phase reference of the long training windows. A data window that lies sigma samples off its layout position sees the channel through an extra phase ramp of -sigma / N turn per subcarrier, -sigma 2^(24 - L) in slope units. That ramp is part of the slope measured on the symbol's own pilots, and the equalizer removes the measured slope from the symbol's data, so the correction follows each new window with no separate slip term. Only the timing loop needs sigma, to measure the drift against the unslipped window. The slope range of -(2^19 - 1) to 2^19 - 1 covers a fractional error of N/32 samples, which is at least two samples at N = 64, so the slope of the error left after slips is always in range.
+
+The cpe has a narrower range. For a window error of d samples, A is the pilots' common phasor times the sum of e^(-j 2 pi d (k_p - S_k / P) / N) over the pilots, and the cpe is correct only while that sum is positive. For pilots spread evenly over plus or minus 13N/32 the sum falls to zero at d = 1.23 samples and the cpe is then wrong by half a turn. The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, so the cpe is reliable while 6 r stays below about 0.7 sample. At N = 2,048 and G = 512 a sampling-clock offset of 50 ppm gives r = 0.128, which is outside this range.
 
 Recommended gains
 -----------------

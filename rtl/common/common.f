@@ -22,6 +22,7 @@ ok_ram_2p.sv
 ok_cmul.sv
 ok_fifo.sv
 ok_fp16_pkg.sv
+ok_fp16_round_pipe.sv
 ok_fp16_add_pipe.sv
 ok_fp16_mul_pipe.sv
 ok_fp16_from_fixed_pipe.sv

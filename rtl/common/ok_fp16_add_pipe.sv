@@ -19,19 +19,10 @@ module ok_fp16_add_pipe
   localparam int EXPONENT_W = SCALE_W + 1;
   localparam int STAGES = 4;
   localparam logic [4:0] EXP_MAX = 5'd31;
-  localparam logic [14:0] INFINITY = 15'h7c00;
-  localparam logic [15:0] QUIET_NAN = 16'h7e00;
-
-  typedef enum logic [1:0] {
-    FINITE,
-    NOT_A_NUMBER,
-    INFINITE,
-    ZERO
-  } kind_e;
 
   typedef struct packed {
-    kind_e kind;
-    logic  special_sign;
+    fp16_kind_e kind;
+    logic special_sign;
   } special_t;
 
   // classify and order
@@ -96,15 +87,8 @@ module ok_fp16_add_pipe
   logic     [    EXPONENT_W-1:0] near_exponent;
   logic     [         SUM_W-1:0] window;
   logic     [    EXPONENT_W-1:0] exponent;
-  logic                          guard;
-  logic                          sticky;
+  logic                          sign;
 
-  special_t                      round_special;
-  logic                          round_sign;
-  logic     [    EXPONENT_W-1:0] round_exponent;
-  logic     [         SIG_W-1:0] round_kept;
-  logic                          round_increment;
-  logic     [              14:0] magnitude;
 
   function automatic logic [SCALE_W+NEAR_W-1:0] normalize(logic [NEAR_W-1:0] value,
                                                           logic [SCALE_W-1:0] budget);
@@ -132,14 +116,14 @@ module ok_fp16_add_pipe
   always_comb begin
     special.special_sign = a[15] && b[15];
     if (a_nan || b_nan || (a_infinite && b_infinite && subtract)) begin
-      special.kind = NOT_A_NUMBER;
+      special.kind = FP16_NOT_A_NUMBER;
     end else if (a_infinite || b_infinite) begin
-      special.kind = INFINITE;
+      special.kind = FP16_INFINITE;
       special.special_sign = a_infinite ? a[15] : b[15];
     end else if (exact_zero) begin
-      special.kind = ZERO;
+      special.kind = FP16_ZERO;
     end else begin
-      special.kind = FINITE;
+      special.kind = FP16_FINITE;
     end
   end
 
@@ -214,7 +198,7 @@ module ok_fp16_add_pipe
     end
   end
 
-  // stage 4: pick the path and decide the rounding
+  // stage 4: pick the path, then round and pack in stages 4 and 5
   always_comb begin
     if (sum_far[SUM_W-1]) begin
       far_window   = sum_far;
@@ -232,34 +216,21 @@ module ok_fp16_add_pipe
       - EXPONENT_W'(sum_normalized[SCALE_W+NEAR_W-1:NEAR_W]);
   assign window = sum_near ? {sum_normalized[NEAR_W-1:0], (SUM_W - NEAR_W)'(0)} : far_window;
   assign exponent = sum_near ? near_exponent : far_exponent;
-  assign guard = window[SUM_W-1-SIG_W];
-  assign sticky = |window[SUM_W-2-SIG_W:0];
+  assign sign = sum_special.kind != FP16_FINITE ? sum_special.special_sign
+      : (sum_near ? sum_near_sign : sum_larger_sign);
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      round_special <= sum_special;
-      round_sign <= sum_near ? sum_near_sign : sum_larger_sign;
-      round_exponent <= exponent;
-      round_kept <= window[SUM_W-1-:SIG_W];
-      round_increment <= guard && (sticky || window[SUM_W-SIG_W]);
-    end
-  end
-
-  // stage 5: round and pack. A clear hidden bit marks a subnormal, and a carry out of the
-  // fraction moves into the exponent field.
-  assign magnitude = round_exponent > EXPONENT_W'(30) ? INFINITY
-      : {round_kept[FRAC_W] ? round_exponent[4:0] : 5'd0, round_kept[FRAC_W-1:0]}
-      + 15'(round_increment);
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      unique case (round_special.kind)
-        NOT_A_NUMBER: y <= QUIET_NAN;
-        INFINITE: y <= {round_special.special_sign, INFINITY};
-        ZERO: y <= {round_special.special_sign, 15'd0};
-        default: y <= {round_sign, magnitude};
-      endcase
-    end
-  end
+  ok_fp16_round_pipe #(
+      .WINDOW_W  (SUM_W),
+      .EXPONENT_W(EXPONENT_W + 1)
+  ) u_round (
+      .clk     (clk),
+      .en      (en),
+      .kind    (sum_special.kind),
+      .sign    (sign),
+      .exponent({1'b0, exponent}),
+      .window  (window),
+      .sticky  (1'b0),
+      .y       (y)
+  );
 
 endmodule

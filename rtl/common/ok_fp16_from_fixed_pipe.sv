@@ -10,8 +10,6 @@ module ok_fp16_from_fixed_pipe
     output logic        [    15:0] y
 );
 
-  localparam int FRAC_W = 10;
-  localparam int SIG_W = FRAC_W + 1;
   localparam int PAD_W = 12;
   localparam int ROUND_W = IN_W + PAD_W;
   localparam int STAGES = $clog2(IN_W);
@@ -19,7 +17,6 @@ module ok_fp16_from_fixed_pipe
   localparam int COUNT_W = STAGES + 1;
   localparam int EXPONENT_W = $clog2(IN_W + 16) + 10;
   localparam int LOST_W = ROUND_W + 1;
-  localparam logic [14:0] INFINITY = 15'h7c00;
 
   // magnitude and exponent range
   logic        [          IN_W-1:0] borrows;
@@ -59,15 +56,6 @@ module ok_fp16_from_fixed_pipe
   // rounding
   logic        [       ROUND_W-1:0] significand;
   logic signed [    EXPONENT_W-1:0] biased;
-  logic                             guard;
-  logic                             sticky;
-
-  logic                             round_sign;
-  logic                             round_zero;
-  logic signed [    EXPONENT_W-1:0] round_biased;
-  logic        [         SIG_W-1:0] round_kept;
-  logic                             round_increment;
-  logic        [              14:0] magnitude;
 
   // shift left by the leading zero count, but by no more than budget, in power-of-two
   // steps from 2^first down to 2^last. The count so far enters with the word.
@@ -142,34 +130,24 @@ module ok_fp16_from_fixed_pipe
     end
   end
 
-  // stage 4: exponent and the rounding decision
+  // stages 4 and 5: exponent, rounding and packing
   assign significand = normal_underflow ? normal_subnormal
       : {normal_normalized[IN_W-1:0], PAD_W'(0)};
   assign biased = normal_underflow ? EXPONENT_W'(1)
       : normal_top_exponent - EXPONENT_W'(normal_normalized[COUNT_W+IN_W-1:IN_W]);
-  assign guard = significand[ROUND_W-1-SIG_W];
-  assign sticky = |significand[ROUND_W-2-SIG_W:0] || (normal_underflow && normal_lost);
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      round_sign <= normal_sign;
-      round_zero <= normal_zero;
-      round_biased <= biased;
-      round_kept <= significand[ROUND_W-1-:SIG_W];
-      round_increment <= guard && (sticky || significand[ROUND_W-SIG_W]);
-    end
-  end
-
-  // stage 5: round and pack. A clear hidden bit marks a subnormal, and a carry out of the
-  // fraction moves into the exponent field.
-  assign magnitude = round_biased > EXPONENT_W'(30) ? INFINITY
-      : {round_kept[FRAC_W] ? round_biased[4:0] : 5'd0, round_kept[FRAC_W-1:0]}
-      + 15'(round_increment);
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      y <= round_zero ? 16'h0000 : {round_sign, magnitude};
-    end
-  end
+  ok_fp16_round_pipe #(
+      .WINDOW_W  (ROUND_W),
+      .EXPONENT_W(EXPONENT_W)
+  ) u_round (
+      .clk     (clk),
+      .en      (en),
+      .kind    (normal_zero ? FP16_ZERO : FP16_FINITE),
+      .sign    (normal_sign),
+      .exponent(biased),
+      .window  (significand),
+      .sticky  (normal_underflow && normal_lost),
+      .y       (y)
+  );
 
 endmodule

@@ -1,4 +1,6 @@
-module ok_fp16_mul_pipe (
+module ok_fp16_mul_pipe
+  import ok_fp16_pkg::*;
+(
     input  logic        clk,
     input  logic        en,
     input  logic [15:0] a,
@@ -17,93 +19,75 @@ module ok_fp16_mul_pipe (
   localparam int STAGES = 5;
   localparam int FIRST_STAGES = 2;
   localparam logic [4:0] EXP_MAX = 5'd31;
-  localparam logic [14:0] INFINITY = 15'h7c00;
-  localparam logic [15:0] QUIET_NAN = 16'h7e00;
-
-  typedef enum logic [1:0] {
-    FINITE,
-    NOT_A_NUMBER,
-    INFINITE,
-    ZERO
-  } kind_e;
 
   // unpack and partial products
-  kind_e                         unpack_kind;
-  logic                          unpack_sign;
-  logic  [          SCALE_W-1:0] unpack_scale_sum;
-  logic  [            SIG_W-1:0] unpack_a_sig;
-  logic  [            SIG_W-1:0] unpack_b_sig;
-  logic                          a_zero;
-  logic                          b_zero;
-  logic                          a_infinite;
-  logic                          b_infinite;
-  logic                          a_nan;
-  logic                          b_nan;
-  logic  [            SIG_W-1:0] a_sig;
-  logic  [            SIG_W-1:0] b_sig;
-  logic  [                  4:0] a_scale;
-  logic  [                  4:0] b_scale;
-  kind_e                         kind;
+  fp16_kind_e                         unpack_kind;
+  logic                               unpack_sign;
+  logic       [          SCALE_W-1:0] unpack_scale_sum;
+  logic       [            SIG_W-1:0] unpack_a_sig;
+  logic       [            SIG_W-1:0] unpack_b_sig;
+  logic                               a_zero;
+  logic                               b_zero;
+  logic                               a_infinite;
+  logic                               b_infinite;
+  logic                               a_nan;
+  logic                               b_nan;
+  logic       [            SIG_W-1:0] a_sig;
+  logic       [            SIG_W-1:0] b_sig;
+  logic       [                  4:0] a_scale;
+  logic       [                  4:0] b_scale;
+  fp16_kind_e                         kind;
 
-  kind_e                         part_kind;
-  logic                          part_sign;
-  logic  [          SCALE_W-1:0] part_scale_sum;
-  logic  [    SIG_W+SLICE_W-1:0] part_low;
-  logic  [    SIG_W+SLICE_W-1:0] part_middle;
-  logic  [      SIG_W+TOP_W-1:0] part_high;
+  fp16_kind_e                         part_kind;
+  logic                               part_sign;
+  logic       [          SCALE_W-1:0] part_scale_sum;
+  logic       [    SIG_W+SLICE_W-1:0] part_low;
+  logic       [    SIG_W+SLICE_W-1:0] part_middle;
+  logic       [      SIG_W+TOP_W-1:0] part_high;
 
   // product and the exponent range
-  logic  [        PRODUCT_W-1:0] low_term;
-  logic  [        PRODUCT_W-1:0] middle_term;
-  logic  [        PRODUCT_W-1:0] high_term;
-  logic  [        PRODUCT_W-1:0] sum_bits;
-  logic  [        PRODUCT_W-1:0] carry_bits;
-  logic  [            SPLIT_W:0] lower;
-  logic  [PRODUCT_W-SPLIT_W-1:0] upper;
-  logic  [PRODUCT_W-SPLIT_W-1:0] upper_carry;
-  logic  [          SCALE_W-1:0] scale_sum;
-  logic                          underflow;
+  logic       [        PRODUCT_W-1:0] low_term;
+  logic       [        PRODUCT_W-1:0] middle_term;
+  logic       [        PRODUCT_W-1:0] high_term;
+  logic       [        PRODUCT_W-1:0] sum_bits;
+  logic       [        PRODUCT_W-1:0] carry_bits;
+  logic       [            SPLIT_W:0] lower;
+  logic       [PRODUCT_W-SPLIT_W-1:0] upper;
+  logic       [PRODUCT_W-SPLIT_W-1:0] upper_carry;
+  logic       [          SCALE_W-1:0] scale_sum;
+  logic                               underflow;
 
-  kind_e                         product_kind;
-  logic                          product_sign;
-  logic  [          SCALE_W-1:0] product_scale_sum;
-  logic                          product_underflow;
-  logic  [          SCALE_W-1:0] product_budget;
-  logic  [          SCALE_W-1:0] product_right_shift;
-  logic  [        PRODUCT_W-1:0] product;
+  fp16_kind_e                         product_kind;
+  logic                               product_sign;
+  logic       [          SCALE_W-1:0] product_scale_sum;
+  logic                               product_underflow;
+  logic       [          SCALE_W-1:0] product_budget;
+  logic       [          SCALE_W-1:0] product_right_shift;
+  logic       [        PRODUCT_W-1:0] product;
 
   // normalization, or the shift into the subnormal range
-  logic  [ PRODUCT_W+LOST_W-1:0] spread;
+  logic       [ PRODUCT_W+LOST_W-1:0] spread;
 
-  kind_e                         shift_kind;
-  logic                          shift_sign;
-  logic  [          SCALE_W-1:0] shift_scale_sum;
-  logic                          shift_underflow;
-  logic  [          SCALE_W-1:0] shift_budget;
-  logic  [SCALE_W+PRODUCT_W-1:0] shift_partial;
-  logic  [        PRODUCT_W-1:0] shift_subnormal;
-  logic                          shift_lost;
+  fp16_kind_e                         shift_kind;
+  logic                               shift_sign;
+  logic       [          SCALE_W-1:0] shift_scale_sum;
+  logic                               shift_underflow;
+  logic       [          SCALE_W-1:0] shift_budget;
+  logic       [SCALE_W+PRODUCT_W-1:0] shift_partial;
+  logic       [        PRODUCT_W-1:0] shift_subnormal;
+  logic                               shift_lost;
 
-  kind_e                         normal_kind;
-  logic                          normal_sign;
-  logic  [          SCALE_W-1:0] normal_scale_sum;
-  logic                          normal_underflow;
-  logic  [SCALE_W+PRODUCT_W-1:0] normal_normalized;
-  logic  [        PRODUCT_W-1:0] normal_subnormal;
-  logic                          normal_lost;
+  fp16_kind_e                         normal_kind;
+  logic                               normal_sign;
+  logic       [          SCALE_W-1:0] normal_scale_sum;
+  logic                               normal_underflow;
+  logic       [SCALE_W+PRODUCT_W-1:0] normal_normalized;
+  logic       [        PRODUCT_W-1:0] normal_subnormal;
+  logic                               normal_lost;
 
   // rounding
-  logic  [        PRODUCT_W-1:0] significand;
-  logic  [          SCALE_W-1:0] exponent;
-  logic                          guard;
-  logic                          sticky;
-
-  kind_e                         round_kind;
-  logic                          round_sign;
-  logic  [          SCALE_W-1:0] round_exponent;
-  logic  [            SIG_W-1:0] round_kept;
-  logic                          round_increment;
-  logic  [                 14:0] magnitude;
+  logic       [        PRODUCT_W-1:0] significand;
+  logic       [          SCALE_W-1:0] exponent;
 
   // shift left by the leading zero count, but by no more than budget, in power-of-two
   // steps from the largest down to 2^last. The count so far enters with the value.
@@ -136,13 +120,13 @@ module ok_fp16_mul_pipe (
 
   always_comb begin
     if (a_nan || b_nan || (a_infinite && b_zero) || (a_zero && b_infinite)) begin
-      kind = NOT_A_NUMBER;
+      kind = FP16_NOT_A_NUMBER;
     end else if (a_infinite || b_infinite) begin
-      kind = INFINITE;
+      kind = FP16_INFINITE;
     end else if (a_zero || b_zero) begin
-      kind = ZERO;
+      kind = FP16_ZERO;
     end else begin
-      kind = FINITE;
+      kind = FP16_FINITE;
     end
   end
 
@@ -228,38 +212,23 @@ module ok_fp16_mul_pipe (
     end
   end
 
-  // stage 6: exponent and the rounding decision
+  // stages 6 and 7: exponent, rounding and packing
   assign significand = normal_underflow ? normal_subnormal : normal_normalized[PRODUCT_W-1:0];
   assign exponent = normal_underflow ? SCALE_W'(1)
       : normal_scale_sum - SCALE_W'(14) - normal_normalized[SCALE_W+PRODUCT_W-1:PRODUCT_W];
-  assign guard = significand[PRODUCT_W-1-SIG_W];
-  assign sticky = |significand[PRODUCT_W-2-SIG_W:0] || (normal_underflow && normal_lost);
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      round_kind <= normal_kind;
-      round_sign <= normal_sign;
-      round_exponent <= exponent;
-      round_kept <= significand[PRODUCT_W-1-:SIG_W];
-      round_increment <= guard && (sticky || significand[PRODUCT_W-SIG_W]);
-    end
-  end
-
-  // stage 7: round and pack. A clear hidden bit marks a subnormal, and a carry out of the
-  // fraction moves into the exponent field.
-  assign magnitude = round_exponent > SCALE_W'(30) ? INFINITY
-      : {round_kept[FRAC_W] ? round_exponent[4:0] : 5'd0, round_kept[FRAC_W-1:0]}
-      + 15'(round_increment);
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      unique case (round_kind)
-        NOT_A_NUMBER: y <= QUIET_NAN;
-        INFINITE: y <= {round_sign, INFINITY};
-        ZERO: y <= {round_sign, 15'd0};
-        default: y <= {round_sign, magnitude};
-      endcase
-    end
-  end
+  ok_fp16_round_pipe #(
+      .WINDOW_W  (PRODUCT_W),
+      .EXPONENT_W(SCALE_W + 1)
+  ) u_round (
+      .clk     (clk),
+      .en      (en),
+      .kind    (normal_kind),
+      .sign    (normal_sign),
+      .exponent({1'b0, exponent}),
+      .window  (significand),
+      .sticky  (normal_underflow && normal_lost),
+      .y       (y)
+  );
 
 endmodule

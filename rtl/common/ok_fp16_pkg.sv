@@ -10,6 +10,14 @@ package ok_fp16_pkg;
   localparam int unsigned FP16_COMPARE_LATENCY = 1;
   /* verilator lint_on UNUSEDPARAM */
 
+  // class of a result, ahead of the shared rounding stages
+  typedef enum logic [1:0] {
+    FP16_FINITE,
+    FP16_NOT_A_NUMBER,
+    FP16_INFINITE,
+    FP16_ZERO
+  } fp16_kind_e;
+
   localparam int unsigned PREFIX_W = 64;
 
   // bit k is the OR of bits k-1 to 0, formed in log-depth steps

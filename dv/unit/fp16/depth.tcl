@@ -3,10 +3,10 @@ yosys -import
 
 
 set operators {
-  {ok_fp16_add_pipe {} {order_* align_* sum_* round_* y}}
-  {ok_fp16_mul_pipe {} {unpack_* part_* product* shift_* normal_* round_* y}}
-  {ok_fp16_from_fixed_pipe {-G IN_W=37} {unpack_* shift_* normal_* round_* y}}
-  {ok_fp16_from_fixed_pipe {-G IN_W=36} {unpack_* shift_* normal_* round_* y}}
+  {ok_fp16_add_pipe {} {order_* align_* sum_* u_round.round_* u_round.y}}
+  {ok_fp16_mul_pipe {} {unpack_* part_* product* shift_* normal_* u_round.round_* u_round.y}}
+  {ok_fp16_from_fixed_pipe {-G IN_W=37} {unpack_* shift_* normal_* u_round.round_* u_round.y}}
+  {ok_fp16_from_fixed_pipe {-G IN_W=36} {unpack_* shift_* normal_* u_round.round_* u_round.y}}
   {ok_fp16_to_fixed_pipe {-G OUT_W=36 -G FRAC=24} {place_* round_* y}}
   {ok_fp16_to_fixed_pipe {-G OUT_W=16 -G FRAC=14} {place_* round_* y}}
   {ok_fp16_compare_pipe {} {less|equal|greater|unordered}}
@@ -15,7 +15,7 @@ set operators {
 foreach operator $operators {
   lassign $operator top parameters stages
   design -reset
-  read_slang rtl/common/ok_fp16_pkg.sv rtl/common/$top.sv {*}$parameters --top $top
+  read_slang rtl/common/ok_fp16_pkg.sv rtl/common/ok_fp16_round_pipe.sv rtl/common/$top.sv {*}$parameters --top $top
   synth -top $top -flatten
   # enables and synchronous resets become logic ahead of plain flip-flops
   dffunmap
