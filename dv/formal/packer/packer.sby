@@ -54,11 +54,13 @@ opt -fast
 ../../../rtl/common/ok_cmul.sv
 ../../../rtl/common/ok_fifo.sv
 ../../../rtl/common/ok_fp16_pkg.sv
+../../../rtl/common/ok_fp16_round_pipe.sv
 ../../../rtl/common/ok_fp16_add_pipe.sv
 ../../../rtl/common/ok_fp16_mul_pipe.sv
 ../../../rtl/common/ok_fp16_from_fixed_pipe.sv
 ../../../rtl/common/ok_fp16_to_fixed_pipe.sv
 ../../../rtl/common/ok_fp16_compare_pipe.sv
+../../../rtl/common/ok_segmented_adder.sv
 ../../../rtl/common/ok_cordic.sv
 ../../../rtl/packer/ok_packer.sv
 ok_packer_stream.sv
