@@ -205,15 +205,16 @@ def main():
         print(f"{verdict:6} {key:50} {seconds:7.1f} s  exit {code}  {log}", flush=True)
         results.append((passed, listed))
 
-    # the first folder of each shared build goes first, so the others wait on it last
-    leaders = {}
+    # one folder of each shared build is built first, and the others follow once it is done,
+    # so no worker waits on another's build
+    groups = {}
     for name, folder in tests.items():
-        leaders.setdefault(build_key(folder, extra), name)
-    order = sorted(tests, key=lambda name: (leaders[build_key(tests[name], extra)] != name,
-                                            not name.startswith("top.")))
+        groups.setdefault(build_key(folder, extra), []).append(name)
+    leaders = sorted((names[0] for names in groups.values()),
+                     key=lambda name: not name.startswith("top."))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = {pool.submit(one, (name, tests[name])) for name in order}
+        pending = {pool.submit(one, (name, tests[name])) for name in leaders}
         while pending:
             done, pending = concurrent.futures.wait(pending,
                                                     return_when=concurrent.futures.FIRST_COMPLETED)
@@ -221,6 +222,9 @@ def main():
                 outcome = future.result()
                 if len(outcome) == 4:
                     name, folder, ok, log = outcome
+                    if name in leaders:
+                        for other in groups[build_key(folder, extra)][1:]:
+                            pending.add(pool.submit(one, (other, tests[other])))
                     if not ok:
                         report(name, "build", False, "build error", 0.0, log)
                         continue
