@@ -215,4 +215,10 @@ bool wait_for(Env &env, const std::function<bool()> &done, uint64_t cycles);
 void add_range_tests(std::map<std::string, std::function<int(Env &)>> &tests);
 void add_regs_tests(std::map<std::string, std::function<int(Env &)>> &tests);
 
+// tests that register themselves, linked only into the folders that list their file
+inline std::map<std::string, std::function<int(Env &)>> &extra_tests() {
+  static std::map<std::string, std::function<int(Env &)>> tests;
+  return tests;
+}
+
 }  // namespace tb

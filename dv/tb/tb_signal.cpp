@@ -295,8 +295,11 @@ void Stream::add_burst(const Burst &burst, size_t start, Rng &rng, double cfo) {
         rx[i + t] += burst.tx[i] * (taps[t] * std::cos(angle) + target[t] * std::sin(angle));
       }
     }
+    long step_from = burst.lts_start + 2 * n;
     for (size_t i = 0; i < rx.size(); i++) {
       double phase = phase0 + 2.0 * M_PI * cfo * static_cast<double>(i) / n;
+      long past = static_cast<long>(i) - step_from;
+      if (spec_.cfo_step != 0.0 && past > 0) phase += 2.0 * M_PI * spec_.cfo_step * static_cast<double>(past) / n;
       rx[i] *= std::polar(spec_.amplitude, phase);
     }
     rx = resample(rx, spec_.sco_ppm);

@@ -86,6 +86,7 @@ struct ChannelSpec {
   int taps = 4;
   double snr_db = 30.0;
   double cfo = 0.0;        // subcarrier spacings
+  double cfo_step = 0.0;   // added to cfo from the first data symbol on, in subcarrier spacings
   double sco_ppm = 0.0;
   double amplitude = 300.0;  // RMS per antenna at the ADC for 0 dB gain
   double drift = 0.0;        // turn of the channel towards a second draw over one burst, in radians

@@ -548,6 +548,7 @@ int main(int argc, char **argv) {
   };
   add_range_tests(tests);
   add_regs_tests(tests);
+  for (const auto &extra : extra_tests()) tests.insert(extra);
   auto found = tests.find(name);
   if (found == tests.end()) {
     std::printf("FAIL unknown test %s\n", name.c_str());
