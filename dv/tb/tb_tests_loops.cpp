@@ -181,6 +181,47 @@ double float_evm(Env &env, const Bench &clean) {
   return model_db;
 }
 
+// first path by the rule of the fine timing chapter, on a double-precision correlation of the received samples
+// with the sign reference, candidates counted from the first sample of LTS copy 1
+int rule_first_path(const Bench &bench, const PlacedBurst &placed, int first, int last, double *margin) {
+  const BurstMode &mode = placed.burst.mode;
+  std::vector<cd> lts = lts_time(mode.layout);
+  std::vector<cd> reference(64);
+  for (int k = 0; k < 64; k++) {
+    const cd &v = lts[k % lts.size()];
+    reference[k] = cd(v.real() < 0 ? -1.0 : 1.0, v.imag() < 0 ? -1.0 : 1.0);
+  }
+  std::vector<double> magnitude;
+  for (int t = first; t <= last; t++) {
+    double sum = 0.0;
+    for (int a = 0; a < (mode.two_ant ? 2 : 1); a++) {
+      cd acc;
+      size_t base = placed.start + placed.burst.lts_start + t;
+      for (int k = 0; k < 64; k++) acc += bench.stream->at(a, base + k) * std::conj(reference[k]);
+      sum += std::norm(acc);
+    }
+    magnitude.push_back(sum);
+  }
+  int peak = 0;
+  for (int i = 1; i < static_cast<int>(magnitude.size()); i++) {
+    if (magnitude[i] > magnitude[peak]) peak = i;
+  }
+  double ratio = bench.rx.first_path_ratio_u8 / 256.0;
+  int found = peak;
+  for (int i = std::max(0, peak - bench.rx.first_path_span); i < peak; i++) {
+    if (magnitude[i] >= ratio * magnitude[peak]) {
+      found = i;
+      break;
+    }
+  }
+  // distance of the closest candidate in the span from the threshold, as a share of the peak
+  *margin = 1.0;
+  for (int i = std::max(0, peak - bench.rx.first_path_span); i < peak; i++) {
+    *margin = std::min(*margin, std::fabs(magnitude[i] / magnitude[peak] - ratio));
+  }
+  return found + first;
+}
+
 // samples from the LTS of a burst to the end of its last data symbol, where timing drift builds up
 long drift_span(const Burst &burst) { return burst.symbol_end.back() - burst.lts_start + 1; }
 
@@ -190,6 +231,19 @@ int test_loops(Env &env) {
   bench.spec.snr_db = env.plusarg_double("snr", 30.0);
   bench.spec.cfo_step = env.plusarg_double("cfo_step", 0.0);
   LoopSettings loops = loop_settings(env);
+
+  // an early path of power echo against a stronger one delay samples later
+  bool pre_echo = env.has_plusarg("echo");
+  double echo = env.plusarg_double("echo", 0.0);
+  int delay = static_cast<int>(env.plusarg("delay", 3));
+  if (pre_echo) {
+    bench.spec.fixed_taps.assign(delay + 1, cd());
+    bench.spec.fixed_taps[0] = std::sqrt(echo);
+    bench.spec.fixed_taps[delay] = 1.0;
+  }
+  bench.rx.first_path_span = static_cast<int>(env.plusarg("span", bench.rx.first_path_span));
+  bool early_found = echo >= bench.rx.first_path_ratio_u8 / 256.0 && delay <= bench.rx.first_path_span;
+  int expected_tap = early_found ? 0 : delay;
   BurstMode mode = bench.base_mode();
   int count = static_cast<int>(env.plusarg("bursts", 2));
   int gap = 2 * (mode.n() + mode.guard) + 1200;
@@ -258,6 +312,20 @@ int test_loops(Env &env) {
       env.check(late == 0 && early == 0, std::string(text) + ", slips with the timing loop off");
     }
     slip_checks++;
+
+    // the rule works on correlation magnitudes, whose sidelobes can move it off the path powers
+    if (pre_echo) {
+      long offset = static_cast<long>(bench.read(OK_RX_FIRST_PATH)) -
+                    static_cast<long>(placed.start + placed.burst.lts_start);
+      double margin = 0.0;
+      int rule = rule_first_path(bench, placed, -8, delay + 8, &margin);
+      std::snprintf(text, sizeof(text),
+                    "burst %d: FIRST_PATH %ld samples after the early path, rule on the correlation %d (closest "
+                    "candidate %.3f of the peak from the ratio), path powers %d",
+                    b, offset, rule, margin, expected_tap);
+      std::printf("%s\n", text);
+      env.check(offset == rule, text);
+    }
 
     // the frequency loop ends near the step, within 1% after about 130 symbols at the recommended gains
     uint32_t word = bench.read(OK_RX_LOOP_FREQ);

@@ -372,6 +372,7 @@ int test_cfo_wrap(Env &env) {
   int count = static_cast<int>(env.plusarg("bursts", 4));
   int gap = 2 * (mode.n() + mode.guard) + 1500;
   bench.build(repeat_traffic(mode, count, gap, gap + 200, bench.rng));
+  bench.rx = rx_for(bench.rx, mode);
   env.scoreboard.quiet_unmatched = outside;
   bench.start(mode);
 
