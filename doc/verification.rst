@@ -49,7 +49,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.single_burst
      - Every constellation, carrier offsets up to the coarse estimator's wrap, 50 ppm sampling-clock offset, one antenna, gain status
    * - top.range
-     - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed. Carrier offsets at 0.97 and 1.03 of the coarse limit N / (2D), both signs, at 64 and 2,048 points: COARSE_CFO must read the offset inside the limit, and outside it the alias one full range N / D away, within 5% of the limit. An early path 3 samples before a stronger one, with 0.65 and 0.35 of its power against a first-path ratio of 0.5, and 40 samples before at 2,048 points: FIRST_PATH must land exactly on the early path when it reaches the ratio and on the strong one otherwise.
+     - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed. Carrier offsets at 0.97 and 1.03 of the coarse limit N / (2D), both signs, at 64 points with D = 16 and 32 and at 2,048 points with D = 16, 64 and 512: COARSE_CFO must read the offset inside the limit, and outside it the alias one full range N / D away, within 5% of the limit. An early path 3 samples before a stronger one, with 0.65 and 0.35 of its power against a first-path ratio of 0.5, and 40 samples before at 2,048 points: FIRST_PATH must land exactly on the early path when it reaches the ratio and on the strong one otherwise.
    * - top.range_mix
      - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles
    * - top.range_extended
@@ -62,10 +62,18 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
      - A commit during a burst, applied to the next burst only, with the bank rules for locked banks
    * - top.input_errors
      - Lone and early strobes, counted and flagged
+   * - top.loops, top.loops_full
+     - Sampling-clock offsets of +50 and -50 ppm and a carrier step of +-2% of a subcarrier spacing right after the long training, with both pilot loops at kp = 3 and ki = 8 and with both loops off, 256-QAM at 30 dB (below)
+   * - top.pre_echo
+     - An early path 3 samples (N = 64) or 40 samples (N = 2,048) before a stronger one, with 0.65 and 0.35 of its power, and one beyond the first-path span. FIRST_PATH must land where the first-path rule puts it on a float64 correlation of the received samples with the sign reference, and the EVM must stay within 0.5 dB of the float model
+   * - top.index_wrap
+     - The sample index deposited after ``rst_n`` a few thousand samples before its wrap, so that the wrap falls in the data symbols or the short training at N = 64 and in LTS copy 1 at N = 2,048
    * - top.latency, top.evm, top.residual_cfo, top.residual_cfo_full, top.acquisition, top.acquisition_full
      - The targets (below)
 
-The range runs need the sample index across its 32-bit wrap inside a burst as well. Reaching it at the ports takes 2^32 samples, and the ports give no way to preset the index, so this corner is covered only by the unit tests (unit.framer, unit.timing, unit.detect) and not at the top level.
+The ports give no way to preset the sample index, so top.index_wrap deposits a start value into the front end's next index, the ring's write index and the front-end checker's expected index from a bound testbench module (``dv/tb/ok_tb_index_preset.sv``) in the cycle after ``rst_n`` ends, before the first sample. The reference model has no such preset and still counts from zero, so FIRST_PATH and PEAK_INDEX are compared with the model's value plus the start index, and every other register, stream beat and equalized subcarrier with the model as it is.
+
+The loop runs (``+test=loops``) write FREQ_LOOP_EN, TIME_LOOP_EN and LOOP_GAIN after the bank is staged. After every burst they compare the status with the model (``+status_all``), and check BURST_SLIPS against the drift from the start of LTS copy 1 to the end of the last data symbol: the net count must be within 1 + 6r of it, r being the drift per symbol, and all slips of one sign (EARLY for a positive offset, which compresses the signal in time), and none with the timing loop off. LOOP_FREQ must be zero with the frequency loop off and within 5% of the carrier step after 130 symbols or more. For the EVM the same bursts, noise and channels are generated again without the offsets and given to the float model, and the equalized EVM of the run must stay within 0.5 dB of that. A sampling-clock offset of delta moves subcarrier k by k delta spacings within every symbol, which no loop can remove, so (pi k delta)^2 / 3 averaged over the data subcarriers is added to the model's error before the comparison. Runs with the loops off only report their EVM and bit errors.
 
 Targets
 ~~~~~~~
@@ -168,6 +176,61 @@ The figures measured on this tree are below. A run marked as failing stays in th
      - 0.01
 
 The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam256_30db and n<N>_qam256_30db_backoff<G/2> with D = 16, and n<N>_d64_qam256_30db and n<N>_d64_qam256_30db_backoff<G/2> with D = 64. The RTL equals the reference model bit for bit in all of them, so every loss is in the specified arithmetic. With D = 16 the coarse word misses by a growing part of a subcarrier spacing as N grows, and the LTS copies, which are derotated by the coarse word only, then suffer inter-carrier interference: with no pilots the equalized subcarriers of a 2,048-point burst carry a static phase error of 0.27 rad RMS, and with pilots the tracker turns it into a phase ramp across the band. With D = 64 the target is met at back-off G/2 at every size from 128 points and at back-off 0 except at 256 and 2,048 points.
+
+.. list-table:: Pilot loops, 256-QAM, 30 dB, equalized EVM in dB and bit errors, loops on and off on the same bursts
+   :header-rows: 1
+   :widths: 30 14 12 16 14 14
+
+   * - Run (loops on, loops off)
+     - Slips (drift)
+     - Float model
+     - Bound (with clock-offset interference)
+     - Loops on
+     - Loops off
+   * - top.loops_full/sco_p50_n64, N = 64, B = 4, +50 ppm, 2,000 symbols
+     - 8 early (8.01)
+     - -30.33
+     - -30.32
+     - -30.03, 545 of 768,000 bits
+     - +2.96, 283,290 bits
+   * - top.loops_full/sco_m50_n64, -50 ppm
+     - 8 late (8.01)
+     - -30.14
+     - -30.13
+     - -29.88, 697 bits
+     - +2.99, 281,886 bits
+   * - top.loops_full/sco_p50_n2048, N = 2,048, G = 512, B = 64, +50 ppm, 100 symbols
+     - 13 early (13.00)
+     - -31.12
+     - -25.73
+     - -13.12 (fails), 52,933 of 1,228,800 bits
+     - +2.90, 278,203 bits
+   * - top.loops_full/sco_m50_n2048, -50 ppm
+     - 13 late (13.00)
+     - -30.53
+     - -25.55
+     - -8.71 (fails), 92,695 bits
+     - +2.73, 275,026 bits
+   * - top.loops/residual_p2pct_n64, N = 64, +2% step, 2 bursts of 200 symbols
+     - none
+     - -26.42
+     - -26.42
+     - -26.42, 1,429 of 153,600 bits
+     - -24.07, 2,700 bits
+   * - top.loops/residual_m2pct_n64, -2% step
+     - none
+     - -28.31
+     - -28.31
+     - -28.15, 662 bits
+     - -25.18, 1,983 bits
+   * - top.loops_full/residual_p2pct_n2048, N = 2,048, G = 512, D = 16, +2% step, 200 symbols
+     - none
+     - -27.69
+     - -27.69
+     - -27.09 (fails), 17,164 of 2,457,600 bits
+     - -24.74, 34,493 bits
+
+The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. At 64 points the runs with the loops on meet the 0.5 dB target, and with the loops off the sampling-clock runs decode about 37% of their bits wrong, because the windows drift past the back-off. At 2,048 points and 50 ppm the equalized symbols turn by half a turn whenever the window error passes about 1.2 samples, because the tracker takes the common phase from the plain pilot sum before it removes the slope, and the timing loop's transient (about 6 r with r = 0.128 sample per symbol) plus half a sample reaches that. The 2,048-point step run misses by 0.60 dB, and the same burst with no step (residual_none_n2048) misses by 0.52 dB, so the frequency loop is not the cause there. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture.
 
 .. list-table:: Latency, last LLR after the symbol's last sample, cycles (target 8(N + G))
    :header-rows: 1
