@@ -176,6 +176,7 @@ double float_evm(Env &env, const Bench &clean) {
   }
   int status = pipe ? pclose(pipe) : -1;
   if (!passed || status != 0) return NAN;
+  if (env.has_plusarg("keep_files")) return model_db;
   for (const char *name : {"/samples.i16", "/bursts.json", "/rtl_symbols.txt"}) std::remove((files + name).c_str());
   rmdir(files.c_str());
   return model_db;
