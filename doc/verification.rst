@@ -211,6 +211,18 @@ The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam
      - -25.55
      - -8.71 (fails), 92,695 bits
      - +2.73, 275,026 bits
+   * - top.loops_full/sco_p50_n2048_d64, as above with D = 64, B = 256
+     - 13 early (13.00)
+     - -30.13
+     - -25.42
+     - -9.69 (fails), 95,770 bits
+     - not run
+   * - top.loops_full/sco_m50_n2048_d64
+     - 13 late (13.00)
+     - -31.19
+     - -25.75
+     - -8.74 (fails), 83,374 bits
+     - not run
    * - top.loops/residual_p2pct_n64, N = 64, +2% step, 2 bursts of 200 symbols
      - none
      - -26.42
@@ -223,14 +235,38 @@ The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam
      - -28.31
      - -28.15, 662 bits
      - -25.18, 1,983 bits
-   * - top.loops_full/residual_p2pct_n2048, N = 2,048, G = 512, D = 16, +2% step, 200 symbols
+   * - top.loops_full/residual_p2pct_n2048, N = 2,048, G = 512, D = 16, B = 64, +2% step, 200 symbols
      - none
      - -27.69
      - -27.69
      - -27.09 (fails), 17,164 of 2,457,600 bits
      - -24.74, 34,493 bits
+   * - top.loops_full/residual_none_n2048, the same burst without the step
+     - none
+     - -27.69
+     - -27.69
+     - -27.17 (fails), 16,867 bits
+     - not run
+   * - top.loops_full/residual_p2pct_n2048_d64, D = 64, B = 256, +2% step
+     - none
+     - -31.22
+     - -31.22
+     - -30.64 (fails), 1,325 bits
+     - -26.51, 14,538 bits
+   * - top.loops_full/residual_m2pct_n2048_d64, -2% step
+     - none
+     - -28.72
+     - -28.72
+     - -28.53, 8,952 bits
+     - not run
+   * - top.loops_full/residual_none_n2048_d64, the same burst as the +2% step without it
+     - none
+     - -31.22
+     - -31.22
+     - -30.79, 1,083 bits
+     - not run
 
-The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. At 64 points the runs with the loops on meet the 0.5 dB target, and with the loops off the sampling-clock runs decode about 37% of their bits wrong, because the windows drift past the back-off. At 2,048 points and 50 ppm the equalized symbols turn by half a turn whenever the window error passes about 1.2 samples, because the tracker takes the common phase from the plain pilot sum before it removes the slope, and the timing loop's transient (about 6 r with r = 0.128 sample per symbol) plus half a sample reaches that. The 2,048-point step run misses by 0.60 dB, and the same burst with no step (residual_none_n2048) misses by 0.52 dB, so the frequency loop is not the cause there. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture.
+The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. At 64 points the runs with the loops on meet the 0.5 dB target, and with the loops off the sampling-clock runs decode about 37% of their bits wrong, because the windows drift past the back-off. At 2,048 points and 50 ppm the equalized symbols turn by half a turn whenever the window error passes about 1.2 samples, because the tracker takes the common phase from the plain pilot sum before it removes the slope, and the timing loop's transient (about 6 r with r = 0.128 sample per symbol) plus half a sample reaches that. The +2% step runs at 2,048 points miss by 0.60 dB at D = 16 and 0.58 dB at D = 64 over the whole burst. The same bursts without the step miss by 0.52 and 0.43 dB, and from data symbol 130 on, once the loop has settled, the step runs give -27.16 and -30.85 dB against -27.14 and -30.82 dB without it. The loop removes the step, and the excess over the whole burst comes from its first hundred symbols. The D = 16 run misses even without the step, as the EVM runs at D = 16 do. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture.
 
 .. list-table:: Latency, last LLR after the symbol's last sample, cycles (target 8(N + G))
    :header-rows: 1

@@ -89,13 +89,16 @@ void record_stream(const Stream &stream, const std::string &path) {
 
 struct EvmResult {
   double rtl_db = 0.0;
+  double settled_db = 0.0;  // from symbol settle on
   long subcarriers = 0;
   bool complete = false;
 };
 
 // equalized RTL symbols against the sent points, burst ids in stream order
-EvmResult rtl_evm(Env &env, const std::vector<PlacedBurst> &bursts) {
+EvmResult rtl_evm(Env &env, const std::vector<PlacedBurst> &bursts, int settle) {
   EvmResult result;
+  double settled_error = 0.0;
+  double settled_energy = 0.0;
   std::map<std::pair<int, int>, std::vector<cd>> symbols;
   std::vector<int> order;
   for (const auto &beat : env.symbol_beats) {
@@ -123,12 +126,18 @@ EvmResult rtl_evm(Env &env, const std::vector<PlacedBurst> &bursts) {
       }
       error += symbol_error;
       energy += symbol_energy;
+      if (s >= settle) {
+        settled_error += symbol_error;
+        settled_energy += symbol_energy;
+      }
       if (env.has_plusarg("trace")) {
         std::printf("  burst %zu symbol %d: EVM %.2f dB\n", b, s, 10.0 * std::log10(symbol_error / symbol_energy));
       }
     }
   }
   result.rtl_db = energy > 0.0 ? 10.0 * std::log10(std::max(error, 1e-30) / energy) : 0.0;
+  result.settled_db =
+      settled_energy > 0.0 ? 10.0 * std::log10(std::max(settled_error, 1e-30) / settled_energy) : result.rtl_db;
   return result;
 }
 
@@ -355,11 +364,16 @@ int test_loops(Env &env) {
     bits += result.bits;
     wrong += result.bit_errors;
   }
-  EvmResult evm = rtl_evm(env, bench.bursts);
+  int settle = static_cast<int>(env.plusarg("settle", 0));
+  EvmResult evm = rtl_evm(env, bench.bursts, settle);
   env.check(evm.complete, "equalized symbols incomplete at the symbol tap");
   char text[200];
   std::snprintf(text, sizeof(text), "loops_evm_sent_points_db %.2f", evm.rtl_db);
   env.measures.push_back(text);
+  if (settle > 0) {
+    std::snprintf(text, sizeof(text), "loops_evm_sent_points_from_symbol_%d_db %.2f", settle, evm.settled_db);
+    env.measures.push_back(text);
+  }
   env.measures.push_back("loops_bit_errors " + std::to_string(wrong));
   env.measures.push_back("loops_bits " + std::to_string(bits));
   env.measures.push_back("loops_slips_late " + std::to_string(slips_late));
