@@ -17,4 +17,5 @@
 -CFLAGS -std=c++17
 -CFLAGS -O1
 -CFLAGS -DTB_MODEL
+// the index deposit writes three registers from a DPI call between clock edges, never in an edge
 -Wno-BLKANDNBLK
