@@ -67,7 +67,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.pre_echo
      - An early path 3 samples (N = 64) or 40 samples (N = 2,048) before a stronger one, with 0.65 and 0.35 of its power, and one beyond the first-path span. FIRST_PATH must land where the first-path rule puts it on a float64 correlation of the received samples with the sign reference, and the EVM must stay within 0.5 dB of the float model
    * - top.index_wrap
-     - The sample index deposited after ``rst_n`` a few thousand samples before its wrap, so that the wrap falls in the data symbols or the short training at N = 64 and in LTS copy 1 at N = 2,048
+     - The sample index deposited after ``rst_n`` a few thousand samples before its wrap, so that the wrap falls in the data symbols or the short training at N = 64 and in LTS copy 1 at N = 2,048, and once with a 200 ppm clock offset and the loops on, so that slips come before and after the wrap (5 slips)
    * - top.latency, top.evm, top.residual_cfo, top.residual_cfo_full, top.acquisition, top.acquisition_full
      - The targets (below)
 

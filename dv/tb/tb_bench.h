@@ -215,6 +215,18 @@ bool wait_for(Env &env, const std::function<bool()> &done, uint64_t cycles);
 void add_range_tests(std::map<std::string, std::function<int(Env &)>> &tests);
 void add_regs_tests(std::map<std::string, std::function<int(Env &)>> &tests);
 
+// pilot loop enables and gain shifts, from +loops, +freq_loop, +time_loop and the shift plusargs
+struct LoopSettings {
+  bool freq = false;
+  bool time = false;
+  int freq_kp = 3;
+  int freq_ki = 8;
+  int time_kp = 3;
+  int time_ki = 8;
+};
+LoopSettings loop_settings(Env &env);
+void program_loops(Env &env, int bank, const BurstMode &mode, const LoopSettings &loops);
+
 // tests that register themselves, linked only into the folders that list their file
 inline std::map<std::string, std::function<int(Env &)>> &extra_tests() {
   static std::map<std::string, std::function<int(Env &)>> tests;

@@ -74,6 +74,7 @@ int test_index_wrap(Env &env) {
   env.check(env.apb.read(OK_RX_ID) == OK_RX_ID_RESET, "ID after reset");
   env.program_globals(bench.rx);
   env.program_bank(0, mode, bench.rx);
+  if (env.has_plusarg("loops")) program_loops(env, 0, mode, loop_settings(env));
   env.commit(0);
   env.check(env.wait_bank_state(0, OK_RX_BANK_STATE_ACTIVE, 2000), "bank 0 never became ACTIVE");
   env.source.two_ant = mode.two_ant;
@@ -122,6 +123,14 @@ int test_index_wrap(Env &env) {
   while (!env.source.done()) env.tick();
   env.run(4000);
   bench.check_all_received(ber_limit_for(mode.constellation));
+  uint32_t slips = bench.read(OK_RX_BURST_SLIPS);
+  env.measures.push_back("index_wrap_last_burst_slips_late " +
+                         std::to_string(field(slips, OK_RX_BURST_SLIPS_LATE_MASK, OK_RX_BURST_SLIPS_LATE_SHIFT)));
+  env.measures.push_back("index_wrap_last_burst_slips_early " +
+                         std::to_string(field(slips, OK_RX_BURST_SLIPS_EARLY_MASK, OK_RX_BURST_SLIPS_EARLY_SHIFT)));
+  if (env.has_plusarg("loops") && bench.spec.sco_ppm != 0.0) {
+    env.check(slips != 0, "no slips in a run with a sampling-clock offset and the timing loop on");
+  }
   env.check(checked == count, "status checked after " + std::to_string(checked) + " of " + std::to_string(count) +
                                   " bursts");
   env.measures.push_back("index_wrap_bursts_checked " + std::to_string(checked));

@@ -12,17 +12,6 @@
 
 namespace tb {
 
-namespace {
-
-struct LoopSettings {
-  bool freq = false;
-  bool time = false;
-  int freq_kp = 3;
-  int freq_ki = 8;
-  int time_kp = 3;
-  int time_ki = 8;
-};
-
 LoopSettings loop_settings(Env &env) {
   LoopSettings loops;
   bool on = env.plusarg("loops", 1) != 0;
@@ -51,6 +40,8 @@ void program_loops(Env &env, int bank, const BurstMode &mode, const LoopSettings
   env.check(env.apb.write(base + OK_RX_BANK_LOOP_GAIN, gains), "bank write refused: LOOP_GAIN");
   env.check(env.apb.read(base + OK_RX_BANK_LOOP_GAIN) == gains, "LOOP_GAIN does not read back");
 }
+
+namespace {
 
 void start_with_loops(Bench &bench, const BurstMode &mode, const LoopSettings &loops) {
   Env &env = bench.env;
