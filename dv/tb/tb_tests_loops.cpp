@@ -334,6 +334,11 @@ int test_loops(Env &env) {
     std::snprintf(text, sizeof(text), "burst %d: LOOP_FREQ 0x%08x = %.5f subcarrier, frequency step %.5f", b, word,
                   loop_freq, bench.spec.cfo_step);
     std::printf("%s\n", text);
+    uint32_t coarse = bench.read(OK_RX_COARSE_CFO);
+    uint32_t fine = bench.read(OK_RX_FINE_CFO);
+    std::printf("burst %d: COARSE_CFO %.5f, FINE_CFO %.5f subcarrier, sent %.5f\n", b,
+                static_cast<double>(static_cast<int32_t>(coarse)) / 4294967296.0 * mode.n(),
+                static_cast<double>(static_cast<int32_t>(fine)) / 4294967296.0 * mode.n(), bench.spec.cfo);
     if (!loops.freq) {
       env.check(word == 0, std::string(text) + ", not zero with the frequency loop off");
     } else if (bench.spec.cfo_step != 0.0 && mode.nsym >= 130) {
