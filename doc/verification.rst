@@ -268,6 +268,48 @@ The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam
 
 The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. At 64 points the runs with the loops on meet the 0.5 dB target, and with the loops off the sampling-clock runs decode about 37% of their bits wrong, because the windows drift past the back-off. At 2,048 points and 50 ppm the equalized symbols turn by half a turn whenever the window error passes about 1.2 samples, because the tracker takes the common phase from the plain pilot sum before it removes the slope, and the timing loop's transient (about 6 r with r = 0.128 sample per symbol) plus half a sample reaches that. The +2% step runs at 2,048 points miss by 0.60 dB at D = 16 and 0.58 dB at D = 64 over the whole burst. The same bursts without the step miss by 0.52 and 0.43 dB, and from data symbol 130 on, once the loop has settled, the step runs give -27.16 and -30.85 dB against -27.14 and -30.82 dB without it. The loop removes the step, and the excess over the whole burst comes from its first hundred symbols. The D = 16 run misses even without the step, as the EVM runs at D = 16 do. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture.
 
+.. list-table:: Pre-echo, 256-QAM, 30 dB, FIRST_PATH after the early path and equalized EVM in dB
+   :header-rows: 1
+   :widths: 40 16 14 14 16
+
+   * - Run
+     - FIRST_PATH (rule)
+     - Float model
+     - RTL
+     - COARSE_CFO (spacing)
+   * - top.pre_echo/above_ratio_n64, power 0.65, 3 samples early
+     - 0 (0)
+     - -27.89
+     - -27.91
+     - below 0.0005
+   * - top.pre_echo/below_ratio_n64, power 0.35
+     - 0 (0)
+     - -30.25
+     - -30.24
+     - below 0.0005
+   * - top.pre_echo/above_ratio_n2048, D = 64, 40 samples early, span 64
+     - 0 (0)
+     - -27.59
+     - -26.34 (fails)
+     - -0.0079, -0.0139
+   * - top.pre_echo/below_ratio_n2048, D = 64
+     - 40 (40)
+     - -30.23
+     - -29.81
+     - -0.0050, -0.0053
+   * - top.pre_echo/above_ratio_beyond_span_n2048, span 8
+     - 40 (40)
+     - -27.36
+     - -26.84 (fails)
+     - -0.0071, -0.0071
+   * - top.pre_echo/above_ratio_n2048_d16, D = 16
+     - 40 (40)
+     - -27.87
+     - -22.82 (fails)
+     - -0.0068, +0.0366
+
+The first-path rule works on correlation magnitudes with the 64-sample sign reference, so the sidelobes of the long training can move it away from the path powers. In below_ratio_n64 the rule on a float64 correlation of the received samples takes the early path at 0.35 of the power, as the RTL and the model do, with the closest candidate of the span 0.8% to 2.2% of the peak from the ratio. In above_ratio_n2048_d16 it leaves the early path at 0.65, with the closest candidate 6.4% of the peak from the ratio. The 2,048-point losses follow COARSE_CFO: the long-training copies are derotated by the coarse word only, and a residual of e spacing leaves (pi e)^2 / 3 of inter-carrier interference in them, -37 dB at 0.008 and -32 dB at 0.014, which is the level of the RTL's excess error over the float model on every subcarrier.
+
 .. list-table:: Latency, last LLR after the symbol's last sample, cycles (target 8(N + G))
    :header-rows: 1
    :widths: 16 28 28 28
