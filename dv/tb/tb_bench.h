@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <functional>
@@ -51,7 +52,8 @@ class Bench {
     for (size_t b = 0; b < traffic.modes.size(); b++) {
       length += traffic.gaps[b];
       BurstMode mode = traffic.modes[b];
-      length += mode.sts_repeats * mode.repeat + mode.guard + 2 * mode.n() + mode.nsym * (mode.n() + mode.guard);
+      length += mode.sts_repeats * mode.repeat + mode.guard + 2 * mode.n() + mode.nsym * (mode.n() + mode.guard) +
+                mode.sync_words() * mode.sync_chips.size() + std::max(0, mode.sync_jump);
     }
     length += traffic.tail;
     stream = std::make_unique<Stream>(length, spec);
@@ -214,5 +216,6 @@ bool wait_for(Env &env, const std::function<bool()> &done, uint64_t cycles);
 // tests kept in their own files, added to the dispatcher by name
 void add_range_tests(std::map<std::string, std::function<int(Env &)>> &tests);
 void add_regs_tests(std::map<std::string, std::function<int(Env &)>> &tests);
+void add_sync_tests(std::map<std::string, std::function<int(Env &)>> &tests);
 
 }  // namespace tb

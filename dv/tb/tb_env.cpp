@@ -397,6 +397,7 @@ void Scoreboard::end_symbol() {
       const auto &strobes = env_.source.strobe_cycle;
       if (index < strobes.size()) {
         uint64_t cycles = symbol_.back().cycle - strobes[index];
+        latency.symbols.push_back({result.matched, symbol, cycles});
         latency.count++;
         latency.sum += static_cast<double>(cycles);
         if (cycles > latency.max_cycles) latency.max_cycles = cycles;
@@ -595,7 +596,9 @@ void Env::program_bank(int bank, const BurstMode &mode, const RxConfig &rx) {
 
   put(OK_RX_BANK_MODE,
       OK_RX_FIELD_PUT(OK_RX_BANK_MODE_LOG2N, layout.log2n) | OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TWO_ANT, mode.two_ant) |
-          OK_RX_FIELD_PUT(OK_RX_BANK_MODE_CONSTELLATION, mode.constellation),
+          OK_RX_FIELD_PUT(OK_RX_BANK_MODE_CONSTELLATION, mode.constellation) |
+          OK_RX_FIELD_PUT(OK_RX_BANK_MODE_FREQ_LOOP_EN, rx.freq_loop) |
+          OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TIME_LOOP_EN, rx.time_loop),
       "MODE");
   put(OK_RX_BANK_GUARD, OK_RX_FIELD_PUT(OK_RX_BANK_GUARD_G, mode.guard), "GUARD");
   put(OK_RX_BANK_REPEAT, OK_RX_FIELD_PUT(OK_RX_BANK_REPEAT_D, mode.repeat), "REPEAT");
@@ -623,7 +626,7 @@ void Env::program_bank(int bank, const BurstMode &mode, const RxConfig &rx) {
   put(OK_RX_BANK_SMOOTH_COEF, 0, "SMOOTH_COEF");
   put(OK_RX_BANK_AVG_WEIGHT, OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_W, rx.avg_weight), "AVG_WEIGHT");
   put(OK_RX_BANK_LLR_SCALE, OK_RX_FIELD_PUT(OK_RX_BANK_LLR_SCALE_VALUE, rx.llr_scale), "LLR_SCALE");
-  put(OK_RX_BANK_LOOP_GAIN, 0, "LOOP_GAIN");
+  put(OK_RX_BANK_LOOP_GAIN, rx.loop_gain, "LOOP_GAIN");
 
   // correlator reference from the signs of the first 64 LTS samples
   std::vector<cd> lts = lts_time(layout);
@@ -642,6 +645,11 @@ void Env::program_bank(int bank, const BurstMode &mode, const RxConfig &rx) {
     }
     for (uint32_t w = 0; w < OK_RX_BANK_SYNC_CHIPS_WORDS; w++) {
       put(OK_RX_BANK_SYNC_CHIPS_WORD(32 * w), chips[w], "SYNC_CHIPS");
+    }
+    put(OK_RX_BANK_SYNC_QUALITY, OK_RX_FIELD_PUT(OK_RX_BANK_SYNC_QUALITY_VALUE, rx.sync_quality), "SYNC_QUALITY");
+    check(rx.sync_matrix.size() == OK_RX_BANK_SYNC_MATRIX_ENTRIES, "sync words programmed without their matrix");
+    for (size_t i = 0; i < rx.sync_matrix.size() && i < OK_RX_BANK_SYNC_MATRIX_ENTRIES; i++) {
+      put(OK_RX_BANK_SYNC_MATRIX + 4 * static_cast<uint32_t>(i), rx.sync_matrix[i], "SYNC_MATRIX");
     }
   }
 

@@ -28,6 +28,11 @@ struct RxConfig : RxSettings {
   int llr_scale = 0x100;
   int sync_refresh = 1;
   int avg_weight = 0;
+  uint32_t sync_quality = 0x0400;
+  std::vector<uint16_t> sync_matrix;  // binary16, entry 32r + c, written with the chips
+  bool freq_loop = false;
+  bool time_loop = false;
+  uint32_t loop_gain = 0;
 };
 
 class Env;
@@ -136,7 +141,14 @@ struct BurstResult {
   uint64_t first_cycle = 0;
 };
 
+struct SymbolLatency {
+  int burst;  // index into the generated bursts
+  int symbol;
+  uint64_t cycles;
+};
+
 struct LatencyStats {
+  std::vector<SymbolLatency> symbols;
   long count = 0;
   uint64_t max_cycles = 0;
   uint64_t max_symbol0 = 0;

@@ -210,6 +210,10 @@ Burst make_burst(const BurstMode &mode, const std::vector<cd> &sts, Rng &rng) {
     burst.points.push_back(points);
 
     if (mode.sync_period > 0 && !mode.sync_chips.empty() && (s + 1) % mode.sync_period == 0 && s < mode.nsym - 1) {
+      if (static_cast<int>(burst.sync_start.size()) == mode.sync_jump_word) {
+        if (mode.sync_jump > 0) burst.tx.insert(burst.tx.end(), mode.sync_jump, cd());
+        if (mode.sync_jump < 0) burst.tx.resize(burst.tx.size() + mode.sync_jump);
+      }
       burst.sync_start.push_back(static_cast<int>(burst.tx.size()));
       for (int chip : mode.sync_chips) burst.tx.push_back(cd(chip * mode.chip_amplitude, 0.0));
     }
@@ -296,7 +300,11 @@ void Stream::add_burst(const Burst &burst, size_t start, Rng &rng, double cfo) {
       }
     }
     for (size_t i = 0; i < rx.size(); i++) {
-      double phase = phase0 + 2.0 * M_PI * cfo * static_cast<double>(i) / n;
+      double cycles = cfo * static_cast<double>(i);
+      if (spec_.cfo_step != 0.0 && static_cast<long>(i) > spec_.cfo_step_at) {
+        cycles += spec_.cfo_step * static_cast<double>(static_cast<long>(i) - spec_.cfo_step_at);
+      }
+      double phase = phase0 + 2.0 * M_PI * cycles / n;
       rx[i] *= std::polar(spec_.amplitude, phase);
     }
     rx = resample(rx, spec_.sco_ppm);

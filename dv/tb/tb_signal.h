@@ -60,6 +60,9 @@ struct BurstMode {
   std::vector<int> sync_chips;
   int sync_period = 0;
   double chip_amplitude = 1.0;
+  // word sync_jump_word arrives sync_jump samples late (zeros before it) or early (the symbol before it cut short)
+  int sync_jump = 0;
+  int sync_jump_word = -1;
   int n() const { return 1 << layout.log2n; }
   int sync_words() const {
     return sync_chips.empty() || sync_period == 0 ? 0 : (nsym - 1) / sync_period;
@@ -90,6 +93,8 @@ struct ChannelSpec {
   double amplitude = 300.0;  // RMS per antenna at the ADC for 0 dB gain
   double drift = 0.0;        // turn of the channel towards a second draw over one burst, in radians
   std::vector<cd> fixed_taps;  // used on both antennas, each with its own phase, instead of a draw
+  double cfo_step = 0.0;     // subcarrier spacings added from sample cfo_step_at of each burst on
+  long cfo_step_at = 0;
 };
 
 // received stream of both antennas at the ADC input, before gain
