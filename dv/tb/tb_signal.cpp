@@ -214,8 +214,9 @@ Burst make_burst(const BurstMode &mode, const std::vector<cd> &sts, Rng &rng) {
         if (mode.sync_jump > 0) burst.tx.insert(burst.tx.end(), mode.sync_jump, cd());
         if (mode.sync_jump < 0) burst.tx.resize(burst.tx.size() + mode.sync_jump);
       }
+      double amplitude = static_cast<int>(burst.sync_start.size()) == mode.sync_blank_word ? 0.0 : mode.chip_amplitude;
       burst.sync_start.push_back(static_cast<int>(burst.tx.size()));
-      for (int chip : mode.sync_chips) burst.tx.push_back(cd(chip * mode.chip_amplitude, 0.0));
+      for (int chip : mode.sync_chips) burst.tx.push_back(cd(chip * amplitude, 0.0));
     }
   }
   return burst;

@@ -63,6 +63,7 @@ struct BurstMode {
   // word sync_jump_word arrives sync_jump samples late (zeros before it) or early (the symbol before it cut short)
   int sync_jump = 0;
   int sync_jump_word = -1;
+  int sync_blank_word = -1;  // sent as silence, so it is missed
   int n() const { return 1 << layout.log2n; }
   int sync_words() const {
     return sync_chips.empty() || sync_period == 0 ? 0 : (nsym - 1) / sync_period;

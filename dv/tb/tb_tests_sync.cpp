@@ -122,7 +122,11 @@ long symbol_start(const BurstMode &mode, int m) {
          static_cast<long>(m) * (mode.n() + mode.guard) + words * static_cast<long>(mode.sync_chips.size());
 }
 
-int found_words(const BurstMode &mode, const RxConfig &rx) { return rx.sync_quality >= 0xFF00 ? 0 : mode.sync_words(); }
+int found_words(const BurstMode &mode, const RxConfig &rx) {
+  if (rx.sync_quality >= 0xFF00) return 0;
+  bool blank = mode.sync_blank_word >= 0 && mode.sync_blank_word < mode.sync_words();
+  return mode.sync_words() - (blank ? 1 : 0);
+}
 
 // sync counters against the words sent, and the per-burst fields of the last burst
 void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs,
@@ -152,8 +156,9 @@ void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std:
   if (last.sync_words() == 0) return;
   // words arrive where the plan puts them, so a found word shifts by nothing unless it was moved
   uint32_t sync_last = env.apb.read(OK_RX_SYNC_LAST);
-  uint32_t expected = last_found ? OK_RX_SYNC_LAST_FOUND_MASK : 0;
-  if (last_found && last.sync_jump_word == last.sync_words() - 1) {
+  bool last_word_found = last_found && last.sync_blank_word != last.sync_words() - 1;
+  uint32_t expected = last_word_found ? OK_RX_SYNC_LAST_FOUND_MASK : 0;
+  if (last_word_found && last.sync_jump_word == last.sync_words() - 1) {
     expected |= static_cast<uint32_t>(last.sync_jump) & OK_RX_SYNC_LAST_SHIFT_MASK;
   }
   std::snprintf(text, sizeof(text), "SYNC_LAST 0x%08x, expected 0x%08x", sync_last, expected);
@@ -201,6 +206,7 @@ int test_sync(Env &env) {
   apply_setup(env, words, setup, mode, bench.rx);
   mode.sync_jump = static_cast<int>(static_cast<int64_t>(env.plusarg("jump", 0)));
   mode.sync_jump_word = static_cast<int>(env.plusarg("jump_word", 0));
+  mode.sync_blank_word = static_cast<int>(static_cast<int64_t>(env.plusarg("blank_word", static_cast<uint64_t>(-1))));
   if (env.has_plusarg("loops")) {
     bench.rx.freq_loop = true;
     bench.rx.loop_gain = OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_FREQ_KP, 3) | OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_FREQ_KI, 8);
