@@ -201,6 +201,7 @@ int test_sync(Env &env) {
   Bench bench(env);
   bench.spec.snr_db = env.plusarg_double("snr", 35.0);
   bench.spec.taps = static_cast<int>(env.plusarg("taps", 4));
+  bench.rx.first_path_ratio_u8 = static_cast<int>(env.plusarg("ratio", 128));
   BurstMode mode = bench.base_mode();
   SyncSetup setup = read_setup(env);
   apply_setup(env, words, setup, mode, bench.rx);
@@ -235,6 +236,11 @@ int test_sync(Env &env) {
   bench.build(traffic);
   env.scoreboard.measure_latency = env.has_plusarg("latency");
   bench.start(mode);
+  for (size_t a = 0; a < bench.stream->last_taps.size(); a++) {
+    std::printf("last burst, antenna %zu tap powers:", a);
+    for (const cd &tap : bench.stream->last_taps[a]) std::printf(" %.3f", std::norm(tap));
+    std::printf("\n");
+  }
 
   std::vector<BurstMode> modes = traffic.modes;
   std::vector<RxConfig> configs(count, bench.rx);
@@ -278,6 +284,21 @@ int test_sync(Env &env) {
       env.sink.set_policy(Backpressure::kNone);
     }
     env.check(env.source.position() < bench.bursts[2].start, "burst 2 began before the reset or abort was over");
+  }
+  if (env.has_plusarg("trace")) {
+    // sync results as the reference model reports them
+    uint32_t last_count = 0;
+    while (!env.source.done()) {
+      env.tick();
+#ifdef TB_MODEL
+      uint32_t count = env.model->apb_read(OK_RX_SYNC_FOUND_COUNT) + env.model->apb_read(OK_RX_SYNC_MISSED_COUNT);
+      if (count != last_count) {
+        std::printf("  sample %zu: model SYNC_LAST 0x%03x BURST_SYNC 0x%08x\n", env.source.position(),
+                    env.model->apb_read(OK_RX_SYNC_LAST), env.model->apb_read(OK_RX_BURST_SYNC));
+        last_count = count;
+      }
+#endif
+    }
   }
   bench.drain(static_cast<uint64_t>(env.plusarg("drain", 8000)));
 
@@ -333,6 +354,21 @@ int test_sync(Env &env) {
       env.check(env.scoreboard.close_outs <= 1, "more than one close-out beat");
     }
     bench.check_last_burst(results.empty() ? 0 : results.back().burst_id, OK_RX_END_KIND_DONE, mode.nsym, 0);
+  }
+
+  if (!env.scoreboard.allow_model_resync) compare_burst_status(env, "after the last burst");
+
+  if (env.has_plusarg("cfo_step") && bench.rx.freq_loop) {
+    // the carrier the NCO follows at the end, against the offset sent (the pilot tracker chapter
+    // has the loop within 1% of a step about 130 symbols after it, the rest is the fine estimate's error)
+    uint32_t word = bench.read(OK_RX_COARSE_CFO) + bench.read(OK_RX_FINE_CFO) + bench.read(OK_RX_LOOP_FREQ);
+    double followed = static_cast<double>(static_cast<int32_t>(word)) / 4294967296.0 * mode.n();
+    double sent = bench.spec.cfo + bench.spec.cfo_step;
+    char text[160];
+    std::snprintf(text, sizeof(text), "sync_cfo_step_followed_subcarriers %.5f", followed);
+    env.measures.push_back(text);
+    std::snprintf(text, sizeof(text), "carrier followed at the end %.5f subcarrier, sent %.5f", followed, sent);
+    env.check(std::fabs(followed - sent) <= 0.15 * std::fabs(bench.spec.cfo_step), text);
   }
 
   if (env.scoreboard.measure_latency) {
@@ -405,6 +441,7 @@ int test_sync_evm(Env &env) {
     env.check(env.source.position() < bench.bursts[b].start, "bank for burst " + std::to_string(b) + " committed late");
   }
   bench.drain(static_cast<uint64_t>(env.plusarg("drain", 12000)));
+  compare_burst_status(env, "after the last burst");
   bench.check_all_received(env.plusarg_double("ber", ber_limit_for(mode.constellation)));
   std::vector<BurstMode> modes(count, mode);
   check_sync_counts(env, modes, configs, count);
