@@ -548,9 +548,7 @@ int main(int argc, char **argv) {
   };
   add_range_tests(tests);
   add_regs_tests(tests);
-#ifdef TB_SYNC_TESTS
   add_sync_tests(tests);
-#endif
   auto found = tests.find(name);
   if (found == tests.end()) {
     std::printf("FAIL unknown test %s\n", name.c_str());

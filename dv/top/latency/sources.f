@@ -7,6 +7,7 @@
 ../../tb/tb_tests.cpp
 ../../tb/tb_tests_range.cpp
 ../../tb/tb_tests_regs.cpp
+../../tb/tb_tests_sync.cpp
 ../../tb/tb_env.cpp
 ../../tb/tb_signal.cpp
 ../../tb/tb_record.cpp

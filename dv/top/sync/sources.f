@@ -15,4 +15,3 @@
 -CFLAGS -std=c++17
 -CFLAGS -O1
 -CFLAGS -DTB_MODEL
--CFLAGS -DTB_SYNC_TESTS
