@@ -36,7 +36,7 @@ Simulation tests
 Top-level testbench
 -------------------
 
-The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst and insert ±1 sync words after every K-th data symbol, and the bank programming writes the sync length, period, refresh period, averaging weight and chips. No run uses these two yet, because the sync-word units and the software's sync matrix are not specified at the top level in this tree. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
+The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst, step the carrier at a given sample, and insert ±1 sync words after every K-th data symbol, one of them moved early or late or sent as silence if asked. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
 
 In the range runs (``+test=range``) the mode of every burst is drawn on the run's seed from the lists given on the command line: FFT size, guard as a fraction of N, repeat length, antennas and constellation, in turn (``+cycle``), at random, or with every ordered pair of sizes following once (``+pairs``). Each mode is staged on the free bank and committed while the burst before it is in flight, so the change applies at the burst boundary. Every burst must leave complete, in order and in its own mode, with at most 10% of its hard decisions wrong, a bound that catches only a wrong map or order because the model decides every value. After every burst whose last symbol leaves before the next burst starts, the counters (OVERRUN_COUNT included), frequency words, first path, SNR, noise variance, last-burst and abort records, bank states, IRQ_STATUS and IRQ_MASKED are read and compared with the model, GAIN with the gain ports, and FIRST_PATH with the generated position. The peak, loop, slip and sync status registers (PEAK_INDEX to SYNC_MISSED_COUNT) are compared only in the runs given ``+status_all`` (top.range/n64 and n2048, top.resets/irq_sources). They were kept to those runs while the peak registers read zero, and the other runs have not been widened since the framer started to load them.
 
@@ -57,15 +57,73 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.back_to_back, top.backpressure, top.overrun
      - Bursts with short gaps and in the tail of the last, random and long stream stalls, ring overrun aborts under a held stream
    * - top.resets
-     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed burst, and an overrun, which raises OVERRUN and BURST_ABORTED), with IRQ_ENABLE off, alone and masked, the ``irq`` pin and IRQ_MASKED, and write-one-to-clear of the other bits and of its own, then counters unchanged by reads and cleared by COUNTER_CLEAR (run irq_sources). SYNC_MISSED is not raised, because sync words do not run yet.
+     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed burst, and an overrun, which raises OVERRUN and BURST_ABORTED), with IRQ_ENABLE off, alone and masked, the ``irq`` pin and IRQ_MASKED, and write-one-to-clear of the other bits and of its own, then counters unchanged by reads and cleared by COUNTER_CLEAR (run irq_sources). SYNC_MISSED is raised in top.sync instead.
    * - top.mode_change
      - A commit during a burst, applied to the next burst only, with the bank rules for locked banks
    * - top.input_errors
      - Lone and early strobes, counted and flagged
+   * - top.sync
+     - Sync words (below)
    * - top.latency, top.evm, top.residual_cfo, top.residual_cfo_full, top.acquisition, top.acquisition_full
      - The targets (below)
 
 The range runs need the sample index across its 32-bit wrap inside a burst as well. Reaching it at the ports takes 2^32 samples, and the ports give no way to preset the index, so this corner is covered only by the unit tests (unit.framer, unit.timing, unit.detect) and not at the top level.
+
+Sync words
+~~~~~~~~~~
+
+The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips and SYNC_MATRIX of each bank. The test folder's ``prepare.py`` draws one word of each length (31, 63, 127 and 255 chips, the best-conditioned of 64 draws on a fixed seed) and inverts the word's aperiodic autocorrelation over 32 lags with NumPy in float64. The run scales the inverse by N / (A sqrt(U)), where A is the chip amplitude and 1 / sqrt(U) the time-domain scale of a unit LTS entry over U used bins, so the product gives the CIR in FFT input units for a unit LTS entry, and rounds it to binary16. It also checks that the inverse times the autocorrelation of its own chips is the identity. Chips are sent at twice the data amplitude unless a run says otherwise. Every run compares the stream, the equalized subcarriers and all status registers with the reference model, and checks the sync counters, BURST_SYNC and SYNC_LAST against the words sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Runs
+     - Settings
+   * - k1_l255_r1_w0 to k2_l63_r16, k64_no_word_fits, never_l0
+     - K = 1, 2, 4, 8 and 64, words off (L = 0) and no word fitting in the burst, L = 31, 63, 127 and 255, R = 1 and 16, w = 0 to 5, one and two antennas, N = 64
+   * - n2048_k1_l255_r1_w0, n2048_k2_l127_r1_w3_one_antenna
+     - N = 2,048, G = 512, D = 64
+   * - word_missed, one_word_missed_r2
+     - SYNC_QUALITY above any peak (every word missed and counted, SYNC_MISSED raised, no refresh and no abort), and one word sent as silence with a refresh every other found word
+   * - soft_reset_in_correlation, soft_reset_in_product, abort_in_sync
+     - SOFT_RESET 40 and 700 cycles after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held until the ring overruns from the same point. The later bursts must leave whole.
+   * - commit_in_burst
+     - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst
+   * - word_late_k2, word_early_k4, word_late_k1
+     - One word 3 samples late, 2 samples early, and 2 samples late at K = 1. The symbol read before the correction (and one cut short) are left out of the bit error bound.
+   * - latency_n64_g0_k1_l255
+     - Latency at N = 64, G = 0, K = 1, L = 255, one tap, every data symbol and those right after a refresh
+   * - cfo_step_k64, cfo_step_k64_one_tap
+     - A carrier step of 0.01 subcarrier 40 symbols after the first word, K = 64, frequency loop on. COARSE_CFO + FINE_CFO + LOOP_FREQ at the end must lie within 15% of the step from the offset sent.
+   * - evm_n2048_echo100, evm_slow_channel, evm_slow_channel_4taps
+     - Equalized EVM with the words used (even bursts) against the same words all missed through SYNC_QUALITY 0xFFFF on the other bank (odd bursts), from the first refreshed symbol or from symbol 30. Two equal paths 100 samples apart at N = 2,048 must give the same EVM within 0.2 dB, and a channel turning over a 60-symbol burst must gain at least 1 dB.
+
+.. list-table:: Sync-word runs that measure a figure or fail
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Run
+     - Result
+     - Note
+   * - evm_n2048_echo100
+     - -8.14 dB with refreshes, -15.63 dB with the long training alone
+     - Fails the 0.2 dB bound. The RTL equals the model. Each of the 32 taps carries data of the neighbouring symbols (timing chapter, Limits of the sync-word correlations) and all of them are added to every bin.
+   * - evm_slow_channel, evm_slow_channel_4taps
+     - -10.86 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -19.95 against -8.24 dB (four taps, 0.5 rad)
+     - Pass
+   * - latency_n64_g0_k1_l255
+     - 831 cycles at most, 831 right after a refresh, 662 for symbol 0, against 512
+     - Fails. The matrix product takes 1,032 cycles while the matrix port is one element wide.
+   * - cfo_step_k64_one_tap, cfo_step_k64
+     - Carrier followed 0.01014 and 0.01132 subcarrier against 0.01
+     - The one-tap run passes. With four taps the first word reports a shift of -1 on a static channel and the refresh after the step then corrupts 64 symbols. The run stops at the top checker first.
+   * - word_late_k2, word_early_k4, word_late_k1
+     - Stop at the top checker's window-step assertion
+     - The checker allows no sync-word shift. Without it the first two equal the model with no bit error outside the excused symbols, and the K = 1 run shows the double correction (bit error rate 0.22).
+   * - k4_l31_r1_bpsk
+     - Bit error rate 0.0098
+     - Fails. One subcarrier per symbol is wrong after the first refresh, as the late taps of a 31-chip word hold mostly data.
 
 Targets
 ~~~~~~~
