@@ -815,3 +815,8 @@ extern "C" void tb_symbol_beat(int burst_id, int symbol_index, int re, int im, i
   tb::active_env->symbol_beats.push_back(
       {burst_id, symbol_index, re, im, last != 0, tb::active_env->cycle});
 }
+
+extern "C" void tb_sync_event(int kind, int burst_id, int word) {
+  if (!tb::active_env) return;
+  tb::active_env->sync_events.push_back({kind, burst_id, word, tb::active_env->cycle});
+}

@@ -126,6 +126,15 @@ struct SymbolBeat {
   uint64_t cycle;
 };
 
+// sync-word progress seen inside the block: 0 correlation job first beat, 1 its last beat,
+// 2 last tap to the channel estimator, 3 last CIR change to the framer, 4 refresh job into the FFT
+struct SyncEvent {
+  int kind;
+  int burst_id;
+  int word;
+  uint64_t cycle;
+};
+
 struct BurstResult {
   int burst_id = -1;
   int matched = -1;  // index into the generated bursts
@@ -232,6 +241,7 @@ class Env {
   SampleSource source;
   Scoreboard scoreboard;
   std::vector<SymbolBeat> symbol_beats;
+  std::vector<SyncEvent> sync_events;
   std::vector<size_t> freeze_rises;  // stream position at each rising edge of gain_freeze
   size_t symbol_beats_model_start = 0;
   size_t symbols_compared = 0;

@@ -167,6 +167,33 @@ void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std:
   env.check(raised == (missed != 0), missed ? "SYNC_MISSED not raised" : "SYNC_MISSED raised with every word found");
 }
 
+// where the sync path of the block stood in a given cycle
+struct SyncState {
+  bool correlating = false;  // a correlation job between its first and last beat
+  bool product = false;      // taps taken, CIR set not yet sent
+};
+
+SyncState sync_state(const Env &env, uint64_t cycle) {
+  SyncState state;
+  for (const auto &event : env.sync_events) {
+    if (event.cycle > cycle) break;
+    if (event.kind == 0) state = SyncState{true, false};
+    if (event.kind == 1) state.correlating = false;
+    if (event.kind == 2) state.product = true;
+    if (event.kind == 3) state.product = false;
+  }
+  return state;
+}
+
+void print_sync_events(const Env &env) {
+  static const char *names[] = {"job first beat", "job last beat", "last tap", "last CIR change", "refresh job"};
+  for (const auto &event : env.sync_events) {
+    std::printf("  cycle %llu: %s", static_cast<unsigned long long>(event.cycle), names[event.kind]);
+    if (event.kind == 0 || event.kind == 1 || event.kind == 4) std::printf(", burst %d word %d", event.burst_id, event.word);
+    std::printf("\n");
+  }
+}
+
 struct Evm {
   double error = 0.0;
   double power = 0.0;
@@ -266,9 +293,20 @@ int test_sync(Env &env) {
     int word = static_cast<int>(env.plusarg("word", 1));
     env.check(word < static_cast<int>(placed.burst.sync_start.size()), "burst 1 has no such word");
     size_t issue = placed.start + placed.burst.sync_start[word] + mode.sync_chips.size() + 47;
-    env.run_until_position(issue);
+    env.run_until_position(issue - 16);
+    auto issued = [&]() {
+      for (const auto &sync : env.sync_events) {
+        if (sync.kind == 0 && sync.burst_id == 1 && sync.word == word) return true;
+      }
+      return false;
+    };
+    env.check(wait_for(env, issued, 4000), "correlation job of burst 1 word " + std::to_string(word) + " never issued");
     env.run(env.plusarg("delay", 40));
     env.check(env.top->gain_freeze == 1, "burst 1 not in progress at the sync job");
+    SyncState state = sync_state(env, env.cycle);
+    std::string expect = env.plusarg_string("expect", "correlation");
+    env.check(expect == "correlation" ? state.correlating : state.product,
+              event + " not placed in the " + expect + " of a word");
     if (event == "soft_reset") {
       env.scoreboard.allow_close_out = true;
       env.check(env.apb.write(OK_RX_CTRL, OK_RX_CTRL_SOFT_RESET_MASK), "CTRL write");
@@ -393,6 +431,7 @@ int test_sync(Env &env) {
     env.check(latency.max_cycles <= target, "latency " + std::to_string(latency.max_cycles) + " cycles over the " +
                                                 std::to_string(target) + "-cycle target");
   }
+  if (env.has_plusarg("trace")) print_sync_events(env);
   if (env.failures) {
     bench.report();
     for (const auto &result : results) {

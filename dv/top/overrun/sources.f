@@ -4,6 +4,7 @@
 --top-module ok_ofdm_rx
 -F ../../../rtl/ok_ofdm_rx_sim.f
 ../../tb/ok_tb_symbol_tap.sv
+../../tb/ok_tb_sync_tap.sv
 ../../tb/tb_tests.cpp
 ../../tb/tb_tests_range.cpp
 ../../tb/tb_tests_regs.cpp

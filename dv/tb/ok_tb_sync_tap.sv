@@ -1,0 +1,82 @@
+module ok_tb_sync_tap
+  import ok_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic corr_valid,
+    input logic corr_first,
+    input logic corr_last,
+    input job_header_t corr_header,
+    input logic taps_valid,
+    input logic taps_ready,
+    input logic taps_last,
+    input logic cir_valid,
+    input logic cir_ready,
+    input logic cir_last,
+    input logic job_valid,
+    input logic job_ready,
+    input logic job_first,
+    input logic job_bubble,
+    input logic job_marker,
+    input job_header_t job_header
+);
+
+  typedef enum int {
+    SYNC_JOB_FIRST = 0,
+    SYNC_JOB_LAST = 1,
+    SYNC_TAPS_LAST = 2,
+    CIR_LAST = 3,
+    REFRESH_FIRST = 4
+  } sync_event_e;
+
+  import "DPI-C" function void tb_sync_event(
+    input int kind,
+    input int burst_id,
+    input int word
+  );
+
+  logic sync_corr;
+  logic refresh_job;
+
+  assign sync_corr = corr_valid && corr_header.job_type == JOB_SYNC_CORR;
+  assign refresh_job = job_valid && job_ready && job_first && !job_bubble && !job_marker &&
+      job_header.job_type == JOB_SYNC_REFRESH;
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      if (sync_corr && corr_first) begin
+        tb_sync_event(SYNC_JOB_FIRST, int'(corr_header.burst_id), int'(corr_header.symbol));
+      end
+      if (sync_corr && corr_last) begin
+        tb_sync_event(SYNC_JOB_LAST, int'(corr_header.burst_id), int'(corr_header.symbol));
+      end
+      if (taps_valid && taps_ready && taps_last) tb_sync_event(SYNC_TAPS_LAST, 0, 0);
+      if (cir_valid && cir_ready && cir_last) tb_sync_event(CIR_LAST, 0, 0);
+      if (refresh_job) begin
+        tb_sync_event(REFRESH_FIRST, int'(job_header.burst_id), int'(job_header.symbol));
+      end
+    end
+  end
+
+endmodule
+
+bind ok_ofdm_rx ok_tb_sync_tap u_tb_sync_tap (
+    .clk(clk),
+    .rst_n(datapath_rst_n),
+    .corr_valid(corr.valid),
+    .corr_first(corr.first),
+    .corr_last(corr.last),
+    .corr_header(corr.header),
+    .taps_valid(sync_taps.valid),
+    .taps_ready(sync_taps.ready),
+    .taps_last(sync_taps.last),
+    .cir_valid(cir_taps.valid),
+    .cir_ready(cir_taps.ready),
+    .cir_last(cir_taps.last),
+    .job_valid(job.valid),
+    .job_ready(job.ready),
+    .job_first(job.first),
+    .job_bubble(job.bubble),
+    .job_marker(job.marker),
+    .job_header(job.header)
+);
