@@ -421,6 +421,12 @@ int test_sync(Env &env) {
                        word % std::max(1, setup.refresh) == 0;
       if (refreshed) after_refresh = std::max(after_refresh, entry.cycles);
     }
+    if (env.has_plusarg("trace")) {
+      for (const auto &entry : latency.symbols) {
+        std::printf("  burst %d symbol %d latency %llu cycles\n", entry.burst, entry.symbol,
+                    static_cast<unsigned long long>(entry.cycles));
+      }
+    }
     std::string tag = "n" + std::to_string(mode.n()) + "_g" + std::to_string(mode.guard) + "_l" +
                       std::to_string(mode.sync_chips.size()) + "_k" + std::to_string(mode.sync_period);
     env.measures.push_back("sync_latency_max_cycles_" + tag + " " + std::to_string(latency.max_cycles));
