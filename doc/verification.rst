@@ -87,7 +87,7 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
    * - word_missed, one_word_missed_r2
      - SYNC_QUALITY above any peak (every word missed and counted, SYNC_MISSED raised, no refresh and no abort), and one word sent as silence with a refresh every other found word
    * - soft_reset_in_correlation, soft_reset_in_product, abort_in_sync
-     - SOFT_RESET 40 and 700 cycles after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held until the ring overruns from the same point. A bound tap (``dv/tb/ok_tb_sync_tap.sv``) reports the job's first and last beats, the last tap, the last CIR change and the refresh job, so the run waits for the job itself and checks where the reset lands. The later bursts must leave whole.
+     - SOFT_RESET 40 and 700 cycles after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held from the same point for 24,000 cycles. The overrun is decided at the next job start after the release, with a CIR set still waiting in the channel estimator, and aborts the burst. A bound tap (``dv/tb/ok_tb_sync_tap.sv``) reports the job's first and last beats, the last tap, the last CIR change and the refresh job, so the run waits for the job itself and checks where the reset lands. The later bursts must leave whole.
    * - commit_in_burst
      - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst
    * - word_late_k2, word_early_k4, word_late_k1

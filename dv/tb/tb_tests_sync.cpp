@@ -318,7 +318,23 @@ int test_sync(Env &env) {
       // hold the stream until the ring overruns, the model has no overrun
       env.scoreboard.allow_model_resync = true;
       env.sink.set_policy(Backpressure::kHold);
-      env.run(env.plusarg("hold", 24000));
+      uint64_t hold_end = env.cycle + env.plusarg("hold", 24000);
+      uint32_t overruns = bench.read(OK_RX_OVERRUN_COUNT);
+      bool seen = false;
+      // the overrun is decided at a job start, which can come after the stream is released
+      while (env.cycle < hold_end + 20000 && !seen) {
+        env.run(32);
+        if (env.cycle >= hold_end) env.sink.set_policy(Backpressure::kNone);
+        if (bench.read(OK_RX_OVERRUN_COUNT) == overruns) continue;
+        seen = true;
+        SyncState at = sync_state(env, env.cycle);
+        std::printf("overrun by cycle %llu, %s\n", static_cast<unsigned long long>(env.cycle),
+                    at.correlating ? "in a correlation job"
+                    : at.product   ? "with taps taken and no CIR set sent"
+                                   : "with no correlation or product under way");
+      }
+      env.check(seen, "no overrun within 20,000 cycles of the hold");
+      env.run(hold_end > env.cycle ? hold_end - env.cycle : 0);
       env.sink.set_policy(Backpressure::kNone);
     }
     env.check(env.source.position() < bench.bursts[2].start, "burst 2 began before the reset or abort was over");

@@ -1,7 +1,4 @@
 #!/usr/bin/env python3
-"""Writes sync_words.txt: for each word length, the chips and the inverse of the word's aperiodic
-autocorrelation over 32 lags in float64. The run scales it by N times the LTS sample scale over the
-chip amplitude and rounds it to binary16 before loading SYNC_MATRIX."""
 import subprocess
 import sys
 
@@ -35,6 +32,7 @@ def pick_word(length):
     return best[1]
 
 
+# the run scales each inverse to FFT input units and rounds it to binary16 itself
 def main():
     lines = []
     for length in LENGTHS:
