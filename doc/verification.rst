@@ -86,10 +86,10 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
      - N = 2,048, G = 512, D = 64
    * - word_missed, one_word_missed_r2
      - SYNC_QUALITY above any peak (every word missed and counted, SYNC_MISSED raised, no refresh and no abort), and one word sent as silence with a refresh every other found word
-   * - soft_reset_in_correlation, soft_reset_in_product, abort_in_sync
-     - SOFT_RESET 40 and 700 cycles after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held from the same point for 24,000 cycles. The overrun is decided at the next job start after the release, with a CIR set still waiting in the channel estimator, and aborts the burst. A bound tap (``dv/tb/ok_tb_sync_tap.sv``) reports the job's first and last beats, the last tap, the last CIR change and the refresh job, so the run waits for the job itself and checks where the reset lands. The later bursts must leave whole.
-   * - commit_in_burst
-     - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst
+   * - soft_reset_in_correlation, soft_reset_in_product, hard_reset_in_product, abort_in_sync
+     - SOFT_RESET 40 and 700 cycles, and ``rst_n`` 700 cycles (the bank is then written again), after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held from the same point for 24,000 cycles. The overrun is decided at the next job start after the release, with a CIR set still waiting in the channel estimator, and aborts the burst. A bound tap (``dv/tb/ok_tb_sync_tap.sv``) reports the job's first and last beats, the last tap, the last CIR change and the refresh job, so the run waits for the job itself and checks where the reset lands. The later bursts must leave whole.
+   * - commit_in_burst, commit_words_on, commit_words_off
+     - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst, and commits that turn words on and off
    * - word_late_k2, word_early_k4, word_late_k1
      - One word 3 samples late, 2 samples early, and 2 samples late at K = 1. The symbol read before the correction (and one cut short) are left out of the bit error bound.
    * - latency_n64_g0_k1_l255
@@ -118,9 +118,9 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
    * - cfo_step_k64_one_tap, cfo_step_k64
      - Carrier followed 0.01014 and 0.01132 subcarrier against 0.01
      - The one-tap run passes. With four taps the first word reports a shift of -1 on a static channel and the refresh after the step then corrupts 64 symbols. The run stops at the top checker first.
-   * - word_late_k2, word_early_k4, word_late_k1
+   * - word_late_k2, word_early_k4, word_late_k1, commit_words_on
      - Stop at the top checker's window-step assertion
-     - The checker allows no sync-word shift. Without it the first two equal the model with no bit error outside the excused symbols, and the K = 1 run shows the double correction (bit error rate 0.22).
+     - The checker allows no sync-word shift. Without it the first two equal the model with no bit error outside the excused symbols, and the K = 1 run shows the double correction (bit error rate 0.22). In commit_words_on the first word of burst 1 reports a shift of -1 on a static channel and the run then passes.
    * - k4_l31_r1_bpsk
      - Bit error rate 0.0098
      - Fails. One subcarrier per symbol is wrong after the first refresh, as the late taps of a 31-chip word hold mostly data.

@@ -258,7 +258,7 @@ int test_sync(Env &env) {
     apply_setup(env, words, read_setup(env, "_b"), second, second_rx);
     for (int b = 1; b < count; b++) traffic.modes[b] = second;
   }
-  bool resets = event == "soft_reset" || event == "abort";
+  bool resets = event == "soft_reset" || event == "hard_reset" || event == "abort";
   if (resets) traffic.gaps[std::min(2, count - 1)] = 6000;
   bench.build(traffic);
   env.scoreboard.measure_latency = env.has_plusarg("latency");
@@ -314,6 +314,13 @@ int test_sync(Env &env) {
       env.check(env.top->gain_freeze == 0, "gain_freeze high during the soft reset");
       env.check(env.apb.write(OK_RX_CTRL, 0), "CTRL write");
       env.check(!env.scoreboard.mid_symbol(), "partial symbol left open after the soft reset");
+    } else if (event == "hard_reset") {
+      // tables are undefined after rst_n, so the bank is written again
+      env.hard_reset(5);
+      env.program_globals(bench.rx);
+      env.program_bank(0, mode, bench.rx);
+      env.commit(0);
+      env.check(env.wait_bank_state(0, OK_RX_BANK_STATE_ACTIVE, 2000), "bank 0 never became ACTIVE after rst_n");
     } else {
       // hold the stream until the ring overruns, the model has no overrun
       env.scoreboard.allow_model_resync = true;
