@@ -92,8 +92,8 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
      - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst, and commits that turn words on and off
    * - word_late_k2, word_early_k4, word_late_k1
      - One word 3 samples late, 2 samples early, and 2 samples late at K = 1. The symbol read before the correction (and one cut short) are left out of the bit error bound.
-   * - latency_n64_g0_k1_l255
-     - Latency at N = 64, G = 0, K = 1, L = 255, one tap, every data symbol and those right after a refresh
+   * - latency_n64_g0_k1_l255, latency_n64_g0_k4_l255
+     - Latency at N = 64, G = 0, K = 1 and 4, L = 255, one tap, every data symbol and those right after a refresh
    * - cfo_step_k64, cfo_step_k64_one_tap
      - A carrier step of 0.01 subcarrier 40 symbols after the first word, K = 64, frequency loop on. COARSE_CFO + FINE_CFO + LOOP_FREQ at the end must lie within 15% of the step from the offset sent.
    * - evm_n2048_echo100, evm_slow_channel, evm_slow_channel_4taps
@@ -112,9 +112,9 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
    * - evm_slow_channel, evm_slow_channel_4taps
      - -10.86 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -19.95 against -8.24 dB (four taps, 0.5 rad)
      - Pass
-   * - latency_n64_g0_k1_l255
-     - 831 cycles at most, 831 right after a refresh, 662 for symbol 0, against 512
-     - Fails. The matrix product takes 1,032 cycles while the matrix port is one element wide.
+   * - latency_n64_g0_k1_l255, latency_n64_g0_k4_l255
+     - 831 and 1,862 cycles right after a refresh, 662 and 635 for symbol 0, against 512
+     - Fail. The matrix product takes 1,032 cycles while the matrix port is one element wide. With K = 4 the refresh also comes after data symbol m + 2 has arrived, because no word lies between them.
    * - cfo_step_k64_one_tap, cfo_step_k64
      - Carrier followed 0.01014 and 0.01132 subcarrier against 0.01
      - The one-tap run passes. With four taps the first word reports a shift of -1 on a static channel and the refresh after the step then corrupts 64 symbols. The run stops at the top checker first.
