@@ -240,11 +240,10 @@ int test_sync(Env &env) {
     bench.rx.loop_gain = OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_FREQ_KP, 3) | OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_FREQ_KI, 8);
   }
   if (env.has_plusarg("cfo_step")) {
-    // step a number of data symbols after the first word ends
+    // the first word follows data symbol K - 1, so the step starts data symbol K + step_after
     int after = static_cast<int>(env.plusarg("step_after", 40));
-    int m = mode.sync_period - 1 + 1 + after;
     bench.spec.cfo_step = env.plusarg_double("cfo_step", 0.01);
-    bench.spec.cfo_step_at = symbol_start(mode, m);
+    bench.spec.cfo_step_at = symbol_start(mode, mode.sync_period + after);
   }
 
   std::string event = env.plusarg_string("event", "");
@@ -264,14 +263,13 @@ int test_sync(Env &env) {
   env.scoreboard.measure_latency = env.has_plusarg("latency");
   bench.start(mode);
   for (size_t a = 0; a < bench.stream->last_taps.size(); a++) {
-    std::printf("last burst, antenna %zu tap powers:", a);
+    std::printf("channel of the last burst, antenna %zu tap powers:", a);
     for (const cd &tap : bench.stream->last_taps[a]) std::printf(" %.3f", std::norm(tap));
     std::printf("\n");
   }
 
   std::vector<BurstMode> modes = traffic.modes;
   std::vector<RxConfig> configs(count, bench.rx);
-  int counted = count;
   if (event == "commit") {
     for (int b = 1; b < count; b++) configs[b] = second_rx;
     // stage and commit once burst 0 is detected, before its first word
@@ -388,7 +386,7 @@ int test_sync(Env &env) {
   }
   if (!resets) {
     bench.check_all_received(ber_limit);
-    check_sync_counts(env, modes, configs, counted);
+    check_sync_counts(env, modes, configs, count);
     bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, modes[count - 1].nsym, event == "commit" ? 1 : 0);
     if (event == "commit" && results.size() >= 2) {
       env.check(results[0].constellation == mode.constellation && results[0].symbols == mode.nsym,
