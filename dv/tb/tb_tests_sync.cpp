@@ -167,6 +167,30 @@ void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std:
   env.check(raised == (missed != 0), missed ? "SYNC_MISSED not raised" : "SYNC_MISSED raised with every word found");
 }
 
+// refresh jobs into the FFT: every found channel word but a burst's first, counted over found words
+void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs) {
+  for (size_t b = 0; b < modes.size(); b++) {
+    std::vector<int> expected;
+    int found = 0;
+    int period = std::max(1, configs[b].sync_refresh);
+    for (int w = 0; w < modes[b].sync_words(); w++) {
+      if (configs[b].sync_quality >= 0xFF00 || w == modes[b].sync_blank_word) continue;
+      found++;
+      if ((found - 1) % period == 0 && found > 1) expected.push_back(w);
+    }
+    std::vector<int> seen;
+    for (const auto &event : env.sync_events) {
+      if (event.kind == 4 && event.burst_id == static_cast<int>(b & 0xFF)) seen.push_back(event.word);
+    }
+    std::string text = "burst " + std::to_string(b) + " refresh jobs for words";
+    for (int w : seen) text += " " + std::to_string(w);
+    text += ", expected";
+    for (int w : expected) text += " " + std::to_string(w);
+    env.check(seen == expected, text);
+    std::printf("burst %zu: %zu refresh jobs\n", b, seen.size());
+  }
+}
+
 // where the sync path of the block stood in a given cycle
 struct SyncState {
   bool correlating = false;  // a correlation job between its first and last beat
@@ -387,6 +411,7 @@ int test_sync(Env &env) {
   if (!resets) {
     bench.check_all_received(ber_limit);
     check_sync_counts(env, modes, configs, count);
+    check_refresh_jobs(env, modes, configs);
     bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, modes[count - 1].nsym, event == "commit" ? 1 : 0);
     if (event == "commit" && results.size() >= 2) {
       env.check(results[0].constellation == mode.constellation && results[0].symbols == mode.nsym,
@@ -511,6 +536,7 @@ int test_sync_evm(Env &env) {
   bench.check_all_received(env.plusarg_double("ber", ber_limit_for(mode.constellation)));
   std::vector<BurstMode> modes(count, mode);
   check_sync_counts(env, modes, configs, count);
+  check_refresh_jobs(env, modes, configs);
 
   // symbols whose estimate has had its first refresh, unless given
   int first = static_cast<int>(env.plusarg("evm_from", 2 * mode.sync_period + 1));
