@@ -275,7 +275,7 @@ int test_sync(Env &env) {
   Traffic traffic = repeat_traffic(mode, count, 300, 600, bench.rng);
   BurstMode second = mode;
   RxConfig second_rx = bench.rx;
-  if (event == "commit") {
+  if (event == "commit" || event == "free_in_product") {
     second.constellation = static_cast<int>(env.plusarg("const_b", 1));
     second.nsym = static_cast<int>(env.plusarg("nsym_b", mode.nsym));
     apply_setup(env, words, read_setup(env, "_b"), second, second_rx);
@@ -283,6 +283,7 @@ int test_sync(Env &env) {
   }
   bool resets = event == "soft_reset" || event == "hard_reset" || event == "abort";
   if (resets) traffic.gaps[std::min(2, count - 1)] = 6000;
+  if (event == "free_in_product") traffic.lead = 2000;  // room to stage bank 1 first
   bench.build(traffic);
   env.scoreboard.measure_latency = env.has_plusarg("latency");
   bench.start(mode);
@@ -294,7 +295,48 @@ int test_sync(Env &env) {
 
   std::vector<BurstMode> modes = traffic.modes;
   std::vector<RxConfig> configs(count, bench.rx);
-  if (event == "commit") {
+  if (event == "free_in_product") {
+    // bank 1 is staged ahead and committed during burst 0, whose last word's matrix product is
+    // still running when its end marker frees bank 0, and bank 0 is then written at once
+    for (int b = 1; b < count; b++) configs[b] = second_rx;
+    env.program_bank(1, second, second_rx);
+    env.check(env.source.position() < bench.bursts[0].start, "bank 1 staged after burst 0 began");
+    env.run_until_position(bench.bursts[0].start + bench.bursts[0].burst.lts_start);
+    env.check(env.top->gain_freeze == 1, "burst 0 not detected before the commit");
+    env.commit(1);
+    auto bank0 = [&]() {
+      uint32_t status = env.apb.read(OK_RX_BANK_STATUS);
+      return field(status, OK_RX_BANK_STATUS_BANK0_STATE_MASK, OK_RX_BANK_STATUS_BANK0_STATE_SHIFT);
+    };
+    uint64_t limit = env.cycle + 40000;
+    uint32_t previous = 99;
+    for (uint32_t state = bank0(); state != OK_RX_BANK_STATE_FREE && env.cycle < limit; state = bank0()) {
+      if (state != previous && env.has_plusarg("trace")) {
+        std::printf("  cycle %llu: BANK_STATUS 0x%08x\n", static_cast<unsigned long long>(env.cycle),
+                    env.apb.read(OK_RX_BANK_STATUS));
+        std::fflush(stdout);
+      }
+      previous = state;
+    }
+    env.check(env.cycle < limit, "bank 0 never FREE after burst 0");
+    uint64_t freed = env.cycle;
+    std::printf("bank 0 FREE at cycle %llu\n", static_cast<unsigned long long>(freed));
+    if (env.has_plusarg("trace")) print_sync_events(env);
+    std::fflush(stdout);
+    std::vector<uint16_t> saved = bench.rx.sync_matrix;
+    for (auto &element : bench.rx.sync_matrix) element = static_cast<uint16_t>(element ^ 0x8000);
+    env.program_bank(0, mode, bench.rx);
+    bench.rx.sync_matrix = saved;
+    uint64_t last_tap = 0;
+    for (const auto &sync : env.sync_events) {
+      if (sync.kind == 2 && sync.cycle < freed) last_tap = sync.cycle;
+    }
+    env.check(last_tap > 0, "no word of burst 0 reached the channel estimator before bank 0 was freed");
+    long margin = static_cast<long>(last_tap + 1032) - static_cast<long>(freed);
+    std::printf("bank 0 FREE at cycle %llu, %ld cycles before a 1,032-cycle product of the last word ends\n",
+                static_cast<unsigned long long>(freed), margin);
+    env.measures.push_back("sync_bank_free_before_product_end_cycles " + std::to_string(margin));
+  } else if (event == "commit") {
     for (int b = 1; b < count; b++) configs[b] = second_rx;
     // stage and commit once burst 0 is detected, before its first word
     env.run_until_position(bench.bursts[0].start + bench.bursts[0].burst.lts_start);
@@ -412,8 +454,8 @@ int test_sync(Env &env) {
     bench.check_all_received(ber_limit);
     check_sync_counts(env, modes, configs, count);
     check_refresh_jobs(env, modes, configs);
-    bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, modes[count - 1].nsym, event == "commit" ? 1 : 0);
-    if (event == "commit" && results.size() >= 2) {
+    bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, modes[count - 1].nsym, event.empty() ? 0 : 1);
+    if (!event.empty() && results.size() >= 2) {
       env.check(results[0].constellation == mode.constellation && results[0].symbols == mode.nsym,
                 "burst 0 did not keep the mode it started with");
       env.check(results[1].constellation == second.constellation && results[1].symbols == second.nsym,
