@@ -90,6 +90,8 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
      - SOFT_RESET 40 and 700 cycles, and ``rst_n`` 700 cycles (the bank is then written again), after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held from the same point for 24,000 cycles. The overrun is decided at the next job start after the release, with a CIR set still waiting in the channel estimator, and aborts the burst. A bound tap (``dv/tb/ok_tb_sync_tap.sv``) reports the job's first and last beats, the last tap, the last CIR change and the refresh job, so the run waits for the job itself and checks where the reset lands. The later bursts must leave whole.
    * - commit_in_burst, commit_words_on, commit_words_off
      - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst, and commits that turn words on and off
+   * - bank_free_in_product
+     - Bank 1 staged ahead and committed during a one-word burst on bank 0, whose baseline product still runs when bank 0 becomes FREE, and bank 0 written at once
    * - word_late_k2, word_early_k4, word_late_k1
      - One word 3 samples late, 2 samples early, and 2 samples late at K = 1. The symbol read before the correction (and one cut short) are left out of the bit error bound.
    * - latency_n64_g0_k1_l255, latency_n64_g0_k4_l255
@@ -121,6 +123,9 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
    * - word_late_k2, word_early_k4, word_late_k1, commit_words_on
      - Stop at the top checker's window-step assertion
      - The checker allows no sync-word shift. Without it the first two equal the model with no bit error outside the excused symbols, and the K = 1 run shows the double correction (bit error rate 0.22). In commit_words_on the first word of burst 1 reports a shift of -1 on a static channel and the run then passes.
+   * - bank_free_in_product
+     - Stops at the register file checker (``datapath_reads_locked_bank``) in the cycle bank 0 becomes FREE
+     - The product of burst 0's word reads bank 0 for 981 more cycles. Without the register file checkers the run passes, as the baseline product's result is never used.
    * - k4_l31_r1_bpsk
      - Bit error rate 0.0098
      - Fails. One subcarrier per symbol is wrong after the first refresh, as the late taps of a 31-chip word hold mostly data.
