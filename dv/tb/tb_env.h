@@ -28,6 +28,11 @@ struct RxConfig : RxSettings {
   int llr_scale = 0x100;
   int sync_refresh = 1;
   int avg_weight = 0;
+  uint32_t sync_quality = 0x0400;
+  std::vector<uint16_t> sync_matrix;  // binary16, entry 32r + c, written with the chips
+  bool freq_loop = false;
+  bool time_loop = false;
+  uint32_t loop_gain = 0;
 };
 
 class Env;
@@ -121,6 +126,15 @@ struct SymbolBeat {
   uint64_t cycle;
 };
 
+// sync-word progress seen inside the block: 0 correlation job first beat, 1 its last beat,
+// 2 last tap to the channel estimator, 3 last CIR change to the framer, 4 refresh job into the FFT
+struct SyncEvent {
+  int kind;
+  int burst_id;
+  int word;
+  uint64_t cycle;
+};
+
 struct BurstResult {
   int burst_id = -1;
   int matched = -1;  // index into the generated bursts
@@ -136,7 +150,14 @@ struct BurstResult {
   uint64_t first_cycle = 0;
 };
 
+struct SymbolLatency {
+  int burst;  // index into the generated bursts
+  int symbol;
+  uint64_t cycles;
+};
+
 struct LatencyStats {
+  std::vector<SymbolLatency> symbols;
   long count = 0;
   uint64_t max_cycles = 0;
   uint64_t max_symbol0 = 0;
@@ -220,6 +241,7 @@ class Env {
   SampleSource source;
   Scoreboard scoreboard;
   std::vector<SymbolBeat> symbol_beats;
+  std::vector<SyncEvent> sync_events;
   std::vector<size_t> freeze_rises;  // stream position at each rising edge of gain_freeze
   size_t symbol_beats_model_start = 0;
   size_t symbols_compared = 0;
