@@ -36,7 +36,7 @@ Simulation tests
 Top-level testbench
 -------------------
 
-The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst and insert ±1 sync words after every K-th data symbol, and the bank programming writes the sync length, period, refresh period, averaging weight and chips. No run uses these two yet, because the sync-word units and the software's sync matrix are not specified at the top level in this tree. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
+The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst, step the carrier at a given sample, and insert ±1 sync words after every K-th data symbol, one of them moved early or late or sent as silence if asked. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
 
 In the range runs (``+test=range``) the mode of every burst is drawn on the run's seed from the lists given on the command line: FFT size, guard as a fraction of N, repeat length, antennas and constellation, in turn (``+cycle``), at random, or with every ordered pair of sizes following once (``+pairs``). Each mode is staged on the free bank and committed while the burst before it is in flight, so the change applies at the burst boundary. Every burst must leave complete, in order and in its own mode, with at most 10% of its hard decisions wrong, a bound that catches only a wrong map or order because the model decides every value. After every burst whose last symbol leaves before the next burst starts, the counters (OVERRUN_COUNT included), frequency words, first path, SNR, noise variance, last-burst and abort records, bank states, IRQ_STATUS and IRQ_MASKED are read and compared with the model, GAIN with the gain ports, and FIRST_PATH with the generated position. The peak, loop, slip and sync status registers (PEAK_INDEX to SYNC_MISSED_COUNT) are compared only in the runs given ``+status_all`` (top.range/n64 and n2048, top.resets/irq_sources). They were kept to those runs while the peak registers read zero, and the other runs have not been widened since the framer started to load them.
 
@@ -49,7 +49,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.single_burst
      - Every constellation, carrier offsets up to the coarse estimator's wrap, 50 ppm sampling-clock offset, one antenna, gain status
    * - top.range
-     - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed. Carrier offsets at 0.97 and 1.03 of the coarse limit N / (2D), both signs, at 64 and 2,048 points: COARSE_CFO must read the offset inside the limit, and outside it the alias one full range N / D away, within 5% of the limit. An early path 3 samples before a stronger one, with 0.65 and 0.35 of its power against a first-path ratio of 0.5, and 40 samples before at 2,048 points: FIRST_PATH must land exactly on the early path when it reaches the ratio and on the strong one otherwise.
+     - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed. Carrier offsets at 0.97 and 1.03 of the coarse limit N / (2D), both signs, at 64 points with D = 16 and 32 and at 2,048 points with D = 16, 64 and 512: COARSE_CFO must read the offset inside the limit, and outside it the alias one full range N / D away, within 5% of the limit. An early path 3 samples before a stronger one, with 0.65 and 0.35 of its power against a first-path ratio of 0.5, and 40 samples before at 2,048 points: FIRST_PATH must land exactly on the early path when it reaches the ratio and on the strong one otherwise.
    * - top.range_mix
      - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles
    * - top.range_extended
@@ -57,15 +57,86 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.back_to_back, top.backpressure, top.overrun
      - Bursts with short gaps and in the tail of the last, random and long stream stalls, ring overrun aborts under a held stream
    * - top.resets
-     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed burst, and an overrun, which raises OVERRUN and BURST_ABORTED), with IRQ_ENABLE off, alone and masked, the ``irq`` pin and IRQ_MASKED, and write-one-to-clear of the other bits and of its own, then counters unchanged by reads and cleared by COUNTER_CLEAR (run irq_sources). SYNC_MISSED is not raised, because sync words do not run yet.
+     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed burst, and an overrun, which raises OVERRUN and BURST_ABORTED), with IRQ_ENABLE off, alone and masked, the ``irq`` pin and IRQ_MASKED, and write-one-to-clear of the other bits and of its own, then counters unchanged by reads and cleared by COUNTER_CLEAR (run irq_sources). SYNC_MISSED is raised in top.sync instead.
    * - top.mode_change
      - A commit during a burst, applied to the next burst only, with the bank rules for locked banks
    * - top.input_errors
      - Lone and early strobes, counted and flagged
+   * - top.loops, top.loops_full
+     - Sampling-clock offsets of +50 and -50 ppm and a carrier step of +-2% of a subcarrier spacing right after the long training, with both pilot loops at kp = 3 and ki = 8 and with both loops off, 256-QAM at 30 dB (below)
+   * - top.pre_echo
+     - An early path 3 samples (N = 64) or 40 samples (N = 2,048) before a stronger one, with 0.65 and 0.35 of its power, and one beyond the first-path span. FIRST_PATH must land where the first-path rule puts it on a float64 correlation of the received samples with the sign reference, and the EVM must stay within 0.5 dB of the float model
+   * - top.index_wrap
+     - The sample index deposited after ``rst_n`` a few thousand samples before its wrap, so that the wrap falls in the data symbols or the short training at N = 64 and in LTS copy 1 at N = 2,048, and once with a 200 ppm clock offset and the loops on, so that slips come before and after the wrap (5 slips)
+   * - top.sync
+     - Sync words (below)
    * - top.latency, top.evm, top.residual_cfo, top.residual_cfo_full, top.acquisition, top.acquisition_full
      - The targets (below)
 
-The range runs need the sample index across its 32-bit wrap inside a burst as well. Reaching it at the ports takes 2^32 samples, and the ports give no way to preset the index, so this corner is covered only by the unit tests (unit.framer, unit.timing, unit.detect) and not at the top level.
+The ports give no way to preset the sample index, so top.index_wrap deposits a start value into the front end's next index, the ring's write index and the front-end checker's expected index from a bound testbench module (``dv/tb/ok_tb_index_preset.sv``) in the cycle after ``rst_n`` ends, before the first sample. The reference model has no such preset and still counts from zero, so FIRST_PATH and PEAK_INDEX are compared with the model's value plus the start index, and every other register, stream beat and equalized subcarrier with the model as it is.
+
+The loop runs (``+test=loops``) write FREQ_LOOP_EN, TIME_LOOP_EN and LOOP_GAIN after the bank is staged. After every burst they compare the status with the model (``+status_all``), and check BURST_SLIPS against the drift from the start of LTS copy 1 to the end of the last data symbol: the net count must be within 1 + 6r of it, r being the drift per symbol, and all slips of one sign (EARLY for a positive offset, which compresses the signal in time), and none with the timing loop off. LOOP_FREQ must be zero with the frequency loop off and within 5% of the carrier step after 130 symbols or more. For the EVM the same bursts, noise and channels are generated again without the offsets and given to the float model, and the equalized EVM of the run must stay within 0.5 dB of that. A sampling-clock offset of delta moves subcarrier k by k delta spacings within every symbol, which no loop can remove, so (pi k delta)^2 / 3 averaged over the data subcarriers is added to the model's error before the comparison. Runs with the loops off only report their EVM and bit errors.
+
+Sync words
+~~~~~~~~~~
+
+The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips and SYNC_MATRIX of each bank. The test folder's ``prepare.py`` draws one word of each length (31, 63, 127 and 255 chips, the best-conditioned of 64 draws on a fixed seed) and inverts the word's aperiodic autocorrelation over 32 lags with NumPy in float64. The run scales the inverse by N / (A sqrt(U)), where A is the chip amplitude and 1 / sqrt(U) the time-domain scale of a unit LTS entry over U used bins, so the product gives the CIR in FFT input units for a unit LTS entry, and rounds it to binary16. It also checks that the inverse times the autocorrelation of its own chips is the identity. Chips are sent at twice the data amplitude unless a run says otherwise. Every run compares the stream, the equalized subcarriers and all status registers with the reference model, and checks the sync counters, BURST_SYNC and SYNC_LAST against the words sent, and the refresh jobs seen at the FFT input against the found channel words after each burst's first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Runs
+     - Settings
+   * - k1_l255_r1_w0 to k2_l63_r16, k64_no_word_fits, never_l0
+     - K = 1, 2, 4, 8 and 64, words off (L = 0) and no word fitting in the burst, L = 31, 63, 127 and 255, R = 1 and 16, w = 0 to 5, one and two antennas, N = 64
+   * - n2048_k1_l255_r1_w0, n2048_k2_l127_r1_w3_one_antenna
+     - N = 2,048, G = 512, D = 64
+   * - word_missed, one_word_missed_r2
+     - SYNC_QUALITY above any peak (every word missed and counted, SYNC_MISSED raised, no refresh and no abort), and one word sent as silence with a refresh every other found word
+   * - soft_reset_in_correlation, soft_reset_in_product, hard_reset_in_product, abort_in_sync
+     - SOFT_RESET 40 and 700 cycles, and ``rst_n`` 700 cycles (the bank is then written again), after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held from the same point for 24,000 cycles. The overrun is decided at the next job start after the release, with a CIR set still waiting in the channel estimator, and aborts the burst. A bound tap (``dv/tb/ok_tb_sync_tap.sv``) reports the job's first and last beats, the last tap, the last CIR change and the refresh job, so the run waits for the job itself and checks where the reset lands. The later bursts must leave whole.
+   * - commit_in_burst, commit_words_on, commit_words_off
+     - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst, and commits that turn words on and off
+   * - bank_free_in_product
+     - Bank 1 staged ahead and committed during a one-word burst on bank 0, whose baseline product still runs when bank 0 becomes FREE, and bank 0 written at once
+   * - word_late_k2, word_early_k4, word_late_k1
+     - One word 3 samples late, 2 samples early, and 2 samples late at K = 1. The symbol read before the correction (and one cut short) are left out of the bit error bound.
+   * - latency_n64_g0_k1_l255, latency_n64_g0_k4_l255
+     - Latency at N = 64, G = 0, K = 1 and 4, L = 255, one tap, every data symbol and those right after a refresh
+   * - cfo_step_k64, cfo_step_k64_one_tap
+     - A carrier step of 0.01 subcarrier 40 symbols after the first word, K = 64, frequency loop on. COARSE_CFO + FINE_CFO + LOOP_FREQ at the end must lie within 15% of the step from the offset sent.
+   * - evm_n2048_echo100, evm_slow_channel, evm_slow_channel_4taps
+     - Equalized EVM with the words used (even bursts) against the same words all missed through SYNC_QUALITY 0xFFFF on the other bank (odd bursts), from the first refreshed symbol or from symbol 30. Two equal paths 100 samples apart at N = 2,048 must give the same EVM within 0.2 dB, and a channel turning over a 60-symbol burst must gain at least 1 dB.
+
+.. list-table:: Sync-word runs that measure a figure or fail
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Run
+     - Result
+     - Note
+   * - evm_n2048_echo100
+     - -8.14 dB with refreshes, -15.63 dB with the long training alone
+     - Fails the 0.2 dB bound. The RTL equals the model. Each of the 32 taps carries data of the neighbouring symbols (timing chapter, Limits of the sync-word correlations) and all of them are added to every bin.
+   * - evm_slow_channel, evm_slow_channel_4taps
+     - -10.86 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -19.95 against -8.24 dB (four taps, 0.5 rad)
+     - Pass
+   * - latency_n64_g0_k1_l255, latency_n64_g0_k4_l255
+     - 831 and 1,862 cycles right after a refresh, 662 and 635 for symbol 0, against 512
+     - Fail. The matrix product takes 1,032 cycles while the matrix port is one element wide. With K = 4 the refresh also comes after data symbol m + 2 has arrived, because no word lies between them.
+   * - cfo_step_k64_one_tap, cfo_step_k64
+     - Carrier followed 0.01014 and 0.01132 subcarrier against 0.01
+     - The one-tap run passes. With four taps the first word reports a shift of -1 on a static channel and the refresh after the step then corrupts 64 symbols. The run stops at the top checker first.
+   * - word_late_k2, word_early_k4, word_late_k1, commit_words_on
+     - Stop at the top checker's window-step assertion
+     - The checker allows no sync-word shift. Without it the first two equal the model with no bit error outside the excused symbols, and the K = 1 run shows the double correction (bit error rate 0.22). In commit_words_on the first word of burst 1 reports a shift of -1 on a static channel and the run then passes.
+   * - bank_free_in_product
+     - Stops at the register file checker (``datapath_reads_locked_bank``) in the cycle bank 0 becomes FREE
+     - The product of burst 0's word reads bank 0 for 981 more cycles. Without the register file checkers the run passes, as the baseline product's result is never used.
+   * - k4_l31_r1_bpsk
+     - Bit error rate 0.0098
+     - Fails. One subcarrier per symbol is wrong after the first refresh, as the late taps of a 31-chip word hold mostly data.
 
 Targets
 ~~~~~~~
@@ -168,6 +239,139 @@ The figures measured on this tree are below. A run marked as failing stays in th
      - 0.01
 
 The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam256_30db and n<N>_qam256_30db_backoff<G/2> with D = 16, and n<N>_d64_qam256_30db and n<N>_d64_qam256_30db_backoff<G/2> with D = 64. The RTL equals the reference model bit for bit in all of them, so every loss is in the specified arithmetic. With D = 16 the coarse word misses by a growing part of a subcarrier spacing as N grows, and the LTS copies, which are derotated by the coarse word only, then suffer inter-carrier interference: with no pilots the equalized subcarriers of a 2,048-point burst carry a static phase error of 0.27 rad RMS, and with pilots the tracker turns it into a phase ramp across the band. With D = 64 the target is met at back-off G/2 at every size from 128 points and at back-off 0 except at 256 and 2,048 points.
+
+.. list-table:: Pilot loops, 256-QAM, 30 dB, equalized EVM in dB and bit errors, loops on and off on the same bursts
+   :header-rows: 1
+   :widths: 30 14 12 16 14 14
+
+   * - Run (loops on, loops off)
+     - Slips (drift)
+     - Float model
+     - Bound (with clock-offset interference)
+     - Loops on
+     - Loops off
+   * - top.loops_full/sco_p50_n64, N = 64, B = 4, +50 ppm, 2,000 symbols
+     - 8 early (8.01)
+     - -30.33
+     - -30.32
+     - -30.03, 545 of 768,000 bits
+     - +2.96, 283,290 bits
+   * - top.loops_full/sco_m50_n64, -50 ppm
+     - 8 late (8.01)
+     - -30.14
+     - -30.13
+     - -29.88, 697 bits
+     - +2.99, 281,886 bits
+   * - top.loops_full/sco_p50_n2048, N = 2,048, G = 512, B = 64, +50 ppm, 100 symbols
+     - 13 early (13.00)
+     - -31.12
+     - -25.73
+     - -13.12 (fails), 52,933 of 1,228,800 bits
+     - +2.90, 278,203 bits
+   * - top.loops_full/sco_m50_n2048, -50 ppm
+     - 13 late (13.00)
+     - -30.53
+     - -25.55
+     - -8.71 (fails), 92,695 bits
+     - +2.73, 275,026 bits
+   * - top.loops_full/sco_p50_n2048_d64, as above with D = 64, B = 256
+     - 13 early (13.00)
+     - -30.13
+     - -25.42
+     - -9.69 (fails), 95,770 bits
+     - not run
+   * - top.loops_full/sco_m50_n2048_d64
+     - 13 late (13.00)
+     - -31.19
+     - -25.75
+     - -8.74 (fails), 83,374 bits
+     - not run
+   * - top.loops/residual_p2pct_n64, N = 64, +2% step, 2 bursts of 200 symbols
+     - none
+     - -26.42
+     - -26.42
+     - -26.42, 1,429 of 153,600 bits
+     - -24.07, 2,700 bits
+   * - top.loops/residual_m2pct_n64, -2% step
+     - none
+     - -28.31
+     - -28.31
+     - -28.15, 662 bits
+     - -25.18, 1,983 bits
+   * - top.loops_full/residual_p2pct_n2048, N = 2,048, G = 512, D = 16, B = 64, +2% step, 200 symbols
+     - none
+     - -27.69
+     - -27.69
+     - -27.09 (fails), 17,164 of 2,457,600 bits
+     - -24.74, 34,493 bits
+   * - top.loops_full/residual_none_n2048, the same burst without the step
+     - none
+     - -27.69
+     - -27.69
+     - -27.17 (fails), 16,867 bits
+     - not run
+   * - top.loops_full/residual_p2pct_n2048_d64, D = 64, B = 256, +2% step
+     - none
+     - -31.22
+     - -31.22
+     - -30.64 (fails), 1,325 bits
+     - -26.51, 14,538 bits
+   * - top.loops_full/residual_m2pct_n2048_d64, -2% step
+     - none
+     - -28.72
+     - -28.72
+     - -28.53, 8,952 bits
+     - not run
+   * - top.loops_full/residual_none_n2048_d64, the same burst as the +2% step without it
+     - none
+     - -31.22
+     - -31.22
+     - -30.79, 1,083 bits
+     - not run
+
+The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. At 64 points the runs with the loops on meet the 0.5 dB target, and with the loops off the sampling-clock runs decode about 37% of their bits wrong, because the windows drift past the back-off. At 2,048 points and 50 ppm the equalized symbols turn by half a turn whenever the window error passes about 1.2 samples, because the tracker takes the common phase from the plain pilot sum before it removes the slope, and the timing loop's transient (about 6 r with r = 0.128 sample per symbol) plus half a sample reaches that. The +2% step runs at 2,048 points miss by 0.60 dB at D = 16 and 0.58 dB at D = 64 over the whole burst. The same bursts without the step miss by 0.52 and 0.43 dB, and from data symbol 130 on, once the loop has settled, the step runs give -27.16 and -30.85 dB against -27.14 and -30.82 dB without it. The loop removes the step, and the excess over the whole burst comes from its first hundred symbols. The D = 16 run misses even without the step, as the EVM runs at D = 16 do. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture.
+
+.. list-table:: Pre-echo, 256-QAM, 30 dB, FIRST_PATH after the early path and equalized EVM in dB
+   :header-rows: 1
+   :widths: 40 16 14 14 16
+
+   * - Run
+     - FIRST_PATH (rule)
+     - Float model
+     - RTL
+     - COARSE_CFO (spacing)
+   * - top.pre_echo/above_ratio_n64, power 0.65, 3 samples early
+     - 0 (0)
+     - -27.89
+     - -27.91
+     - below 0.0005
+   * - top.pre_echo/below_ratio_n64, power 0.35
+     - 0 (0)
+     - -30.25
+     - -30.24
+     - below 0.0005
+   * - top.pre_echo/above_ratio_n2048, D = 64, 40 samples early, span 64
+     - 0 (0)
+     - -27.59
+     - -26.34 (fails)
+     - -0.0079, -0.0139
+   * - top.pre_echo/below_ratio_n2048, D = 64
+     - 40 (40)
+     - -30.23
+     - -29.81
+     - -0.0050, -0.0053
+   * - top.pre_echo/above_ratio_beyond_span_n2048, span 8
+     - 40 (40)
+     - -27.36
+     - -26.84 (fails)
+     - -0.0071, -0.0071
+   * - top.pre_echo/above_ratio_n2048_d16, D = 16
+     - 40 (40)
+     - -27.87
+     - -22.82 (fails)
+     - -0.0068, +0.0366
+
+The first-path rule works on correlation magnitudes with the 64-sample sign reference, so the sidelobes of the long training can move it away from the path powers. In below_ratio_n64 the rule on a float64 correlation of the received samples takes the early path at 0.35 of the power, as the RTL and the model do, with the closest candidate of the span 0.8% to 2.2% of the peak from the ratio. In above_ratio_n2048_d16 it leaves the early path at 0.65, with the closest candidate 6.4% of the peak from the ratio. The 2,048-point losses follow COARSE_CFO: the long-training copies are derotated by the coarse word only, and a residual of e spacing leaves (pi e)^2 / 3 of inter-carrier interference in them, -37 dB at 0.008 and -32 dB at 0.014, which is the level of the RTL's excess error over the float model on every subcarrier.
 
 .. list-table:: Latency, last LLR after the symbol's last sample, cycles (target 8(N + G))
    :header-rows: 1
