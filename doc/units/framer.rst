@@ -66,12 +66,24 @@ Burst sequence
 --------------
 
 #. ``acq.detect`` opens a burst. The framer ignores ``detect`` until the burst has been handed to the plan half.
-#. ``acq.fall`` gives the search start c0 = ``fall_index`` - D - ``fall_dwell``. ``acq.timeout`` before the fall rejects the burst.
+#. ``acq.fall`` gives the search start c0 = ``fall_index`` - ``fall_dwell`` - D - M, where M is the window margin of Search window. ``acq.timeout`` before the fall rejects the burst.
 #. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on. When none has come in the ``COARSE_WAIT`` = 1,024 cycles that start with the cycle of ``acq.fall``, the burst is aborted (see End of a burst).
 #. Once the fall and the coarse word have been received and sample c0 + N + 62 has arrived, the LTS search job is read (N + 63 samples from c0 on each antenna) and sent to the fine timing unit on ``corr``. The search is derotated with the coarse anchor below, and its beats carry ``header.job_type`` = JOB_LTS_SEARCH, ``first`` on the first beat and ``last`` on the final one.
-#. The search result with the matching ``burst_id`` decides. A poisoned search aborts the burst, a rejected one rejects it, and an accepted one sets S1 = ``first_path``.
+#. The search result with the matching ``burst_id`` decides. A poisoned search aborts the burst, and a rejected one rejects it. An accepted one whose first path lies more than the limit Z after c0 (``first_path`` - c0 > Z, see Search window) is rejected as well. Otherwise S1 = ``first_path``.
 #. When the plan half is idle, the burst is handed over. A rejected or aborted burst gets only its end marker.
 #. The acquisition half then forms the fine frequency while copy 2 arrives, and the plan half runs the copy 1 job.
+
+Search window
+-------------
+
+The search covers candidates c0 to c0 + N - 1, and the unit finds copy 1 only when its start lies among them. The plateau test keeps passing for up to about D samples after the short training ends, longer over a multipath channel, and a sample that passes by chance inside the fall dwell restarts the dwell, so the fall comes late more often than early. Without a margin, a fall more than G + D + 1 samples late puts the start of copy 1 before c0 and the start of copy 2 in the window, and the burst would be decoded one LTS period late. The window therefore starts a margin M before ``fall_index`` - ``fall_dwell`` - D, and a first path in the last part of the window, which only a late lock on copy 2 or an early fall produces, rejects the burst:
+
+.. math::
+
+   M = \min\left(D, \lfloor (N - D - G) / 4 \rfloor\right), \quad
+   Z = \lfloor (G + D + M + N) / 2 \rfloor
+
+With the fall's first failing sample λ samples after the end of the short training, copy 1 starts at candidate G + D + M + 1 - λ. It is found for λ up to G + D + M + 1, and a lock on copy 2 is rejected for λ up to N + G + D + M - Z. An early fall of up to Z - (G + D + M + 1) samples is still accepted. For example, at N = 64, D = 16 and G = 8 the margin is 10 samples, the limit is 49, copy 1 stays in the window for a fall up to 35 samples late, and copy 2 is rejected up to 49. M never exceeds D, so the window starts no more than about 2D samples before the end of the short training and stays clear of samples taken while the gain settled. The mode rule D + G < N keeps M and Z defined. At N = 2,048 the search starts at most ``fall_dwell`` + 2D samples before the fall, so its start check (Overrun) passes with more than 1,200 samples to spare even when the coarse word takes its full ``COARSE_WAIT``.
 
 Timing plan
 -----------
@@ -267,7 +279,7 @@ Every burst handed to the plan half gets exactly one end marker, and ``acq.rearm
    * - all data jobs sent
      - END_DONE
      - ``acq.rearm`` at plan end
-   * - timeout before the fall, or search rejected
+   * - timeout before the fall, search rejected, or first path past Z
      - END_REJECT
      - ``status.reject`` at hand-over, ``acq.rearm`` after the marker is accepted
    * - overrun, not yet re-armed

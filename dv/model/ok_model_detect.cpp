@@ -108,7 +108,7 @@ void State::detect(uint32_t n) {
     det.fall = pass ? 0 : std::min(det.fall + 1, 1023);
     if (det.fall >= fall_dwell) {
       det.state = kHold;
-      burst.c0 = n - static_cast<uint32_t>(burst.mode.repeat) - static_cast<uint32_t>(burst.mode.fall_dwell);
+      burst.c0 = n - search_offset(burst.mode);
       burst.coarse = coarse_frequency(burst.terms, n - burst.detect_index, std::max(burst.mode.fall_dwell, 1),
                                       burst.mode.repeat, burst.mode.repeat_recip);
       regs.coarse_cfo = static_cast<uint32_t>(burst.coarse);

@@ -67,6 +67,16 @@ int apply_update(BurstPlan &plan, int job) {
 
 }  // namespace
 
+uint32_t search_offset(const Mode &mode) {
+  int margin = std::min(mode.repeat, (mode.n() - mode.repeat - mode.guard) / 4);
+  return static_cast<uint32_t>(mode.repeat + mode.fall_dwell + margin);
+}
+
+uint32_t first_path_limit(const Mode &mode) {
+  int margin = std::min(mode.repeat, (mode.n() - mode.repeat - mode.guard) / 4);
+  return static_cast<uint32_t>((mode.guard + mode.repeat + margin + mode.n()) / 2);
+}
+
 void State::rearm() {
   detector.state = kSearch;
   detector.rise = 0;
@@ -93,7 +103,7 @@ void State::advance_plan(uint32_t n) {
       }
     }
     SearchResult result = lts_search(search, plan.c0, mode);
-    if (!result.accept) {
+    if (!result.accept || result.first_path - plan.c0 > first_path_limit(mode)) {
       close_burst(plan.bank, plan.id, kEndReject, 0);
       rearm();
       return;

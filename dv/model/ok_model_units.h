@@ -99,6 +99,10 @@ struct SearchResult {
   uint64_t peak_magnitude = 0;
 };
 SearchResult lts_search(const std::vector<Cint> samples[2], uint32_t c0, const Mode &mode);
+// search window: candidate 0 is this many samples before the fall, and a first path past the limit
+// is taken as copy 2
+uint32_t search_offset(const Mode &mode);
+uint32_t first_path_limit(const Mode &mode);
 struct SyncResult {
   bool found = false;
   int shift = 0;

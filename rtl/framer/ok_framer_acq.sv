@@ -55,6 +55,9 @@ module ok_framer_acq
 
   localparam int WAIT_W = $clog2(COARSE_WAIT + 1);
 
+  // window offsets are below 2N
+  localparam int OFFSET_W = LOG2N_MAX + 2;
+
   // sync-word results go to the plan half
   /* verilator lint_off UNUSEDSIGNAL */
   logic sync_result;
@@ -86,6 +89,14 @@ module ok_framer_acq
   logic fine_start;
   logic [WAIT_W-1:0] coarse_wait;
   logic coarse_late;
+  logic [OFFSET_W-1:0] window_length;
+  logic [OFFSET_W-1:0] window_repeat;
+  logic [OFFSET_W-1:0] window_guard;
+  logic [OFFSET_W-1:0] window_free;
+  logic [OFFSET_W-1:0] window_margin;
+  logic [OFFSET_W-1:0] search_offset;
+  logic [OFFSET_W-1:0] path_limit;
+  logic path_late;
   logic fine_angle_valid;
   logic signed [PHASE_W-1:0] fine_angle_freq;
   logic [PHASE_W-1:0] fine_angle_copy;
@@ -140,7 +151,8 @@ module ok_framer_acq
             result_seen <= 1'b1;
           end
           if (search_finished && result_seen) begin
-            outcome <= search_poison ? OUTCOME_ABORT : result_accept ? OUTCOME_GO : OUTCOME_REJECT;
+            outcome <= search_poison ? OUTCOME_ABORT :
+                result_accept && !path_late ? OUTCOME_GO : OUTCOME_REJECT;
             acq_state <= A_HANDOFF;
           end
         end
@@ -189,10 +201,8 @@ module ok_framer_acq
       };
       search_start <= detect_index;
     end
-    // candidates start D + fall dwell samples before the plateau fall
     if (acq_state == A_FALL && fall) begin
-      search_start <= fall_index - index_t'(cfg.mode[acq_bank].repeat_len) -
-          index_t'(cfg.mode[acq_bank].fall_dwell);
+      search_start <= fall_index - index_t'(search_offset);
     end
     if ((acq_state == A_FALL || acq_state == A_COARSE) && coarse.valid &&
         coarse.burst_id == acq_burst) begin
@@ -208,6 +218,22 @@ module ok_framer_acq
       peak_magnitude <= timing.peak_magnitude;
     end
   end
+
+  // search window placement
+  // The fall can come well after the short training ends, so the window starts a margin
+  // before D + fall dwell, and a first path too late in it is taken as copy 2 and rejected.
+  assign window_length = OFFSET_W'(length_of(acq_mode.log2n));
+  assign window_repeat = OFFSET_W'(cfg.mode[acq_bank].repeat_len);
+  assign window_guard  = OFFSET_W'(acq_mode.guard);
+  assign window_free   = window_length - window_repeat - window_guard;
+
+  always_ff @(posedge clk) begin
+    window_margin <= window_repeat < (window_free >> 2) ? window_repeat : window_free >> 2;
+    search_offset <= window_repeat + OFFSET_W'(cfg.mode[acq_bank].fall_dwell) + window_margin;
+    path_limit <= (window_guard + window_repeat + window_margin + window_length) >> 1;
+  end
+
+  assign path_late = OFFSET_W'(first_path - search_start) > path_limit;
 
   // a coarse word that never comes must not hold the burst open
   assign coarse_late = acq_state == A_COARSE && coarse_wait == WAIT_W'(COARSE_WAIT) && !coarse_seen;

@@ -988,6 +988,16 @@ module tb_framer;
     end
   end
 
+  // search window: candidate 0 lies D + fall dwell + margin before the fall
+  function automatic int search_margin(burst_t setting);
+    int free_span = (1 << setting.log2n) - setting.repeat_len - setting.guard;
+    return setting.repeat_len < free_span / 4 ? setting.repeat_len : free_span / 4;
+  endfunction
+
+  function automatic int path_limit(burst_t setting);
+    return (setting.guard + setting.repeat_len + search_margin(setting) + (1 << setting.log2n)) / 2;
+  endfunction
+
   // one burst from detection to re-arm
   task automatic run_burst(burst_t setting);
     index_t detect_index;
@@ -1026,7 +1036,8 @@ module tb_framer;
     acq_coarse = $urandom;
     true_freq = real'($signed(acq_coarse)) / 4294967296.0 + acq_b.residual;
     acq_search_start = acq_first_path - index_t'(acq_b.offset);
-    fall_index = acq_search_start + index_t'(acq_b.repeat_len + acq_b.fall_dwell);
+    fall_index = acq_search_start +
+        index_t'(acq_b.repeat_len + acq_b.fall_dwell + search_margin(acq_b));
     detect_index = acq_first_path - index_t'(acq_b.guard + 6 * acq_b.repeat_len);
     fault_enable = acq_b.overrun == FAULT_SEARCH || acq_b.overrun == FAULT_FINE;
     fall_cycle = -1;
@@ -1101,7 +1112,7 @@ module tb_framer;
     anchor_freq = coarse_word;
     stall_next = 1'b0;
     delayed_start = overlap || hold_grant || (prev_log2n >= 0 && prev_log2n != b.log2n);
-    expected_end = (b.timeout || !b.accept) ? END_REJECT :
+    expected_end = (b.timeout || !b.accept || b.offset > path_limit(b)) ? END_REJECT :
         b.overrun != OVERRUN_NONE || b.no_coarse ? END_ABORT : END_DONE;
     for (int w = 0; w < MAX_WORDS; w++) sync_seen[w] = 1'b0;
     sync_jobs = 0;
@@ -1255,7 +1266,7 @@ module tb_framer;
         run_burst(basic(6));
         setting = basic(6);
         setting.residual = -0.21 / 64;
-        setting.offset = 63;
+        setting.offset = path_limit(setting);
         run_burst(setting);
       end
       "wrap": begin
@@ -1286,6 +1297,13 @@ module tb_framer;
         run_burst(setting);
         setting = basic(6);
         setting.timeout = 1'b1;
+        run_burst(setting);
+        // a first path past the limit is taken as copy 2
+        setting = basic(6);
+        setting.offset = path_limit(setting) + 1;
+        run_burst(setting);
+        setting = basic(6);
+        setting.offset = 63;
         run_burst(setting);
         run_burst(basic(6));
       end
@@ -1504,7 +1522,7 @@ module tb_framer;
         setting.guard = 512;
         setting.backoff = 256;
         setting.nsym = 2;
-        setting.offset = 1500;
+        setting.offset = 1300;
         setting.residual = 0.31 / 2048;
         run_burst(setting);
         run_burst(basic(6));
