@@ -3,6 +3,7 @@ module ok_framer_checker
 (
     input logic clk,
     input logic rst_n,
+    input mode_t [1:0] mode,
 
     input logic job_valid,
     input logic job_ready,
@@ -24,10 +25,21 @@ module ok_framer_checker
     input logic fft_rsp_valid,
     input logic fft_rsp_last,
 
-    input logic   corr_valid,
+    input logic corr_valid,
+    // only the job fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_header_t corr_header,
+    /* verilator lint_on UNUSEDSIGNAL */
     input index_t corr_index,
-    input logic   corr_first,
-    input logic   corr_last,
+    input logic corr_first,
+    input logic corr_last,
+
+    input logic cir_valid,
+    input logic cir_ready,
+    input logic cir_last,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input job_header_t cir_header,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic corr_req_valid,
     input logic corr_req_ready,
@@ -250,5 +262,95 @@ module ok_framer_checker
 
   timing_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) timing_valid |=> !timing_valid);
+
+  // correlator jobs: a search carries N + 63 beats and a sync word L + 63, one job type each
+  localparam int CORR_BEATS_W = LOG2N_MAX + 2;
+
+  logic [CORR_BEATS_W-1:0] corr_beats;
+  logic [CORR_BEATS_W-1:0] corr_expected;
+  job_type_e corr_type;
+  // only the sync length and back-off are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  mode_t corr_mode;
+  mode_t job_mode;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign corr_mode = mode[corr_header.bank];
+  assign corr_expected = corr_header.job_type == JOB_SYNC_CORR ?
+      CORR_BEATS_W'(corr_mode.sync_len) + CORR_BEATS_W'(LTS_REF_TAPS - 1) :
+      (CORR_BEATS_W'(1) << corr_header.log2n) + CORR_BEATS_W'(LTS_REF_TAPS - 1);
+
+  always_ff @(posedge clk) begin
+    if (corr_valid) begin
+      corr_beats <= corr_first ? CORR_BEATS_W'(1) : corr_beats + 1'b1;
+      if (corr_first) begin
+        corr_type <= corr_header.job_type;
+      end
+    end
+  end
+
+  corr_job_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_valid && corr_last |-> (corr_first ? CORR_BEATS_W'(1) : corr_beats + 1'b1) ==
+      corr_expected);
+
+  corr_job_keeps_type :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_open && corr_valid |-> corr_header.job_type == corr_type);
+
+  corr_job_type_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_valid |-> corr_header.job_type inside {JOB_LTS_SEARCH, JOB_SYNC_CORR});
+
+  // a refresh job carries the held CIR set at positions B to B + 31 modulo N, zero elsewhere
+  index_t refresh_position;
+  logic cir_complete;
+  burst_id_t cir_burst;
+  logic [NSYM_W-1:0] cir_word;
+  logic job_is_refresh;
+  logic refresh_first;
+
+  assign job_mode = mode[job_header.bank];
+  assign refresh_position = (job_index - index_t'(job_mode.backoff)) &
+      ((index_t'(1) << job_header.log2n) - 1'b1);
+  assign job_is_refresh = job_valid && !job_bubble && !job_marker &&
+      job_header.job_type == JOB_SYNC_REFRESH;
+  assign refresh_first = job_is_refresh && job_ready && job_first;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cir_complete <= 1'b0;
+    end else begin
+      if (cir_valid && cir_ready && cir_last) begin
+        cir_complete <= 1'b1;
+        cir_burst <= cir_header.burst_id;
+        cir_word <= cir_header.symbol;
+      end
+      if (refresh_first) begin
+        cir_complete <= 1'b0;
+      end
+    end
+  end
+
+  refresh_index_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_is_refresh |-> job_index < (index_t'(1) << job_header.log2n));
+
+  refresh_zero_off_taps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_is_refresh && refresh_position >= index_t'(CIR_TAPS) |-> job_sample == '0);
+
+  refresh_uses_its_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      refresh_first |-> cir_complete && cir_burst == job_header.burst_id &&
+      cir_word == job_header.symbol);
+
+  refresh_checked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_is_refresh && job_ready && refresh_position == index_t'(CIR_TAPS - 1));
+
+  sync_job_checked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      corr_valid && corr_last && corr_header.job_type == JOB_SYNC_CORR);
 
 endmodule

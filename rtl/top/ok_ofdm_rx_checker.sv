@@ -14,6 +14,12 @@ module ok_ofdm_rx_checker
     input logic timing_valid,
     input index_t first_path,
 
+    input logic sync_valid,
+    input burst_id_t sync_burst,
+    input logic [NSYM_W-1:0] sync_word,
+    input logic sync_found,
+    input logic signed [7:0] sync_shift,
+
     input logic job_valid,
     input logic job_ready,
     // only the fields that the plan rules name are checked
@@ -151,7 +157,8 @@ module ok_ofdm_rx_checker
 
   // window starts: copy 1 at S1 - B, copy 2 one symbol of N later, data symbol 0 at N + G after
   // copy 2, and each further data symbol N + G later, plus L after every K-th symbol, plus a
-  // slip of at most one sample when the timing loop is on
+  // slip of at most one sample when the timing loop is on, plus the shift of a found sync word
+  // from the second data symbol after it
   index_t anchor;
   index_t previous_start;
   burst_id_t previous_burst;
@@ -202,6 +209,60 @@ module ok_ofdm_rx_checker
 
   assign slip = job_index - expected_start;
 
+  // sync-word results by word number modulo four, enough for the two words a burst can have
+  // between a word and the data job it moves
+  localparam int WORD_SLOTS = 4;
+  localparam int SLOT_W = $clog2(WORD_SLOTS);
+
+  logic [WORD_SLOTS-1:0] word_known;
+  logic [WORD_SLOTS-1:0] word_found;
+  burst_id_t [WORD_SLOTS-1:0] word_burst;
+  logic [WORD_SLOTS-1:0][NSYM_W-1:0] word_number;
+  logic signed [WORD_SLOTS-1:0][7:0] word_shift;
+  logic [NSYM_W-1:0] words_passed;
+  logic after_word;
+  logic [NSYM_W-1:0] last_word;
+  logic [SLOT_W-1:0] applied_slot;
+  logic word_applies;
+  logic word_result_known;
+  index_t word_part;
+  index_t loop_part;
+
+  always_ff @(posedge clk) begin
+    if (!running) begin
+      word_known <= '0;
+      words_passed <= '0;
+      after_word <= 1'b0;
+      last_word <= '0;
+    end else begin
+      if (sync_valid) begin
+        word_known[SLOT_W'(sync_word)]  <= 1'b1;
+        word_found[SLOT_W'(sync_word)]  <= sync_found;
+        word_burst[SLOT_W'(sync_word)]  <= sync_burst;
+        word_number[SLOT_W'(sync_word)] <= sync_word;
+        word_shift[SLOT_W'(sync_word)]  <= sync_shift;
+      end
+      if (job_start && job_header.job_type == JOB_DATA) begin
+        after_word <= sync_gap;
+        last_word  <= words_passed;
+        if (job_header.symbol == '0) begin
+          words_passed <= '0;
+        end else if (sync_gap) begin
+          words_passed <= words_passed + 1'b1;
+        end
+      end
+    end
+  end
+
+  // the data job after the one that followed word w carries the shift of word w
+  assign word_applies = after_word && job_header.symbol > NSYM_W'(1);
+  assign applied_slot = SLOT_W'(last_word);
+  assign word_result_known = word_known[applied_slot] &&
+      word_burst[applied_slot] == job_header.burst_id && word_number[applied_slot] == last_word;
+  assign word_part = word_applies && word_found[applied_slot] ?
+      index_t'(signed'(word_shift[applied_slot])) : '0;
+  assign loop_part = slip - word_part;
+
   lts1_window_at_first_path :
   assert property (@(posedge clk) disable iff (!running)
       job_start && job_header.job_type == JOB_LTS1
@@ -224,7 +285,11 @@ module ok_ofdm_rx_checker
       job_start && job_header.job_type == JOB_DATA && job_header.symbol != '0
       |-> window_known && previous_type == JOB_DATA && previous_burst == job_header.burst_id
       && job_header.symbol == previous_symbol + 1'b1
-      && (slip == '0 || job_mode.time_loop_en && (slip == index_t'(1) || slip == '1)));
+      && (loop_part == '0 || job_mode.time_loop_en && (loop_part == index_t'(1) || loop_part == '1)));
+
+  word_result_before_its_shift :
+  assert property (@(posedge clk) disable iff (!running)
+      job_start && job_header.job_type == JOB_DATA && word_applies |-> word_result_known);
 
   // one LLR set per data-list entry per data symbol, symbols in order, and every symbol of a
   // completed burst
@@ -276,6 +341,10 @@ module ok_ofdm_rx_checker
   window_checked_after_sync_gap :
   cover property (@(posedge clk) disable iff (!running)
       job_start && job_header.job_type == JOB_DATA && sync_gap);
+
+  window_checked_with_word_shift :
+  cover property (@(posedge clk) disable iff (!running)
+      job_start && job_header.job_type == JOB_DATA && word_applies && word_part != '0);
 
   window_checked_with_slip :
   cover property (@(posedge clk) disable iff (!running)
