@@ -117,7 +117,7 @@ Result
    * - peak_magnitude
      - P
 
-``lts_valid`` is high exactly 35 cycles after the cycle that carries the job's last beat, for an accepted and a rejected search alike. Of these, 18 cycles form the products Q mean and R P one bit at a time, and the first-path search takes 11.
+``lts_valid`` is high exactly 30 cycles after the cycle that carries the job's last beat, for an accepted and a rejected search alike. Of these, 10 cycles form the products Q mean and R P two multiplier bits at a time, and the first-path search takes 12.
 
 Limits of the search
 --------------------
@@ -221,12 +221,17 @@ Sync result
    * - sync_shift
      - f - 16 for a found word, otherwise 0
 
-For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 200 + s cycles after the cycle that carries the job's last beat, for a shift s, so at most 247 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 86 cycles after the last beat. Note that the channel estimator holds ``ready`` low for about 1,030 cycles after the last tap of a channel word, and the framer's next correlator job waits for the result.
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 196 + s cycles after the cycle that carries the job's last beat, for a shift s, so at most 243 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low for about 1,030 cycles after the last tap of a channel word, and the framer's next correlator job waits for the result.
 
 Limits of the sync-word correlations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The correlation at lag f + t sums L samples from the word's first path on shifted by t, so its last t samples lie past the word's end through the first path, in the guard of the next data symbol. The word has no guard of its own either, so delayed paths of the previous data symbol overlap the word's first chips. Neither is part of the word's aperiodic autocorrelation, so both reach the channel estimate as interference that grows with t and with the data power relative to the chip power. The refresh is accurate only when L times the chip power is well above t times the data power for the taps that matter, which favours long words (L = 255) and chips at or above the data level.
+
+Implementation
+--------------
+
+Each cell keeps its own registered copy of the clear, the beat strobe, the job type and the rotation, so no control net drives more than one cell. The bank therefore works one cycle behind the input register. The rotation is decided a cycle ahead, and the correlations for the channel estimator leave through two holding registers, so ``sync_taps.ready`` reaches those registers and never the cells. Each square of the magnitude is formed over two cycles from the products of its signed upper byte and unsigned lower byte. The quality products take two multiplier bits a cycle, and the first-path search registers its block and lane compares ahead of the priority encoders.
 
 Reset
 -----
@@ -236,4 +241,4 @@ Reset returns the unit to idle with ``lts_valid``, ``sync_valid`` and ``sync_tap
 Checker
 -------
 
-The bound checker ``ok_timing_checker`` asserts that ``lts_valid`` and ``sync_valid`` are single-cycle pulses, that a job starts only while the unit is idle, that a sync job carries L + 63 beats, that magnitudes are written only for candidates below N, that the first-path search ends exactly 11 cycles after it starts, never reads the buffer in a cycle that writes it and always finds a candidate on an accepted search, that the first path lies within the span before the peak, that a poisoned search is never accepted, that ``sync_taps`` holds its payload while stalled, carries its taps in order with ``last`` on tap 31 and only for a found word, that a found result follows the handshake of tap 31, and that a shift lies between -16 and +47 and is zero for a word that is not found.
+The bound checker ``ok_timing_checker`` asserts that ``lts_valid`` and ``sync_valid`` are single-cycle pulses, that a job starts only while the unit is idle, that a sync job carries L + 63 beats, that magnitudes are written only for candidates below N, that the first-path search ends exactly 12 cycles after it starts, never reads the buffer in a cycle that writes it and always finds a candidate on an accepted search, that the first path lies within the span before the peak, that a poisoned search is never accepted, that ``sync_taps`` holds its payload while stalled, carries its taps in order with ``last`` on tap 31 and only for a found word, that a found result follows the handshake of tap 31, and that a shift lies between -16 and +47 and is zero for a word that is not found.

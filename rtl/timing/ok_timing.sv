@@ -27,7 +27,9 @@ module ok_timing
   localparam int RATIO_FRAC = 8;
   localparam int PRODUCT_W = MAG_W + QUALITY_W;
   localparam int RATIO_PRODUCT_W = MAG_W + RATIO_W;
-  localparam int STEP_W = $clog2(QUALITY_W + 2);
+  localparam int PRODUCT_STEP = 2;
+  localparam int PRODUCT_STEPS = QUALITY_W / PRODUCT_STEP;
+  localparam int STEP_W = $clog2(PRODUCT_STEPS + 2);
   localparam int TURN_W = LAG_W + 1;
   localparam int TAP_W = $clog2(CIR_TAPS);
   localparam int NOMINAL_LAG = 16;
@@ -65,6 +67,9 @@ module ok_timing
   logic [SYNC_LEN_MAX:0] chips;
   logic chip_enable;
   logic chip_negative;
+  logic in_sync;
+  logic in_chip_enable;
+  logic in_chip_negative;
   term_t [NANT-1:0] part_a;
   term_t [NANT-1:0] part_b;
 
@@ -88,6 +93,38 @@ module ok_timing
         beat <= chip_index + 1'b1;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    in_sync <= beat_sync;
+    in_chip_enable <= chip_enable;
+    in_chip_negative <= chip_negative;
+  end
+
+  // the bank works one cycle behind the input stage, so its controls are registered per cell
+  logic cell_valid;
+  logic cell_first;
+  logic cell_last;
+  logic [BEAT_W-1:0] cell_beat;
+  term_t [NANT-1:0] cell_part_a;
+  term_t [NANT-1:0] cell_part_b;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_valid <= 1'b0;
+      cell_first <= 1'b0;
+      cell_last  <= 1'b0;
+    end else begin
+      cell_valid <= in_valid;
+      cell_first <= in_first;
+      cell_last  <= in_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cell_beat   <= beat;
+    cell_part_a <= part_a;
+    cell_part_b <= part_b;
   end
 
   // LTS terms use u = re + im and v = re - im, sync terms re and im
@@ -137,6 +174,7 @@ module ok_timing
 
   // shared cells
   logic rotate;
+  logic rotate_next;
   acc_t [NANT-1:0] tail_re;
   acc_t [NANT-1:0] tail_im;
 
@@ -146,29 +184,30 @@ module ok_timing
   ) u_bank (
       .clk(clk),
       .rst_n(rst_n),
-      .sync_mode(sync_job),
-      .beat_valid(corr.valid),
-      .beat_first(corr.first),
-      .beat_sync(beat_sync),
-      .lts_ref(cfg.mode[header.bank].lts_ref),
-      .chip_enable(chip_enable),
-      .chip_negative(chip_negative),
-      .part_a(part_a),
-      .part_b(part_b),
-      .rotate(rotate),
+      .beat_clear(corr.valid && corr.first),
+      .beat_valid(in_valid),
+      .beat_first(in_first),
+      .beat_sync(in_sync),
+      .lts_ref(cfg.mode[job_header.bank].lts_ref),
+      .chip_enable(in_chip_enable),
+      .chip_negative(in_chip_negative),
+      .part_a(cell_part_a),
+      .part_b(cell_part_b),
+      .rotate_next(rotate_next),
       .tail_re(tail_re),
       .tail_im(tail_im)
   );
 
   // lags leave the bank in increasing order while it rotates
   logic [TURN_W-1:0] turn;
+  logic [TURN_W-1:0] turn_next;
   logic lag_pass;
   logic search_valid;
   logic search_last;
   logic tail_valid;
   logic tail_last;
 
-  assign lag_pass   = (state == READOUT || state == LAGS) && !turn[LAG_W];
+  assign lag_pass   = rotate && (state == READOUT || state == LAGS);
   assign tail_valid = search_valid || lag_pass;
   assign tail_last  = search_last || (lag_pass && turn[LAG_W-1:0] == LAG_W'(TAPS - 1));
 
@@ -177,12 +216,19 @@ module ok_timing
       search_valid <= 1'b0;
       search_last  <= 1'b0;
     end else begin
-      search_valid <= in_valid && beat >= BEAT_W'(TAPS) && state == BEATS && !sync_job;
-      search_last  <= in_last && state == BEATS && !sync_job;
+      search_valid <= cell_valid && cell_beat >= BEAT_W'(TAPS) && state == BEATS && !sync_job;
+      search_last  <= cell_last && state == BEATS && !sync_job;
     end
   end
 
-  // combined magnitude
+  // combined magnitude, each square from its byte products
+  localparam int HALF_W = SQUARE_IN_W / 2;
+
+  logic [NANT-1:0][1:0][SQUARE_IN_W-1:0] upper_squares;
+  logic signed [NANT-1:0][1:0][SQUARE_IN_W:0] cross_products;
+  logic [NANT-1:0][1:0][SQUARE_IN_W-1:0] lower_squares;
+  logic product_valid;
+  logic product_last;
   logic [NANT-1:0][1:0][SQUARE_W-1:0] squares;
   logic square_valid;
   logic square_last;
@@ -190,18 +236,39 @@ module ok_timing
   logic magnitude_valid;
   logic magnitude_last;
 
+  logic [NANT-1:0][1:0][SQUARE_IN_W-1:0] square_inputs;
+
+  for (genvar a = 0; a < NANT; a++) begin : g_square_input
+    assign square_inputs[a][0] = tail_re[a][ACC_W-1:MAG_SHIFT];
+    assign square_inputs[a][1] = tail_im[a][ACC_W-1:MAG_SHIFT];
+  end
+
   always_ff @(posedge clk) begin
     for (int a = 0; a < NANT; a++) begin
-      squares[a][0] <= SQUARE_W'($signed(
-          tail_re[a][ACC_W-1:MAG_SHIFT]
-      ) * $signed(
-          tail_re[a][ACC_W-1:MAG_SHIFT]
-      ));
-      squares[a][1] <= SQUARE_W'($signed(
-          tail_im[a][ACC_W-1:MAG_SHIFT]
-      ) * $signed(
-          tail_im[a][ACC_W-1:MAG_SHIFT]
-      ));
+      for (int p = 0; p < 2; p++) begin
+        upper_squares[a][p] <= SQUARE_IN_W'($signed(
+            square_inputs[a][p][SQUARE_IN_W-1:HALF_W]
+        ) * $signed(
+            square_inputs[a][p][SQUARE_IN_W-1:HALF_W]
+        ));
+        cross_products[a][p] <= $signed(
+            square_inputs[a][p][SQUARE_IN_W-1:HALF_W]
+        ) * $signed(
+            {1'b0, square_inputs[a][p][HALF_W-1:0]}
+        );
+        lower_squares[a][p] <= square_inputs[a][p][HALF_W-1:0] * square_inputs[a][p][HALF_W-1:0];
+      end
+    end
+  end
+
+  // x^2 = 2^16 upper^2 + 2^9 upper lower + lower^2, with a signed upper byte
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NANT; a++) begin
+      for (int p = 0; p < 2; p++) begin
+        squares[a][p] <= (SQUARE_W'(upper_squares[a][p]) << SQUARE_IN_W) +
+            (SQUARE_W'($signed(cross_products[a][p])) << (HALF_W + 1)) +
+            SQUARE_W'(lower_squares[a][p]);
+      end
     end
     magnitude <= MAG_W'(squares[0][0]) + MAG_W'(squares[0][1]) + MAG_W'(squares[1][0]) +
         MAG_W'(squares[1][1]);
@@ -209,13 +276,17 @@ module ok_timing
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      product_valid <= 1'b0;
+      product_last <= 1'b0;
       square_valid <= 1'b0;
       square_last <= 1'b0;
       magnitude_valid <= 1'b0;
       magnitude_last <= 1'b0;
     end else begin
-      square_valid <= tail_valid;
-      square_last <= tail_valid && tail_last;
+      product_valid <= tail_valid;
+      product_last <= tail_valid && tail_last;
+      square_valid <= product_valid;
+      square_last <= product_last;
       magnitude_valid <= square_valid;
       magnitude_last <= square_last;
     end
@@ -254,7 +325,7 @@ module ok_timing
     end
   end
 
-  // quality and first-path threshold, one bit per cycle
+  // quality and first-path threshold, two multiplier bits per cycle
   logic [STEP_W-1:0] step;
   logic quality_done;
   logic [PRODUCT_W-1:0] quality_product;
@@ -275,7 +346,7 @@ module ok_timing
   assign ratio_setting = cfg.mode[job_header.bank].first_path_ratio;
   assign span_setting = cfg.mode[job_header.bank].first_path_span;
   assign mean = sync_job ? total >> LAG_W : total >> job_log2n;
-  assign quality_done = state == QUALITY && step == STEP_W'(QUALITY_W + 1);
+  assign quality_done = state == QUALITY && step == STEP_W'(PRODUCT_STEPS + 1);
 
   always_ff @(posedge clk) begin
     if (state == QUALITY) begin
@@ -287,16 +358,14 @@ module ok_timing
         quality_bits <= quality_setting;
         ratio_bits <= ratio_setting;
       end else begin
-        if (quality_bits[0]) begin
-          quality_product <= quality_product + mean_addend;
-        end
-        if (ratio_bits[0]) begin
-          ratio_product <= ratio_product + peak_addend;
-        end
-        mean_addend  <= mean_addend << 1;
-        peak_addend  <= peak_addend << 1;
-        quality_bits <= quality_bits >> 1;
-        ratio_bits   <= ratio_bits >> 1;
+        quality_product <= quality_product + (quality_bits[0] ? mean_addend : '0) +
+            (quality_bits[1] ? mean_addend << 1 : '0);
+        ratio_product <= ratio_product + (ratio_bits[0] ? peak_addend : '0) +
+            (ratio_bits[1] ? peak_addend << 1 : '0);
+        mean_addend <= mean_addend << PRODUCT_STEP;
+        peak_addend <= peak_addend << PRODUCT_STEP;
+        quality_bits <= quality_bits >> PRODUCT_STEP;
+        ratio_bits <= ratio_bits >> PRODUCT_STEP;
       end
     end
   end
@@ -355,91 +424,152 @@ module ok_timing
     end
   end
 
-  // third pass: taps from the first path on
-  logic send_valid;
+  // third pass: taps from the first path on, through two holding registers
+  localparam int HELD_W = 2;
+
+  typedef struct packed {
+    logic signed [NANT-1:0][1:0][ACC_W-1:0] value;
+    logic [TAP_W-1:0] tap;
+    logic last;
+  } tap_t;
+
   logic [TURN_W-1:0] send_offset;
+  logic send_push;
+  logic send_pop;
   logic send_done;
+  logic pushed_all;
+  logic [HELD_W-1:0] held;
+  logic [HELD_W-1:0] held_next;
+  tap_t tap_in;
+  tap_t tap_head;
+  tap_t tap_spare;
 
-  assign send_valid = state == SEND && turn >= {1'b0, first_lag};
   assign send_offset = turn - {1'b0, first_lag};
-  assign send_done = send_valid && sync_taps.ready && send_offset == TURN_W'(CIR_TAPS - 1);
-  assign rotate = lag_pass || (state == SEND && (!send_valid || sync_taps.ready));
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      turn <= '0;
-    end else if (!(state == READOUT || state == LAGS || state == SEND) || magnitude_last) begin
-      turn <= '0;
-    end else if (rotate) begin
-      turn <= turn + 1'b1;
-    end
-  end
-
-  assign sync_taps.valid = send_valid;
-  assign sync_taps.header = job_header;
-  assign sync_taps.tap = TAP_W'(send_offset);
-  assign sync_taps.last = send_offset == TURN_W'(CIR_TAPS - 1);
+  assign send_push = rotate && state == SEND && turn >= {1'b0, first_lag} && !pushed_all;
+  assign send_pop = held != '0 && sync_taps.ready;
+  assign send_done = send_pop && tap_head.last;
+  assign held_next = held + HELD_W'(send_push) - HELD_W'(send_pop);
 
   always_comb begin
     for (int a = 0; a < NANT; a++) begin
-      sync_taps.value[a][0] = turn[LAG_W] ? '0 : tail_re[a];
-      sync_taps.value[a][1] = turn[LAG_W] ? '0 : tail_im[a];
+      tap_in.value[a][0] = turn[LAG_W] ? '0 : tail_re[a];
+      tap_in.value[a][1] = turn[LAG_W] ? '0 : tail_im[a];
+    end
+    tap_in.tap  = TAP_W'(send_offset);
+    tap_in.last = send_offset == TURN_W'(CIR_TAPS - 1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+      pushed_all <= 1'b0;
+    end else begin
+      held <= held_next;
+      if (state != SEND) begin
+        pushed_all <= 1'b0;
+      end else if (send_push && tap_in.last) begin
+        pushed_all <= 1'b1;
+      end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (send_push && (held == '0 || (held == HELD_W'(1) && send_pop))) begin
+      tap_head <= tap_in;
+    end else if (send_pop) begin
+      tap_head <= tap_spare;
+    end
+    if (send_push) begin
+      tap_spare <= tap_in;
+    end
+  end
+
+  assign sync_taps.valid = held != '0;
+  assign sync_taps.header = job_header;
+  assign sync_taps.tap = tap_head.tap;
+  assign sync_taps.last = tap_head.last;
+  assign sync_taps.value = tap_head.value;
+
   // sequence
+  state_e state_next;
+
+  always_comb begin
+    state_next = state;
+    case (state)
+      IDLE: begin
+        if (cell_valid && cell_first) begin
+          state_next = BEATS;
+        end
+      end
+      BEATS: begin
+        if (sync_job ? cell_last : magnitude_last) begin
+          state_next = sync_job ? READOUT : QUALITY;
+        end
+      end
+      READOUT: begin
+        if (magnitude_last) begin
+          state_next = QUALITY;
+        end
+      end
+      QUALITY: begin
+        if (quality_done) begin
+          if (!sync_job) begin
+            state_next = PATH;
+          end else begin
+            state_next = accepted ? LAGS : IDLE;
+          end
+        end
+      end
+      PATH: begin
+        if (path_done) begin
+          state_next = REPORT;
+        end
+      end
+      LAGS: begin
+        if (magnitude_last) begin
+          state_next = SEND;
+        end
+      end
+      SEND: begin
+        if (send_done) begin
+          state_next = IDLE;
+        end
+      end
+      default: begin
+        state_next = IDLE;
+      end
+    endcase
+  end
+
+  // the rotation is decided a cycle ahead, so sync_taps.ready never reaches the cells
+  always_comb begin
+    if (!(state == READOUT || state == LAGS || state == SEND) || magnitude_last) begin
+      turn_next = '0;
+    end else if (rotate) begin
+      turn_next = turn + 1'b1;
+    end else begin
+      turn_next = turn;
+    end
+  end
+
+  assign rotate_next = ((state_next == READOUT || state_next == LAGS) && !turn_next[LAG_W]) ||
+      (state_next == SEND && held_next < HELD_W'(2));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= IDLE;
-      step  <= '0;
+      state  <= IDLE;
+      step   <= '0;
+      turn   <= '0;
+      rotate <= 1'b0;
     end else begin
-      case (state)
-        IDLE: begin
-          if (in_valid && in_first) begin
-            state <= BEATS;
-          end
-        end
-        BEATS: begin
-          step <= '0;
-          if (sync_job ? in_last : magnitude_last) begin
-            state <= sync_job ? READOUT : QUALITY;
-          end
-        end
-        READOUT: begin
-          step <= '0;
-          if (magnitude_last) begin
-            state <= QUALITY;
-          end
-        end
-        QUALITY: begin
-          step <= step + 1'b1;
-          if (quality_done) begin
-            if (!sync_job) begin
-              state <= PATH;
-            end else begin
-              state <= accepted ? LAGS : IDLE;
-            end
-          end
-        end
-        PATH: begin
-          if (path_done) begin
-            state <= REPORT;
-          end
-        end
-        LAGS: begin
-          if (magnitude_last) begin
-            state <= SEND;
-          end
-        end
-        SEND: begin
-          if (send_done) begin
-            state <= IDLE;
-          end
-        end
-        default: begin
-          state <= IDLE;
-        end
-      endcase
+      state  <= state_next;
+      turn   <= turn_next;
+      rotate <= rotate_next;
+      if (state == QUALITY) begin
+        step <= step + 1'b1;
+      end else begin
+        step <= '0;
+      end
     end
   end
 

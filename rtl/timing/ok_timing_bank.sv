@@ -6,7 +6,7 @@ module ok_timing_bank
 ) (
     input logic clk,
     input logic rst_n,
-    input logic sync_mode,
+    input logic beat_clear,
     input logic beat_valid,
     input logic beat_first,
     input logic beat_sync,
@@ -15,7 +15,7 @@ module ok_timing_bank
     input logic chip_negative,
     input logic signed [NANT-1:0][TERM_W-1:0] part_a,
     input logic signed [NANT-1:0][TERM_W-1:0] part_b,
-    input logic rotate,
+    input logic rotate_next,
     output logic signed [NANT-1:0][ACC_W-1:0] tail_re,
     output logic signed [NANT-1:0][ACC_W-1:0] tail_im
 );
@@ -27,11 +27,6 @@ module ok_timing_bank
 
   // per-cell codes: the LTS reference, or the chip window of a sync word
   logic [CELLS-1:0][1:0] code;
-  logic cells_valid;
-  logic [CELLS-1:0] cell_enable;
-  logic [CELLS-1:0] swap;
-  logic [CELLS-1:0] negate_re;
-  logic [CELLS-1:0] negate_im;
 
   // cell 63 - l holds lag l, so the window shifts toward cell 0
   always_ff @(posedge clk) begin
@@ -47,21 +42,42 @@ module ok_timing_bank
     end
   end
 
+  // every cell has its own copy of the controls, to keep their fanout to one cell
+  (* keep *)logic [CELLS-1:0] clear;
+  (* keep *)logic [CELLS-1:0] valid;
+  (* keep *)logic [CELLS-1:0] sync_mode;
+  (* keep *)logic [CELLS-1:0] rotate;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cells_valid <= 1'b0;
+      clear <= '0;
+      valid <= '0;
+      sync_mode <= '0;
+      rotate <= '0;
     end else begin
-      cells_valid <= beat_valid;
+      clear  <= {CELLS{beat_clear}};
+      valid  <= {CELLS{beat_valid}};
+      rotate <= {CELLS{rotate_next}};
+      if (beat_valid && beat_first) begin
+        sync_mode <= {CELLS{beat_sync}};
+      end
     end
   end
 
   // LTS: re = +-(u or v), im = +-(v or u); sync: re = +-re, im = +-im, or hold
   // while rotating the parts are zero, so every cell takes its neighbour
+  logic [CELLS-1:0] cell_enable;
+  logic [CELLS-1:0] hold;
+  logic [CELLS-1:0] swap;
+  logic [CELLS-1:0] negate_re;
+  logic [CELLS-1:0] negate_im;
+
   for (genvar k = 0; k < CELLS; k++) begin : g_control
-    assign swap[k] = !sync_mode && (code[k][0] ^ code[k][1]);
+    assign swap[k] = !sync_mode[k] && (code[k][0] ^ code[k][1]);
     assign negate_re[k] = code[k][0];
-    assign negate_im[k] = sync_mode ? code[k][0] : !code[k][1];
-    assign cell_enable[k] = rotate || (cells_valid && (!sync_mode || code[k][1]));
+    assign negate_im[k] = sync_mode[k] ? code[k][0] : !code[k][1];
+    assign hold[k] = sync_mode[k] && !rotate[k];
+    assign cell_enable[k] = rotate[k] || (valid[k] && (!sync_mode[k] || code[k][1]));
   end
 
   acc_t [NANT-1:0][CELLS-1:0] cell_re;
@@ -79,15 +95,15 @@ module ok_timing_bank
       acc_t  addend_im;
 
       if (k == 0) begin : g_head
-        assign previous_re = rotate ? cell_re[a][CELLS-1] : '0;
-        assign previous_im = rotate ? cell_im[a][CELLS-1] : '0;
+        assign previous_re = rotate[k] ? cell_re[a][CELLS-1] : '0;
+        assign previous_im = rotate[k] ? cell_im[a][CELLS-1] : '0;
       end else begin : g_chain
         assign previous_re = cell_re[a][k-1];
         assign previous_im = cell_im[a][k-1];
       end
 
-      assign base_re   = sync_mode && !rotate ? cell_re[a][k] : previous_re;
-      assign base_im   = sync_mode && !rotate ? cell_im[a][k] : previous_im;
+      assign base_re   = hold[k] ? cell_re[a][k] : previous_re;
+      assign base_im   = hold[k] ? cell_im[a][k] : previous_im;
       assign pick_re   = swap[k] ? part_b[a] : part_a[a];
       assign pick_im   = swap[k] ? part_a[a] : part_b[a];
       assign addend_re = ACC_W'(pick_re) ^ {ACC_W{negate_re[k]}};
@@ -95,7 +111,7 @@ module ok_timing_bank
 
       // a negated term is the inverted term plus one, so the carry-in saves a negator
       always_ff @(posedge clk) begin
-        if (beat_valid && beat_first) begin
+        if (clear[k]) begin
           cell_re[a][k] <= '0;
           cell_im[a][k] <= '0;
         end else if (cell_enable[k]) begin

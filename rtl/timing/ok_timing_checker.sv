@@ -1,7 +1,7 @@
 module ok_timing_checker
   import ok_pkg::*;
 #(
-    parameter int unsigned PATH_CYCLES = 11
+    parameter int unsigned PATH_CYCLES = 12
 ) (
     input logic clk,
     input logic rst_n,

@@ -28,8 +28,8 @@ module ok_timing_path
   localparam int unsigned BEAT_W = BLOCK_W - LANE_W;
   localparam int unsigned READS = 2 * BLOCK / LANES;
   localparam int unsigned RAM_LATENCY = 2;
-  localparam int unsigned STEP_W = $clog2(READS + RAM_LATENCY + 1);
-  localparam int unsigned LAST_STEP = READS + RAM_LATENCY - 1;
+  localparam int unsigned STEP_W = $clog2(READS + RAM_LATENCY + 2);
+  localparam int unsigned LAST_STEP = READS + RAM_LATENCY;
 
   typedef logic [LOG2N_MAX-1:0] candidate_t;
   typedef logic [BLOCK_INDEX_W-1:0] block_t;
@@ -113,17 +113,46 @@ module ok_timing_path
         block_max[b] >= limit;
   end
 
-  always_comb begin
-    block_choice = first_block;
-    for (int b = BLOCKS - 1; b >= 0; b--) begin
-      if (block_hits[b]) begin
-        block_choice = block_t'(b);
+  // the hits are registered before the encoder, which is a tree of groups of eight
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUP_W = $clog2(GROUP);
+  localparam int unsigned GROUPS = BLOCKS / GROUP;
+
+  logic [BLOCKS-1:0] block_hits_held;
+  logic [GROUPS-1:0] group_hits;
+  logic [GROUPS-1:0][GROUP_W-1:0] group_choice;
+
+  always_ff @(posedge clk) begin
+    if (running && step == '0) begin
+      block_hits_held <= block_hits;
+    end
+  end
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    assign group_hits[g] = block_hits_held[g*GROUP+:GROUP] != '0;
+
+    always_comb begin
+      group_choice[g] = '0;
+      for (int i = GROUP - 1; i >= 0; i--) begin
+        if (block_hits_held[g*GROUP+i]) begin
+          group_choice[g] = GROUP_W'(i);
+        end
       end
     end
   end
 
+  always_comb begin
+    block_choice = first_block;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_hits[g]) begin
+        block_choice = {(BLOCK_INDEX_W - GROUP_W)'(g), group_choice[g]};
+      end
+    end
+  end
+
+  // the chosen block is first read at step READS / 2
   always_ff @(posedge clk) begin
-    if (running && step == '0) begin
+    if (running && step == STEP_W'(1)) begin
       hit_block <= block_choice;
     end
   end
@@ -177,10 +206,28 @@ module ok_timing_path
         lane_candidate <= peak;
   end
 
+  // lane hits are registered before the encoder
+  logic compared;
+  logic [LANES-1:0] lane_hits_held;
+  candidate_t word_base_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      compared <= 1'b0;
+    end else begin
+      compared <= pending[RAM_LATENCY-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lane_hits_held <= lane_hits;
+    word_base_held <= word_base;
+  end
+
   always_comb begin
     lane_choice = '0;
     for (int l = LANES - 1; l >= 0; l--) begin
-      if (lane_hits[l]) begin
+      if (lane_hits_held[l]) begin
         lane_choice = LANE_W'(l);
       end
     end
@@ -190,9 +237,9 @@ module ok_timing_path
     if (start) begin
       hit <= 1'b0;
       first_candidate <= peak_candidate;
-    end else if (pending[RAM_LATENCY-1] && !hit && lane_hits != '0) begin
+    end else if (compared && !hit && lane_hits_held != '0) begin
       hit <= 1'b1;
-      first_candidate <= word_base | candidate_t'(lane_choice);
+      first_candidate <= word_base_held | candidate_t'(lane_choice);
     end
   end
 

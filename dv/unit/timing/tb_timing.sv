@@ -2,9 +2,9 @@ module tb_timing;
   import ok_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 2000000;
-  localparam int LTS_RESULT_CYCLES = 35;
-  localparam int SYNC_FOUND_CYCLES = 200;
-  localparam int SYNC_MISSING_CYCLES = 86;
+  localparam int LTS_RESULT_CYCLES = 30;
+  localparam int SYNC_FOUND_CYCLES = 196;
+  localparam int SYNC_MISSING_CYCLES = 80;
   localparam int MAX_BEATS = NMAX + LTS_REF_TAPS;
 
   typedef logic signed [NANT-1:0][1:0][SYNC_CORR_W-1:0] tap_value_t;
