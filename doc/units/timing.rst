@@ -221,7 +221,7 @@ Sync result
    * - sync_shift
      - f - 16 for a found word, otherwise 0
 
-For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 196 + s cycles after the cycle that carries the job's last beat, for a shift s, so at most 243 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low for about 1,030 cycles after the last tap of a channel word, and the framer's next correlator job waits for the result.
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 197 + s cycles after the cycle that carries the job's last beat, for a shift s, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low for about 1,030 cycles after the last tap of a channel word, and the framer's next correlator job waits for the result.
 
 Limits of the sync-word correlations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -231,7 +231,7 @@ The correlation at lag f + t sums L samples from the word's first path on shifte
 Implementation
 --------------
 
-Each cell keeps its own registered copy of the clear, the beat strobe, the job type and the rotation, so no control net drives more than one cell. The bank therefore works one cycle behind the input register. The rotation is decided a cycle ahead, and the correlations for the channel estimator leave through two holding registers, so ``sync_taps.ready`` reaches those registers and never the cells. Each square of the magnitude is formed over two cycles from the products of its signed upper byte and unsigned lower byte. The quality products take two multiplier bits a cycle, and the first-path search registers its block and lane compares ahead of the priority encoders.
+Each cell keeps its own registered copy of the clear, the beat strobe, the job type and the rotation, so no control net drives more than one cell. The bank therefore works one cycle behind the input register. The rotation is decided a cycle ahead, and the correlations for the channel estimator leave through two holding registers, so ``sync_taps.ready`` reaches those registers and never the cells. Each square of the magnitude is formed over two cycles from the products of its signed upper byte and unsigned lower byte. The quality products take two multiplier bits a cycle, and the first-path search registers its block and lane compares ahead of the priority encoders. In a generic Yosys synthesis of the unit (``synth -noabc``), no path between registers is longer than 25 gates.
 
 Reset
 -----

@@ -552,8 +552,15 @@ module ok_timing
     end
   end
 
-  assign rotate_next = ((state_next == READOUT || state_next == LAGS) && !turn_next[LAG_W]) ||
-      (state_next == SEND && held_next < HELD_W'(2));
+  // the lag pass after the quality step starts a cycle late, to keep the compare off this path
+  logic pass_next;
+  logic send_next;
+
+  assign pass_next = !turn_next[LAG_W] && ((state == BEATS && sync_job && cell_last) ||
+      ((state == READOUT || state == LAGS) && !magnitude_last));
+  assign send_next = ((state == LAGS && magnitude_last) || (state == SEND && !send_done)) &&
+      held_next < HELD_W'(2);
+  assign rotate_next = pass_next || send_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

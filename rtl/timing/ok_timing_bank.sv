@@ -43,23 +43,27 @@ module ok_timing_bank
   end
 
   // every cell has its own copy of the controls, to keep their fanout to one cell
-  (* keep *)logic [CELLS-1:0] clear;
-  (* keep *)logic [CELLS-1:0] valid;
-  (* keep *)logic [CELLS-1:0] sync_mode;
-  (* keep *)logic [CELLS-1:0] rotate;
+  logic [CELLS-1:0] clear;
+  logic [CELLS-1:0] valid;
+  logic [CELLS-1:0] sync_mode;
+  logic [CELLS-1:0] rotate;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear <= '0;
-      valid <= '0;
-      sync_mode <= '0;
-      rotate <= '0;
-    end else begin
-      clear  <= {CELLS{beat_clear}};
-      valid  <= {CELLS{beat_valid}};
-      rotate <= {CELLS{rotate_next}};
-      if (beat_valid && beat_first) begin
-        sync_mode <= {CELLS{beat_sync}};
+  for (genvar k = 0; k < CELLS; k++) begin : g_copy
+    // keep stops synthesis from merging the copies back into one register
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        clear[k] <= 1'b0;
+        valid[k] <= 1'b0;
+        sync_mode[k] <= 1'b0;
+        rotate[k] <= 1'b0;
+      end else begin
+        clear[k]  <= beat_clear;
+        valid[k]  <= beat_valid;
+        rotate[k] <= rotate_next;
+        if (beat_valid && beat_first) begin
+          sync_mode[k] <= beat_sync;
+        end
       end
     end
   end
