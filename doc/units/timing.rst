@@ -122,7 +122,7 @@ Result
 Limits of the search
 --------------------
 
-The search finds copy 1 only when its start c1 lies among the candidates, c0 <= c1 <= c0 + N - 1. The starts of the two copies are N apart, so the window never holds both, and the copies look alike to the correlator. When the framer's c0 lies after c1 (a late plateau fall), the peak is the start of copy 2 and the plan runs one LTS period late. Nothing in the unit can tell the two cases apart, so the placement of c0 must keep c1 in the window.
+The search finds copy 1 only when its start c1 lies among the candidates, c0 <= c1 <= c0 + N - 1. The starts of the two copies are N apart, so the window never holds both, and the copies look alike to the correlator. When the framer's c0 lies after c1 (a late plateau fall), the peak is the start of copy 2 and the plan runs one LTS period late. Nothing in the unit can tell the two cases apart, so the placement of c0 must keep c1 in the window. The framer's rule for c0, and its rejection of a first path too late in the window, are given in the framer chapter (Search window).
 
 The first-path rule compares magnitudes only, so a correlation sidelobe just before the earliest path passes it when it reaches R/256 of the peak. Against a noise-like LTS with one path, the candidate one sample early reaches 2.4% of the peak on average and 11% in one search of a hundred (R = 28), and weaker first paths of a multipath channel make this more likely. The first path can then lie a sample or two before the earliest path at low ratio settings, which the FFT back-off absorbs.
 
@@ -221,7 +221,7 @@ Sync result
    * - sync_shift
      - f - 16 for a found word, otherwise 0
 
-For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 197 + s cycles after the cycle that carries the job's last beat, for a shift s, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low for about 1,030 cycles after the last tap of a channel word, and the framer's next correlator job waits for the result.
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 197 + s cycles after the cycle that carries the job's last beat, for a shift s, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
 
 Limits of the sync-word correlations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -231,7 +231,7 @@ The correlation at lag f + t sums L samples from the word's first path on shifte
 Implementation
 --------------
 
-Each cell keeps its own registered copy of the clear, the beat strobe, the job type and the rotation, so no control net drives more than one cell. The bank therefore works one cycle behind the input register. The rotation is decided a cycle ahead, and the correlations for the channel estimator leave through two holding registers, so ``sync_taps.ready`` reaches those registers and never the cells. Each square of the magnitude is formed over two cycles from the products of its signed upper byte and unsigned lower byte. The quality products take two multiplier bits a cycle, and the first-path search registers its block and lane compares ahead of the priority encoders. In a generic Yosys synthesis of the unit (``synth -noabc``), no path between registers is longer than 25 gates.
+Each cell keeps its own registered copy of the clear, the beat strobe, the job type and the rotation, so no control net drives more than one cell. The bank therefore works one cycle behind the input register. The cells have no load enable. A cell that takes no term in a cycle adds a zero term to its own value, because the SG13G2 standard-cell library has no flip-flop with a load enable and an enable would cost a multiplexer on every bit. The rotation is decided a cycle ahead, and the correlations for the channel estimator leave through two holding registers, so ``sync_taps.ready`` reaches those registers and never the cells. Each square of the magnitude is formed over two cycles from the products of its signed upper byte and unsigned lower byte. The quality products take two multiplier bits a cycle, and the first-path search registers its block and lane compares ahead of the priority encoders. In a generic Yosys synthesis of the unit (``synth -noabc``), no path between registers is longer than 25 gates.
 
 Reset
 -----

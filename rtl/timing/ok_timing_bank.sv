@@ -68,9 +68,9 @@ module ok_timing_bank
     end
   end
 
-  // LTS: re = +-(u or v), im = +-(v or u); sync: re = +-re, im = +-im, or hold
-  // while rotating the parts are zero, so every cell takes its neighbour
-  logic [CELLS-1:0] cell_enable;
+  // LTS: re = +-(u or v), im = +-(v or u); sync: re = +-re, im = +-im, or zero
+  // the parts are zero between beats and while rotating, so every cell loads in every cycle
+  logic [CELLS-1:0] term_enable;
   logic [CELLS-1:0] hold;
   logic [CELLS-1:0] swap;
   logic [CELLS-1:0] negate_re;
@@ -80,8 +80,8 @@ module ok_timing_bank
     assign swap[k] = !sync_mode[k] && (code[k][0] ^ code[k][1]);
     assign negate_re[k] = code[k][0];
     assign negate_im[k] = sync_mode[k] ? code[k][0] : !code[k][1];
-    assign hold[k] = sync_mode[k] && !rotate[k];
-    assign cell_enable[k] = rotate[k] || (valid[k] && (!sync_mode[k] || code[k][1]));
+    assign hold[k] = (sync_mode[k] || !valid[k]) && !rotate[k];
+    assign term_enable[k] = !sync_mode[k] || code[k][1];
   end
 
   acc_t [NANT-1:0][CELLS-1:0] cell_re;
@@ -108,8 +108,8 @@ module ok_timing_bank
 
       assign base_re   = hold[k] ? cell_re[a][k] : previous_re;
       assign base_im   = hold[k] ? cell_im[a][k] : previous_im;
-      assign pick_re   = swap[k] ? part_b[a] : part_a[a];
-      assign pick_im   = swap[k] ? part_a[a] : part_b[a];
+      assign pick_re   = (swap[k] ? part_b[a] : part_a[a]) & {TERM_W{term_enable[k]}};
+      assign pick_im   = (swap[k] ? part_a[a] : part_b[a]) & {TERM_W{term_enable[k]}};
       assign addend_re = ACC_W'(pick_re) ^ {ACC_W{negate_re[k]}};
       assign addend_im = ACC_W'(pick_im) ^ {ACC_W{negate_im[k]}};
 
@@ -118,7 +118,7 @@ module ok_timing_bank
         if (clear[k]) begin
           cell_re[a][k] <= '0;
           cell_im[a][k] <= '0;
-        end else if (cell_enable[k]) begin
+        end else begin
           cell_re[a][k] <= base_re + addend_re + ACC_W'(negate_re[k]);
           cell_im[a][k] <= base_im + addend_im + ACC_W'(negate_im[k]);
         end
