@@ -117,7 +117,7 @@ Result
    * - peak_magnitude
      - P
 
-``lts_valid`` is high exactly 30 cycles after the cycle that carries the job's last beat, for an accepted and a rejected search alike. Of these, 10 cycles form the products Q mean and R P two multiplier bits at a time, and the first-path search takes 12.
+``lts_valid`` is high exactly 26 cycles after the cycle that carries the job's last beat, for an accepted and a rejected search alike. The products Q mean and R P are formed two multiplier bits a cycle, and the first-path search takes 12 cycles. It starts as soon as R P is complete, four cycles before Q mean.
 
 Limits of the search
 --------------------

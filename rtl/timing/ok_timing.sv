@@ -328,6 +328,7 @@ module ok_timing
   // quality and first-path threshold, two multiplier bits per cycle
   logic [STEP_W-1:0] step;
   logic quality_done;
+  logic ratio_done;
   logic [PRODUCT_W-1:0] quality_product;
   logic [RATIO_PRODUCT_W-1:0] ratio_product;
   logic [PRODUCT_W-1:0] mean_addend;
@@ -347,6 +348,7 @@ module ok_timing
   assign span_setting = cfg.mode[job_header.bank].first_path_span;
   assign mean = sync_job ? total >> LAG_W : total >> job_log2n;
   assign quality_done = state == QUALITY && step == STEP_W'(PRODUCT_STEPS + 1);
+  assign ratio_done = state == QUALITY && step == STEP_W'(RATIO_W / PRODUCT_STEP + 1);
 
   always_ff @(posedge clk) begin
     if (state == QUALITY) begin
@@ -375,7 +377,11 @@ module ok_timing
   assign accepted = !job_poison && peak != '0 &&
       (PRODUCT_W'(peak) << QUALITY_FRAC) >= quality_product;
 
-  // LTS first path in a fixed number of cycles
+  // LTS first path in a fixed number of cycles, started once R P is formed
+  logic path_start;
+
+  assign path_start = ratio_done && !sync_job;
+
   logic path_done;
   logic path_hit;
   logic [LOG2N_MAX-1:0] path_candidate;
@@ -389,7 +395,7 @@ module ok_timing
       .write(magnitude_valid && state == BEATS),
       .candidate(candidate[LOG2N_MAX-1:0]),
       .magnitude(magnitude[LTS_MAG_W-1:0]),
-      .start(quality_done && !sync_job),
+      .start(path_start),
       .threshold(threshold[LTS_MAG_W-1:0]),
       .peak_candidate(peak_candidate[LOG2N_MAX-1:0]),
       .span(span_setting),

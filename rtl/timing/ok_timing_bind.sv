@@ -18,7 +18,7 @@ bind ok_timing ok_timing_checker u_ok_timing_checker (
     .buffer_write(magnitude_valid && state == BEATS),
     .candidate(candidate),
     .log2n(job_log2n),
-    .path_start(quality_done && !sync_job),
+    .path_start(path_start),
     .path_done(path_done),
     .path_hit(path_hit),
     .path_decision(decision),

@@ -2,7 +2,7 @@ module tb_timing;
   import ok_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 2000000;
-  localparam int LTS_RESULT_CYCLES = 30;
+  localparam int LTS_RESULT_CYCLES = 26;
   localparam int SYNC_FOUND_CYCLES = 197;
   localparam int SYNC_MISSING_CYCLES = 80;
   localparam int MAX_BEATS = NMAX + LTS_REF_TAPS;
