@@ -40,7 +40,7 @@ def combine(h, y, bins):
 
 
 def detect(rx, mode, start, stop):
-    """Delay-and-correlate plateau: detection index, fall index and the plateau correlations, or None."""
+    """Delay-and-correlate plateau: detection index, fall index and the coarse terms, or None."""
     d = mode.repeat
     segment = rx[:, start:stop]
     product = segment[:, d:] * np.conj(segment[:, :-d])
@@ -64,8 +64,17 @@ def detect(rx, mode, start, stop):
     for i in range(detection, len(above)):
         run = run + 1 if not above[i] else 0
         if run >= mode.fall:
-            return detection + offset, i + offset, p[detection:i]
+            return detection + offset, i + offset, coarse_terms(p[detection:i + 1], mode)
     return None
+
+
+def coarse_terms(plateau, mode):
+    """Repeat correlations that the coarse estimate sums, from the detection to the fall."""
+    d = mode.repeat
+    margin = max(mode.fall, 1) + d
+    fall_age = len(plateau) - 1
+    ages = [k * d for k in range(64) if k == 0 or k * d + margin <= fall_age]
+    return plateau[ages]
 
 
 def receive(rx, mode, search_start, search_stop):
@@ -76,10 +85,10 @@ def receive(rx, mode, search_start, search_stop):
     found = detect(rx, mode, search_start, search_stop)
     if found is None:
         return None
-    _, fall, plateau = found
+    _, fall, terms = found
 
     # coarse frequency, turns per sample
-    coarse = np.angle(np.sum(plateau)) / (2 * np.pi * d)
+    coarse = np.angle(np.sum(terms)) / (2 * np.pi * d)
     index = np.arange(rx.shape[1])
     rotated = rx * np.exp(-2j * np.pi * coarse * index)
 
