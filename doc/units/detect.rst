@@ -3,7 +3,7 @@ Burst detector
 
 The burst detector (``ok_detect``) finds the short training field by delay-and-correlate with lag D, the repeat length of the active bank. It keeps exact integer moving sums of the repeat correlation and the energy for each antenna, combines the antennas, and compares a normalized plateau metric with a programmable threshold in binary16. A rise dwell turns the test into a detection and a fall dwell marks the end of the plateau. The sums run on every sample and never stop. Only the decision is gated while a burst is in progress.
 
-The unit takes one live beat per accepted sample and produces one decision per sample. All of its outputs for a sample appear together, 30 cycles after the sample's live beat. Each sample carries the bank it started with through the pipeline and is decided with that bank's settings.
+The unit takes one live beat per accepted sample and produces one decision per sample. All of its outputs for a sample appear together, 34 cycles after the sample's live beat. Each sample carries the bank it started with through the pipeline and is decided with that bank's settings.
 
 Ports
 -----
@@ -48,14 +48,16 @@ so R covers both halves of the correlation window. The complex product is formed
    P_a(n) = P_a(n-1) + [w >= D]  * r(n) * conj(r(n-D)) - [w >= 2D] * r(n-D) * conj(r(n-2D))
    R_a(n) = R_a(n-1) + |r(n)|^2  - [w >= 2D] * |r(n-2D)|^2
 
-A restart sample has w = 0 and sets P_a = 0 and R_a = ``|r(n)|^2``. Every later sample has w one more than the sample before, up to at most 2D. Once w reaches 2D - 1 the sums equal the definitions above exactly. P_a is held in 35 bits and R_a in 35 bits, which covers D up to 1,023.
+A restart sample has w = 0 and sets P_a = 0 and R_a = ``|r(n)|^2``. Every later sample has w one more than the sample before, up to at most 2D. Once w reaches 2D - 1 the sums equal the definitions above exactly.
 
-The combined values are P = P0 + P1 (a corr_t, 36 bits per part) and R = R0 + R1 (36 bits unsigned). In one-antenna mode antenna 1 is left out of both.
+The combined values are P = P0 + P1 (a corr_t, 36 bits per part) and R = R0 + R1 (36 bits unsigned), which covers D up to 1,023. In one-antenna mode antenna 1 is left out of both. The unit keeps only the combined sums and updates them with the terms of both antennas, so no per-antenna sum is formed.
+
+Each antenna has one complex multiplier (``ok_cmul``), which takes four products per sample in consecutive cycles: the new lag product, the one leaving the window, the new energy and the one leaving the window (an energy is the real part of r times conj(r)). Antenna 1 takes the energies first, so the two antennas never feed the same sum in the same cycle. Each of P.re, P.im and R then goes through one accumulator (``ok_detect_accumulator``) that takes one term a cycle. A term leaving the window is added inverted, with the increment entering as the lowest carry. The accumulator is split into three 12-bit segments. Each segment works one cycle after the one below it and receives its carry through a register, and the lower segments are delayed to line up with the top one. The four terms of a sample reach the accumulators 4 to 7 cycles after its live beat, and its sums are read 10 cycles after it. This needs live beats at least four cycles apart, which the front end guarantees.
 
 Restart
 -------
 
-In every cycle the unit compares ``repeat_len`` and ``two_ant`` of the active bank with the values it is using. When either differs it takes the new values, and the next live sample is a restart sample. The first sample after reset is also a restart sample. A sample is decided only when w >= 2D, so the decision is masked for the first 2D samples after a restart and the taps of samples from before the restart are never used.
+In every cycle the unit compares ``repeat_len`` and ``two_ant`` of the active bank with the values it is using. When either differs it takes the new values, and the live sample of that cycle, or the next one when that cycle has none, is a restart sample. The first sample after reset is also a restart sample. A sample is decided only when w >= 2D, so the decision is masked for the first 2D samples after a restart and the taps of samples from before the restart are never used.
 
 Plateau test
 ------------
@@ -82,7 +84,7 @@ where fp16(), add and mul are the library's binary16 operators (the exact value 
 
 The metric (``ok_detect_metric``) takes 23 cycles from the combined sums to ``pass``. Two cycles find the leading one of R, first within 6-bit groups and then across them, and compare R with ``min_power`` by halves. The conversions take 5 cycles, the squares 7, the bound thr x r^2 another 7 (lhs waits 2 cycles for it), the comparison 1, and ``pass`` is registered. The threshold and ``min_power`` are read from the active bank where they are used. A sample that reaches its decision without being stale had its own bank active throughout, so these are the settings of its bank.
 
-In the generic gate mapping used for the library's operators, the deepest stage of ``ok_detect_metric`` has 28 gates (a partial product of the bound) and its two operand stages 18. The figure comes from running, at the repository root:
+In the generic gate mapping used for the library's operators, the deepest stage of ``ok_detect_metric`` has 28 gates (a partial product of the bound) and its two operand stages 18, and the deepest stage of ``ok_detect_accumulator`` has 27. The figures come from running, at the repository root:
 
 .. code-block:: text
 
@@ -91,6 +93,10 @@ In the generic gate mapping used for the library's operators, the deepest stage 
        rtl/common/ok_fp16_from_fixed_pipe.sv rtl/common/ok_fp16_compare_pipe.sv
        rtl/detect/ok_detect_metric.sv --top ok_detect_metric;
        synth -top ok_detect_metric -flatten; dffunmap; ltp -noff"
+   TMPDIR=/tmp yosys -p "read_slang rtl/detect/ok_detect_accumulator.sv --top ok_detect_accumulator;
+       synth -top ok_detect_accumulator -flatten; dffunmap; ltp -noff"
+
+Measured the same way on the whole unit, through a temporary wrapper that is not in the repository, the operand stage ahead of the multipliers has 24 gates and the deepest accumulator segment 27, with its input selection. The deepest stages of the unit are those of ``ok_cmul`` (47 gates in its sum stage, a library block), the decision state (36) and the warm-up count (33).
 
 Decision
 --------
@@ -119,7 +125,7 @@ The dwells and ``fall_timeout`` are those of the decided sample's bank. A dwell 
 Bank changes
 ------------
 
-Each sample records ``active_bank`` and ``active_valid`` of the cycle of its live beat. The sample is stale when, in any cycle after that one up to and including its decision cycle, ``bank_activate`` is high or ``active_bank`` or ``active_valid`` differs from its value in the cycle before. A stale sample fails the test, like a sample that is still warming up. Without this rule a sample in flight across an activation would be compared with the new bank's threshold and counted with the new bank's dwells, and its detection could open a burst on a bank that is no longer active. With it, every decision uses the bank the sample started with, and a detection is always made on that bank. Because a decision comes 29 cycles after the live beat, the samples of up to the last eight beats at the highest sample rate fail after an activation, which is well inside the 2D samples of a short training field.
+Each sample records ``active_bank`` and ``active_valid`` of the cycle of its live beat. The sample is stale when, in any cycle after that one up to and including its decision cycle, ``bank_activate`` is high or ``active_bank`` or ``active_valid`` differs from its value in the cycle before. A stale sample fails the test, like a sample that is still warming up. Without this rule a sample in flight across an activation would be compared with the new bank's threshold and counted with the new bank's dwells, and its detection could open a burst on a bank that is no longer active. With it, every decision uses the bank the sample started with, and a detection is always made on that bank. Because a decision comes 33 cycles after the live beat, the samples of up to the last nine beats at the highest sample rate fail after an activation, which is well inside the 2D samples of a short training field.
 
 The detection is decided in the cycle before ``acq.detect`` is high, and ``acq.bank`` is loaded with the bank of the detection sample, which equals ``active_bank`` of that cycle. ``status.detector_deciding`` is high in exactly that cycle, and the register file holds activation off while it, ``status.burst_open`` or ``status.detector_busy`` is high. The active bank therefore changes only while the unit is in SEARCH and not deciding, so the settings of a burst (D, the antenna count, the threshold, the dwells and the timeout) stay fixed from its deciding cycle until the re-arm. The front end takes D from the same bank, so its lag taps also change only between bursts. A change of D or of the antenna count restarts the sums as described above.
 
@@ -154,4 +160,4 @@ The index fields and ``corr`` are undefined until their first pulse after reset.
 Verification
 ------------
 
-``unit.detect`` and ``unit.detect.inflight`` drive the unit from stimulus files with one live beat every 5 cycles and compare every decision, bit for bit, with a sample-level model written from this chapter (``dv/unit/detect/detect_model.py``). The model marks a sample stale when the bank or the valid flag of any of the next six beats differs from its own, since the testbench applies a beat's settings 2 cycles ahead of it and a decision comes 29 cycles after the beat. ``unit.detect.inflight`` gives the two banks the same D and antenna count, a threshold no sample passes on bank 0 and a low one on bank 1, and changes the bank or the valid flag while samples are in flight: bank 0 to bank 1 and the flag rising in the middle of a plateau, and bank 1 to bank 0 and back, and the flag falling and rising, each for one beat just before a plateau reaches the rise count.
+``unit.detect`` and ``unit.detect.inflight`` drive the unit from stimulus files with one live beat every 5 cycles and compare every decision, bit for bit, with a sample-level model written from this chapter (``dv/unit/detect/detect_model.py``). The model marks a sample stale when the bank or the valid flag of any of the next seven beats differs from its own, since the testbench applies a beat's settings 2 cycles ahead of it and a decision comes 33 cycles after the beat. ``unit.detect.inflight`` gives the two banks the same D and antenna count, a threshold no sample passes on bank 0 and a low one on bank 1, and changes the bank or the valid flag while samples are in flight: bank 0 to bank 1 and the flag rising in the middle of a plateau, and bank 1 to bank 0 and back, and the flag falling and rising, each for one beat just before a plateau reaches the rise count.

@@ -10,13 +10,13 @@ module ok_detect
           ok_status_if.detector status
 );
 
-  localparam int SUM_W = CORR_W - 1;
   localparam int WARMUP_W = REPEAT_W + 1;
   localparam int DWELL_W = 10;
   localparam int AGE_W = 16;
-  localparam int SUM_DONE = 4;
   localparam int META_HOP = 2;
   localparam int HOP_STEP = 3;
+  // the sums of a sample are read ten cycles after its live beat
+  localparam int SUM_DONE = META_HOP + 2 * HOP_STEP;
   // the latency of ok_detect_metric
   localparam int METRIC_LATENCY = 2 + FP16_FROM_FIXED_LATENCY + 2 * FP16_MUL_LATENCY
       + FP16_COMPARE_LATENCY + 1;
@@ -28,15 +28,6 @@ module ok_detect
     PLATEAU,
     HOLD
   } state_e;
-
-  typedef struct packed {
-    index_t index;
-    logic   decide;
-    logic   two;
-    logic   bank;
-    logic   active;
-    logic   stale;
-  } meta_t;
 
   typedef struct packed {
     index_t index;
@@ -54,25 +45,26 @@ module ok_detect
   logic [REPEAT_W-1:0] used_repeat;
   logic used_two;
   logic restart_pending;
+  logic mode_change;
+  logic restart_sample;
   logic [WARMUP_W-1:0] warmup;
   logic [WARMUP_W-1:0] warmup_sample;
   logic [WARMUP_W-1:0] double_repeat;
 
-  logic [NANT-1:0][SUM_W-1:0] corr_re;
-  logic [NANT-1:0][SUM_W-1:0] corr_im;
-  logic [NANT-1:0][SUM_W-1:0] power;
+  logic signed [CORR_W-1:0] corr_re;
+  logic signed [CORR_W-1:0] corr_im;
+  logic [CORR_W-1:0] power;
 
   logic [SUM_DONE:0] sample_delay;
-  meta_t meta_sample;
-  meta_t meta_sums;
+  decision_t meta_sample;
+  decision_t meta_sums;
+  decision_t meta_wait;
   decision_t meta_metric;
   decision_t [HOP_COUNT-1:0] meta_hop;
   decision_t meta_decide;
-  corr_t combined;
   corr_t corr_metric;
   corr_t [HOP_COUNT-1:0] corr_hop;
   corr_t corr_decide;
-  logic [CORR_W-1:0] combined_power;
   logic [CORR_HOP:0] metric_delay;
   logic metric_valid;
   logic pass;
@@ -101,10 +93,10 @@ module ok_detect
       restart_pending <= 1'b1;
       warmup <= '0;
     end else begin
-      if (repeat_len != used_repeat || two_antennas != used_two) begin
+      if (mode_change) begin
         used_repeat <= repeat_len;
         used_two <= two_antennas;
-        restart_pending <= 1'b1;
+        restart_pending <= !live.valid;
       end else if (live.valid) begin
         restart_pending <= 1'b0;
       end
@@ -114,24 +106,27 @@ module ok_detect
     end
   end
 
-  assign warmup_sample = restart_pending ? '0 : warmup;
+  // a sample that meets the change already restarts, as its bank is the new one
+  assign mode_change = repeat_len != used_repeat || two_antennas != used_two;
+  assign restart_sample = restart_pending || mode_change;
+  assign warmup_sample = restart_sample ? '0 : warmup;
 
-  for (genvar antenna = 0; antenna < NANT; antenna++) begin : g_sums
-    ok_detect_sums u_sums (
-        .clk(clk),
-        .rst_n(rst_n),
-        .sample_valid(live.valid),
-        .restart(restart_pending),
-        .use_lag_one(warmup_sample >= WARMUP_W'(used_repeat)),
-        .use_lag_two(warmup_sample >= double_repeat),
-        .current(live.current[antenna]),
-        .lag_one(live.lag_one[antenna]),
-        .lag_two(live.lag_two[antenna]),
-        .corr_re(corr_re[antenna]),
-        .corr_im(corr_im[antenna]),
-        .power(power[antenna])
-    );
-  end
+  // both antennas share one set of sums
+  ok_detect_sums u_sums (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sample_valid(live.valid),
+      .restart(restart_sample),
+      .use_lag_one(warmup_sample >= WARMUP_W'(used_repeat)),
+      .use_lag_two(warmup_sample >= double_repeat),
+      .two_antennas(two_antennas),
+      .current(live.current),
+      .lag_one(live.lag_one),
+      .lag_two(live.lag_two),
+      .corr_re(corr_re),
+      .corr_im(corr_im),
+      .power(power)
+  );
 
   // sample bookkeeping, handed on in steps shorter than the sample spacing
   always_ff @(posedge clk) begin
@@ -177,7 +172,6 @@ module ok_detect
       meta_sample <= '{
           index: live.index,
           decide: warmup_sample >= double_repeat,
-          two: used_two,
           bank: cfg.active_bank,
           active: cfg.active_valid,
           stale: 1'b0
@@ -186,29 +180,22 @@ module ok_detect
       meta_sample.stale <= 1'b1;
     end
     if (sample_delay[META_HOP]) begin
-      meta_sums <= '{
-          index: meta_sample.index,
-          decide: meta_sample.decide,
-          two: meta_sample.two,
-          bank: meta_sample.bank,
-          active: meta_sample.active,
-          stale: meta_sample.stale || bank_change
-      };
+      meta_sums <= carried(meta_sample);
     end else if (bank_change) begin
       meta_sums.stale <= 1'b1;
     end
+    if (sample_delay[META_HOP+HOP_STEP]) begin
+      meta_wait <= carried(meta_sums);
+    end else if (bank_change) begin
+      meta_wait.stale <= 1'b1;
+    end
     if (sample_delay[SUM_DONE]) begin
-      meta_metric <= '{
-          index: meta_sums.index,
-          decide: meta_sums.decide,
-          bank: meta_sums.bank,
-          active: meta_sums.active,
-          stale: meta_sums.stale || bank_change
-      };
-      corr_metric <= combined;
-      combined_power <= CORR_W'(power[0]) + (meta_sums.two ? CORR_W'(power[1]) : '0);
+      meta_metric <= carried(meta_wait);
     end else if (bank_change) begin
       meta_metric.stale <= 1'b1;
+    end
+    if (metric_delay[0]) begin
+      corr_metric <= '{re: corr_re, im: corr_im};
     end
     if (metric_delay[META_HOP]) begin
       meta_hop[0] <= carried(meta_metric);
@@ -229,25 +216,14 @@ module ok_detect
   assign meta_decide = meta_hop[HOP_COUNT-1];
   assign corr_decide = corr_hop[HOP_COUNT-1];
 
-  assign combined.re = CORR_W'($signed(
-      corr_re[0]
-  )) + (meta_sums.two ? CORR_W'($signed(
-      corr_re[1]
-  )) : '0);
-  assign combined.im = CORR_W'($signed(
-      corr_im[0]
-  )) + (meta_sums.two ? CORR_W'($signed(
-      corr_im[1]
-  )) : '0);
-
   // normalized plateau test
   ok_detect_metric u_metric (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(metric_delay[0]),
-      .corr_re(corr_metric.re),
-      .corr_im(corr_metric.im),
-      .power(combined_power),
+      .corr_re(corr_re),
+      .corr_im(corr_im),
+      .power(power),
       .threshold(cfg.mode[cfg.active_bank].det_threshold),
       .min_power(cfg.mode[cfg.active_bank].min_power),
       .out_valid(metric_valid),

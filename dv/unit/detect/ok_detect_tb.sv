@@ -2,7 +2,7 @@ module ok_detect_tb;
   import ok_pkg::*;
 
   localparam int SPACING = 5;
-  localparam int REARM_OFFSET = 31;
+  localparam int REARM_OFFSET = 35;
   localparam int WATCHDOG = 400_000;
   localparam int RESET_AT = 2100;
 

@@ -11,7 +11,7 @@ REARM_DELAY = 100
 # the samples of the preceding STALE_BEATS beats while they are in flight.
 SPACING = 5
 SETTINGS_LEAD = 2
-DECISION_CYCLES = 29
+DECISION_CYCLES = 33
 STALE_BEATS = (DECISION_CYCLES + SETTINGS_LEAD) // SPACING
 
 
