@@ -534,6 +534,8 @@ module ok_cfo_coarse
 
   assign coarse.symbol = '0;
   assign coarse.slip = '0;
+  assign acq.coarse_reject = 1'b0;
+  assign acq.coarse_reject_id = '0;
   assign status.coarse_valid = coarse.valid;
   assign status.coarse_freq = coarse.freq;
 

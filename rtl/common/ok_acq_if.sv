@@ -18,22 +18,36 @@ interface ok_acq_if;
   index_t corr_index;
   /* verilator lint_on UNUSEDSIGNAL */
   corr_t corr;
+  // the units that read these four take them in later changes; until then they are tied off
+  /* verilator lint_off UNUSEDSIGNAL */
+  // plateau test of the sample, with corr_valid
+  logic corr_pass;
+
+  // coarse unit: a burst with no kept term, in place of its estimate
+  logic coarse_reject;
+  burst_id_t coarse_reject_id;
+
+  // front end: AGC gain not yet settled
+  logic settling;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // framer: plan end, abort or rejection
   logic rearm;
 
   modport detector(
       output detect, detect_index, burst_id, bank, fall, fall_index, timeout, busy,
-      output corr_valid, corr_index, corr,
-      input rearm
+      output corr_valid, corr_index, corr, corr_pass,
+      input rearm, settling
   );
   modport framer(
       input detect, detect_index, burst_id, bank, fall, fall_index, timeout, busy,
+      input coarse_reject, coarse_reject_id,
       output rearm
   );
   modport coarse(
       input detect, detect_index, burst_id, bank, fall, fall_index, timeout, busy,
-      input corr_valid, corr_index, corr, rearm
+      input corr_valid, corr_index, corr, corr_pass, rearm,
+      output coarse_reject, coarse_reject_id
   );
-  modport frontend(input detect, fall, timeout, busy, rearm);
+  modport frontend(input detect, fall, timeout, busy, rearm, output settling);
 endinterface

@@ -306,6 +306,7 @@ module ok_detect
   end
 
   assign acq.busy = state != SEARCH;
+  assign acq.corr_pass = 1'b0;
 
   assign status.burst_open = acq.detect;
   assign status.burst_open_bank = acq.bank;

@@ -251,7 +251,8 @@ module ok_frontend
     end
   end
 
-  assign status.gain_index  = gain_index;
+  assign acq.settling = 1'b0;
+  assign status.gain_index = gain_index;
   assign status.gain_freeze = gain_freeze;
 
 endmodule
