@@ -26,7 +26,7 @@ Ports
      - Live samples with their lag-D and lag-2D taps
    * - acq
      - ok_acq_if.detector
-     - Detection, fall and timeout events, ``busy``, the combined correlation, and ``rearm`` from the framer
+     - Detection, fall and timeout events, ``busy``, the combined correlation with its plateau test (``corr_pass``), and ``rearm`` from the framer and ``settling`` from the front end
    * - status
      - ok_status_if.detector
      - ``burst_open`` with bank and burst id, ``detector_busy`` and ``detector_deciding``
@@ -110,7 +110,7 @@ The decision runs in sample order in one of three states. After reset it is in S
    * - State
      - Per decided sample
    * - SEARCH
-     - A passing sample adds one to the rise count and a failing one clears it. When the count reaches ``rise_dwell`` the sample is a detection: ``acq.detect`` pulses, ``detect_index`` is the index of this sample, and the state becomes PLATEAU with the fall count and the age cleared.
+     - A passing sample adds one to the rise count and a failing one clears it. A sample whose live beat came with ``acq.settling`` high counts as failing here. When the count reaches ``rise_dwell`` the sample is a detection: ``acq.detect`` pulses, ``detect_index`` is the index of this sample, and the state becomes PLATEAU with the fall count and the age cleared.
    * - PLATEAU
      - The age (samples since the detection) goes up by one. A failing sample adds one to the fall count and a passing one clears it. When the count reaches ``fall_dwell`` the sample is the fall: ``acq.fall`` pulses, ``fall_index`` is the index of this sample, and the state becomes HOLD. Otherwise, when the age reaches ``fall_timeout``, ``acq.timeout`` pulses and the state becomes HOLD.
    * - HOLD
@@ -140,6 +140,8 @@ Outputs
      - Value
    * - acq.corr_valid, corr_index, corr
      - One pulse per sample with the sample's index and P
+   * - acq.corr_pass
+     - With ``corr_valid``, the result of the plateau test of the sample (not affected by ``acq.settling``)
    * - acq.detect
      - One-cycle pulse in the same cycle as ``corr_valid`` of the detection sample
    * - acq.detect_index, burst_id, bank
@@ -160,4 +162,4 @@ The index fields and ``corr`` are undefined until their first pulse after reset.
 Verification
 ------------
 
-``unit.detect`` and ``unit.detect.inflight`` drive the unit from stimulus files with one live beat every 5 cycles and compare every decision, bit for bit, with a sample-level model written from this chapter (``dv/unit/detect/detect_model.py``). The model marks a sample stale when the bank or the valid flag of any of the next seven beats differs from its own, since the testbench applies a beat's settings 2 cycles ahead of it and a decision comes 33 cycles after the beat. ``unit.detect.inflight`` gives the two banks the same D and antenna count, a threshold no sample passes on bank 0 and a low one on bank 1, and changes the bank or the valid flag while samples are in flight: bank 0 to bank 1 and the flag rising in the middle of a plateau, and bank 1 to bank 0 and back, and the flag falling and rising, each for one beat just before a plateau reaches the rise count.
+``unit.detect`` and ``unit.detect.inflight`` drive the unit from stimulus files with one live beat every 5 cycles and compare every decision, bit for bit, with a sample-level model written from this chapter (``dv/unit/detect/detect_model.py``). The model marks a sample stale when the bank or the valid flag of any of the next seven beats differs from its own, since the testbench applies a beat's settings 2 cycles ahead of it and a decision comes 33 cycles after the beat. ``unit.detect`` also holds ``acq.settling`` high through a whole training (no detection), until the middle of one (a later detection) and from the middle of a plateau on (no effect). ``unit.detect.inflight`` gives the two banks the same D and antenna count, a threshold no sample passes on bank 0 and a low one on bank 1, and changes the bank or the valid flag while samples are in flight: bank 0 to bank 1 and the flag rising in the middle of a plateau, and bank 1 to bank 0 and back, and the flag falling and rising, each for one beat just before a plateau reaches the rise count.

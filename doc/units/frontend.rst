@@ -47,7 +47,7 @@ Ports
      - ``mode[active_bank]`` for D (``repeat_len``) and ``two_ant``, and ``global_cfg``
    * - acq
      - ok_acq_if.frontend
-     - ``busy`` freezes the DC estimate and the gain
+     - ``busy`` freezes the DC estimate and the gain, ``settling`` out (see AGC)
    * - live
      - ok_sample_if.source
      - One beat per accepted sample
@@ -125,7 +125,9 @@ The proposal for the block in stage 2 is formed from the current gain g:
 
 A positive step raises the gain. The fast attack on clipping applies during settling as well, because it ignores ``clean``. The decision for a block ending at sample n is therefore applied at the step of sample n + 2 and reaches ``gain_index`` 6 cycles after that sample's strobe. While ``AGC_ENABLE`` is low the gain follows ``GAIN_INIT`` in every cycle.
 
-The freeze also stops the fast attack. A detection made while the loop is still stepping down from clipping therefore holds the gain it has reached, and the rest of that burst can clip. The limit is known and not yet removed. The fix under study has the front end report that its gain is settling and the detector decide no rise meanwhile, so that every freeze starts from a settled gain.
+The freeze also stops the fast attack, so a freeze must start from a settled gain. The front end therefore drives ``acq.settling``, and the detector counts no rise on a sample that came with it high. The flag is set by reset, in every cycle with ``AGC_ENABLE`` low and at every step that changes the gain. A step that keeps the gain sets it to the inverse of the decided block's ``clean`` flag, so it clears only when a block whose samples all came after the settle count ran out has been decided without a change. A clipped block at ``GAIN_MIN`` keeps the gain, and so does a weak block at ``GAIN_MAX``. The output is low while ``AGC_ENABLE`` is low. A frozen sample makes no step, so the flag keeps its value through a burst. The live beat of a sample and its AGC step come in the same cycle, so the flag seen with the beat is the value before that sample's step.
+
+A burst is detected only when its short training outlasts the settling. With blocks of B samples, a settle count S, c clip-attack steps and m further steps until the level is within the deadband, the flag clears about c B + m (S + 2B) + B + 2 samples after the burst starts. The detection then needs the rise dwell on top, and the coarse estimate about D + F samples of plateau after the detection (F the fall dwell), besides the 2D samples the metric needs after the last gain change. With the ``agc_clip`` settings (B = 16, S = 24, steps of 6 dB) a burst 13 dB above a settled loop clears the flag about 113 samples after its start, so a training of 10 repeats of D = 16 is short for it.
 
 After reset the gain is ``GAIN_INIT``, the settle count is ``SETTLE``, both stages are empty, ``clean`` is set and the block count is zero. Because the front end is held in reset by the soft reset, ``gain_index`` also returns to ``GAIN_INIT`` then.
 

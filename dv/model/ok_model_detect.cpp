@@ -88,7 +88,9 @@ void State::detect(uint32_t n) {
 
   // decision
   if (det.state == kSearch) {
-    det.rise = pass ? std::min(det.rise + 1, 1023) : 0;
+    // a sample taken while the AGC settles never counts towards a rise
+    bool rising = pass && !frontend.settling_seen;
+    det.rise = rising ? std::min(det.rise + 1, 1023) : 0;
     if (det.rise >= rise_dwell && !burst_open) {
       det.state = kPlateau;
       det.fall = 0;

@@ -1,4 +1,6 @@
+#include <algorithm>
 #include <cmath>
+#include <cstdlib>
 
 #include "../../sw/ok_ofdm_rx_regs.h"
 #include "ok_model_state.h"
@@ -49,12 +51,18 @@ void State::front_end(uint32_t n, const int raw[4]) {
   fe.ring[0][n & (Frontend::kDepth - 1)] = {out[0], out[1]};
   fe.ring[1][n & (Frontend::kDepth - 1)] = {out[2], out[3]};
 
+  // AGC step of this sample; the detector sees the settling flag from before it
+  agc_step(clipped, frozen);
+
   // power over blocks of 2^k samples, published one sample late
   if (fe.level_pending) {
     regs.power[0] = fe.pending_level[0];
     regs.power[1] = fe.pending_level[1];
     fe.level_pending = false;
   }
+  fe.stage2_valid = fe.stage1_valid;
+  fe.stage2_clean = fe.stage1_clean;
+  fe.stage2_clip = fe.stage1_clip;
   int log2 = (regs.agc_cfg & OK_RX_AGC_CFG_POWER_LOG2_MASK) >> OK_RX_AGC_CFG_POWER_LOG2_SHIFT;
   if (log2 < 2) log2 = 2;
   uint32_t block = 1u << log2;
@@ -67,9 +75,61 @@ void State::front_end(uint32_t n, const int raw[4]) {
     }
     fe.level_pending = true;
     fe.block_count = 0;
+    fe.stage1_valid = true;
+    fe.stage1_clean = fe.block_clean && !fe.dirty_before;
+    fe.stage1_clip = fe.clip_count != 0 && fe.clips_next >= fe.clip_count;
+    fe.block_clean = true;
+    fe.clips = 0;
   } else {
     fe.block_count++;
+    fe.stage1_valid = false;
+    fe.block_clean = fe.block_clean && !fe.dirty_before;
+    fe.clips = fe.clips_next;
   }
+}
+
+void State::agc_step(bool clipped, bool frozen) {
+  Frontend &fe = frontend;
+  bool enable = regs.agc_cfg & OK_RX_AGC_CFG_AGC_ENABLE_MASK;
+  int settle = (regs.agc_cfg & OK_RX_AGC_CFG_SETTLE_MASK) >> OK_RX_AGC_CFG_SETTLE_SHIFT;
+  int deadband = (regs.agc_cfg & OK_RX_AGC_CFG_DEADBAND_MASK) >> OK_RX_AGC_CFG_DEADBAND_SHIFT;
+  int step_max = (regs.agc_cfg & OK_RX_AGC_CFG_STEP_MAX_MASK) >> OK_RX_AGC_CFG_STEP_MAX_SHIFT;
+  int target = (regs.agc_target & OK_RX_AGC_TARGET_TARGET_MASK) >> OK_RX_AGC_TARGET_TARGET_SHIFT;
+  int init = (regs.agc_gain & OK_RX_AGC_GAIN_GAIN_INIT_MASK) >> OK_RX_AGC_GAIN_GAIN_INIT_SHIFT;
+  int low = (regs.agc_gain & OK_RX_AGC_GAIN_GAIN_MIN_MASK) >> OK_RX_AGC_GAIN_GAIN_MIN_SHIFT;
+  int high = (regs.agc_gain & OK_RX_AGC_GAIN_GAIN_MAX_MASK) >> OK_RX_AGC_GAIN_GAIN_MAX_SHIFT;
+  int clip_step = (regs.clip_cfg & OK_RX_CLIP_CFG_CLIP_STEP_MASK) >> OK_RX_CLIP_CFG_CLIP_STEP_SHIFT;
+
+  if (fe.gain < 0) fe.gain = init;
+  fe.settling_seen = enable && fe.unsettled;
+  fe.dirty_before = fe.settle != 0;
+  if (fe.stage2_valid && enable && !frozen) {
+    int level = static_cast<int>(std::max(regs.power[0], regs.power[1]));
+    int d = static_cast<int>(std::floor((target - level + 256) / 512.0));
+    int step = 0;
+    if (fe.stage2_clip) {
+      step = -clip_step;
+    } else if (fe.stage2_clean && std::abs(d) > deadband) {
+      step = std::abs(d) > step_max ? (d < 0 ? -step_max : step_max) : d;
+    }
+    int wanted = std::max(std::min(fe.gain + step, high), low);
+    if (wanted != fe.gain) {
+      fe.gain = wanted;
+      fe.settle = settle;
+      fe.unsettled = true;
+    } else {
+      if (fe.dirty_before) fe.settle--;
+      fe.unsettled = !fe.stage2_clean;
+    }
+  } else if (fe.dirty_before) {
+    fe.settle--;
+  }
+  if (!enable) {
+    fe.gain = init;
+    fe.unsettled = true;
+  }
+  fe.clip_count = (regs.clip_cfg & OK_RX_CLIP_CFG_CLIP_COUNT_MASK) >> OK_RX_CLIP_CFG_CLIP_COUNT_SHIFT;
+  fe.clips_next = clipped && fe.clips < 15 ? fe.clips + 1 : fe.clips;
 }
 
 }  // namespace okm

@@ -76,6 +76,22 @@ struct Frontend {
   uint32_t block_count = 0;
   bool level_pending = false;
   uint32_t pending_level[2] = {0, 0};
+  // AGC loop, with the block that ended at the previous sample (stage 1) and the one before (stage 2)
+  int gain = -1;
+  int settle = 0;
+  bool unsettled = true;
+  bool settling_seen = false;
+  bool dirty_before = false;
+  bool block_clean = true;
+  int clips = 0;
+  int clips_next = 0;
+  int clip_count = 0;
+  bool stage1_valid = false;
+  bool stage1_clean = false;
+  bool stage1_clip = false;
+  bool stage2_valid = false;
+  bool stage2_clean = false;
+  bool stage2_clip = false;
   std::vector<Cint> ring[2];
   Frontend() {
     ring[0].assign(kDepth, Cint{});
@@ -154,6 +170,7 @@ struct State {
   void try_activate();
   void close_burst(int bank, uint8_t id, int kind, int symbols);
   void soft_reset();
+  void agc_step(bool clipped, bool frozen);
 
   // datapath
   void accept(int i0, int q0, int i1, int q1);

@@ -18,7 +18,7 @@ interface ok_acq_if;
   index_t corr_index;
   /* verilator lint_on UNUSEDSIGNAL */
   corr_t corr;
-  // the units that read these four take them in later changes; until then they are tied off
+  // the units that read these three take them in later changes
   /* verilator lint_off UNUSEDSIGNAL */
   // plateau test of the sample, with corr_valid
   logic corr_pass;
@@ -26,10 +26,10 @@ interface ok_acq_if;
   // coarse unit: a burst with no kept term, in place of its estimate
   logic coarse_reject;
   burst_id_t coarse_reject_id;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // front end: AGC gain not yet settled
   logic settling;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // framer: plan end, abort or rejection
   logic rearm;

@@ -35,6 +35,7 @@ module ok_detect
     logic   bank;
     logic   active;
     logic   stale;
+    logic   settling;
   } decision_t;
 
   logic [REPEAT_W-1:0] repeat_len;
@@ -71,6 +72,7 @@ module ok_detect
 
   state_e state;
   logic test;
+  logic rising;
   logic [DWELL_W-1:0] run;
   logic [DWELL_W-1:0] run_next;
   logic [DWELL_W-1:0] rise_dwell;
@@ -162,7 +164,8 @@ module ok_detect
         decide: decision.decide,
         bank: decision.bank,
         active: decision.active,
-        stale: decision.stale || bank_change
+        stale: decision.stale || bank_change,
+        settling: decision.settling
     }
     ;
   endfunction
@@ -174,7 +177,8 @@ module ok_detect
           decide: warmup_sample >= double_repeat,
           bank: cfg.active_bank,
           active: cfg.active_valid,
-          stale: 1'b0
+          stale: 1'b0,
+          settling: acq.settling
       };
     end else if (bank_change) begin
       meta_sample.stale <= 1'b1;
@@ -233,13 +237,16 @@ module ok_detect
   // rise dwell, fall dwell and timeout
   assign test = pass && meta_decide.decide && meta_decide.active && !meta_decide.stale
       && !bank_change;
+  // a sample taken while the AGC settles never counts towards a rise
+  assign rising = test && !meta_decide.settling;
   assign rise_dwell = cfg.mode[meta_decide.bank].rise_dwell == '0 ? DWELL_W'(1)
       : cfg.mode[meta_decide.bank].rise_dwell;
   assign fall_dwell = cfg.mode[meta_decide.bank].fall_dwell == '0 ? DWELL_W'(1)
       : cfg.mode[meta_decide.bank].fall_dwell;
   assign run_next = run == '1 ? run : run + 1'b1;
   assign age_next = age == '1 ? age : age + 1'b1;
-  assign deciding = metric_valid && state == SEARCH && test && run_next >= rise_dwell && !acq.rearm;
+  assign deciding = metric_valid && state == SEARCH && rising && run_next >= rise_dwell
+      && !acq.rearm;
   assign falling = metric_valid && state == PLATEAU && !test && run_next >= fall_dwell && !acq.rearm;
 
   always_ff @(posedge clk) begin
@@ -263,8 +270,8 @@ module ok_detect
       end else if (metric_valid) begin
         unique case (state)
           SEARCH: begin
-            run <= test ? run_next : '0;
-            if (test && run_next >= rise_dwell) begin
+            run <= rising ? run_next : '0;
+            if (rising && run_next >= rise_dwell) begin
               state <= PLATEAU;
               run <= '0;
               age <= '0;
@@ -294,6 +301,7 @@ module ok_detect
     if (metric_valid) begin
       acq.corr_index <= meta_decide.index;
       acq.corr <= corr_decide;
+      acq.corr_pass <= test;
       if (deciding) begin
         acq.detect_index <= meta_decide.index;
         acq.burst_id <= next_id;
@@ -306,7 +314,6 @@ module ok_detect
   end
 
   assign acq.busy = state != SEARCH;
-  assign acq.corr_pass = 1'b0;
 
   assign status.burst_open = acq.detect;
   assign status.burst_open_bank = acq.bank;

@@ -240,7 +240,8 @@ module ok_frontend
       .settings(settings),
       .gain(gain_index),
       .power(status.power),
-      .clip_event(status.clip)
+      .clip_event(status.clip),
+      .settling(acq.settling)
   );
 
   always_ff @(posedge clk) begin
@@ -251,8 +252,7 @@ module ok_frontend
     end
   end
 
-  assign acq.settling = 1'b0;
-  assign status.gain_index = gain_index;
+  assign status.gain_index  = gain_index;
   assign status.gain_freeze = gain_freeze;
 
 endmodule

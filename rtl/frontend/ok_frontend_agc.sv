@@ -13,7 +13,8 @@ module ok_frontend_agc
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    [GAIN_W-1:0]                       gain,
     output logic    [  NANT-1:0][15:0]                 power,
-    output logic                                       clip_event
+    output logic                                       clip_event,
+    output logic                                       settling
 );
 
   localparam int SQUARE_W = 2 * SAMPLE_W - 1;
@@ -59,6 +60,7 @@ module ok_frontend_agc
   logic signed [GAIN_SUM_W-1:0] wanted;
   logic [GAIN_W-1:0] proposal;
   logic apply;
+  logic unsettled;
 
   // block bookkeeping
   assign block_log2 = settings.power_log2 < 4'(BLOCK_LOG2_MIN) ? 4'(BLOCK_LOG2_MIN)
@@ -190,6 +192,18 @@ module ok_frontend_agc
       end
     end
   end
+
+  // Settling clears only on a decision of a clean block that keeps the gain. It is held set while
+  // the loop is off, so enabling the loop has to earn it again.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !settings.agc_enable) begin
+      unsettled <= 1'b1;
+    end else if (apply) begin
+      unsettled <= proposal != gain || !decide_clean;
+    end
+  end
+
+  assign settling = settings.agc_enable && unsettled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

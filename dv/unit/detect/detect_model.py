@@ -46,9 +46,10 @@ class Detector:
         self.state = "SEARCH"
         self.run = 0
 
-    def sample(self, n, repeat, two, current, lag_one, lag_two, active, bank, stale):
+    def sample(self, n, repeat, two, current, lag_one, lag_two, active, bank, stale, settling=0):
         """Decide one sample with the settings of the bank it started with. A sample that is
-        in flight when the active bank or its valid flag changes is stale and fails."""
+        in flight when the active bank or its valid flag changes is stale and fails. A sample
+        taken while the AGC settles never counts towards a rise."""
         restart = self.used != (repeat, two)
         if restart:
             self.used = (repeat, two)
@@ -84,8 +85,9 @@ class Detector:
         fall = max(m["fall_dwell"], 1)
         timeout = max(m["fall_timeout"], 1)
         if self.state == "SEARCH":
-            self.run = min(self.run + 1, 1023) if test else 0
-            if test and self.run >= rise:
+            rising = test and not settling
+            self.run = min(self.run + 1, 1023) if rising else 0
+            if rising and self.run >= rise:
                 self.state = "PLATEAU"
                 self.run = 0
                 self.age = 0

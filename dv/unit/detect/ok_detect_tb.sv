@@ -163,6 +163,7 @@ module ok_detect_tb;
     set_mode(0, 16, 1);
     live.valid = 1'b0;
     acq.rearm = 1'b0;
+    acq.settling = 1'b0;
     stimulus_file = $fopen("stimulus.txt", "r");
     expected_file = $fopen("expected.txt", "r");
     summary_file = $fopen("summary.txt", "r");
@@ -182,16 +183,18 @@ module ok_detect_tb;
       int two;
       int active;
       int rearm;
+      int settling;
       int values[12];
       if ($fscanf(
               stimulus_file,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               index,
               bank,
               repeat_len,
               two,
               active,
               rearm,
+              settling,
               values[0],
               values[1],
               values[2],
@@ -204,7 +207,7 @@ module ok_detect_tb;
               values[9],
               values[10],
               values[11]
-          ) != 18)
+          ) != 19)
         break;
       // reset in mid-burst once, then replay from the start in the first cycle after it
       if (beats_sent == RESET_AT && !reset_done) begin
@@ -234,8 +237,9 @@ module ok_detect_tb;
         cfg.active_valid = 1'(active);
         repeat (2) @(negedge clk);
       end
-      live.valid = 1'b1;
-      live.index = 32'(index);
+      live.valid   = 1'b1;
+      live.index   = 32'(index);
+      acq.settling = 1'(settling);
       for (int a = 0; a < NANT; a++) begin
         live.current[a] = '{re: 12'(values[2*a]), im: 12'(values[2*a+1])};
         live.lag_one[a] = '{re: 12'(values[4+2*a]), im: 12'(values[4+2*a+1])};

@@ -47,4 +47,18 @@ add(one, 1, 32, 0)
 add(noise(1500, SIGMA), 1, 32, 0)
 add(noise(600, SIGMA), 0, 16, 1)
 
+# AGC settling through a whole training, ending in the middle of one, and rising in a plateau
+add(noise(800, SIGMA), 0, 16, 1, 1, 1)
+add(burst(16, 10, 600, 400, 20, 0.001), 0, 16, 1, 1, 1)
+add(noise(1500, SIGMA), 0, 16, 1, 1, 1)
+two_parts = burst(16, 12, 600, 400, 20, -0.002)
+add(two_parts[:, :90], 0, 16, 1, 1, 1)
+add(two_parts[:, 90:], 0, 16, 1, 1, 0)
+add(noise(1500, SIGMA), 0, 16, 1)
+two_parts = burst(16, 12, 600, 400, 20, 0.002)
+add(two_parts[:, :100], 0, 16, 1)
+add(two_parts[:, 100:], 0, 16, 1, 1, 1)
+add(noise(1500, SIGMA), 0, 16, 1, 1, 1)
+add(noise(600, SIGMA), 0, 16, 1)
+
 stimulus.write([MODE, MODE])

@@ -40,17 +40,18 @@ class Stimulus:
         sigma = amplitude / np.sqrt(2) / 10 ** (snr_db / 20)
         return out + self.noise(out.shape[1], sigma)
 
-    def add(self, signal, bank, repeat, two, active=1):
-        self.segments.append((signal, bank, repeat, two, active))
+    def add(self, signal, bank, repeat, two, active=1, settling=0):
+        self.segments.append((signal, bank, repeat, two, active, settling))
 
     def write(self, modes):
         """Runs the model over the segments and writes the files the testbench reads."""
         rng = self.rng
         beats = []
-        for signal, bank, repeat, two, active in self.segments:
+        for signal, bank, repeat, two, active, settling in self.segments:
             for k in range(signal.shape[1]):
                 beats.append((bank, repeat, two, active,
-                              [(quantize(signal[a, k].real), quantize(signal[a, k].imag)) for a in range(2)]))
+                              [(quantize(signal[a, k].real), quantize(signal[a, k].imag)) for a in range(2)],
+                              settling))
 
         detector = Detector(modes)
         history = []
@@ -59,7 +60,7 @@ class Stimulus:
         rearm_at = None
         events = {"detect": 0, "fall": 0, "timeout": 0}
         with open("stimulus.txt", "w") as stim, open("expected.txt", "w") as expect:
-            for n, (bank, repeat, two, active, current) in enumerate(beats):
+            for n, (bank, repeat, two, active, current, settling) in enumerate(beats):
                 if not two:
                     current = [current[0], (0, 0)]
                 if (repeat, two) != used:
@@ -77,7 +78,7 @@ class Stimulus:
                 later = [(b[0], b[3]) for b in beats[n: n + STALE_BEATS + 1]]
                 stale = any(setting != later[0] for setting in later)
                 p_re, p_im, r, test, event = detector.sample(n, repeat, two, current, lag_one, lag_two,
-                                                             active, bank, stale)
+                                                             active, bank, stale, settling)
                 rearm = 0
                 if rearm_at == n:
                     detector.rearm()
@@ -95,7 +96,8 @@ class Stimulus:
                         rearm_at = n + REARM_DELAY
                 index = (START_INDEX + n) % (1 << 32)
                 values = [v for s in (current, lag_one, lag_two) for pair in s for v in pair]
-                stim.write(f"{index} {bank} {repeat} {two} {active} {rearm} " + " ".join(map(str, values)) + "\n")
+                stim.write(f"{index} {bank} {repeat} {two} {active} {rearm} {settling} "
+                           + " ".join(map(str, values)) + "\n")
                 expect.write(f"{index} {p_re} {p_im} {flags[0]} {flags[1]} {flags[2]} {burst_id} {bank}\n")
 
         with open("modes.txt", "w") as handle:

@@ -48,6 +48,7 @@ module ok_frontend_tb;
   longint dc[NANT][2];
   int model_gain;
   int settle;
+  bit unsettled;
   bit clean;
   int block_count;
   longint block_sum[NANT];
@@ -77,6 +78,7 @@ module ok_frontend_tb;
     bit lag_two_known;
     sample_t [NANT-1:0] lag_one;
     sample_t [NANT-1:0] lag_two;
+    bit settling;
   } live_t;
   live_t live_queue[$];
   longint gain_check_cycle[$];
@@ -91,6 +93,8 @@ module ok_frontend_tb;
   int clip_checks = 0;
   int gain_changes = 0;
   int clip_attacks_settling = 0;
+  int settled_decisions = 0;
+  int settling_beats = 0;
 
   // source signal
   real amplitude;
@@ -193,6 +197,7 @@ module ok_frontend_tb;
         beat.lag_two[a] = history[a][(next_index-2*repeat_len)%HISTORY];
       end
     end
+    beat.settling = cfg.global_cfg.agc_enable && unsettled;
     live_queue.push_back(beat);
 
     // AGC step
@@ -206,13 +211,19 @@ module ok_frontend_tb;
         model_gain = wanted;
         settle = cfg.global_cfg.agc_settle;
         gain_changes++;
-      end else if (dirty) begin
-        settle--;
+        unsettled = 1'b1;
+      end else begin
+        if (dirty) settle--;
+        unsettled = !stage2_clean;
+        if (stage2_clean) settled_decisions++;
       end
     end else if (dirty) begin
       settle--;
     end
-    if (!cfg.global_cfg.agc_enable) model_gain = cfg.global_cfg.gain_init;
+    if (!cfg.global_cfg.agc_enable) begin
+      model_gain = cfg.global_cfg.gain_init;
+      unsettled  = 1'b1;
+    end
 
     stage2_valid = stage1_valid;
     if (stage1_valid) begin
@@ -257,6 +268,7 @@ module ok_frontend_tb;
     end
     model_gain = cfg.global_cfg.gain_init;
     settle = cfg.global_cfg.agc_settle;
+    unsettled = 1'b1;
     clean = 1'b1;
     block_count = 0;
     clips = 0;
@@ -375,6 +387,10 @@ module ok_frontend_tb;
         if (beat.lag_two_known && (live.lag_two[0] != beat.lag_two[0]
                                    || (two_ant && live.lag_two[1] != beat.lag_two[1])))
           fail($sformatf("lag_two %h at %0d, expected %h", live.lag_two, beat.index, beat.lag_two));
+        if (acq.settling !== beat.settling)
+          fail($sformatf("settling %b at %0d, expected %b", acq.settling, beat.index, beat.settling
+               ));
+        if (beat.settling) settling_beats++;
       end
     end
     while (gain_check_cycle.size() > 0 && gain_check_cycle[0] == cycle) begin
@@ -660,6 +676,17 @@ module ok_frontend_tb;
     amplitude = 3.0;
     run_samples(8000);
 
+    // loop switched off and on again while settled, which has to settle anew
+    $display("phase: AGC off and on");
+    amplitude = 300.0;
+    run_samples(3000);
+    settle_inputs();
+    cfg.global_cfg.agc_enable = 1'b0;
+    run_samples(100);
+    settle_inputs();
+    cfg.global_cfg.agc_enable = 1'b1;
+    run_samples(3000);
+
     // freeze and release
     $display("phase: freeze");
     amplitude = 400.0;
@@ -714,6 +741,7 @@ module ok_frontend_tb;
     $display("live beats %0d, gain checks %0d, gain changes %0d, input errors %0d, clips %0d",
              live_seen, gain_checks, gain_changes, error_checks, clip_checks);
     $display("clip attacks during settling %0d", clip_attacks_settling);
+    $display("settled decisions %0d, beats with settling %0d", settled_decisions, settling_beats);
     $display("responses checked for gaps: %0d and %0d", fft_driver.gaps_checked,
              corr_driver.gaps_checked);
     $display("fft_ring responses %0d (%0d flagged, %0d edge requests), %s", fft_driver.responses,
@@ -721,7 +749,8 @@ module ok_frontend_tb;
              $sformatf("corr_ring responses %0d (%0d flagged, %0d edge requests)",
                        corr_driver.responses, corr_driver.flagged, corr_driver.edge_requests));
     if (gain_changes < 5 || clip_checks == 0 || error_checks == 0 || fft_driver.flagged == 0
-        || corr_driver.flagged == 0 || fft_driver.responses < 10000 || clip_attacks_settling == 0)
+        || corr_driver.flagged == 0 || fft_driver.responses < 10000 || clip_attacks_settling == 0
+        || settled_decisions == 0 || settling_beats == 0 || settling_beats == live_seen)
       fail("stimulus did not reach its corner cases");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL %0d errors", errors);

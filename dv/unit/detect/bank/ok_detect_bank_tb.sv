@@ -176,6 +176,7 @@ module ok_detect_bank_tb;
     cfg.mode[1].rise_dwell = 10'd1;
     cfg.mode[1].fall_timeout = 16'd50;
     acq.rearm = 1'b0;
+    acq.settling = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
