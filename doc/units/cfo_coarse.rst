@@ -23,7 +23,7 @@ Ports
      - ``repeat_len``, ``repeat_recip`` and ``fall_dwell`` of the bank named by ``acq.bank``
    * - acq
      - ok_acq_if.coarse
-     - ``detect``, ``bank``, ``burst_id``, ``fall``, ``timeout``, ``rearm`` and the correlation stream
+     - ``detect``, ``bank``, ``burst_id``, ``fall``, ``timeout``, ``rearm`` and the correlation stream with its plateau test (``corr_pass``) in, ``coarse_reject`` and ``coarse_reject_id`` out
    * - coarse
      - ok_phase_if.source
      - The frequency word of the burst
@@ -34,13 +34,13 @@ Ports
 Terms
 -----
 
-At the detection the unit latches the burst id, and D, ``repeat_recip`` and ``fall_dwell`` of the bank in ``acq.bank``. The detector gives one ``acq.corr_valid`` per sample in index order, with the detection and the fall in the same cycle as the correlation of their sample. The age of a sample is its index minus ``detect_index``, modulo 2^32, which is also the number of correlation beats since the detection. Term k is the value of ``acq.corr`` at age kD. With F = max(``fall_dwell``, 1), as in the detector, and the fall at age a_f = ``fall_index`` - ``detect_index`` (modulo 2^32), the sum contains exactly the terms
+At the detection the unit latches the burst id, and D, ``repeat_recip`` and ``fall_dwell`` of the bank in ``acq.bank``. The detector gives one ``acq.corr_valid`` per sample in index order, with the detection and the fall in the same cycle as the correlation of their sample. The age of a sample is its index minus ``detect_index``, modulo 2^32, which is also the number of correlation beats since the detection. Term k is the value of ``acq.corr`` at age kD, and its check is ``acq.corr_pass`` at age (k + 1)D, the detector's plateau test of the sample D samples after it. With F = max(``fall_dwell``, 1), as in the detector, and the fall at age a_f = ``fall_index`` - ``detect_index`` (modulo 2^32), the sum contains exactly the terms
 
 .. code-block:: text
 
-   k = 0, and every k with 1 <= k <= 63 and kD + F + D <= a_f
+   every k with 0 <= k <= 63, kD + F + D <= a_f and the check of term k passed
 
-Term 0 is always included, so a burst that falls early still has an estimate. The condition holds for a run of k from 1 upwards, so the terms kept are the first ones that qualify and at most 64 of them. A term with kD + F + D = a_f becomes safe in the sample of the fall itself and is included.
+At most 64 terms are summed. A term with kD + F + D = a_f becomes safe in the sample of the fall itself and is included. A burst with no kept term gets no estimate and is rejected (see Output). The check window reaches D samples past the term, so a term whose check passes ends, with no noise, at least D sqrt(thr) samples before the short training does. A failed check drops only its own term, so a noise dip in the middle of the plateau costs one term.
 
 The rule leaves out every term taken in the last F + D samples before the fall. The last F samples before the fall failed the plateau test, so the short training had ended within their windows, and a term taken up to D samples before the first of them can read long-training samples, whose lag-D products have random phase at full power. Such terms would bias the angle by a growing part of a subcarrier spacing as ``fall_dwell`` grows and D shrinks.
 
@@ -49,16 +49,16 @@ A timeout, or ``acq.rearm`` in any cycle after the detection up to and including
 Pending terms
 -------------
 
-A term cannot be judged until F + D samples after it, so every term after term 0 waits in a FIFO of pending terms. The term is converted to binary16 with the block exponent of the burst, as described below, and its pair of binary16 parts enters the FIFO 10 cycles after its sample. The FIFO has 64 entries of 32 bits in flip-flops. At most 63 terms are ever pending, because terms 1 to 63 are the only ones pushed.
+A term cannot be judged until F + D samples after it, so every term waits in a FIFO of pending terms. The term is converted to binary16 with the block exponent of the burst, as described below, and its pair of binary16 parts enters the FIFO 10 cycles after its sample. The FIFO has 64 entries of 32 bits in flip-flops. The checks are kept apart in a 64-bit register, written in order at ages D, 2D and so on up to 64D.
 
-A release counter is loaded at the detection with F + 2D - 1. It counts down by one on every later sample, and on reaching zero it is loaded with D - 1, so it is zero on the samples of age kD + F + D for k >= 1. On each such sample the head of the FIFO, which is term k, is popped into the sum when the FIFO is not empty. Term k is pushed at least F + D >= 17 samples before its release, so the head is always present for k <= 63, and the FIFO is empty on the releases after term 63.
+A release counter is loaded at the detection with F + D - 1. It counts down by one on every later sample, and on reaching zero it is loaded with D - 1, so it is zero on the samples of age kD + F + D for k >= 0. On each such sample the head of the FIFO, which is term k, is popped when the FIFO is not empty, and it enters the sum when its check passed. Term k is pushed at least F + D >= 17 samples before its release, and its check arrives at least one sample before it, so both are always present for k <= 63, and the FIFO is empty on the releases after term 63.
 
-At the fall the release of the fall sample is made first, and the FIFO is then emptied. The FIFO is also emptied at every detection, timeout and re-arm, and a term is pushed only while the burst is collecting, so it is empty whenever no burst collects and a term never outlives its burst. A term taken at the fall sample could never qualify and is not taken. Term 0 does not pass through the FIFO. It goes straight from its conversion into the sum, so it is in the sum however early the fall comes. The sum is not drained at the fall, so the estimate leaves a fixed time after it (see Output).
+At the fall the release of the fall sample is made first, and the FIFO is then emptied. The FIFO is also emptied at every detection, timeout and re-arm, and a term is pushed only while the burst is collecting, so it is empty whenever no burst collects and a term never outlives its burst. A term taken at the fall sample could never qualify and is not taken. The sum is not drained at the fall, so the estimate leaves a fixed time after it (see Output).
 
 Binary16 sum
 ------------
 
-The first term T0 sets a block exponent for the burst. With ``m = max(|T0.re|, |T0.im|)``, the exponent is x = 6 - floor(log2 m), or x = 0 when m = 0, so the larger part of T0 lies in [64, 128) after scaling. Every included term Tk, term 0 first, is then converted and added in order of k:
+The first term T0 sets a block exponent for the burst, whether it is kept or not. With ``m = max(|T0.re|, |T0.im|)``, the exponent is x = 6 - floor(log2 m), or x = 0 when m = 0, so the larger part of T0 lies in [64, 128) after scaling. Every included term Tk is then converted and added in order of k:
 
 .. code-block:: text
 
@@ -66,7 +66,7 @@ The first term T0 sets a block exponent for the burst. With ``m = max(|T0.re|, |
    Sre = add(Sre, fp16(Tk.re * 2^x))
    Sim = add(Sim, fp16(Tk.im * 2^x))
 
-fp16() and add are the library's binary16 operators, built from the pipelined forms ``ok_fp16_from_fixed_pipe`` (5 cycles) and ``ok_fp16_add_pipe`` (5 cycles). Term 0 reaches the sum 16 cycles after its sample, and a pending term 7 cycles after its release. The first release comes at least 33 samples after the detection and the releases are D samples apart, so the accumulator needs no forwarding. The block exponent takes three cycles ahead of the conversion: the magnitudes of both parts are ORed, since the leading one of the larger part is the leading one of the OR, then the leading one is found within 6-bit groups, and then across them. The angle does not depend on the common scale, so the scale is not undone.
+fp16() and add are the library's binary16 operators, built from the pipelined forms ``ok_fp16_from_fixed_pipe`` (5 cycles) and ``ok_fp16_add_pipe`` (5 cycles). A term reaches the sum 7 cycles after its release. The releases are D samples apart, so the accumulator needs no forwarding. The block exponent takes three cycles ahead of the conversion: the magnitudes of both parts are ORed, since the leading one of the larger part is the leading one of the OR, then the leading one is found within 6-bit groups, and then across them. The angle does not depend on the common scale, so the scale is not undone.
 
 Angle and frequency word
 ------------------------
@@ -93,12 +93,14 @@ Accuracy
 
 The arithmetic is not the limit. The binary16 sums keep 11 significant bits over at most 64 terms, the CORDIC input 15 bits and the angle 2^-18 turn, all well below the angle error of half a subcarrier spacing (2 pi D / (2N) radians) that the fine estimate can still correct. The limits are the noise of the terms kept and the samples of the short training that the rule of Terms leaves out. With few repeats, a short D and a large N, the noise alone can take the word past half a spacing at low SNR.
 
-Two cases remain in which a kept term can read long-training samples. Term 0 is kept even when the detection itself comes late in the short training, so that every fall has an estimate, and a late detection at low SNR can then leave an error of several spacings at N = 2,048. And the bound trusts the last passing sample before the fall: a single spurious pass inside the fall dwell moves the fall, and with it the bound, later by up to F samples, so the risk grows with F. Neither case is flagged in the status.
+A kept term can still read long-training samples in two cases. A spurious pass that falls exactly on a term's check sample keeps that term, and a plateau test that keeps passing on the long training (at a low threshold and with some channels) passes the checks of the terms just after the training as well. A burst whose detection comes so late that no term is kept is rejected rather than estimated from contaminated terms.
 
 Output
 ------
 
 The estimate leaves on ``coarse`` as one ``valid`` pulse with ``burst_id`` of the burst, ``symbol`` 0, ``slip`` 0 and ``freq``. ``coarse.valid`` is high exactly 69 cycles after the cycle of ``acq.corr_valid`` of the fall, whatever D, F and the sample rate. Of these, 18 cycles take the sum to the aligned parts, 20 are the CORDIC latency and 31 the scaling. ``status.coarse_valid`` and ``status.coarse_freq`` are the same signals. The fields hold their values until the next estimate, and are undefined before the first one after reset.
+
+A burst with no kept term gives, at the same time, a one-cycle ``acq.coarse_reject`` pulse with ``acq.coarse_reject_id`` set to its burst id instead of ``coarse.valid``, and ``coarse`` and the status keep their previous values. The framer ends such a burst as a rejection.
 
 A detection in the 15 cycles after the fall discards the estimate of the fall. A later detection does not stop it, and the estimate then leaves with the old ``burst_id`` while the new burst collects. The detector stays busy until the framer re-arms it, so neither happens in operation.
 

@@ -4,18 +4,21 @@
 
 namespace okm {
 
-int32_t coarse_frequency(const std::vector<Cint> &taken, uint32_t span, int fall_dwell, int repeat,
-                         uint32_t repeat_recip) {
+bool coarse_frequency(const std::vector<Cint> &taken, const std::vector<bool> &checks, uint32_t span,
+                      int fall_dwell, int repeat, uint32_t repeat_recip, int32_t &word) {
   if (taken.empty()) unsupported("coarse estimate without terms");
 
-  // term 0, and every later term that lies at least F + D samples before the fall
+  // every term that lies at least F + D samples before the fall and whose plateau test D samples
+  // after it passed
   std::vector<Cint> terms;
   for (size_t k = 0; k < taken.size() && k < 64; k++) {
-    if (k == 0 || int64_t(k) * repeat + fall_dwell + repeat <= int64_t(span)) terms.push_back(taken[k]);
+    bool safe = int64_t(k) * repeat + fall_dwell + repeat <= int64_t(span);
+    if (safe && k < checks.size() && checks[k]) terms.push_back(taken[k]);
   }
+  if (terms.empty()) return false;
 
-  // block exponent from the first term
-  int64_t largest = std::max(std::llabs(terms[0].re), std::llabs(terms[0].im));
+  // block exponent from term 0, kept or not
+  int64_t largest = std::max(std::llabs(taken[0].re), std::llabs(taken[0].im));
   int exponent = largest == 0 ? 0 : 6 - msb(static_cast<uint64_t>(largest));
 
   uint16_t sum_re = 0;
@@ -36,7 +39,8 @@ int32_t coarse_frequency(const std::vector<Cint> &taken, uint32_t span, int fall
 
   Polar polar = cordic(x, y, 16, 18, 18);
   int64_t freq = floor_shift(polar.angle * int64_t(repeat_recip) + 512, 10);
-  return static_cast<int32_t>(freq);
+  word = static_cast<int32_t>(freq);
+  return true;
 }
 
 }  // namespace okm

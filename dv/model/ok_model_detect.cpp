@@ -80,10 +80,14 @@ void State::detect(uint32_t n) {
   bool pass = det.warm >= 2 * d && regs.active_valid && energy != 0 && static_cast<uint64_t>(energy) >= min_power &&
               plateau(total, energy, threshold);
 
-  // coarse terms every D samples from the detection
+  // coarse terms every D samples from the detection, and the plateau test D samples after each,
+  // which decides whether the term is kept
   if (burst_open && burst.phase == BurstPlan::kWaitFall && burst.collecting) {
     uint32_t since = n - burst.detect_index;
-    if (since % static_cast<uint32_t>(burst.mode.repeat) == 0 && burst.terms.size() < 64) burst.terms.push_back(total);
+    if (since % static_cast<uint32_t>(burst.mode.repeat) == 0) {
+      if (since != 0 && burst.checks.size() < 64) burst.checks.push_back(pass);
+      if (burst.terms.size() < 64) burst.terms.push_back(total);
+    }
   }
 
   // decision
@@ -111,11 +115,21 @@ void State::detect(uint32_t n) {
     if (det.fall >= fall_dwell) {
       det.state = kHold;
       burst.c0 = n - static_cast<uint32_t>(burst.mode.repeat) - static_cast<uint32_t>(burst.mode.fall_dwell);
-      burst.coarse = coarse_frequency(burst.terms, n - burst.detect_index, std::max(burst.mode.fall_dwell, 1),
-                                      burst.mode.repeat, burst.mode.repeat_recip);
-      regs.coarse_cfo = static_cast<uint32_t>(burst.coarse);
+      int32_t word = 0;
+      bool estimate = coarse_frequency(burst.terms, burst.checks, n - burst.detect_index,
+                                       std::max(burst.mode.fall_dwell, 1), burst.mode.repeat,
+                                       burst.mode.repeat_recip, word);
       burst.collecting = false;
-      burst.phase = BurstPlan::kWaitSearch;
+      if (estimate) {
+        burst.coarse = word;
+        regs.coarse_cfo = static_cast<uint32_t>(burst.coarse);
+        burst.phase = BurstPlan::kWaitSearch;
+      } else {
+        // no kept term: the burst is rejected like a timeout
+        burst_open = false;
+        close_burst(burst.bank, burst.id, kEndReject, 0);
+        rearm();
+      }
     } else if (det.age >= timeout) {
       det.state = kHold;
       burst.collecting = false;

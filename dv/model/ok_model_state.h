@@ -127,6 +127,7 @@ struct BurstPlan {
   uint32_t c0 = 0;
   bool collecting = true;
   std::vector<Cint> terms;
+  std::vector<bool> checks;
   int32_t coarse = 0;
   uint32_t first_path = 0;
   bool fine_done = false;

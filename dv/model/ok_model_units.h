@@ -110,8 +110,8 @@ struct SyncResult {
 SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode);
 
 // coarse frequency
-int32_t coarse_frequency(const std::vector<Cint> &taken, uint32_t span, int fall_dwell, int repeat,
-                         uint32_t repeat_recip);
+bool coarse_frequency(const std::vector<Cint> &taken, const std::vector<bool> &checks, uint32_t span,
+                      int fall_dwell, int repeat, uint32_t repeat_recip, int32_t &word);
 
 // fine frequency
 int32_t fine_frequency(const Cint &z, int32_t coarse, int log2n);

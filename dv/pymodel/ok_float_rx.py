@@ -64,16 +64,20 @@ def detect(rx, mode, start, stop):
     for i in range(detection, len(above)):
         run = run + 1 if not above[i] else 0
         if run >= mode.fall:
-            return detection + offset, i + offset, coarse_terms(p[detection:i + 1], mode)
+            terms = coarse_terms(p[detection:i + 1], above[detection:i + 1], mode)
+            if len(terms) == 0:
+                return None
+            return detection + offset, i + offset, terms
     return None
 
 
-def coarse_terms(plateau, mode):
-    """Repeat correlations that the coarse estimate sums, from the detection to the fall."""
+def coarse_terms(plateau, passed, mode):
+    """Repeat correlations that the coarse estimate sums, from the detection to the fall: every
+    term safe by the fall whose plateau test D samples later passed."""
     d = mode.repeat
     margin = max(mode.fall, 1) + d
     fall_age = len(plateau) - 1
-    ages = [k * d for k in range(64) if k == 0 or k * d + margin <= fall_age]
+    ages = [k * d for k in range(64) if k * d + margin <= fall_age and passed[(k + 1) * d]]
     return plateau[ages]
 
 

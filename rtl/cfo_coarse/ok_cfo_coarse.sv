@@ -14,6 +14,7 @@ module ok_cfo_coarse
   localparam int TERMS_W = $clog2(TERMS_MAX + 1);
   localparam int PENDING_DEPTH = TERMS_MAX;
   localparam int PENDING_COUNT_W = $clog2(PENDING_DEPTH + 1);
+  localparam int TERM_INDEX_W = $clog2(TERMS_MAX);
   localparam int DWELL_W = 10;
   localparam int RELEASE_W = REPEAT_W + 2;
   localparam int MAGNITUDE_W = CORR_W + 1;
@@ -66,6 +67,12 @@ module ok_cfo_coarse
   logic flush;
   logic [2*FP16_W-1:0] pending_head;
   logic [PENDING_COUNT_W-1:0] pending_count;
+  logic check_due;
+  logic [TERMS_W-1:0] check_count;
+  logic [TERMS_MAX-1:0] check;
+  logic [TERM_INDEX_W-1:0] release_index;
+  logic keep;
+  logic kept_any;
 
   corr_t term;
   logic term_valid;
@@ -88,15 +95,12 @@ module ok_cfo_coarse
   logic signed [EXP_W-1:0] scale_exponent;
   logic scaled_valid;
   corr_t scaled;
-  logic scaled_first;
   logic signed [EXP_W-1:0] scaled_exponent;
   logic [FP16_W-1:0] term_re;
   logic [FP16_W-1:0] term_im;
   logic [FP16_W-1:0] half_re;
   logic [FP16_W-1:0] half_im;
   logic [CONVERT_DELAY-1:0] convert_delay;
-  logic [CONVERT_DELAY-1:0] convert_first;
-  logic first_done;
   logic pending_done;
   logic half_valid;
   logic [SUM_DELAY-1:0] sum_delay;
@@ -118,6 +122,7 @@ module ok_cfo_coarse
   logic signed [ALIGN_W-1:0] align_im;
   burst_id_t align_id;
   logic [RECIP_W-1:0] align_recip;
+  logic align_reject;
   logic angle_valid;
   logic signed [ANGLE_W-1:0] angle;
   logic multiplying;
@@ -135,6 +140,7 @@ module ok_cfo_coarse
   logic product_valid;
   logic [PRODUCT_W-1:0] product;
   burst_id_t product_id;
+  logic product_reject;
 
   // one term every D samples from detection to fall
   assign finish = state == COLLECT && acq.corr_valid && acq.fall;
@@ -144,11 +150,44 @@ module ok_cfo_coarse
   // term k is safe at age kD + F + D, and is dropped if the fall comes earlier
   assign fall_dwell = cfg.mode[acq.bank].fall_dwell == '0 ? DWELL_W'(1)
       : cfg.mode[acq.bank].fall_dwell;
-  assign release_start = RELEASE_W'(fall_dwell) + RELEASE_W'({cfg.mode[acq.bank].repeat_len, 1'b0})
-      - 1'b1;
+  assign release_start = RELEASE_W'(fall_dwell) + RELEASE_W'(cfg.mode[acq.bank].repeat_len) - 1'b1;
   assign release_due = state == COLLECT && acq.corr_valid && !acq.detect && release_countdown == '0;
   assign pop = release_due && pending_count != '0;
   assign push = pending_done && state == COLLECT;
+
+  // term k is kept only if the plateau test passed D samples after it, which is also where
+  // term k + 1 is taken
+  assign check_due = state == COLLECT && acq.corr_valid && !acq.detect && countdown == '0
+      && check_count != TERMS_W'(TERMS_MAX);
+  assign keep = pop && check[release_index];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_count <= '0;
+      release_index <= '0;
+      kept_any <= 1'b0;
+    end else if (acq.detect) begin
+      check_count <= '0;
+      release_index <= '0;
+      kept_any <= 1'b0;
+    end else begin
+      if (check_due) begin
+        check_count <= check_count + 1'b1;
+      end
+      if (pop) begin
+        release_index <= release_index + 1'b1;
+      end
+      if (keep) begin
+        kept_any <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_due) begin
+      check[TERM_INDEX_W'(check_count)] <= acq.corr_pass;
+    end
+  end
   assign flush = acq.detect || (state == COLLECT && (acq.timeout || acq.rearm || finish));
 
   always_ff @(posedge clk) begin
@@ -288,7 +327,6 @@ module ok_cfo_coarse
   always_ff @(posedge clk) begin
     if (grouped_valid) begin
       scaled <= grouped;
-      scaled_first <= grouped_first;
       scaled_exponent <= grouped_first ? first_exponent : scale_exponent;
       if (grouped_first) begin
         scale_exponent <= first_exponent;
@@ -321,26 +359,22 @@ module ok_cfo_coarse
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       convert_delay <= '0;
-      convert_first <= '0;
       half_valid <= 1'b0;
       sum_delay <= '0;
     end else if (acq.detect) begin
       convert_delay <= '0;
-      convert_first <= '0;
       half_valid <= 1'b0;
       sum_delay <= '0;
     end else begin
       convert_delay <= {convert_delay[CONVERT_DELAY-2:0], scaled_valid};
-      convert_first <= {convert_first[CONVERT_DELAY-2:0], scaled_first};
-      half_valid <= first_done || pop;
+      half_valid <= keep;
       sum_delay <= {sum_delay[SUM_DELAY-2:0], half_valid};
     end
   end
 
-  assign first_done   = convert_delay[CONVERT_DELAY-1] && convert_first[CONVERT_DELAY-1];
-  assign pending_done = convert_delay[CONVERT_DELAY-1] && !convert_first[CONVERT_DELAY-1];
+  assign pending_done = convert_delay[CONVERT_DELAY-1];
 
-  // terms after the first wait until they are safe
+  // every term waits until it is safe
   ok_cfo_coarse_pending #(
       .WIDTH(2 * FP16_W),
       .DEPTH(PENDING_DEPTH)
@@ -358,9 +392,6 @@ module ok_cfo_coarse
   always_ff @(posedge clk) begin
     if (pop) begin
       {half_re, half_im} <= pending_head;
-    end else if (first_done) begin
-      half_re <= term_re;
-      half_im <= term_im;
     end
   end
 
@@ -440,6 +471,7 @@ module ok_cfo_coarse
     if (state == DRAINING && drain[DRAIN-1]) begin
       align_id <= burst_id;
       align_recip <= recip;
+      align_reject <= !kept_any;
     end
   end
 
@@ -503,6 +535,7 @@ module ok_cfo_coarse
       partial_carry <= '0;
       segment_carry <= 1'b0;
       product_id <= align_id;
+      product_reject <= align_reject;
     end else if (multiplying) begin
       multiplicand <= multiplicand << 1;
       multiplier <= multiplier >> 1;
@@ -520,22 +553,26 @@ module ok_cfo_coarse
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       coarse.valid <= 1'b0;
+      acq.coarse_reject <= 1'b0;
     end else begin
-      coarse.valid <= product_valid;
+      coarse.valid <= product_valid && !product_reject;
+      acq.coarse_reject <= product_valid && product_reject;
     end
   end
 
+  // a burst with no kept term has no estimate, and the word is left as it was
   always_ff @(posedge clk) begin
-    if (product_valid) begin
+    if (product_valid && !product_reject) begin
       coarse.freq <= PHASE_W'(product >> FREQ_SHIFT);
       coarse.burst_id <= product_id;
+    end
+    if (product_valid) begin
+      acq.coarse_reject_id <= product_id;
     end
   end
 
   assign coarse.symbol = '0;
   assign coarse.slip = '0;
-  assign acq.coarse_reject = 1'b0;
-  assign acq.coarse_reject_id = '0;
   assign status.coarse_valid = coarse.valid;
   assign status.coarse_freq = coarse.freq;
 

@@ -5,6 +5,7 @@ bind ok_cfo_coarse ok_cfo_coarse_checker u_ok_cfo_coarse_checker (
     .fall(acq.fall),
     .corr_valid(acq.corr_valid),
     .coarse_valid(coarse.valid),
+    .coarse_reject(acq.coarse_reject),
     .symbol(coarse.symbol),
     .slip(coarse.slip),
     .collecting(state == COLLECT),
@@ -14,6 +15,5 @@ bind ok_cfo_coarse ok_cfo_coarse_checker u_ok_cfo_coarse_checker (
     .pop(pop),
     .push(push),
     .flush(flush),
-    .pending_count(pending_count),
-    .first_done(first_done)
+    .pending_count(pending_count)
 );

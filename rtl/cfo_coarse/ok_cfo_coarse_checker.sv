@@ -7,6 +7,7 @@ module ok_cfo_coarse_checker
     input logic                     fall,
     input logic                     corr_valid,
     input logic                     coarse_valid,
+    input logic                     coarse_reject,
     input logic        [NSYM_W-1:0] symbol,
     input logic signed [       1:0] slip,
     input logic                     collecting,
@@ -16,23 +17,22 @@ module ok_cfo_coarse_checker
     input logic                     pop,
     input logic                     push,
     input logic                     flush,
-    input logic        [       6:0] pending_count,
-    input logic                     first_done
+    input logic        [       6:0] pending_count
 );
 
   logic owed;
   logic [6:0] released;
   logic term_owed;
 
-  assign term_owed = {1'b0, released} + 8'd2 <= {1'b0, terms};
+  assign term_owed = {1'b0, released} + 8'd1 <= {1'b0, terms};
 
-  // one estimate per fall, never more
+  // one estimate or one rejection per fall, never more
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed <= 1'b0;
     end else if (fall && collecting) begin
       owed <= 1'b1;
-    end else if (coarse_valid || detect) begin
+    end else if (coarse_valid || coarse_reject || detect) begin
       owed <= 1'b0;
     end
   end
@@ -42,6 +42,9 @@ module ok_cfo_coarse_checker
 
   estimate_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) coarse_valid |=> !coarse_valid);
+
+  rejection_follows_fall :
+  assert property (@(posedge clk) disable iff (!rst_n) coarse_reject |-> owed && !coarse_valid);
 
   coarse_fields :
   assert property (@(posedge clk) disable iff (!rst_n) coarse_valid |-> symbol == '0 && slip == '0);
@@ -55,7 +58,7 @@ module ok_cfo_coarse_checker
   detect_with_corr :
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> corr_valid);
 
-  // release k finds term k at the head, k counted from 1
+  // release k finds term k - 1 at the head, k counted from 1
   always_ff @(posedge clk) begin
     if (!rst_n || detect) begin
       released <= '0;
@@ -78,9 +81,6 @@ module ok_cfo_coarse_checker
 
   push_only_while_collecting :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> collecting);
-
-  first_and_pending_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(first_done && pop));
 
   empty_unless_collecting :
   assert property (@(posedge clk) disable iff (!rst_n) !collecting |-> pending_count == '0);

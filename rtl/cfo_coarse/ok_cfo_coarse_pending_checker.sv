@@ -16,8 +16,8 @@ module ok_cfo_coarse_pending_checker #(
 
   // occupancy
   count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH - 1))
-  else $error("pending count %0d, at most %0d terms can wait", count, DEPTH - 1);
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH))
+  else $error("pending count %0d, at most %0d terms can wait", count, DEPTH);
 
   no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) count == COUNT_W'(DEPTH) |-> !push);

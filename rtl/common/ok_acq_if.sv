@@ -18,12 +18,12 @@ interface ok_acq_if;
   index_t corr_index;
   /* verilator lint_on UNUSEDSIGNAL */
   corr_t corr;
-  // the units that read these three take them in later changes
-  /* verilator lint_off UNUSEDSIGNAL */
   // plateau test of the sample, with corr_valid
   logic corr_pass;
 
-  // coarse unit: a burst with no kept term, in place of its estimate
+  // coarse unit: a burst with no kept term, in place of its estimate; the framer takes both in a
+  // later change
+  /* verilator lint_off UNUSEDSIGNAL */
   logic coarse_reject;
   burst_id_t coarse_reject_id;
   /* verilator lint_on UNUSEDSIGNAL */

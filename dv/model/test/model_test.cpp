@@ -494,7 +494,7 @@ Result run_burst(const Setup &setup) {
 }
 
 // term 0 at a quarter turn, the others real but for a large term j at minus a quarter turn, D = 16 and
-// F = 8: term j enters the sum exactly when jD + F + D <= the age of the fall
+// F = 8: term j enters the sum exactly when jD + F + D <= the age of the fall and its check passed
 bool check_term_edge() {
   const int repeat = 16;
   const int dwell = 8;
@@ -503,29 +503,43 @@ bool check_term_edge() {
   bool ok = true;
   for (int j : {1, 5, 63}) {
     std::vector<okm::Cint> terms(64, okm::Cint{1000, 0});
+    std::vector<bool> checks(64, true);
     terms[0] = okm::Cint{0, 1000};
     terms[j] = okm::Cint{0, -50000};
     uint32_t edge = static_cast<uint32_t>(j * repeat + dwell + repeat);
-    int32_t before = okm::coarse_frequency(terms, edge - 1, dwell, repeat, recip);
-    int32_t at = okm::coarse_frequency(terms, edge, dwell, repeat, recip);
+    int32_t before = 0;
+    int32_t at = 0;
+    int32_t failed = 0;
+    bool made = okm::coarse_frequency(terms, checks, edge - 1, dwell, repeat, recip, before);
+    made &= okm::coarse_frequency(terms, checks, edge, dwell, repeat, recip, at);
+    checks[j] = false;
+    made &= okm::coarse_frequency(terms, checks, edge, dwell, repeat, recip, failed);
 
     double scale = std::ldexp(1.0, 32) / (2.0 * kPi * repeat);
     double expected_before = std::atan2(1000.0, 1000.0 * (j - 1)) * scale;
     double expected_at = std::atan2(1000.0 - 50000.0, 1000.0 * (j - 1)) * scale;
-    bool edge_ok = std::abs(before - expected_before) < 0.002 * quarter && std::abs(at - expected_at) < 0.002 * quarter;
+    bool edge_ok = made && std::abs(before - expected_before) < 0.002 * quarter &&
+                   std::abs(at - expected_at) < 0.002 * quarter && std::abs(failed - expected_before) < 0.002 * quarter;
     std::printf("%s coarse_terms edge term %d: word %d one sample before its release (expected %.0f), %d at it "
-                "(expected %.0f)\n",
-                edge_ok ? "ok  " : "ERROR", j, before, expected_before, at, expected_at);
+                "(expected %.0f), %d with its check failed\n",
+                edge_ok ? "ok  " : "ERROR", j, before, expected_before, at, expected_at, failed);
     ok &= edge_ok;
   }
 
-  // a fall before any release leaves term 0 alone
+  // term 0 alone once it is safe, and no estimate a sample earlier or when its check failed
   std::vector<okm::Cint> terms(64, okm::Cint{1000, 0});
+  std::vector<bool> checks(64, true);
   terms[0] = okm::Cint{0, 1000};
-  int32_t alone = okm::coarse_frequency(terms, 0, dwell, repeat, recip);
-  bool alone_ok = std::abs(alone - quarter) < 0.002 * quarter;
-  std::printf("%s coarse_terms fall at the detection: word %d (expected %.0f)\n", alone_ok ? "ok  " : "ERROR", alone,
-              quarter);
+  int32_t alone = 0;
+  int32_t unused = 0;
+  bool alone_made = okm::coarse_frequency(terms, checks, dwell + repeat, dwell, repeat, recip, alone);
+  bool early = okm::coarse_frequency(terms, checks, dwell + repeat - 1, dwell, repeat, recip, unused);
+  checks[0] = false;
+  bool failed = okm::coarse_frequency(terms, checks, dwell + repeat, dwell, repeat, recip, unused);
+  bool alone_ok = alone_made && !early && !failed && std::abs(alone - quarter) < 0.002 * quarter;
+  std::printf("%s coarse_terms term 0 alone: word %d (expected %.0f), estimate a sample earlier %d, with its check "
+              "failed %d (expected none)\n",
+              alone_ok ? "ok  " : "ERROR", alone, quarter, early, failed);
   return ok && alone_ok;
 }
 

@@ -6,6 +6,7 @@ module ok_cfo_coarse_tb;
   localparam real ANGLE_TOLERANCE = 2.0;
   localparam int LATENCY = 69;
   localparam int MIN_ESTIMATES = 41;
+  localparam int MIN_REJECTIONS = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -29,12 +30,15 @@ module ok_cfo_coarse_tb;
   longint cycle = 0;
   int errors = 0;
   int estimates = 0;
+  int rejections = 0;
   real worst_model = 0.0;
   real worst_true = 0.0;
   int seen_valid[$];
   longint seen_freq[$];
   int seen_id[$];
   longint seen_cycle[$];
+  int reject_id[$];
+  longint reject_cycle[$];
   longint fall_cycle;
   int spacing;
 
@@ -52,16 +56,22 @@ module ok_cfo_coarse_tb;
       seen_cycle.push_back(cycle);
       if (coarse.symbol != '0 || coarse.slip != '0) fail("coarse symbol or slip not zero");
     end
+    if (rst_n && acq.coarse_reject) begin
+      reject_id.push_back(int'(acq.coarse_reject_id));
+      reject_cycle.push_back(cycle);
+      if (coarse.valid) fail("rejection and estimate in one cycle");
+    end
     if (rst_n && acq.corr_valid && acq.fall) fall_cycle = cycle;
     if (rst_n && (status.coarse_valid != coarse.valid || status.coarse_freq != coarse.freq))
       fail("status differs from the coarse port");
   end
 
-  task automatic beat(longint index, longint re, longint im);
+  task automatic beat(longint index, longint re, longint im, int pass);
     acq.corr_valid = 1'b1;
     acq.corr_index = 32'(index);
     acq.corr.re = CORR_W'(re);
     acq.corr.im = CORR_W'(im);
+    acq.corr_pass = 1'(pass);
     @(negedge clk);
     acq.corr_valid = 1'b0;
     acq.detect = 1'b0;
@@ -85,6 +95,7 @@ module ok_cfo_coarse_tb;
     acq.rearm = 1'b0;
     acq.busy = 1'b0;
     acq.corr_valid = 1'b0;
+    acq.corr_pass = 1'b0;
     file = $fopen("bursts.txt", "r");
     if (file == 0) $fatal(1, "FAIL bursts.txt missing");
     void'($fscanf(file, "%d", count));
@@ -108,6 +119,7 @@ module ok_cfo_coarse_tb;
       longint base;
       longint re;
       longint im;
+      int pass;
       real expected;
       real error_turns;
       real error_lsb;
@@ -139,9 +151,11 @@ module ok_cfo_coarse_tb;
       seen_freq.delete();
       seen_id.delete();
       seen_cycle.delete();
+      reject_id.delete();
+      reject_cycle.delete();
       fall_cycle = -1;
       for (int k = detect - 3; k <= last + 3; k++) begin
-        void'($fscanf(file, "%d %d", re, im));
+        void'($fscanf(file, "%d %d %d", re, im, pass));
         if (k == detect) begin
           acq.detect = 1'b1;
           acq.detect_index = 32'(base + k);
@@ -160,7 +174,7 @@ module ok_cfo_coarse_tb;
           repeat (2) @(negedge clk);
           rst_n = 1'b1;
         end
-        beat(base + k, re, im);
+        beat(base + k, re, im, pass);
         if (k == last && ending == "rearm") begin
           acq.rearm = 1'b1;
           @(negedge clk);
@@ -177,10 +191,34 @@ module ok_cfo_coarse_tb;
       end
 
       if (ending != "fall") begin
-        if (seen_valid.size() != 0)
-          fail($sformatf("burst %0d (%s) gave an estimate", burst, ending));
+        if (seen_valid.size() != 0 || reject_id.size() != 0)
+          fail($sformatf("burst %0d (%s) gave an estimate or a rejection", burst, ending));
         continue;
       end
+      // no kept term: one rejection where the estimate would have come, and no estimate
+      if (kept == 0) begin
+        if (seen_valid.size() != 0 || reject_id.size() != 1) begin
+          fail($sformatf(
+               "burst %0d gave %0d estimates and %0d rejections, expected one rejection",
+               burst,
+               seen_valid.size(),
+               reject_id.size()
+               ));
+          continue;
+        end
+        rejections++;
+        if (reject_id[0] != id)
+          fail($sformatf("burst %0d rejected with id %0d, expected %0d", burst, reject_id[0], id));
+        if (reject_cycle[0] - fall_cycle != LATENCY)
+          fail($sformatf(
+               "burst %0d rejected %0d cycles after the fall, expected %0d",
+               burst,
+               reject_cycle[0] - fall_cycle,
+               LATENCY
+               ));
+        continue;
+      end
+      if (reject_id.size() != 0) fail($sformatf("burst %0d was rejected", burst));
       if (seen_valid.size() != 1) begin
         fail($sformatf("burst %0d gave %0d estimates", burst, seen_valid.size()));
         continue;
@@ -229,7 +267,9 @@ module ok_cfo_coarse_tb;
     $display(
         "estimates %0d, worst error against the model %f angle LSB, against the offset %f turns",
         estimates, worst_model, worst_true);
+    $display("rejections %0d", rejections);
     if (estimates < MIN_ESTIMATES) fail("too few estimates");
+    if (rejections < MIN_REJECTIONS) fail("too few rejections");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL %0d errors", errors);
     $finish;
