@@ -49,7 +49,7 @@ A timeout, or ``acq.rearm`` in any cycle after the detection up to and including
 Pending terms
 -------------
 
-A term cannot be judged until F + D samples after it, so every term waits in a FIFO of pending terms. The term is converted to binary16 with the block exponent of the burst, as described below, and its pair of binary16 parts enters the FIFO 10 cycles after its sample. The FIFO has 64 entries of 32 bits in flip-flops. The checks are kept apart in a 64-bit register, written in order at ages D, 2D and so on up to 64D.
+A term cannot be judged until F + D samples after it, so every term waits in a FIFO of pending terms. The term is converted to binary16 with the block exponent of the burst, as described below, and its pair of binary16 parts enters the FIFO 10 cycles after its sample. The FIFO is the library's ``ok_fifo`` with 64 entries of 32 bits, and its flush input empties it. Up to all 64 terms can be pending at once, when F + D exceeds 63D. The checks are kept apart in a 64-bit register, written in order at ages D, 2D and so on up to 64D.
 
 A release counter is loaded at the detection with F + D - 1. It counts down by one on every later sample, and on reaching zero it is loaded with D - 1, so it is zero on the samples of age kD + F + D for k >= 0. On each such sample the head of the FIFO, which is term k, is popped when the FIFO is not empty, and it enters the sum when its check passed. Term k is pushed at least F + D >= 17 samples before its release, and its check arrives at least one sample before it, so both are always present for k <= 63, and the FIFO is empty on the releases after term 63.
 

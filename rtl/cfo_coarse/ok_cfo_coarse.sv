@@ -65,6 +65,8 @@ module ok_cfo_coarse
   logic pop;
   logic push;
   logic flush;
+  logic pending_ready;
+  logic pending_valid;
   logic [2*FP16_W-1:0] pending_head;
   logic [PENDING_COUNT_W-1:0] pending_count;
   logic check_due;
@@ -152,7 +154,7 @@ module ok_cfo_coarse
       : cfg.mode[acq.bank].fall_dwell;
   assign release_start = RELEASE_W'(fall_dwell) + RELEASE_W'(cfg.mode[acq.bank].repeat_len) - 1'b1;
   assign release_due = state == COLLECT && acq.corr_valid && !acq.detect && release_countdown == '0;
-  assign pop = release_due && pending_count != '0;
+  assign pop = release_due && pending_valid;
   assign push = pending_done && state == COLLECT;
 
   // term k is kept only if the plateau test passed D samples after it, which is also where
@@ -375,19 +377,25 @@ module ok_cfo_coarse
   assign pending_done = convert_delay[CONVERT_DELAY-1];
 
   // every term waits until it is safe
-  ok_cfo_coarse_pending #(
+  ok_fifo #(
       .WIDTH(2 * FP16_W),
       .DEPTH(PENDING_DEPTH)
   ) u_pending (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
-      .push(push),
-      .push_data({term_re, term_im}),
-      .pop(pop),
-      .head(pending_head),
+      .in_valid(push),
+      .in_ready(pending_ready),
+      .in_data({term_re, term_im}),
+      .out_valid(pending_valid),
+      .out_ready(release_due),
+      .out_data(pending_head),
       .count(pending_count)
   );
+
+  // room and fill level are read by the checker only
+  logic unused_pending;
+  assign unused_pending = ^{pending_ready, pending_count};
 
   always_ff @(posedge clk) begin
     if (pop) begin
