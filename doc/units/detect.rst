@@ -96,7 +96,7 @@ In the generic gate mapping used for the library's operators, the deepest stage 
    TMPDIR=/tmp yosys -p "read_slang rtl/detect/ok_detect_accumulator.sv --top ok_detect_accumulator;
        synth -top ok_detect_accumulator -flatten; dffunmap; ltp -noff"
 
-Measured the same way on the whole unit, through a temporary wrapper that is not in the repository, the operand stage ahead of the multipliers has 24 gates and the deepest accumulator segment 27, with its input selection. The deepest stages of the unit are those of ``ok_cmul`` (47 gates in its sum stage, a library block), the decision state (36) and the warm-up count (33).
+Measured the same way on the whole unit, through a temporary wrapper that is not in the repository, the operand stage ahead of the multipliers has 29 gates, the deepest accumulator segment 27 with its input selection, the decision state 18 and the warm-up count 15. The dwell and timeout counts are compared before their increment with the limits less one, which are registered from the settings of both banks. The deepest stage in the unit is the sum stage of ``ok_cmul`` (47 gates, a library block).
 
 Decision
 --------

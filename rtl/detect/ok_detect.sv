@@ -75,8 +75,12 @@ module ok_detect
   logic rising;
   logic [DWELL_W-1:0] run;
   logic [DWELL_W-1:0] run_next;
-  logic [DWELL_W-1:0] rise_dwell;
-  logic [DWELL_W-1:0] fall_dwell;
+  logic [1:0][DWELL_W-1:0] rise_last;
+  logic [1:0][DWELL_W-1:0] fall_last;
+  logic [1:0][AGE_W-1:0] timeout_last;
+  logic rise_reached;
+  logic fall_reached;
+  logic timed_out;
   logic [AGE_W-1:0] age;
   logic [AGE_W-1:0] age_next;
   logic deciding;
@@ -103,7 +107,12 @@ module ok_detect
         restart_pending <= 1'b0;
       end
       if (live.valid) begin
-        warmup <= warmup_sample < double_repeat ? warmup_sample + 1'b1 : warmup_sample;
+        // a restart sample counts from zero, and 2D is at least 32
+        if (restart_sample) begin
+          warmup <= WARMUP_W'(1);
+        end else if (warmup < double_repeat) begin
+          warmup <= warmup + 1'b1;
+        end
       end
     end
   end
@@ -239,15 +248,24 @@ module ok_detect
       && !bank_change;
   // a sample taken while the AGC settles never counts towards a rise
   assign rising = test && !meta_decide.settling;
-  assign rise_dwell = cfg.mode[meta_decide.bank].rise_dwell == '0 ? DWELL_W'(1)
-      : cfg.mode[meta_decide.bank].rise_dwell;
-  assign fall_dwell = cfg.mode[meta_decide.bank].fall_dwell == '0 ? DWELL_W'(1)
-      : cfg.mode[meta_decide.bank].fall_dwell;
+  // Each count is compared before its increment, with the limits less one taken a cycle ahead.
+  // A zero limit acts as one. The settings of a bank in use never change, so the lag is unseen.
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      rise_last[bank] <= cfg.mode[bank].rise_dwell == '0 ? '0 : cfg.mode[bank].rise_dwell - 1'b1;
+      fall_last[bank] <= cfg.mode[bank].fall_dwell == '0 ? '0 : cfg.mode[bank].fall_dwell - 1'b1;
+      timeout_last[bank] <= cfg.mode[bank].fall_timeout == '0 ? '0
+          : cfg.mode[bank].fall_timeout - 1'b1;
+    end
+  end
+
   assign run_next = run == '1 ? run : run + 1'b1;
   assign age_next = age == '1 ? age : age + 1'b1;
-  assign deciding = metric_valid && state == SEARCH && rising && run_next >= rise_dwell
-      && !acq.rearm;
-  assign falling = metric_valid && state == PLATEAU && !test && run_next >= fall_dwell && !acq.rearm;
+  assign rise_reached = run >= rise_last[meta_decide.bank];
+  assign fall_reached = run >= fall_last[meta_decide.bank];
+  assign timed_out = age >= timeout_last[meta_decide.bank];
+  assign deciding = metric_valid && state == SEARCH && rising && rise_reached && !acq.rearm;
+  assign falling = metric_valid && state == PLATEAU && !test && fall_reached && !acq.rearm;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -271,7 +289,7 @@ module ok_detect
         unique case (state)
           SEARCH: begin
             run <= rising ? run_next : '0;
-            if (rising && run_next >= rise_dwell) begin
+            if (rising && rise_reached) begin
               state <= PLATEAU;
               run <= '0;
               age <= '0;
@@ -282,10 +300,10 @@ module ok_detect
           PLATEAU: begin
             run <= !test ? run_next : '0;
             age <= age_next;
-            if (!test && run_next >= fall_dwell) begin
+            if (!test && fall_reached) begin
               state <= HOLD;
               acq.fall <= 1'b1;
-            end else if (age_next >= cfg.mode[meta_decide.bank].fall_timeout) begin
+            end else if (timed_out) begin
               state <= HOLD;
               acq.timeout <= 1'b1;
             end
