@@ -258,9 +258,11 @@ h has 8 fraction bits. Software scales M so that h is the CIR in units of the FF
    * - word 1
      - A = h and P = h. Nothing is sent, so the long-training estimate stays in the store as the baseline. Tap r is kept for the burst when 8 s(r) >= max s, where s(r) = |h_0(r)| + |h_1(r)|, summed over the real and imaginary parts of both antennas.
    * - later channel words
-     - A = A + floor((h - A) / 2^w) for the kept taps, while A stays unchanged for the others, then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` and P = P + 256 d(r)
+     - A = A + floor((h - A) / 2^w) for the kept taps, while A stays unchanged for the others, then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` when 16 u(r) >= max s, and d(r) = 0 otherwise, and P = P + 256 d(r)
 
 Taps that are weak in word 1 carry mostly the data and delayed paths that share the word's correlation window, and every tap is added to every bin of the store, so only the kept taps follow the later words. The change of a tap that is not kept is always zero.
+
+The size of a tap's change is u(r) = |A(r) - P(r)|, summed over the real and imaginary parts of both antennas, and max s is word 1's strongest tap. A change below a sixteenth of that tap is held back, because on a static channel it is the words' own estimation error, which would otherwise be added to the long-training estimate at every refresh. A held change is not lost. P stays where it was, so the change is sent once the average has moved far enough. A channel that turns is therefore followed in steps of about a sixteenth of the strongest tap.
 
 The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since word 1 is added to it. Paths beyond the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
 
@@ -349,23 +351,31 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
 
 The refresh therefore delays no data symbol when K = 1, because the next word lies between the word and symbol m + 2. With K of 2 or more, symbol m + 2's last sample arrives 2(N + G) samples after the word, 512 cycles at N = 64 and G = 0, before the word's last tap, so the refresh holds that symbol's job. The top-level sync-word latency run at K = 4 (seed 530) measured up to 1,094 cycles from a symbol's last sample to its last LLR, against 512. Meeting the target there needs the refresh to apply from a later symbol, which is a rule of the framer.
 
-Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store for the rest of the burst at full weight, whatever w is. Once the average A has settled on the mean CIR, the store holds the long-training estimate plus the mean CIR less word 1's CIR on those taps, and averaging never removes that difference. A path that is weak at word 1 and grows later in the burst is not followed. The top-level sync-word runs measured the mask's effect, with the design equal to the reference model beat for beat in each:
+Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store at full weight, whatever w is, once a change of that tap is sent. A path that is weak at word 1 and grows later in the burst is not followed. The top-level sync-word runs measured the effect of the mask and of the change threshold, with the design equal to the reference model beat for beat in each. Each static-channel figure is burst 0 of its run, so the columns of one row compare the same samples:
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 40 15 15 15 15
 
    * - Run (256-QAM, 30 dB, L = 255, R = 1)
-     - Refreshed
+     - Threshold 1/16
+     - Threshold 1/8
+     - No threshold
      - Long training only
-     - Refreshed, no mask, one-lane port
-   * - N = 2,048, two equal paths 100 samples apart, K = 1, w = 0 (seed 518)
-     - -15.02 dB
-     - -15.63 dB
-     - -8.14 dB
+   * - N = 2,048, two equal paths 100 samples apart, K = 1, w = 0, seeds 518 and 540 to 545
+     - -14.67, -14.33, -14.51, -14.39, -15.37, -15.09, -13.84 dB
+     - -14.67, -14.33, -14.51, -14.39, -15.37, -15.09, -14.31 dB
+     - -15.02, -12.67, -13.93, -12.57, -14.23, -14.78, -12.52 dB
+     - not measured on the same burst
    * - N = 64, one path turning 1.5 rad over 60 symbols, K = 2, w = 2 (seed 519)
+     - -11.18 dB
+     - -10.38 dB
      - -11.20 dB
      - -5.24 dB
-     - -10.86 dB
+   * - N = 64, four paths turning 0.5 rad over 60 symbols, K = 2, w = 2 (seed 521)
+     - -20.56 dB
+     - -18.46 dB
+     - -21.70 dB
+     - -8.24 dB
 
-On the static channel the refresh still costs 0.6 dB, because the paths beyond tap 31 leave interference on the kept taps and word 1's error stays in the store. A baseline taken from the long-training estimate's own 32 taps would avoid it, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Without the threshold the refresh cost 0.3 to 1.8 dB on the static channel in six of the seven seeds. With it, no change was sent in those bursts except one tap in seed 545, so the store kept the long-training estimate. The changes of the kept taps stayed between 0.01 and 0.066 of the strongest tap there. The turning channels lose up to 1.1 dB against no threshold. A baseline taken from the long-training estimate's own 32 taps would avoid the baseline error, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.

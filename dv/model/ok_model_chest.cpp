@@ -234,7 +234,7 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
   bool first = word_count == 1;
   if (first) {
     int64_t strength[32];
-    int64_t strongest = 0;
+    strongest = 0;
     for (int r = 0; r < 32; r++) {
       strength[r] = 0;
       for (int a = 0; a < 2; a++) {
@@ -245,7 +245,20 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
     for (int r = 0; r < 32; r++) keep[r] = 8 * strength[r] >= strongest;
   }
 
-  // later channel words send the change of the average of the kept taps
+  // later channel words send the change of the average of the kept taps, once it reaches a
+  // sixteenth of word 1's strongest tap
+  bool significant[32];
+  for (int r = 0; r < 32; r++) {
+    int64_t size = 0;
+    for (int a = 0; a < 2; a++) {
+      for (int part = 0; part < 2; part++) {
+        int64_t avg = average[a][r][part];
+        if (!first && keep[r]) avg = wrap32(avg + floor_shift(h[a][r][part] - avg, average_shift));
+        size += std::llabs(avg - sent[a][r][part]);
+      }
+    }
+    significant[r] = 16 * size >= strongest;
+  }
   for (int a = 0; a < 2; a++) {
     for (int r = 0; r < 32; r++) {
       int64_t d[2];
@@ -261,7 +274,7 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
         if (keep[r]) avg = wrap32(avg + floor_shift(h[a][r][part] - avg, average_shift));
         int64_t step = avg - level + 128;
         step = std::min(std::max(step, -(int64_t(1) << 23)), (int64_t(1) << 23) - 1);
-        d[part] = floor_shift(step, 8);
+        d[part] = significant[r] ? floor_shift(step, 8) : 0;
         level = wrap32(level + 256 * d[part]);
       }
       change[a][r] = {d[0], d[1]};

@@ -55,6 +55,8 @@ module ok_chest_sync
 
   localparam int STRENGTH_W = CIR_W + 2;
   localparam int KEEP_SHIFT = 3;
+  localparam int CHANGE_SHIFT = 4;
+  localparam int CHANGE_W = CIR_W + 3;
 
   typedef enum logic [1:0] {
     SYNC_COLLECT,
@@ -120,6 +122,12 @@ module ok_chest_sync
   logic [TAP_W-1:0] tap_strength_index;
   logic [STRENGTH_W-1:0] tap_strength;
   logic [CIR_TAPS-1:0] keep;
+  logic [CIR_TAPS-1:0] significant;
+  logic change_valid;
+  logic [TAP_W-1:0] change_row;
+  logic change_size_valid;
+  logic [TAP_W-1:0] change_size_row;
+  logic [CHANGE_W-1:0] change_size;
 
   function automatic tap_t clamp_tap(logic signed [SUM_BITS-1:0] value);
     if (value > TAP_MAX) begin
@@ -155,6 +163,19 @@ module ok_chest_sync
     total = '0;
     for (int p = 0; p < PARTS; p++) begin
       total = total + STRENGTH_W'(value[p] < 0 ? -(CIR_W + 1)'(value[p]) : (CIR_W + 1)'(value[p]));
+    end
+    return total;
+  endfunction
+
+  function automatic logic [CHANGE_W-1:0] distance(tap_t level[PARTS], tap_t base[PARTS]);
+    logic [CHANGE_W-1:0] total;
+    logic signed [CIR_W:0] difference;
+    logic [CIR_W:0] magnitude;
+    total = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      difference = (CIR_W + 1)'(level[p]) - (CIR_W + 1)'(base[p]);
+      magnitude = difference < 0 ? -difference : difference;
+      total = total + CHANGE_W'(magnitude);
     end
     return total;
   endfunction
@@ -409,6 +430,33 @@ module ok_chest_sync
     end
   end
 
+  // a kept tap follows only a change of at least a sixteenth of word 1's strongest, because
+  // smaller changes on a static channel are the words' own estimation error
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      change_valid <= 1'b0;
+      change_size_valid <= 1'b0;
+    end else begin
+      change_valid <= row_ready && !baseline;
+      change_size_valid <= change_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_ready) begin
+      change_row <= row;
+    end
+    change_size <= distance(average[change_row], sent[change_row]);
+    change_size_row <= change_row;
+  end
+
+  always_ff @(posedge clk) begin
+    if (change_size_valid) begin
+      significant[change_size_row] <= (CHANGE_W + CHANGE_SHIFT)'(change_size) << CHANGE_SHIFT >=
+          (CHANGE_W + CHANGE_SHIFT)'(strongest);
+    end
+  end
+
   // change since the last refresh, one tap a beat from a register
   assign last_row = row_ready && row == '1;
   assign load_tap = state == SYNC_SEND ? send_tap + 1'b1 : '0;
@@ -424,7 +472,8 @@ module ok_chest_sync
   always_ff @(posedge clk) begin
     if ((last_row && !baseline) || (cir_valid && cir_ready && !cir_last)) begin
       for (int p = 0; p < PARTS; p++) begin
-        delta[p] <= round_delta(average[load_tap][p], sent[load_tap][p]);
+        delta[p] <= significant[load_tap] ? round_delta(average[load_tap][p], sent[load_tap][p]) :
+            '0;
       end
     end
   end

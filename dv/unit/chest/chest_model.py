@@ -215,6 +215,9 @@ class SyncWords:
         self.average = None
         self.sent = None
         self.keep = None
+        self.strongest = 0
+        self.held = 0
+        self.followed = 0
 
     def word(self, burst, taps, matrix, refresh_period, avg_weight):
         """taps[c][p] with p = ant0 re, ant0 im, ant1 re, ant1 im. Returns the 32 changes or None."""
@@ -241,7 +244,8 @@ class SyncWords:
             self.sent = [row[:] for row in cir]
             # only taps within an eighth of the strongest (sum of absolute parts) are tracked
             strength = [sum(abs(v) for v in row) for row in cir]
-            self.keep = [8 * x >= max(strength) for x in strength]
+            self.strongest = max(strength)
+            self.keep = [8 * x >= self.strongest for x in strength]
             return None
         for r in range(32):
             if not self.keep[r]:
@@ -251,7 +255,18 @@ class SyncWords:
         changes = []
         for r in range(32):
             row = []
+            # a change smaller than a sixteenth of the strongest baseline tap waits in the average
+            size = sum(abs(self.average[r][p] - self.sent[r][p]) for p in range(4))
+            significant = 16 * size >= self.strongest
+            if self.keep[r]:
+                if significant:
+                    self.followed += 1
+                else:
+                    self.held += 1
             for p in range(4):
+                if not significant:
+                    row.append(0)
+                    continue
                 delta = clamp(self.average[r][p] - self.sent[r][p] + 128, -(1 << 23), (1 << 23) - 1) >> 8
                 self.sent[r][p] += delta << 8
                 row.append(delta)
