@@ -237,7 +237,7 @@ When SMOOTH_EN is clear, F_j = G_j and p_k = 0, so both rotations are exact and 
 Sync words
 ----------
 
-Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag t from the first path, with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Antenna 1 is used as it arrives.
+Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at the t-th lag of the window that the fine timing unit sends (fine timing chapter, Sync words), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Antenna 1 is used as it arrives.
 
 Words are counted per burst from the first word whose burst id differs from that of the word before. REFRESH_PERIOD = R and AVG_WEIGHT = w are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
 
@@ -264,7 +264,7 @@ Taps that are weak in word 1 carry mostly the data and delayed paths that share 
 
 The size of a tap's change is u(r) = |A(r) - P(r)|, summed over the real and imaginary parts of both antennas, and max s is word 1's strongest tap. A change below a sixteenth of that tap is held back, because on a static channel it is the words' own estimation error, which would otherwise be added to the long-training estimate at every refresh. A held change is not lost. P stays where it was, so the change is sent once the average has moved far enough. A channel that turns is therefore followed in steps of about a sixteenth of the strongest tap.
 
-The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since word 1 is added to it. Paths beyond the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
+The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since word 1 is added to it. Paths outside the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
 
 A refresh job carries N bins in frequency order, and each part of each antenna of bin k is added to the store with one rounding:
 
@@ -351,31 +351,87 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
 
 The refresh therefore delays no data symbol when K = 1, because the next word lies between the word and symbol m + 2. With K of 2 or more, symbol m + 2's last sample arrives 2(N + G) samples after the word, 512 cycles at N = 64 and G = 0, before the word's last tap, so the refresh holds that symbol's job. The top-level sync-word latency run at K = 4 (seed 530) measured up to 1,094 cycles from a symbol's last sample to its last LLR, against 512. Meeting the target there needs the refresh to apply from a later symbol, which is a rule of the framer.
 
-Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store at full weight, whatever w is, once a change of that tap is sent. A path that is weak at word 1 and grows later in the burst is not followed. The top-level sync-word runs measured the effect of the mask and of the change threshold, with the design equal to the reference model beat for beat in each. Each static-channel figure is burst 0 of its run, so the columns of one row compare the same samples:
+Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store at full weight, whatever w is, once a change of that tap is sent. A path that is weak at word 1 and grows later in the burst is not followed. A baseline taken from the long-training estimate's own 32 taps would avoid the baseline error, but the unit has no inverse transform to form them.
+
+The top-level sync-word runs measured the mask and the change threshold on a static channel: N = 2,048, G = 512, D = 64, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0. The design equaled the reference model beat for beat in every run. Each row compares the same samples, refreshed three ways: with no change ever sent (the long-training estimate alone), with the threshold of a sixteenth, and with every change sent. The chip amplitude is given against the RMS amplitude of the data samples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 24 24 24
+
+   * - Word
+     - Seed
+     - No change sent
+     - Threshold 1/16
+     - Every change sent
+   * - L = 255, chips 2x
+     - 518
+     - -14.67 dB
+     - -14.67 dB
+     - -15.02 dB
+   * -
+     - 540
+     - -14.33 dB
+     - -14.33 dB
+     - -12.67 dB
+   * -
+     - 541
+     - -14.51 dB
+     - -14.51 dB
+     - -13.93 dB
+   * -
+     - 542
+     - -14.39 dB
+     - -14.39 dB
+     - -12.57 dB
+   * -
+     - 543
+     - -15.37 dB
+     - -15.37 dB
+     - -14.23 dB
+   * -
+     - 544
+     - -15.09 dB
+     - -15.09 dB
+     - -14.78 dB
+   * -
+     - 545
+     - -14.31 dB
+     - -13.84 dB
+     - -12.52 dB
+   * - L = 255, chips 1x
+     - 518 to 545
+     - -15.37 to -14.31 dB
+     - -15.09 to -8.66 dB, worse by 0 to 5.7 dB
+     - -13.96 to -8.44 dB
+   * - L = 31, chips 1x and 2x
+     - 518 to 545
+     - -15.94 to -12.87 dB
+     - +1.32 to +4.36 dB
+     - +1.64 to +4.19 dB
+
+With 255-chip words at twice the data amplitude the threshold keeps the store on the long-training estimate in six of seven seeds. The changes of the kept taps stayed between 0.01 and 0.066 of the strongest tap there, and seed 545 sent one tap and lost 0.47 dB. With chips at the data level the words' error is twice as large, most kept taps cross the threshold, and the refresh costs up to 5.7 dB. A 31-chip word is shorter than the 100-sample echo, so the previous symbol's delayed data overlaps the whole word, the mask keeps taps that hold mostly data, and the refresh destroys the estimate with or without the threshold. The refresh is therefore useful only with words well longer than the channel's delay spread and chips above the data level (fine timing chapter, Limits of the sync-word correlations). The threshold is fixed at a sixteenth, because a programmable one needs a register field.
+
+On turning channels (N = 64, L = 255, chips 2x, K = 2, w = 2, 60 symbols, EVM from symbol 30) the threshold costs up to 1.1 dB against sending every change:
 
 .. list-table::
    :header-rows: 1
    :widths: 40 15 15 15 15
 
-   * - Run (256-QAM, 30 dB, L = 255, R = 1)
+   * - Run (256-QAM, 30 dB)
      - Threshold 1/16
      - Threshold 1/8
-     - No threshold
-     - Long training only
-   * - N = 2,048, two equal paths 100 samples apart, K = 1, w = 0, seeds 518 and 540 to 545
-     - -14.67, -14.33, -14.51, -14.39, -15.37, -15.09, -13.84 dB
-     - -14.67, -14.33, -14.51, -14.39, -15.37, -15.09, -14.31 dB
-     - -15.02, -12.67, -13.93, -12.57, -14.23, -14.78, -12.52 dB
-     - not measured on the same burst
-   * - N = 64, one path turning 1.5 rad over 60 symbols, K = 2, w = 2 (seed 519)
+     - Every change sent
+     - Long training only (other bursts of the run)
+   * - one path turning 1.5 rad (seed 519)
      - -11.18 dB
      - -10.38 dB
      - -11.20 dB
      - -5.24 dB
-   * - N = 64, four paths turning 0.5 rad over 60 symbols, K = 2, w = 2 (seed 521)
+   * - four paths turning 0.5 rad (seed 521)
      - -20.56 dB
      - -18.46 dB
      - -21.70 dB
      - -8.24 dB
 
-Without the threshold the refresh cost 0.3 to 1.8 dB on the static channel in six of the seven seeds. With it, no change was sent in those bursts except one tap in seed 545, so the store kept the long-training estimate. The changes of the kept taps stayed between 0.01 and 0.066 of the strongest tap there. The turning channels lose up to 1.1 dB against no threshold. A baseline taken from the long-training estimate's own 32 taps would avoid the baseline error, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
