@@ -434,4 +434,4 @@ On turning channels (N = 64, L = 255, chips 2x, K = 2, w = 2, 60 symbols, EVM fr
      - -21.70 dB
      - -8.24 dB
 
-A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Tap 0 of a word is the word's own first path (fine timing chapter), which on a static channel can lie a sample from the search's first path when a path sits near the first-path ratio. The framer then places the word's changes a sample off the store's reference, so a refresh that follows a change of the channel mixes two time references (top-level run cfo_step_k64, seed 517). A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
