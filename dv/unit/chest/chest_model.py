@@ -218,6 +218,8 @@ class SyncWords:
         self.strongest = 0
         self.held = 0
         self.followed = 0
+        self.caught_up = 0
+        self.waiting = set()
 
     def word(self, burst, taps, matrix, refresh_period, avg_weight):
         """taps[c][p] with p = ant0 re, ant0 im, ant1 re, ant1 im. Returns the 32 changes or None."""
@@ -246,6 +248,7 @@ class SyncWords:
             strength = [sum(abs(v) for v in row) for row in cir]
             self.strongest = max(strength)
             self.keep = [8 * x >= self.strongest for x in strength]
+            self.waiting = set()
             return None
         for r in range(32):
             if not self.keep[r]:
@@ -261,8 +264,12 @@ class SyncWords:
             if self.keep[r]:
                 if significant:
                     self.followed += 1
+                    if r in self.waiting:
+                        self.caught_up += 1
+                        self.waiting.discard(r)
                 else:
                     self.held += 1
+                    self.waiting.add(r)
             for p in range(4):
                 if not significant:
                     row.append(0)

@@ -56,6 +56,7 @@ def scenario(seed, name, reset_words=()):
     count = 0
     held = 0
     followed = 0
+    caught_up = 0
     for burst, bank, period, weight, words, scale in plans:
         if settings.get(bank) != (period, weight):
             settings[bank] = (period, weight)
@@ -65,10 +66,11 @@ def scenario(seed, name, reset_words=()):
             taps = np.clip(np.round(base + rng.normal(size=(32, 4)) * scale / 16.0), -TAP_LIMIT - 1, TAP_LIMIT)
             taps = [[int(v) for v in row] for row in taps]
             baseline = burst != model.burst
-            before = (model.held, model.followed)
+            before = (model.held, model.followed, model.caught_up)
             changes = model.word(burst, taps, matrices[bank], period, weight)
             held += model.held - before[0]
             followed += model.followed - before[1]
+            caught_up += model.caught_up - before[2]
             kind = 2 if changes is not None else int(baseline)
             stim.append(f"K {kind}")
             for t, row in enumerate(taps):
@@ -85,12 +87,13 @@ def scenario(seed, name, reset_words=()):
                 for t, row in enumerate(changes):
                     expect.append(f"C {burst} {symbol} {t} " + " ".join(str(v) for v in row))
     # both sides of the change threshold must be reached, or the run proves nothing about it
-    if held == 0 or followed == 0:
-        sys.exit(f"{name}: {held} kept-tap changes held and {followed} sent, both must occur")
+    if held == 0 or followed == 0 or caught_up == 0:
+        sys.exit(f"{name}: {held} kept-tap changes held, {followed} sent and {caught_up} sent after a hold, "
+                 "all must occur")
     Path(f"{name}_stim.txt").write_text("\n".join(stim) + "\n")
     Path(f"{name}_expect.txt").write_text("\n".join(expect) + "\n")
     print(f"{name}: {len(plans)} bursts, {len(expect) // 32} refresh sets, "
-          f"{followed} kept-tap changes sent and {held} held")
+          f"{followed} kept-tap changes sent, {held} held and {caught_up} sent after a hold")
 
 
 def main():
