@@ -1,7 +1,7 @@
 Pilot tracker
 =============
 
-The pilot tracker (``ok_pilot``) measures the phase error of each data symbol from its equalized pilots and posts a correction to the equalizer before the symbol's data bins are released. The correction has two terms, a common phase error (cpe) and a phase slope across subcarriers, and the equalizer applies e^(-j 2 pi (cpe / 2^16 + k slope / 2^24)) to the data subcarrier with frequency index k. The common phase comes from the angle of the sum of the pilots, and the slope from the angle of the sum of the products of neighbouring pilots. Angles come from the library's pipelined CORDIC, and the two divisions of the estimator are made by a sequential divider, since the tracker works once per symbol.
+The pilot tracker (``ok_pilot``) measures the phase error of each data symbol from its equalized pilots and posts a correction to the equalizer before the symbol's data bins are released. The correction has two terms, a common phase error (cpe) and a phase slope across subcarriers, and the equalizer applies e^(-j 2 pi (cpe / 2^16 + k slope / 2^24)) to the data subcarrier with frequency index k. The slope comes from the angle of the sum of the products of neighbouring pilots. The pilots are also summed in eight frequency bands, each band sum is turned to k = 0 by the slope, and the common phase comes from the angle of the turned sum. Angles come from the library's pipelined CORDIC, and the two divisions of the estimator are made by a sequential divider, since the tracker works once per symbol.
 
 After the post, the same cpe and slope drive two second-order loops. The frequency loop steers the framer's NCO and the timing loop decides the framer's sample slips. The tracker sends one loop update per data symbol, and the framer applies the update of symbol m from data symbol m + 2 on.
 
@@ -81,23 +81,40 @@ For the pilots p = 0 to P - 1 of a symbol in arrival order, with value v_p and f
 .. code-block:: text
 
    A   = sum of v_p                          (25 bits per part, exact)
+   b_p = (k_p + N/2) >> (L - 3)              band of the pilot, 0 to 7
+   u_p = ((k_p + N/2) mod (N/8)) - N/16      offset from the band centre (2b - 7) N/16
+   V_b = sum of v_p over band b              (25 bits per part, exact)
+   U   = sum of u_p
    c_p = v_p conj(v_(p-1)) for p >= 1, each part floor((exact part + 2^11) / 2^12)
    C   = sum of c_p                          (30 bits per part, exact)
-   S_k = sum of k_p
    D   = k_(P-1) - k_0
 
-The angles a_A of A and a_C of C are taken by ``ok_cordic`` with IN_W = 30, ANGLE_W = 16 and ITERATIONS = 16 (and its default guard bits), as signed 16-bit values with 2^16 per turn. The library chapter gives the exact rules. A zero input gives the angle zero. With trunc the division rounded toward zero,
+where L = LOG2N of the symbol's header. Every sum is cleared by ``rst_n`` and after every post, so each symbol starts from zero. Angles are taken by ``ok_cordic`` with IN_W = 30, ANGLE_W = 16 and ITERATIONS = 16 (and its default guard bits), as signed 16-bit values with 2^16 per turn. The library chapter gives the exact rules. A zero input gives the angle zero. When P = 1 or D = 0 the symbol has no slope, and slope = 0 and cpe = a_A, the angle of A. A symbol sent with ``pilot_none`` gets cpe = 0 and slope = 0. The sign of every pilot is already removed by the equalizer.
+
+Otherwise, with trunc the division rounded toward zero and a_C the angle of C,
 
 .. code-block:: text
 
-   slope = trunc(a_C (P - 1) 2^8 / D), clamped to -(2^19 - 1) .. 2^19 - 1
-   cpe   = (a_A - trunc(slope S_k / (2^8 P))) mod 2^16
+   gain  = trunc((P - 1) 2^24 / D)
+   slope = trunc(a_C gain / 2^16), clamped to -(2^19 - 1) .. 2^19 - 1
 
-when P >= 2 and D is not zero. The slope is the phase change between neighbouring pilots divided by their mean spacing, and the cpe is the phase of the pilot sum moved back from the pilots' mean frequency index to k = 0. When P = 1, or D = 0, slope = 0 and cpe = a_A. A symbol sent with ``pilot_none`` gets cpe = 0 and slope = 0. The sign of every pilot is already removed by the equalizer.
+The slope is the phase change between neighbouring pilots divided by their mean spacing. Each band sum is then turned back by the slope at its band centre. Bands 4 + i and 3 - i (i = 0 to 3) have opposite centres, so they are turned together:
+
+.. code-block:: text
+
+   t_i = (slope (2i + 1) 2^(L - 4)) mod 2^24                   turn at the centre (2i + 1) N/16
+   q_i = ((t_i + 2^13) >> 14) mod 2^10                         table phase
+   F_i = V_(4+i) + V_(3-i),  G_i = V_(4+i) - V_(3-i)
+   T_i.re = floor((F_i.re cos(q_i) + G_i.im sin(q_i) + 2^13) / 2^14)
+   T_i.im = floor((F_i.im cos(q_i) - G_i.re sin(q_i) + 2^13) / 2^14)
+   T   = sum of T_i                                            (30 bits per part)
+   cpe = (a_T - trunc(slope U / (2^8 P))) mod 2^16
+
+T_i is V_(4+i) e^(-j 2 pi q_i / 1,024) + V_(3-i) e^(+j 2 pi q_i / 1,024), a_T is the angle of T, and sin(q) and cos(q) are the equalizer's table values, round(2^14 sin(2 pi q / 1,024)) and round(2^14 cos(2 pi q / 1,024)). The last term of the cpe moves the band sums from their band centres to k = 0.
 
 Because neighbouring pilots are taken in list order, the slope is unambiguous while the phase change between list neighbours stays below half a turn. A pilot list in increasing frequency order gives the widest range.
 
-A symbol is reliable when P >= 2, D is not zero, and neither A nor C is zero in both parts. The loops take their error terms from reliable symbols only. On any other symbol (every ``pilot_none`` symbol included) both loops are frozen: no loop state changes and the symbol's update carries a zero step and a zero slip. The symbol still gets its post.
+A symbol is reliable when P >= 2, D is not zero, and neither T nor C is zero in both parts. The loops take their error terms from reliable symbols only. On any other symbol (every ``pilot_none`` symbol included) both loops are frozen: no loop state changes and the symbol's update carries a zero step and a zero slip. The symbol still gets its post.
 
 Loops
 -----
@@ -179,7 +196,7 @@ Slips and the channel estimate
 
 A slip never touches the stored channel estimate, which keeps the phase reference of the long training windows. A data window that lies sigma samples off its layout position sees the channel through an extra phase ramp of -sigma / N turn per subcarrier, -sigma 2^(24 - L) in slope units. That ramp is part of the slope measured on the symbol's own pilots, and the equalizer removes the measured slope from the symbol's data, so the correction follows each new window with no separate slip term. Only the timing loop needs sigma, to measure the drift against the unslipped window. The slope range of -(2^19 - 1) to 2^19 - 1 covers a fractional error of N/32 samples, which is at least two samples at N = 64, so the slope of the error left after slips is always in range.
 
-The cpe has a narrower range. For a window error of d samples, A is the pilots' common phasor times the sum of e^(-j 2 pi d (k_p - S_k / P) / N) over the pilots, and the cpe is correct only while that sum is positive. For pilots spread evenly over plus or minus 13N/32 the sum falls to zero at d = 1.23 samples and the cpe is then wrong by half a turn. The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, so the cpe is reliable while 6 r stays below about 0.7 sample. At N = 2,048 and G = 512 a sampling-clock offset of 50 ppm gives r = 0.128, which is outside this range.
+The cpe has a narrower range. For a window error of d samples, each band sum carries the phase ramp of -d/N turn per subcarrier over the offsets u_p only, which lie within plus or minus N/16. For bands that the pilots fill evenly, the band sums keep their sign up to d = 8 samples, fall to zero at d = 8 and change sign from 8 to 16 samples, so the cpe is then about half a turn off. Their magnitude falls well before that, and at 10 dB the cpe is usable up to a window error of about 5 samples. The slope limit of N/32 samples is the narrower one up to N = 128, and the cpe limit from N = 256 on. The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, which is 1.27 samples at N = 2,048, G = 512 and 50 ppm. With ``time_loop_en`` clear, the window error of a burst grows by r every symbol, and the cpe of a burst at N >= 256 is correct only while that sum stays below about 5 samples.
 
 Recommended gains
 -----------------
@@ -209,16 +226,16 @@ Posts
 Timing
 ------
 
-With the last pilot received in cycle t, the post is made in cycle t + 41 when the slope is computed and S_k = 0, in cycle t + 64 when the slope is computed and S_k is not zero, in cycle t + 23 when P = 1 or D = 0, and in cycle t + 1 for a ``pilot_none`` beat. The angle of A is taken as soon as the last pilot is summed and that of C as soon as the last product is summed. The divider makes two quotient bits a cycle. The slope division takes 16 cycles, because its dividend is below 2^32 and the steps of its eight leading zero bits are left out, and the second division takes 20 cycles and is left out when S_k = 0, because its quotient is then zero. Four quotient bits a cycle would save 6 cycles but miss 12.5 ns at the slow corner.
+With the last pilot received in cycle t, the post is made in cycle t + 51 when the slope is computed, in cycle t + 23 when P = 1 or D = 0, and in cycle t + 1 for a ``pilot_none`` beat. The angle of A is taken as soon as the last pilot is summed and that of C as soon as the last product is summed. The divider makes two quotient bits a cycle. The gain division starts with them and ends before the angle of C, because its dividend is below 2^32 and the steps of its eight leading zero bits are left out. The slope follows two cycles after the angle of C. The four band pairs then pass one a cycle through the turn, which takes 8 cycles to the complete T, and the angle of T follows. The second division (slope U) takes 20 cycles and runs during the turn and the angle, so it adds no time. Four quotient bits a cycle would miss 12.5 ns at the slow corner.
 
 The loop update of a symbol posted in cycle p is sent in cycle p + 7. The equalizer's pilot latency keeps the next symbol's pilots at least 20 cycles behind the post, so the loop work never overlaps them.
 
 Reset
 -----
 
-``rst_n`` clears the sums and the loop state, returns the tracker to waiting for pilots, and sets cpe and slope to zero. ``post_valid`` and ``loop_update.valid`` are low while ``rst_n`` is low.
+``rst_n`` clears the sums (A, the band sums, U, C and P) and the loop state, returns the tracker to waiting for pilots, and sets cpe and slope to zero. ``post_valid`` and ``loop_update.valid`` are low while ``rst_n`` is low.
 
 Checks
 ------
 
-The bound checker ``ok_pilot_checker`` asserts that pilots arrive only while the tracker waits for them and no symbol is pending, that every post answers a symbol whose last pilot was received, that a ``pilot_none`` beat is also the last, that ``post_valid`` is never unknown, and that every loop update follows a post and carries a slip of -1, 0 or +1.
+The bound checker ``ok_pilot_checker`` asserts that pilots arrive only while the tracker waits for them and no symbol is pending, that every post answers a symbol whose last pilot was received, that a ``pilot_none`` beat is also the last, that ``post_valid`` is never unknown, that the sums are zero at the first pilot of a symbol, that a quotient is complete when the slope or the cpe takes it, and that every loop update follows a post and carries a slip of -1, 0 or +1.

@@ -12,6 +12,8 @@ module ok_pilot
   localparam int SLOPE_W = 20;
   localparam int ANGLE_W = 16;
   localparam int SUM_W = 25;
+  localparam int BANDS = 8;
+  localparam int BAND_W = $clog2(BANDS);
   localparam int PRODUCT_W = 21;
   localparam int CROSS_W = 30;
   localparam int CORDIC_W = 30;
@@ -22,7 +24,11 @@ module ok_pilot
   localparam int QUOTIENT_BITS = 2;
   localparam int DEN_W = 18;
   localparam int CORDIC_ITERATIONS = 16;
-  localparam logic signed [NUM_W-1:0] SLOPE_MAX = NUM_W'((1 << (SLOPE_W - 1)) - 1);
+  localparam int GAIN_FRAC = 24;
+  localparam int GAIN_SHIFT = 16;
+  localparam int GAIN_PRODUCT_W = ANGLE_W + NUM_W;
+  localparam logic signed [GAIN_PRODUCT_W-1:0] SLOPE_MAX = GAIN_PRODUCT_W'((1 << (SLOPE_W - 1)) - 1);
+  localparam logic signed [GAIN_PRODUCT_W-1:0] GAIN_ROUND = GAIN_PRODUCT_W'((1 << GAIN_SHIFT) - 1);
 
   typedef logic signed [BIN_IDX_W:0] freq_t;
 
@@ -32,6 +38,7 @@ module ok_pilot
     ANGLES,
     SLOPE,
     SCALE,
+    TURN,
     PHASE,
     POST
   } state_e;
@@ -47,13 +54,16 @@ module ok_pilot
   logic signed [SUM_W-1:0] sum_im;
   logic signed [CROSS_W-1:0] cross_re;
   logic signed [CROSS_W-1:0] cross_im;
-  logic signed [FREQ_SUM_W-1:0] freq_sum;
+  logic signed [FREQ_SUM_W-1:0] offset_sum;
   logic signed [2*SLOPE_W-1:0] moment;
   logic [COUNT_W-1:0] count;
   freq_t first_freq;
   freq_t last_freq;
   burst_id_t burst_id;
   logic [NSYM_W-1:0] symbol;
+  logic [LOG2N_W-1:0] symbol_log2n;
+  logic signed [SLOPE_W-1:0] slope;
+  logic signed [ANGLE_W-1:0] cpe;
   burst_id_t update_burst_id;
   logic [NSYM_W-1:0] update_symbol;
 
@@ -90,6 +100,20 @@ module ok_pilot
     end
   end
 
+  // band of the pilot, the top bits of k + N/2, and its offset from the band centre
+  logic [BIN_IDX_W-1:0] pilot_bin;
+  logic [BIN_IDX_W-1:0] band_shift;
+  logic [BAND_W-1:0] pilot_band;
+  logic [BIN_IDX_W-1:0] band_low_mask;
+  logic signed [BIN_IDX_W:0] pilot_offset;
+
+  assign pilot_bin = BIN_IDX_W'(pilots.pilot_freq) + (BIN_IDX_W'(1) << (pilots.header.log2n - 1'b1));
+  assign band_shift = BIN_IDX_W'(pilots.header.log2n - LOG2N_W'(BAND_W));
+  assign pilot_band = BAND_W'(pilot_bin >> band_shift);
+  assign band_low_mask = (BIN_IDX_W'(1) << band_shift) - 1'b1;
+  assign pilot_offset = (BIN_IDX_W + 1)'(pilot_bin & band_low_mask)
+      - (BIN_IDX_W + 1)'(BIN_IDX_W'(1) << (band_shift - 1'b1));
+
   // sums over the symbol's pilots
   always_ff @(posedge clk) begin
     if (!rst_n || state == POST) begin
@@ -98,14 +122,14 @@ module ok_pilot
       sum_im <= '0;
       cross_re <= '0;
       cross_im <= '0;
-      freq_sum <= '0;
+      offset_sum <= '0;
       count <= '0;
     end else begin
       if (beat) begin
         has_previous <= 1'b1;
         sum_re <= sum_re + SUM_W'(pilots.pilot_value.re);
         sum_im <= sum_im + SUM_W'(pilots.pilot_value.im);
-        freq_sum <= freq_sum + FREQ_SUM_W'(pilots.pilot_freq);
+        offset_sum <= offset_sum + FREQ_SUM_W'(pilot_offset);
         count <= count + 1'b1;
       end
       if (product_valid[CMUL_LATENCY-1]) begin
@@ -125,11 +149,40 @@ module ok_pilot
     end
     if (pilots.pilot_valid && pilots.pilot_last) begin
       burst_id <= pilots.header.burst_id;
-      symbol   <= pilots.header.symbol;
+      symbol <= pilots.header.symbol;
+      symbol_log2n <= pilots.header.log2n;
     end
   end
 
-  // angles of the pilot sum and the neighbour sum
+  // band sums, turned to k = 0 by the slope once it is known
+  logic turn_start;
+  logic turn_done;
+  logic signed [CORDIC_W-1:0] turned_re;
+  logic signed [CORDIC_W-1:0] turned_im;
+
+  assign turn_start = state == SCALE;
+
+  ok_pilot_bands #(
+      .BANDS(BANDS),
+      .SUM_W(SUM_W),
+      .TURNED_W(CORDIC_W),
+      .SLOPE_W(SLOPE_W)
+  ) u_bands (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(state == POST),
+      .add(beat),
+      .band(pilot_band),
+      .value(pilots.pilot_value),
+      .start(turn_start),
+      .slope(slope),
+      .log2n(symbol_log2n),
+      .done(turn_done),
+      .turned_re(turned_re),
+      .turned_im(turned_im)
+  );
+
+  // angles of the pilot sum, the neighbour sum and the turned sum
   logic cordic_in_valid;
   logic signed [CORDIC_W-1:0] cordic_x;
   logic signed [CORDIC_W-1:0] cordic_y;
@@ -141,14 +194,27 @@ module ok_pilot
   /* verilator lint_on UNUSEDSIGNAL */
   logic feed_sum;
   logic feed_cross;
+  logic feed_turned;
   logic have_sum_angle;
   logic signed [ANGLE_W-1:0] sum_angle;
 
   assign feed_sum = state == DRAIN && drain == (CMUL_LATENCY + 1)'(CMUL_LATENCY);
   assign feed_cross = state == DRAIN && drain == '0;
-  assign cordic_in_valid = feed_sum || feed_cross;
-  assign cordic_x = feed_cross ? CORDIC_W'(cross_re) : CORDIC_W'(sum_re);
-  assign cordic_y = feed_cross ? CORDIC_W'(cross_im) : CORDIC_W'(sum_im);
+  assign feed_turned = state == TURN && turn_done;
+  assign cordic_in_valid = feed_sum || feed_cross || feed_turned;
+
+  always_comb begin
+    if (feed_sum) begin
+      cordic_x = CORDIC_W'(sum_re);
+      cordic_y = CORDIC_W'(sum_im);
+    end else if (feed_cross) begin
+      cordic_x = CORDIC_W'(cross_re);
+      cordic_y = CORDIC_W'(cross_im);
+    end else begin
+      cordic_x = turned_re;
+      cordic_y = turned_im;
+    end
+  end
 
   ok_cordic #(
       .IN_W(CORDIC_W),
@@ -166,19 +232,25 @@ module ok_pilot
       .mag(cordic_mag)
   );
 
-  // slope = trunc(a_C (P - 1) 2^8 / D), cpe = a_A - trunc(slope S_k / (2^8 P))
+  // gain = trunc((P - 1) 2^24 / D), slope = trunc(a_C gain / 2^16), cpe = a_T - trunc(slope U / (2^8 P))
   logic divide_start;
   logic divide_narrow;
   logic signed [NUM_W-1:0] dividend;
   logic signed [DEN_W-1:0] divisor;
-  logic divide_done;
+  // the quotient is always ready when it is used, and the bound checker asserts that
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic divide_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic signed [NUM_W-1:0] quotient;
-  logic signed [SLOPE_W-1:0] slope;
-  logic signed [ANGLE_W-1:0] cpe;
   freq_t span;
+  logic sloped;
+  logic signed [GAIN_PRODUCT_W-1:0] gain_product;
+  logic signed [GAIN_PRODUCT_W-1:0] slope_wide;
 
-  assign span   = last_freq - first_freq;
-  assign moment = slope * freq_sum;
+  assign span = last_freq - first_freq;
+  assign sloped = count >= COUNT_W'(2) && span != '0;
+  assign slope_wide = (gain_product + (gain_product < 0 ? GAIN_ROUND : GAIN_PRODUCT_W'(0))) >>> GAIN_SHIFT;
+  assign moment = slope * offset_sum;
 
   ok_pilot_divide #(
       .NUM_W(NUM_W),
@@ -191,7 +263,7 @@ module ok_pilot
       .narrow(divide_narrow),
       .dividend(dividend),
       .divisor(divisor),
-      .done(divide_done),
+      .busy(divide_busy),
       .quotient(quotient)
   );
 
@@ -218,9 +290,16 @@ module ok_pilot
             end
           end
         end
+        // the slope gain depends on P and D alone, so it is divided out while the angles are taken
         DRAIN: begin
           drain <= drain - 1'b1;
           have_sum_angle <= 1'b0;
+          if (drain == (CMUL_LATENCY + 1)'(CMUL_LATENCY) && sloped) begin
+            dividend <= NUM_W'(count - 1'b1) <<< GAIN_FRAC;
+            divisor <= DEN_W'(span);
+            divide_narrow <= 1'b1;
+            divide_start <= 1'b1;
+          end
           if (drain == '0) begin
             state <= ANGLES;
           end
@@ -230,49 +309,42 @@ module ok_pilot
             have_sum_angle <= 1'b1;
             if (!have_sum_angle) begin
               sum_angle <= cordic_angle;
+            end else if (sloped) begin
+              gain_product <= GAIN_PRODUCT_W'(cordic_angle) * GAIN_PRODUCT_W'(quotient);
+              state <= SLOPE;
             end else begin
-              if (count >= COUNT_W'(2) && span != '0) begin
-                dividend <= NUM_W'(cordic_angle) * NUM_W'(count - 1'b1) * NUM_W'(256);
-                divisor <= DEN_W'(span);
-                divide_narrow <= 1'b1;
-                divide_start <= 1'b1;
-                state <= SLOPE;
-              end else begin
-                slope <= '0;
-                cpe   <= sum_angle;
-                state <= POST;
-              end
+              slope <= '0;
+              cpe   <= sum_angle;
+              state <= POST;
             end
           end
         end
         SLOPE: begin
-          if (divide_done) begin
-            if (quotient > SLOPE_MAX) begin
-              slope <= SLOPE_W'(SLOPE_MAX);
-            end else if (quotient < -SLOPE_MAX) begin
-              slope <= SLOPE_W'(-SLOPE_MAX);
-            end else begin
-              slope <= SLOPE_W'(quotient);
-            end
-            // a symmetric pilot list needs no move to k = 0
-            if (freq_sum == '0) begin
-              cpe   <= sum_angle;
-              state <= POST;
-            end else begin
-              state <= SCALE;
-            end
+          if (slope_wide > SLOPE_MAX) begin
+            slope <= SLOPE_W'(SLOPE_MAX);
+          end else if (slope_wide < -SLOPE_MAX) begin
+            slope <= SLOPE_W'(-SLOPE_MAX);
+          end else begin
+            slope <= SLOPE_W'(slope_wide);
           end
+          state <= SCALE;
         end
+        // the moment division ends before the angle of the turned sum
         SCALE: begin
           dividend <= NUM_W'(moment);
           divisor <= DEN_W'({count, 8'b0});
           divide_narrow <= 1'b0;
           divide_start <= 1'b1;
-          state <= PHASE;
+          state <= TURN;
+        end
+        TURN: begin
+          if (turn_done) begin
+            state <= PHASE;
+          end
         end
         PHASE: begin
-          if (divide_done) begin
-            cpe   <= sum_angle - ANGLE_W'(quotient);
+          if (cordic_out_valid) begin
+            cpe   <= cordic_angle - ANGLE_W'(quotient);
             state <= POST;
           end
         end
@@ -327,7 +399,7 @@ module ok_pilot
     end
   end
 
-  assign reliable = count >= COUNT_W'(2) && span != '0 && (sum_re != '0 || sum_im != '0)
+  assign reliable = count >= COUNT_W'(2) && span != '0 && (turned_re != '0 || turned_im != '0)
       && (cross_re != '0 || cross_im != '0);
 
   // loop update to the framer

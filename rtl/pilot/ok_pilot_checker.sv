@@ -11,6 +11,10 @@ module ok_pilot_checker
     input logic post_valid,
     input logic collecting,
     input logic update_valid,
+    input logic first_pilot,
+    input logic sums_clear,
+    input logic quotient_taken,
+    input logic divide_busy,
     input logic signed [1:0] update_slip
 );
 
@@ -51,6 +55,13 @@ module ok_pilot_checker
   no_pilot_before_update :
   assert property (@(posedge clk) disable iff (!rst_n)
       post_valid |-> ##1 !pilot_valid [* UPDATE_DELAY]);
+
+  sums_clear_at_first_pilot :
+  assert property (@(posedge clk) disable iff (!rst_n) first_pilot |-> sums_clear);
+
+  // the slope and the cpe take their quotients without waiting for them
+  quotient_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) quotient_taken |-> !divide_busy);
 
   slip_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> update_slip != -2'sd2);

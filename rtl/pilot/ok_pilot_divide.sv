@@ -10,14 +10,13 @@ module ok_pilot_divide #(
     input logic narrow,
     input logic signed [NUM_W-1:0] dividend,
     input logic signed [DEN_W-1:0] divisor,
-    output logic done,
+    output logic busy,
     output logic signed [NUM_W-1:0] quotient
 );
 
   localparam int STEPS = NUM_W / BITS;
   localparam int STEP_W = $clog2(STEPS + 1);
 
-  logic busy;
   logic [STEP_W-1:0] steps;
   logic negative;
   logic [NUM_W-1:0] bits;
@@ -28,10 +27,8 @@ module ok_pilot_divide #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy  <= 1'b0;
-      done  <= 1'b0;
       steps <= '0;
     end else begin
-      done <= 1'b0;
       if (start) begin
         busy  <= 1'b1;
         steps <= narrow ? STEP_W'(STEPS - SKIP / BITS) : STEP_W'(STEPS);
@@ -39,7 +36,6 @@ module ok_pilot_divide #(
         steps <= steps - 1'b1;
         if (steps == STEP_W'(1)) begin
           busy <= 1'b0;
-          done <= 1'b1;
         end
       end
     end

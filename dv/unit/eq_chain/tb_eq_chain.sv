@@ -369,8 +369,8 @@ module tb_eq_chain;
     $display("MEASURE last_pilot_to_post_cycles %0d", worst_tracker);
     $display("MEASURE post_to_last_equalized_cycles %0d", worst_eq_data);
     $display("MEASURE last_equalized_to_last_beat_cycles %0d", worst_tail);
-    // equalizer pilot latency of 20 cycles and the tracker's longest post time of 64 cycles
-    if (full_rate && worst_tracker > 20 + 64 + 1) begin
+    // equalizer pilot latency of 20 cycles and the tracker's longest post time of 51 cycles
+    if (full_rate && worst_tracker > 20 + 51 + 1) begin
       $fatal(1, "FAIL eq_chain: post %0d cycles after the last pilot", worst_tracker);
     end
     if (reset_run && resets != 2) $fatal(1, "FAIL eq_chain: %0d resets made", resets);

@@ -11,6 +11,7 @@ module tb_pilot;
     int   slope;
     int   slope_tolerance;
     int   latency;
+    int   log2n;
     int   freq[$];
     int   re[$];
     int   im[$];
@@ -54,7 +55,7 @@ module tb_pilot;
         int none;
         void'($fscanf(
             file,
-            "%d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d",
             index,
             s.count,
             none,
@@ -62,7 +63,8 @@ module tb_pilot;
             s.cpe_tolerance,
             s.slope,
             s.slope_tolerance,
-            s.latency
+            s.latency,
+            s.log2n
         ));
         s.none = none != 0;
         symbols.push_back(s);
@@ -111,6 +113,7 @@ module tb_pilot;
           pilots.header <= '0;
           pilots.header.burst_id <= 8'd7;
           pilots.header.symbol <= NSYM_W'(m);
+          pilots.header.log2n <= LOG2N_W'(s.log2n);
           pilots.pilot_none <= s.none;
           pilots.pilot_last <= s.none || sent == s.count - 1;
           if (!s.none) begin
