@@ -107,7 +107,7 @@ The plan is anchored at S1. Each FFT job reads a window of N samples per antenna
      - JOB_DATA, ``symbol`` = m
      - W_m = S1 + 2N + m(N + G) + G - B + floor(m / K) L + sigma(m)
 
-Here sigma(m) is the sum of the timing corrections that apply to symbol m (loop slips and sync-word shifts, below), and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above, with the refresh jobs of sync words placed between data jobs as described in Sync words. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 2 also waits for the fine estimate, data symbol m waits for loop update m - 2 when a loop is enabled, and it waits for the result of a sync word that precedes symbol m - 1. After the last data symbol (and its refresh job, if any) comes an end marker with ``END_DONE``.
+Here sigma(m) is the timing correction of symbol m, built from loop slips and sync words as described below, and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above, with the refresh jobs of sync words placed between data jobs as described in Sync words. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 2 also waits for the fine estimate, data symbol m waits for loop update m - 2 when a loop is enabled, and it waits for the result of a sync word that precedes symbol m - 1. After the last data symbol (and its refresh job, if any) comes an end marker with ``END_DONE``.
 
 The plan ends at E = W + B + N for the last data symbol's window W, one past the last sample of that symbol. E is worked out at the hand-over from the layout above,
 
@@ -115,7 +115,7 @@ The plan ends at E = W + B + N for the last data symbol's window W, one past the
 
    E = S1 + 2N + N_{sym}(N + G) + \lfloor (N_{sym} - 1) / K \rfloor L + \Sigma
 
-where the sync term is zero when Nsym, L or K is zero and Σ is the sum of the corrections applied to windows so far. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent. The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
+where the sync term is zero when Nsym, L or K is zero and Σ is the correction decided so far. A found word counts from the cycle its result is taken until the correction of its data symbol is decided, and a slip from the cycle it is applied. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent. The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
 
 Sync words
 ----------
@@ -124,7 +124,9 @@ Sync words are on when L and K are both nonzero. Word w (w = 0, 1, ... within th
 
 Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the search of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first.
 
-The fine timing unit answers every word with one ``timing.sync_valid`` whose ``burst_id`` is the burst's and ``sync_word`` = w. A found word (``sync_found`` set) adds ``sync_shift`` (signed samples, positive meaning later) to sigma of every data symbol from m_w + 2 on, and so to every later word and to E. A word that is not found changes nothing. Data job m_w + 2 waits for the result of word w, as it waits for a loop update. A result whose ``burst_id`` does not match the burst in the plan half is ignored.
+The fine timing unit answers every word with one ``timing.sync_valid`` whose ``burst_id`` is the burst's and ``sync_word`` = w. Its ``sync_shift`` s_w (signed samples, positive meaning later) is measured against the placement V_w, which carries the correction r_w = sigma(m_w). A found word therefore sets the correction of data symbol m_w + 2 to r_w + s_w instead of adding to it. This replaces, for that symbol, the slip of loop update m_w and the change of any earlier word, which the measurement already contains, and later symbols add their own corrections to the new value. Without this rule a word placed before the previous word's change takes effect (K = 1) would measure the same offset again, and the windows would swing. When ``time_loop_en`` is set, the word is taken only when r_w + s_w differs by two samples or more from sigma(m_w + 1) plus the slip of update m_w, and the loop's value is kept otherwise, so that the loop and the words do not undo each other's single-sample steps. A word that is not found changes nothing. Data job m_w + 2 waits for the result of word w, as it waits for a loop update. A result whose ``burst_id`` does not match the burst in the plan half is ignored.
+
+The slip of update m_w + 1 still applies at data symbol m_w + 3 after a word was taken. When the loop saw the same movement as the word, that symbol is read one sample off and the loop then returns it. The word reference r_w is held per word, and two are live at most (K = 1), so the correction register and two references are cleared at every hand-over and by reset.
 
 Found words are counted per burst (f = 1, 2, ...). Found word f is a channel word when (f - 1) mod R = 0. The first channel word is the baseline of the channel estimator's averaging and gets no refresh. Every later channel word gets one refresh job, which runs after data job m_w + 1 and before data job m_w + 2 (or before the end marker when m_w + 1 is the last data symbol). The job waits for the word's CIR set on ``cir`` and then, like every FFT job, for a reorder bank, so no symbol is dropped while it waits. The following data jobs wait behind it, and a wait long enough to push their windows out of the ring aborts the burst by the rules in Overrun.
 
@@ -262,7 +264,7 @@ where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 f
 Loop updates
 ------------
 
-When neither ``freq_loop_en`` nor ``time_loop_en`` is set, loop updates are ignored and never awaited. Otherwise each ``loop_update`` with the burst's ``burst_id`` is queued, and data job m (m >= 2) waits for the update with ``symbol`` = m - 2. Its ``freq`` is the frequency step, used only with ``freq_loop_en``, and its ``slip`` (-1, 0 or +1) is used only with ``time_loop_en``. The slip moves window m and every later window by that many samples. The new anchor is placed at the moved window start. Updates for symbols past the last data job are dropped.
+When neither ``freq_loop_en`` nor ``time_loop_en`` is set, loop updates are ignored and never awaited. Otherwise each ``loop_update`` with the burst's ``burst_id`` is queued, and data job m (m >= 2) waits for the update with ``symbol`` = m - 2. Its ``freq`` is the frequency step, used only with ``freq_loop_en``, and its ``slip`` (-1, 0 or +1) is used only with ``time_loop_en``. The slip moves window m and every later window by that many samples, unless a sync word decided at window m replaces it (Sync words). The new anchor is placed at the moved window start. Updates for symbols past the last data job are dropped.
 
 End of a burst
 --------------
@@ -314,9 +316,9 @@ Status
    * - overrun
      - Burst aborted on a ring overrun
    * - slip
-     - The loop slip (-1, 0 or +1) in the cycle it is applied to a window, zero in every other cycle
+     - The loop slip (-1, 0 or +1) in the cycle it is applied to a window, zero in every other cycle and for a slip that a sync word replaced
    * - sync_valid, sync_found, sync_shift
-     - One pulse per ``timing.sync_valid``, one cycle later, with its ``sync_found`` and ``sync_shift``. ``sync_found`` and ``sync_shift`` are zero when ``sync_valid`` is low.
+     - One pulse per word of the burst in the plan half, in the cycle after the correction of data symbol m_w + 2 is decided, or after the word's result is taken when no data symbol follows m_w + 1. ``sync_shift`` is the change the word applied to the windows (r_w + s_w - sigma(m_w + 1)), and zero for a word not found, a word left to the loop, or a word with no window after it. ``sync_found`` and ``sync_shift`` are zero when ``sync_valid`` is low.
 
 Reset
 -----

@@ -44,19 +44,27 @@ void start_data(BurstPlan &plan) {
   plan.updates.clear();
   plan.applied = 1;
   plan.shifts.assign(mode_symbols(plan) + 2, 0);
+  plan.words.assign(mode_symbols(plan) + 2, 0);
   plan.sync_pending = false;
   plan.refresh_pending = false;
   plan.loops = LoopState();
 }
 
-// loop update of symbol job - 2 and the shift of a word after it, in force from the moved window of job,
-// returning the slip applied
-int apply_update(BurstPlan &plan, int job) {
+}  // namespace
+
+// loop update of symbol job - 2 and the word after symbol job - 2, in force from the moved window of job,
+// returning the slip applied. A found word sets the correction it measured against its own placement and
+// replaces the slip, unless the timing loop is on and the two lie within one sample of each other.
+int State::apply_update(int job) {
+  BurstPlan &plan = burst;
   const Mode &mode = plan.mode;
   const LoopUpdate &update = plan.updates[job - 2];
   int slip = mode.time_loop_en ? update.slip : 0;
-  plan.slips += slip;
-  plan.slips += plan.shifts[job];
+  int planned = plan.slips + slip;
+  bool take = plan.words[job] == 2 && (!mode.time_loop_en || std::abs(plan.shifts[job] - planned) >= 2);
+  if (plan.words[job] != 0) report_word(plan.words[job] == 2, take ? plan.shifts[job] - plan.slips : 0);
+  if (take) slip = 0;
+  plan.slips = take ? plan.shifts[job] : planned;
   uint32_t window = data_window(plan, job);
   plan.anchor_phase = phase_at(plan, window);
   plan.anchor = window;
@@ -65,7 +73,17 @@ int apply_update(BurstPlan &plan, int job) {
   return slip;
 }
 
-}  // namespace
+void State::report_word(bool found, int shift) {
+  regs.sync_last = (static_cast<uint32_t>(shift) & 0xFF) | (uint32_t(found) << 8);
+  if (found) {
+    bump(regs.sync_found_count);
+    bump(regs.burst_found, 0xFFFF);
+  } else {
+    bump(regs.sync_missed_count);
+    bump(regs.burst_missed, 0xFFFF);
+    regs.irq_status |= OK_RX_IRQ_SYNC_MISSED;
+  }
+}
 
 uint32_t search_offset(const Mode &mode) {
   int margin = std::min(mode.repeat, (mode.n() - mode.repeat - mode.guard) / 4);
@@ -159,7 +177,7 @@ void State::advance_plan(uint32_t n) {
         plan.sync_pending = false;
       }
       if (job >= 2 && plan.applied < job) {
-        int slip = apply_update(plan, job);
+        int slip = apply_update(job);
         if (slip > 0) {
           bump(regs.slip_late_count);
           bump(regs.burst_late, 0xFFFF);
@@ -210,19 +228,17 @@ void State::run_sync(uint32_t start) {
     }
   }
   SyncResult result = sync_search(samples, mode);
-  regs.sync_last = (static_cast<uint32_t>(result.shift) & 0xFF) | (uint32_t(result.found) << 8);
-  if (result.found) {
-    bump(regs.sync_found_count);
-    bump(regs.burst_found, 0xFFFF);
+
+  // the word is decided at data symbol m + 2, or at once when no window follows it
+  int m = plan.sync_symbol;
+  if (m + 2 < mode.nsym) {
+    plan.words[m + 2] = result.found ? 2 : 1;
+    plan.shifts[m + 2] = plan.slips + result.shift;
   } else {
-    bump(regs.sync_missed_count);
-    bump(regs.burst_missed, 0xFFFF);
-    regs.irq_status |= OK_RX_IRQ_SYNC_MISSED;
+    report_word(result.found, 0);
   }
   if (!result.found) return;
 
-  int m = plan.sync_symbol;
-  plan.shifts[m + 2] = result.shift;
   if (plan.refresh_pending) unsupported("two refreshes waiting");
   if (chest.sync_word(result.taps, plan.id, mode, plan.change)) {
     plan.refresh_pending = true;

@@ -125,8 +125,10 @@ struct BurstPlan {
   std::vector<LoopUpdate> updates;
   int applied = 1;
 
-  // sync words: shifts by the window they apply to, and the refresh waiting for its data job
+  // sync words by the window they decide: the correction a found word measured and whether a
+  // word is waiting there (0 none, 1 missed, 2 found), and the refresh waiting for its data job
   std::vector<int> shifts;
+  std::vector<int> words;
   bool sync_pending = false;
   int sync_symbol = 0;
   bool refresh_pending = false;
@@ -163,6 +165,8 @@ struct State {
   void rearm();
   void run_job(int job, uint32_t window);
   void run_sync(uint32_t start);
+  int apply_update(int job);
+  void report_word(bool found, int shift);
   void run_refresh();
 };
 

@@ -7,5 +7,6 @@ ok_framer_fft_feeder.sv
 ok_framer_corr_feeder.sv
 ok_framer_acq.sv
 ok_framer_sync.sv
+ok_framer_correction.sv
 ok_framer_plan.sv
 ok_framer.sv

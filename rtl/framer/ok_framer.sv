@@ -92,9 +92,6 @@ module ok_framer
   logic result_found;
   logic signed [7:0] result_shift;
   logic result_pop;
-  logic report_valid;
-  logic report_found;
-  logic signed [7:0] report_shift;
   logic set_valid;
   burst_id_t set_burst;
   logic [NSYM_W-1:0] set_word;
@@ -203,9 +200,6 @@ module ok_framer
       .result_found(result_found),
       .result_shift(result_shift),
       .result_pop(result_pop),
-      .report_valid(report_valid),
-      .report_found(report_found),
-      .report_shift(report_shift),
       .set_valid(set_valid),
       .set_burst(set_burst),
       .set_word(set_word),
@@ -240,9 +234,6 @@ module ok_framer
       .result_found(result_found),
       .result_shift(result_shift),
       .result_pop(result_pop),
-      .report_valid(report_valid),
-      .report_found(report_found),
-      .report_shift(report_shift),
       .set_valid(set_valid),
       .set_burst(set_burst),
       .set_word(set_word),

@@ -57,9 +57,6 @@ module ok_framer_plan
     input logic result_found,
     input logic signed [7:0] result_shift,
     output logic result_pop,
-    input logic report_valid,
-    input logic report_found,
-    input logic signed [7:0] report_shift,
     input logic set_valid,
     input burst_id_t set_burst,
     input logic [NSYM_W-1:0] set_word,
@@ -145,6 +142,14 @@ module ok_framer_plan
   logic [NSYM_W-1:0] word_count;
   logic [NSYM_W-1:0] needed_word;
   logic finished;
+  logic correction_apply;
+  logic signed [1:0] loop_slip;
+  index_t correction_step;
+  index_t expected_correction;
+  logic signed [1:0] slip_applied;
+  logic report_valid;
+  logic report_found;
+  logic signed [7:0] report_shift;
   logic found_any;
   logic [REFRESH_W-1:0] refresh_count;
   logic [REFRESH_W-1:0] refresh_last;
@@ -495,6 +500,32 @@ module ok_framer_plan
     end
   end
 
+  // timing corrections of the windows: loop slips and sync words
+  assign correction_apply = plan_state == P_UPDATE && !aborting && (!needs_update || update_match);
+  assign loop_slip = needs_update && update_match ? update_head.slip : '0;
+
+  ok_framer_correction u_correction (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(handoff),
+      .time_loop(mode.time_loop),
+      .place(sync_eval && eval_valid),
+      .place_slot(word_count[0]),
+      .word_valid(word_match),
+      .word_slot(needed_word[0]),
+      .word_found(result_found),
+      .word_shift(result_shift),
+      .word_final(finished),
+      .apply(correction_apply),
+      .loop_slip(loop_slip),
+      .step(correction_step),
+      .expected(expected_correction),
+      .slip_applied(slip_applied),
+      .report_valid(report_valid),
+      .report_found(report_found),
+      .report_shift(report_shift)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sync_request <= 1'b0;
@@ -571,11 +602,8 @@ module ok_framer_plan
       bank  <= acq_bank;
       mode  <= acq_mode;
     end
-    if (plan_state == P_UPDATE && needs_update && update_match) begin
-      window <= window + index_t'(update_head.slip);
-    end
-    if (word_match && result_found && !finished) begin
-      window <= window + index_t'(result_shift);
+    if (correction_apply) begin
+      window <= window + correction_step;
     end
     if (run_finish && kind != KIND_REFRESH) begin
       if (kind == KIND_COPY1) begin
@@ -685,7 +713,6 @@ module ok_framer_plan
   logic [SYNC_PERIOD_W-1:0] walk_group;
   logic walk_sync;
   index_t walk_end;
-  index_t slip_sum;
 
   assign walk_sync = mode.sync_len != '0 && mode.sync_period != '0 &&
       walk_group == mode.sync_period - 1'b1 && walk_left != NSYM_W'(1);
@@ -717,16 +744,9 @@ module ok_framer_plan
     end
   end
 
-  // slips move the end once they are applied to a window
+  // corrections move the end once they are decided
   always_ff @(posedge clk) begin
-    if (handoff) begin
-      slip_sum <= '0;
-    end else begin
-      slip_sum <= slip_sum + (plan_state == P_UPDATE && needs_update && update_match ?
-          index_t'(update_head.slip) : '0) + (word_match && result_found && !finished ?
-          index_t'(result_shift) : '0);
-    end
-    plan_end <= walk_end + slip_sum;
+    plan_end <= walk_end + expected_correction;
   end
 
   always_ff @(posedge clk) begin
@@ -791,7 +811,7 @@ module ok_framer_plan
       status.sync_found <= 1'b0;
       status.sync_shift <= '0;
     end else begin
-      status.slip <= plan_state == P_UPDATE && needs_update && update_match ? update_head.slip : '0;
+      status.slip <= slip_applied;
       status.sync_valid <= report_valid;
       status.sync_found <= report_found;
       status.sync_shift <= report_shift;

@@ -35,10 +35,6 @@ module ok_framer_sync
     output logic signed [7:0] result_shift,
     input logic result_pop,
 
-    output logic report_valid,
-    output logic report_found,
-    output logic signed [7:0] report_shift,
-
     output logic set_valid,
     output burst_id_t set_burst,
     output logic [NSYM_W-1:0] set_word,
@@ -119,10 +115,6 @@ module ok_framer_sync
   assign result_word  = result_head.word;
   assign result_found = result_head.found;
   assign result_shift = result_head.shift;
-
-  assign report_valid = timing.sync_valid;
-  assign report_found = timing.sync_valid && timing.sync_found;
-  assign report_shift = timing.sync_valid ? timing.sync_shift : '0;
 
   // one CIR set at a time, dropped unless the open burst may want it
   logic signed [NANT-1:0][1:0][DERO_W-1:0] taps[CIR_TAPS];

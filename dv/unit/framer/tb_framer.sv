@@ -38,6 +38,7 @@ module tb_framer;
     int sync_period;
     int refresh_period;
     int miss_word;
+    int word_offset;
     int cir_delay;
     int refresh_stall;
     bit no_coarse;
@@ -187,6 +188,7 @@ module tb_framer;
   int word_shift[MAX_WORDS];
   bit word_refresh[MAX_WORDS];
   bit shift_applied[MAX_WORDS];
+  int word_reference[MAX_WORDS];
   index_t word_start[MAX_WORDS];
   logic [31:0] word_phase[MAX_WORDS];
   logic [31:0] word_freq[MAX_WORDS];
@@ -194,8 +196,11 @@ module tb_framer;
   logic sync_open = 1'b0;
   int sync_jobs;
   logic timing_busy = 1'b0;
-  bit sent_found[$];
-  int sent_shift[$];
+  // word reports as decided by the model and as seen on the status port
+  bit expected_found[$];
+  int expected_shift[$];
+  bit reported_found[$];
+  int reported_shift[$];
   dero_t cir_tap[MAX_WORDS][32][NANT];
   int pending_refresh = -1;
   int refreshes_seen;
@@ -542,27 +547,26 @@ module tb_framer;
       if (sync_on() && (symbol + 1) % b.sync_period == 0) begin
         data_window = data_window + index_t'(b.sync_len);
       end
-      // symbol is the first after word w: its shift applies from the next one, its refresh now
+      // symbol is the first after word w: its refresh comes now, and a word with no data symbol
+      // after this one is reported as it is taken
       if (sync_on() && symbol >= b.sync_period && symbol % b.sync_period == 0) begin
         int w;
         w = symbol / b.sync_period - 1;
-        if (word_found[w] && symbol + 1 < b.nsym) begin
-          data_window = data_window + index_t'(word_shift[w]);
-          sync_total += word_shift[w];
-          shift_applied[w] = 1'b1;
-        end
         if (word_refresh[w]) pending_refresh = w;
+        if (symbol + 1 >= b.nsym) begin
+          expected_found.push_back(word_found[w]);
+          expected_shift.push_back(0);
+        end
       end
       if ((b.freq_loop || b.time_loop) && symbol + 1 <= b.nsym - 1) begin
         fork
           send_update(symbol);
         join_none
       end
-      // the update of symbol m - 2 applies at data symbol m
-      if ((b.freq_loop || b.time_loop) && symbol + 1 >= 2 && symbol + 1 < b.nsym) begin
-        wait_for_update(symbol + 1);
+      if (symbol + 1 < b.nsym) begin
+        apply_corrections(symbol + 1);
+        note_word(symbol + 1);
       end
-      if (symbol + 1 < b.nsym) note_word(symbol + 1);
     end else if (job_number == 1) begin
       logic [31:0] reference;
       reference = phase_at(search_start, 32'd0, coarse_word, first_path);
@@ -581,7 +585,7 @@ module tb_framer;
     total = 0;
     for (int w = 0; w < words; w++) begin
       if (word_found[w] && !shift_applied[w] && (w + 1) * b.sync_period + 1 < b.nsym) begin
-        total += word_shift[w] < 0 ? -word_shift[w] : word_shift[w];
+        total += (word_shift[w] < 0 ? -word_shift[w] : word_shift[w]) + 4;
       end
     end
     // so can the slip of the next data symbol
@@ -593,11 +597,13 @@ module tb_framer;
     return b.sync_len != 0 && b.sync_period != 0;
   endfunction
 
-  // a word after data symbol s reads from the anchor and window of s
+  // a word after data symbol s reads from the anchor and window of s, and its result is taken
+  // against the correction of that window
   task automatic note_word(int symbol);
     int w;
     if (!sync_on() || (symbol + 1) % b.sync_period != 0 || symbol >= b.nsym - 1) return;
     w = (symbol + 1) / b.sync_period - 1;
+    word_reference[w] = slip_total + sync_total;
     word_start[w] = data_window + index_t'(b.backoff + n - SYNC_LEAD);
     word_phase[w] = phase_at(anchor_index, anchor_phase, anchor_freq, word_start[w]);
     word_freq[w] = anchor_freq;
@@ -610,13 +616,26 @@ module tb_framer;
   // words found and refreshed, by the rule of the specification
   task automatic plan_words();
     int found_count;
+    int carried;
+    int carried_before;
     words = sync_on() && b.nsym > 0 ? (b.nsym - 1) / b.sync_period : 0;
     found_count = 0;
     refreshes_expected = 0;
+    // with a word offset the signal moves by that many samples from word 1 on, and each word
+    // measures it against the correction its placement carried: the offset of the last found word
+    // whose change reached the window before it (two words back with K = 1, one otherwise)
+    carried = 0;
+    carried_before = 0;
     for (int w = 0; w < MAX_WORDS; w++) begin
       word_found[w] = w != b.miss_word;
-      word_shift[w] = int'($urandom % 5) - 2;
-      word_refresh[w] = 1'b0;
+      if (b.word_offset != 0) begin
+        word_shift[w] = (w >= 1 ? b.word_offset : 0) - (b.sync_period == 1 ? carried_before : carried);
+        carried_before = carried;
+        if (word_found[w]) carried = w >= 1 ? b.word_offset : 0;
+      end else begin
+        word_shift[w] = int'($urandom % 5) - 2;
+      end
+      word_refresh[w]  = 1'b0;
       shift_applied[w] = 1'b0;
       if (w < words && word_found[w]) begin
         found_count++;
@@ -701,8 +720,6 @@ module tb_framer;
     timing.sync_word  <= NSYM_W'(w);
     timing.sync_found <= word_found[w];
     timing.sync_shift <= 8'(word_shift[w]);
-    sent_found.push_back(word_found[w]);
-    sent_shift.push_back(word_shift[w]);
     @(posedge clk);
     timing.sync_valid <= 1'b0;
     timing_busy = 1'b0;
@@ -743,21 +760,53 @@ module tb_framer;
     cir.last  <= 1'b0;
   endtask
 
-  // the model takes the update as soon as it is sent, since the job waits for it
-  task automatic wait_for_update(int symbol);
+  // corrections of data symbol s: the loop update of s - 2 and the word after s - 2. A found word
+  // sets the correction it measured against its placement and replaces the slip, unless the timing
+  // loop is on and the two lie within one sample. The model takes the update as soon as it is sent,
+  // since the job waits for it.
+  task automatic apply_corrections(int symbol);
     int m;
+    int w;
+    int slip;
+    int correction;
+    int planned;
+    int target;
+    bit take;
+    bit loops;
     m = symbol - 2;
-    if (!update_slip.exists(m)) begin
-      fail($sformatf("no update recorded for symbol %0d", m));
-      return;
+    loops = b.freq_loop || b.time_loop;
+    slip = 0;
+    if (loops && symbol >= 2) begin
+      if (!update_slip.exists(m)) begin
+        fail($sformatf("no update recorded for symbol %0d", m));
+        return;
+      end
+      if (b.time_loop) slip = update_slip[m];
     end
-    if (b.time_loop) begin
-      data_window = data_window + index_t'(update_slip[m]);
-      slip_total += update_slip[m];
+    w = sync_on() && symbol > b.sync_period && (symbol - 1) % b.sync_period == 0 ?
+        (symbol - 1) / b.sync_period - 1 : -1;
+    correction = slip_total + sync_total;
+    planned = correction + slip;
+    target = w >= 0 ? word_reference[w] + word_shift[w] : 0;
+    take = w >= 0 && word_found[w] && (!b.time_loop || target - planned >= 2 ||
+        target - planned <= -2);
+    if (take) begin
+      data_window = data_window + index_t'(target - correction);
+      sync_total += target - correction;
+      shift_applied[w] = 1'b1;
+    end else begin
+      data_window = data_window + index_t'(slip);
+      slip_total += slip;
     end
-    anchor_phase = phase_at(anchor_index, anchor_phase, anchor_freq, data_window);
-    anchor_index = data_window;
-    if (b.freq_loop) anchor_freq = anchor_freq + update_step[m];
+    if (w >= 0) begin
+      expected_found.push_back(word_found[w]);
+      expected_shift.push_back(take ? target - correction : 0);
+    end
+    if (loops && symbol >= 2) begin
+      anchor_phase = phase_at(anchor_index, anchor_phase, anchor_freq, data_window);
+      anchor_index = data_window;
+      if (b.freq_loop) anchor_freq = anchor_freq + update_step[m];
+    end
   endtask
 
   // pilot-loop updates, one per data symbol
@@ -965,25 +1014,28 @@ module tb_framer;
       end
       slip_status_sum += int'(status.slip);
       if (status.sync_valid) begin
-        if (sent_found.size() == 0) begin
-          fail("sync status without a result");
-        end else begin
-          bit found;
-          int shift;
-          found = sent_found.pop_front();
-          shift = sent_shift.pop_front();
-          if (status.sync_found != found || int'(status.sync_shift) != shift) begin
-            fail($sformatf(
-                 "sync status found %0d shift %0d, expected %0d %0d",
-                 status.sync_found,
-                 status.sync_shift,
-                 found,
-                 shift
-                 ));
-          end
-        end
+        reported_found.push_back(status.sync_found);
+        reported_shift.push_back(int'(status.sync_shift));
       end else if (status.sync_found || status.sync_shift != 0) begin
         fail("sync status fields without sync_valid");
+      end
+      // the plan can report a word before the model has decided it
+      while (expected_found.size() != 0 && reported_found.size() != 0) begin
+        bit found;
+        int shift;
+        found = expected_found.pop_front();
+        shift = expected_shift.pop_front();
+        if (reported_found[0] != found || reported_shift[0] != shift) begin
+          fail($sformatf(
+               "sync status found %0d shift %0d, expected %0d %0d",
+               reported_found[0],
+               reported_shift[0],
+               found,
+               shift
+               ));
+        end
+        void'(reported_found.pop_front());
+        void'(reported_shift.pop_front());
       end
     end
   end
@@ -1122,8 +1174,10 @@ module tb_framer;
     burst_poisoned = 1'b0;
     window_arrival.delete();
     slip_status_sum = 0;
-    sent_found.delete();
-    sent_shift.delete();
+    expected_found.delete();
+    expected_shift.delete();
+    reported_found.delete();
+    reported_shift.delete();
     plan_end = first_path + index_t'(2 * n + b.nsym * (n + b.guard));
     plan_words();
     plan_end = plan_end + index_t'(words * b.sync_len);
@@ -1175,6 +1229,21 @@ module tb_framer;
       fail($sformatf("%0d refresh jobs, expected %0d", refreshes_seen, refreshes_expected));
     end
     if (sync_open) fail("sync job still open at the end of the burst");
+    if (expected_end == END_DONE && (expected_found.size() != 0 || reported_found.size() != 0)) begin
+      fail($sformatf(
+           "%0d word reports expected and %0d seen without a match",
+           expected_found.size(),
+           reported_found.size()
+           ));
+    end
+    if (b.word_offset != 0 && expected_end == END_DONE && 2 * b.sync_period + 1 < b.nsym &&
+        slip_total + sync_total != b.word_offset) begin
+      fail($sformatf(
+           "windows end %0d samples off, the signal moved %0d",
+           slip_total + sync_total,
+           b.word_offset
+           ));
+    end
     if (slip_status_sum != slip_total) begin
       fail($sformatf("status slips sum to %0d, applied %0d", slip_status_sum, slip_total));
     end
@@ -1223,6 +1292,7 @@ module tb_framer;
     setting.sync_period = 0;
     setting.refresh_period = 1;
     setting.miss_word = -1;
+    setting.word_offset = 0;
     setting.cir_delay = 200;
     setting.refresh_stall = 0;
     setting.no_coarse = 1'b0;
@@ -1356,6 +1426,7 @@ module tb_framer;
         void'($value$plusargs("sync_len=%d", setting.sync_len));
         void'($value$plusargs("refresh_period=%d", setting.refresh_period));
         void'($value$plusargs("miss_word=%d", setting.miss_word));
+        void'($value$plusargs("word_offset=%d", setting.word_offset));
         void'($value$plusargs("cir_delay=%d", setting.cir_delay));
         void'($value$plusargs("refresh_stall=%d", setting.refresh_stall));
         if ($test$plusargs("one_antenna")) setting.two_ant = 1'b0;
