@@ -157,8 +157,9 @@ module ok_ofdm_rx_checker
 
   // window starts: copy 1 at S1 - B, copy 2 one symbol of N later, data symbol 0 at N + G after
   // copy 2, and each further data symbol N + G later, plus L after every K-th symbol, plus a
-  // slip of at most one sample when the timing loop is on, plus the shift of a found sync word
-  // from the second data symbol after it
+  // slip of at most one sample when the timing loop is on. A found sync word sets the correction
+  // of the second data symbol after it to the one it was placed with plus its shift, or leaves
+  // that symbol to the timing loop.
   index_t anchor;
   index_t previous_start;
   burst_id_t previous_burst;
@@ -225,8 +226,14 @@ module ok_ofdm_rx_checker
   logic [SLOT_W-1:0] applied_slot;
   logic word_applies;
   logic word_result_known;
-  index_t word_part;
-  index_t loop_part;
+  index_t correction_seen;
+  index_t [WORD_SLOTS-1:0] word_reference;
+  logic [SYNC_PERIOD_W:0] next_group;
+  logic word_follows;
+  logic [SLOT_W-1:0] next_word;
+  index_t word_step;
+  logic loop_step;
+  logic step_in_rule;
 
   always_ff @(posedge clk) begin
     if (!running) begin
@@ -244,7 +251,11 @@ module ok_ofdm_rx_checker
       end
       if (job_start && job_header.job_type == JOB_DATA) begin
         after_word <= sync_gap;
-        last_word  <= words_passed;
+        last_word <= words_passed;
+        correction_seen <= job_header.symbol == '0 ? '0 : correction_seen + slip;
+        if (word_follows) begin
+          word_reference[next_word] <= job_header.symbol == '0 ? '0 : correction_seen + slip;
+        end
         if (job_header.symbol == '0) begin
           words_passed <= '0;
         end else if (sync_gap) begin
@@ -259,9 +270,19 @@ module ok_ofdm_rx_checker
   assign applied_slot = SLOT_W'(last_word);
   assign word_result_known = word_known[applied_slot] &&
       word_burst[applied_slot] == job_header.burst_id && word_number[applied_slot] == last_word;
-  assign word_part = word_applies && word_found[applied_slot] ?
-      index_t'(signed'(word_shift[applied_slot])) : '0;
-  assign loop_part = slip - word_part;
+  // a word follows the K-th data job of each group but the last data job
+  assign next_group = sync_gap || job_header.symbol == '0 ? (SYNC_PERIOD_W + 1)'(1) :
+      (SYNC_PERIOD_W + 1)'(group_count) + 1'b1;
+  assign word_follows = job_mode.sync_len != '0 && job_mode.sync_period != '0 &&
+      next_group == (SYNC_PERIOD_W + 1)'(job_mode.sync_period) &&
+      job_header.symbol != job_mode.nsym - 1'b1;
+  assign next_word = job_header.symbol == '0 ? '0 : SLOT_W'(words_passed) + SLOT_W'(sync_gap);
+
+  assign word_step = word_reference[applied_slot] + index_t'(signed'(word_shift[applied_slot])) -
+      correction_seen;
+  assign loop_step = slip == '0 || job_mode.time_loop_en && (slip == index_t'(1) || slip == '1);
+  assign step_in_rule = word_applies && word_found[applied_slot] ?
+      slip == word_step || job_mode.time_loop_en && loop_step : loop_step;
 
   lts1_window_at_first_path :
   assert property (@(posedge clk) disable iff (!running)
@@ -285,7 +306,7 @@ module ok_ofdm_rx_checker
       job_start && job_header.job_type == JOB_DATA && job_header.symbol != '0
       |-> window_known && previous_type == JOB_DATA && previous_burst == job_header.burst_id
       && job_header.symbol == previous_symbol + 1'b1
-      && (loop_part == '0 || job_mode.time_loop_en && (loop_part == index_t'(1) || loop_part == '1)));
+      && step_in_rule);
 
   word_result_before_its_shift :
   assert property (@(posedge clk) disable iff (!running)
@@ -344,7 +365,8 @@ module ok_ofdm_rx_checker
 
   window_checked_with_word_shift :
   cover property (@(posedge clk) disable iff (!running)
-      job_start && job_header.job_type == JOB_DATA && word_applies && word_part != '0);
+      job_start && job_header.job_type == JOB_DATA && word_applies && word_found[applied_slot] &&
+      slip == word_step && slip != '0);
 
   window_checked_with_slip :
   cover property (@(posedge clk) disable iff (!running)
