@@ -201,7 +201,7 @@ The reciprocal of m_n / 2^15 has 16 fraction bits. A seed is taken from a 128-en
 
    r = \lfloor r_0 (2^{32} - m_n r_0) / 2^{31} \rfloor
 
-Both binary16 results saturate at 65,504. The SNR is a linear power ratio. The combined estimate of a bin still carries noise of variance sigma^2 / (2 |X|^2), so on average the SNR reads higher than the true mean channel power to noise ratio by the mean of 1 / (2 |X|^2) over the used bins, which is between 0.25 and 0.5. The offset is at most 0.7 dB at 5 dB SNR and 0.2 dB at 13 dB.
+The four products of these formulas (m_n u, m_n r_0, r_0 times the correction, and m_e r) are formed by one multiplier, one in each of four cycles after the job's last term, because the sums change only once per job. Both binary16 results saturate at 65,504. The SNR is a linear power ratio. The combined estimate of a bin still carries noise of variance sigma^2 / (2 |X|^2), so on average the SNR reads higher than the true mean channel power to noise ratio by the mean of 1 / (2 |X|^2) over the used bins, which is between 0.25 and 0.5. The offset is at most 0.7 dB at 5 dB SNR and 0.2 dB at 13 dB.
 
 Saturation corrupts both results. When a copy-1 value saturates at 65,504 or an input bin is clipped by the FFT, the copies no longer agree and the noise variance reads high. This happens only for channel gains near the full scale of the FFT output.
 
@@ -256,9 +256,11 @@ h has 8 fraction bits. Software scales M so that h is the CIR in units of the FF
    * - Word
      - Action
    * - word 1
-     - A = h and P = h. Nothing is sent, so the long-training estimate stays in the store as the baseline.
+     - A = h and P = h. Nothing is sent, so the long-training estimate stays in the store as the baseline. Tap r is kept for the burst when 8 s(r) >= max s, where s(r) = |h_0(r)| + |h_1(r)|, summed over the real and imaginary parts of both antennas.
    * - later channel words
-     - A = A + floor((h - A) / 2^w), then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` and P = P + 256 d(r)
+     - A = A + floor((h - A) / 2^w) for the kept taps, while A stays unchanged for the others, then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` and P = P + 256 d(r)
+
+Taps that are weak in word 1 carry mostly the data and delayed paths that share the word's correlation window, and every tap is added to every bin of the store, so only the kept taps follow the later words. The change of a tap that is not kept is always zero.
 
 The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since word 1 is added to it. Paths beyond the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
 
@@ -270,7 +272,9 @@ A refresh job carries N bins in frequency order, and each part of each antenna o
 
 where 2^8 H is the stored value converted by ``ok_fp16_to_fixed_pipe`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. The sum is rounded to binary16 to nearest even and saturated at +-65,504, as for the copies, so the store never holds an infinity. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
 
-The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. It is 1 while the configuration port is 16 bits wide, and the product then takes 1,032 cycles (1,024 reads and eight stages). ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent.
+The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent. For word 1 it stays low for 32 more cycles, one for the strength test of each tap.
+
+An end marker that reaches the unit while a matrix product runs waits on ``fft_bins`` until the product is done. The marker frees its bank once it reaches the packer, and a freed bank can be rewritten from the APB, so no matrix read may follow it. For the same reason a word of a burst whose end marker has already entered the forwarding buffer gets no product and sends no changes. Its refresh could only apply to a data symbol that has already passed the unit, so no LLR depends on it. The unit keeps the burst id of the last end marker only, and a word that arrives after the markers of two later bursts would still be multiplied. The hold lasts at most the 264 cycles of one product.
 
 Store reads
 -----------
@@ -290,7 +294,7 @@ After reset no update is in progress, no mode is latched, no copy phase is held,
 Checker
 -------
 
-The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes hold their payload while stalled, that a data beat enters the forwarding buffer only while no update is in progress, that the working store is written only by copy 2, never while a forwarded beat is waiting and never in the cycle of a store request, that the copy store is never read and written in one cycle, that the beats of a running job carry its job type, that every store request is answered exactly three cycles later, that refresh bins are read only in cycles with no store write or request, that ``status.snr_valid`` is a single-cycle pulse, and that ``sync_taps`` and ``cir`` hold their payload while stalled.
+The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes hold their payload while stalled, that a data beat enters the forwarding buffer only while no update is in progress, that the working store is written only by copy 2, never while a forwarded beat is waiting and never in the cycle of a store request, that the copy store is never read and written in one cycle, that the beats of a running job carry its job type, that every store request is answered exactly three cycles later, that refresh bins are read only in cycles with no store write or request, that ``status.snr_valid`` is a single-cycle pulse, that ``sync_taps`` and ``cir`` hold their payload while stalled, that no end marker enters the forwarding buffer while a matrix product runs, and that no matrix read follows the end marker of a burst until a sync word of another burst arrives.
 
 Limits
 ------
@@ -343,6 +347,25 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
    * - last sample of data symbol m + 2 arrives
      - 1,532
 
-The refresh therefore delays no data symbol.
+The refresh therefore delays no data symbol when K = 1, because the next word lies between the word and symbol m + 2. With K of 2 or more, symbol m + 2's last sample arrives 2(N + G) samples after the word, 512 cycles at N = 64 and G = 0, before the word's last tap, so the refresh holds that symbol's job. The top-level sync-word latency run at K = 4 (seed 530) measured up to 1,094 cycles from a symbol's last sample to its last LLR, against 512. Meeting the target there needs the refresh to apply from a later symbol, which is a rule of the framer.
 
-Word 1 is the baseline of the refresh, so its estimation error stays in the store for the rest of the burst at full weight, whatever w is. Once the average A has settled on the mean CIR, the store holds the long-training estimate plus the mean CIR less word 1's CIR, and averaging never removes that difference. A baseline taken from the long-training estimate's own 32 taps would avoid it, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store for the rest of the burst at full weight, whatever w is. Once the average A has settled on the mean CIR, the store holds the long-training estimate plus the mean CIR less word 1's CIR on those taps, and averaging never removes that difference. A path that is weak at word 1 and grows later in the burst is not followed. The top-level sync-word runs measured the mask's effect, with the design equal to the reference model beat for beat in each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 16 16 16
+
+   * - Run (256-QAM, 30 dB, L = 255, R = 1)
+     - Refreshed
+     - Long training only
+     - Refreshed, no mask, one-lane port
+   * - N = 2,048, two equal paths 100 samples apart, K = 1, w = 0 (seed 518)
+     - -15.02 dB
+     - -15.63 dB
+     - -8.14 dB
+   * - N = 64, one path turning 1.5 rad over 60 symbols, K = 2, w = 2 (seed 519)
+     - -11.20 dB
+     - -5.24 dB
+     - -10.86 dB
+
+On the static channel the refresh still costs 0.6 dB, because the paths beyond tap 31 leave interference on the kept taps and word 1's error stays in the store. A baseline taken from the long-training estimate's own 32 taps would avoid it, but the unit has no inverse transform to form them. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.

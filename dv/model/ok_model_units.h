@@ -114,8 +114,8 @@ struct SyncResult {
 SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode);
 
 // coarse frequency
-int32_t coarse_frequency(const std::vector<Cint> &taken, uint32_t span, int fall_dwell, int repeat,
-                         uint32_t repeat_recip);
+bool coarse_frequency(const std::vector<Cint> &taken, const std::vector<bool> &checks, uint32_t span,
+                      int fall_dwell, int repeat, uint32_t repeat_recip, int32_t &word);
 
 // fine frequency
 int32_t fine_frequency(const Cint &z, int32_t coarse, int log2n);
@@ -137,6 +137,7 @@ struct ChannelEstimator {
   int average_shift = 0;
   int64_t average[2][32][2] = {};
   int64_t sent[2][32][2] = {};
+  bool keep[32] = {};
   bool sync_word(const Cint taps[2][32], uint8_t burst_id, const Mode &mode, Cint change[2][32]);
   void refresh(const std::vector<Cint> bins[2]);
 };

@@ -17,6 +17,12 @@ module ok_chest_sync
     input logic [REFRESH_W-1:0] refresh_period[2],
     input logic [AVG_WEIGHT_W-1:0] avg_weight[2],
 
+    input  logic      closing,
+    input  burst_id_t closing_burst,
+    input  logic      closed_held,
+    input  burst_id_t closed_burst,
+    output logic      product_busy,
+
     output logic                                                  matrix_rd_en,
     output logic                                                  matrix_rd_bank,
     output logic [$clog2(SYNC_MATRIX_SIZE/LANES)-1:0]             matrix_rd_addr,
@@ -47,9 +53,13 @@ module ok_chest_sync
   localparam logic signed [CIR_W:0] DELTA_MAX = (CIR_W + 1)'((1 << (DERO_W + CIR_FRAC - 1)) - 1);
   localparam logic signed [CIR_W:0] DELTA_MIN = -DELTA_MAX - 1;
 
+  localparam int STRENGTH_W = CIR_W + 2;
+  localparam int KEEP_SHIFT = 3;
+
   typedef enum logic [1:0] {
     SYNC_COLLECT,
     SYNC_MULTIPLY,
+    SYNC_MASK,
     SYNC_SEND
   } sync_e;
 
@@ -72,6 +82,7 @@ module ok_chest_sync
   logic word_done;
   logic new_burst;
   logic channel_word;
+  logic stale;
 
   // matrix product
   logic [ADDR_W-1:0] address;
@@ -98,6 +109,17 @@ module ok_chest_sync
   logic [TAP_W-1:0] row;
   tap_t row_value[PARTS];
   logic signed [DERO_W-1:0] delta[PARTS];
+
+  // taps tracked in this burst, chosen at word 1
+  logic [STRENGTH_W-1:0] strongest;
+  logic row_strength_valid;
+  logic row_strength_first;
+  logic [STRENGTH_W-1:0] row_strength;
+  logic [TAP_W-1:0] mask_tap;
+  logic tap_strength_valid;
+  logic [TAP_W-1:0] tap_strength_index;
+  logic [STRENGTH_W-1:0] tap_strength;
+  logic [CIR_TAPS-1:0] keep;
 
   function automatic tap_t clamp_tap(logic signed [SUM_BITS-1:0] value);
     if (value > TAP_MAX) begin
@@ -128,6 +150,15 @@ module ok_chest_sync
     return DERO_W'(difference >>> CIR_FRAC);
   endfunction
 
+  function automatic logic [STRENGTH_W-1:0] strength(tap_t value[PARTS]);
+    logic [STRENGTH_W-1:0] total;
+    total = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      total = total + STRENGTH_W'(value[p] < 0 ? -(CIR_W + 1)'(value[p]) : (CIR_W + 1)'(value[p]));
+    end
+    return total;
+  endfunction
+
   function automatic logic [TAP_W-1:0] column(logic [CHUNK_W-1:0] read_chunk, int lane);
     return TAP_W'(int'(read_chunk) * LANES + lane);
   endfunction
@@ -137,7 +168,11 @@ module ok_chest_sync
   assign tap_accept = tap_valid && tap_ready;
   assign word_done = tap_accept && tap_last;
   assign new_burst = !burst_held || burst != tap_header.burst_id;
-  assign channel_word = new_burst || countdown == REFRESH_W'(1);
+  // a word whose end marker has passed gets no product, because its bank may be free by now
+  assign stale = closing && closing_burst == tap_header.burst_id
+      || closed_held && closed_burst == tap_header.burst_id;
+  assign channel_word = !stale && (new_burst || countdown == REFRESH_W'(1));
+  assign product_busy = state == SYNC_MULTIPLY;
 
   always_ff @(posedge clk) begin
     if (tap_accept) begin
@@ -165,7 +200,12 @@ module ok_chest_sync
         end
         SYNC_MULTIPLY: begin
           if (last_row) begin
-            state <= baseline ? SYNC_COLLECT : SYNC_SEND;
+            state <= baseline ? SYNC_MASK : SYNC_SEND;
+          end
+        end
+        SYNC_MASK: begin
+          if (mask_tap == '1) begin
+            state <= SYNC_COLLECT;
           end
         end
         default: begin
@@ -316,7 +356,7 @@ module ok_chest_sync
         if (baseline) begin
           average[row][p] <= row_value[p];
           sent[row][p] <= row_value[p];
-        end else begin
+        end else if (keep[row]) begin
           average[row][p] <= blend(average[row][p], row_value[p], weight);
         end
       end
@@ -325,6 +365,47 @@ module ok_chest_sync
       for (int p = 0; p < PARTS; p++) begin
         sent[send_tap][p] <= sent[send_tap][p] + (tap_t'(delta[p]) <<< CIR_FRAC);
       end
+    end
+  end
+
+  // word 1 keeps the taps within an eighth of its strongest, the others never change
+  // each strength is registered before its compare, and the last compare falls in the first
+  // cycle back in collection, long before the next word's rows
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_strength_valid <= 1'b0;
+      tap_strength_valid <= 1'b0;
+    end else begin
+      row_strength_valid <= row_ready && baseline;
+      tap_strength_valid <= state == SYNC_MASK;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_strength <= strength(row_value);
+    row_strength_first <= row == '0;
+    tap_strength <= strength(average[mask_tap]);
+    tap_strength_index <= mask_tap;
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_strength_valid && (row_strength_first || row_strength > strongest)) begin
+      strongest <= row_strength;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_tap <= '0;
+    end else if (state == SYNC_MASK) begin
+      mask_tap <= mask_tap + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tap_strength_valid) begin
+      keep[tap_strength_index] <= (STRENGTH_W + KEEP_SHIFT)'(tap_strength) << KEEP_SHIFT >=
+          (STRENGTH_W + KEEP_SHIFT)'(strongest);
     end
   end
 

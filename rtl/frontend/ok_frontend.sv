@@ -240,7 +240,8 @@ module ok_frontend
       .settings(settings),
       .gain(gain_index),
       .power(status.power),
-      .clip_event(status.clip)
+      .clip_event(status.clip),
+      .settling(acq.settling)
   );
 
   always_ff @(posedge clk) begin

@@ -4,6 +4,7 @@ module tb_chest_sync;
   localparam int DUTS = 2;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int PRODUCT_CYCLES[DUTS] = '{1032, 264};
+  localparam int MASK_CYCLES = 32;
   localparam int MAX_WORDS = 64;
   localparam int MAX_SETS = 64;
   localparam int PARTS = 2 * NANT;
@@ -60,6 +61,10 @@ module tb_chest_sync;
   logic [$clog2(CIR_TAPS)-1:0] cir_tap[DUTS];
   logic signed [NANT-1:0][1:0][DERO_W-1:0] cir_value[DUTS];
   logic cir_last[DUTS];
+  // covered by the full-unit test, which sends end markers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic product_busy[DUTS];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic one_rd_en;
   logic one_rd_bank;
@@ -85,6 +90,11 @@ module tb_chest_sync;
       .tap_last(tap_last[0]),
       .refresh_period(refresh_period[0]),
       .avg_weight(avg_weight[0]),
+      .closing(1'b0),
+      .closing_burst('0),
+      .closed_held(1'b0),
+      .closed_burst('0),
+      .product_busy(product_busy[0]),
       .matrix_rd_en(one_rd_en),
       .matrix_rd_bank(one_rd_bank),
       .matrix_rd_addr(one_rd_addr),
@@ -110,6 +120,11 @@ module tb_chest_sync;
       .tap_last(tap_last[1]),
       .refresh_period(refresh_period[1]),
       .avg_weight(avg_weight[1]),
+      .closing(1'b0),
+      .closing_burst('0),
+      .closed_held(1'b0),
+      .closed_burst('0),
+      .product_busy(product_busy[1]),
       .matrix_rd_en(four_rd_en),
       .matrix_rd_bank(four_rd_bank),
       .matrix_rd_addr(four_rd_addr),
@@ -367,9 +382,13 @@ module tb_chest_sync;
         end
         if (tap_valid[d] && tap_ready[d] && tap_last[d]) begin
           pending_kind[d] = words[word_index[d]].kind;
-          if (pending_kind[d] != 0) begin
+          // a baseline word also passes its 32 taps through the strength test
+          if (pending_kind[d] == 1) begin
+            due[d] = cycle + PRODUCT_CYCLES[d] + MASK_CYCLES + 1;
+            busy_until[d] = cycle + PRODUCT_CYCLES[d] + MASK_CYCLES;
+          end else if (pending_kind[d] == 2) begin
             due[d] = cycle + PRODUCT_CYCLES[d] + 1;
-            busy_until[d] = pending_kind[d] == 2 ? WATCHDOG_CYCLES : cycle + PRODUCT_CYCLES[d];
+            busy_until[d] = WATCHDOG_CYCLES;
           end
           if (words[word_index[d]].reset) reset_at[d] = cycle + RESET_DELAY;
           word_index[d]++;
