@@ -1,5 +1,8 @@
 #include "ok_model.h"
 
+#include <stdexcept>
+#include <string>
+
 #include "ok_model_state.h"
 
 namespace okm {
@@ -7,6 +10,7 @@ namespace okm {
 void State::accept(int i0, int q0, int i1, int q1) {
   if (regs.ctrl & 1) return;
   uint32_t n = frontend.index++;
+  frontend.accepted++;
   int raw[4] = {i0, q0, i1, q1};
   front_end(n, raw);
   detect(n);
@@ -22,6 +26,13 @@ void Receiver::apb_write(uint32_t addr, uint32_t data) { state_->write(addr, dat
 uint32_t Receiver::apb_read(uint32_t addr) { return state_->read(addr); }
 
 void Receiver::sample(int i0, int q0, int i1, int q1) { state_->accept(i0, q0, i1, q1); }
+
+void Receiver::preset_sample_index(uint32_t index) {
+  Frontend &frontend = state_->frontend;
+  if (frontend.accepted != 0) throw std::runtime_error("sample index preset after the first sample");
+  if (index % 4 != 0) throw std::runtime_error("sample index preset " + std::to_string(index) + " not a multiple of 4");
+  frontend.index = index;
+}
 
 bool Receiver::pop_beat(Beat &beat) {
   if (state_->beats.empty()) return false;

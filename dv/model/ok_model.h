@@ -27,6 +27,9 @@ class Receiver {
   void apb_write(uint32_t addr, uint32_t data);
   uint32_t apb_read(uint32_t addr);
   void sample(int i0, int q0, int i1, int q1);
+
+  // index of the next accepted pair, given before the first pair after a reset and a multiple of 4
+  void preset_sample_index(uint32_t index);
   bool pop_beat(Beat &beat);
   bool pop_symbol(std::vector<std::complex<double>> &equalized);
 

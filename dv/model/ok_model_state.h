@@ -71,6 +71,7 @@ struct Registers {
 
 struct Frontend {
   uint32_t index = 0;
+  uint64_t accepted = 0;
   int64_t dc[4] = {0, 0, 0, 0};
   uint64_t block_sum[2] = {0, 0};
   uint32_t block_count = 0;

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -73,6 +74,9 @@ struct Setup {
 
   double bound = 0.25;
   int repeats = 1;
+
+  // sample index of the first pair, 0 as after reset
+  uint32_t start_index = 0;
 
   // plateau fall dwell, and the largest coarse error in subcarrier spacings (0 leaves it unchecked)
   int fall_dwell = 8;
@@ -212,6 +216,10 @@ struct Result {
   uint32_t irq = 0;
   double tail_power = 0.0;
   int32_t coarse = 0;
+  uint32_t first_path = 0;
+  uint32_t peak_index = 0;
+  uint64_t beat_hash = 0;
+  std::vector<uint32_t> plain_status;
 };
 
 Result run_burst(const Setup &setup) {
@@ -374,6 +382,8 @@ Result run_burst(const Setup &setup) {
     return result;
   }
 
+  if (setup.start_index != 0) model.preset_sample_index(setup.start_index);
+
   // channel, frequency and sampling clock offset, quantized at the adc
   // the same burst repeats with the same channel
   for (int pass = 0; pass < setup.repeats; pass++) {
@@ -416,6 +426,7 @@ Result run_burst(const Setup &setup) {
           return result;
         }
         result.beats++;
+        result.beat_hash = (result.beat_hash ^ beat.data ^ (uint64_t(beat.user) << 17)) * 0x100000001B3ull;
         uint32_t user = uint32_t(pass) | (uint32_t(m) << 8) | (uint32_t(setup.constellation) << 24) |
                         (uint32_t(m == setup.nsym - 1) << 27);
         if (beat.user != user || beat.last != (i == data.size() - 1) || beat.keep != (1u << bits) - 1) {
@@ -473,6 +484,12 @@ Result run_burst(const Setup &setup) {
   result.loop_freq = static_cast<int32_t>(model.apb_read(OK_RX_LOOP_FREQ));
   result.irq = model.apb_read(OK_RX_IRQ_STATUS);
   result.coarse = static_cast<int32_t>(model.apb_read(OK_RX_COARSE_CFO));
+  result.first_path = model.apb_read(OK_RX_FIRST_PATH);
+  result.peak_index = model.apb_read(OK_RX_PEAK_INDEX);
+  for (uint32_t address : {OK_RX_DETECT_COUNT, OK_RX_DONE_COUNT, OK_RX_FINE_CFO, OK_RX_SNR, OK_RX_NOISE_VAR,
+                           OK_RX_LAST_BURST, OK_RX_PEAK_MAGNITUDE}) {
+    result.plain_status.push_back(model.apb_read(address));
+  }
 
   // masked status, then a counter clear that keeps every status value
   model.apb_write(OK_RX_IRQ_ENABLE, OK_RX_IRQ_SYNC_MISSED | OK_RX_IRQ_BURST_DONE);
@@ -735,6 +752,49 @@ int main(int argc, char **argv) {
           setup.coarse_bound = 0.02;
           ok &= check(setup, "coarse_terms");
           runs++;
+        }
+      } else if (which == "index_preset") {
+        // a count started near its wrap moves the index status by the start and nothing else
+        setup.log2n = constellation < 3 ? 6 : 11;
+        setup.guard = (1 << setup.log2n) / 4;
+        setup.repeat = constellation < 3 ? 16 : 64;
+        setup.nsym = constellation < 3 ? 6 : 2;
+        setup.offset = 0.11 * (constellation - 2);
+        setup.backoff = 4;
+        setup.repeats = 2;
+        Result plain = run_burst(setup);
+        const uint32_t starts[5] = {0xFFFFFE20u, 0xFFFFFFFCu, 0x7FFFFF00u, 0xFFFFF000u, 0xFFFFE000u};
+        setup.start_index = starts[constellation];
+        Result moved = run_burst(setup);
+        bool same = moved.first_path == plain.first_path + setup.start_index &&
+                    moved.peak_index == plain.peak_index + setup.start_index && moved.beat_hash == plain.beat_hash &&
+                    moved.beats == plain.beats && moved.plain_status == plain.plain_status && plain.beats > 0;
+        std::printf("%s index_preset N=%d start 0x%08x: FIRST_PATH 0x%08x from 0x%08x, PEAK_INDEX 0x%08x from 0x%08x, "
+                    "%ld beats, stream and other status %s\n",
+                    same ? "ok  " : "ERROR", 1 << setup.log2n, setup.start_index, moved.first_path, plain.first_path,
+                    moved.peak_index, plain.peak_index, moved.beats,
+                    moved.beat_hash == plain.beat_hash && moved.plain_status == plain.plain_status ? "equal" : "differ");
+        ok &= same;
+        runs++;
+
+        // the preset is refused after the first sample and off a multiple of 4
+        if (constellation == 0) {
+          int refused = 0;
+          okm::Receiver late;
+          late.sample(0, 0, 0, 0);
+          try {
+            late.preset_sample_index(0xFFFFFF00u);
+          } catch (const std::runtime_error &) {
+            refused++;
+          }
+          okm::Receiver odd;
+          try {
+            odd.preset_sample_index(0xFFFFFF02u);
+          } catch (const std::runtime_error &) {
+            refused++;
+          }
+          std::printf("%s index_preset refused %d of 2 misplaced presets\n", refused == 2 ? "ok  " : "ERROR", refused);
+          ok &= refused == 2;
         }
       } else if (which == "sync_events") {
         // a word that is never found, and words that arrive late or early
