@@ -9,23 +9,19 @@ namespace tb {
 
 namespace {
 
-// status that does not hold a sample index, against the model as it is
-const std::pair<uint32_t, const char *> kPlainStatus[] = {
-    {OK_RX_DETECT_COUNT, "DETECT_COUNT"}, {OK_RX_REJECT_COUNT, "REJECT_COUNT"}, {OK_RX_DONE_COUNT, "DONE_COUNT"},
-    {OK_RX_ABORT_COUNT, "ABORT_COUNT"},   {OK_RX_COARSE_CFO, "COARSE_CFO"},     {OK_RX_FINE_CFO, "FINE_CFO"},
-    {OK_RX_SNR, "SNR"},                   {OK_RX_NOISE_VAR, "NOISE_VAR"},       {OK_RX_LAST_BURST, "LAST_BURST"},
-    {OK_RX_PEAK_MAGNITUDE, "PEAK_MAGNITUDE"}, {OK_RX_BURST_SLIPS, "BURST_SLIPS"}, {OK_RX_LOOP_FREQ, "LOOP_FREQ"},
+// status against the model, whose sample index starts where the design's was deposited
+const std::pair<uint32_t, const char *> kStatus[] = {
+    {OK_RX_DETECT_COUNT, "DETECT_COUNT"},     {OK_RX_REJECT_COUNT, "REJECT_COUNT"}, {OK_RX_DONE_COUNT, "DONE_COUNT"},
+    {OK_RX_ABORT_COUNT, "ABORT_COUNT"},       {OK_RX_COARSE_CFO, "COARSE_CFO"},     {OK_RX_FINE_CFO, "FINE_CFO"},
+    {OK_RX_FIRST_PATH, "FIRST_PATH"},         {OK_RX_PEAK_INDEX, "PEAK_INDEX"},     {OK_RX_PEAK_MAGNITUDE, "PEAK_MAGNITUDE"},
+    {OK_RX_SNR, "SNR"},                       {OK_RX_NOISE_VAR, "NOISE_VAR"},       {OK_RX_LAST_BURST, "LAST_BURST"},
+    {OK_RX_ABORT_INFO, "ABORT_INFO"},         {OK_RX_BURST_SLIPS, "BURST_SLIPS"},   {OK_RX_LOOP_FREQ, "LOOP_FREQ"},
+    {OK_RX_SLIP_LATE_COUNT, "SLIP_LATE_COUNT"}, {OK_RX_SLIP_EARLY_COUNT, "SLIP_EARLY_COUNT"},
 };
 
-// status that holds a sample index, which the model counts from zero after reset
-const std::pair<uint32_t, const char *> kIndexStatus[] = {
-    {OK_RX_FIRST_PATH, "FIRST_PATH"},
-    {OK_RX_PEAK_INDEX, "PEAK_INDEX"},
-};
-
-void compare_with_offset(Env &env, uint32_t offset, const std::string &label) {
+void compare_status(Env &env, const std::string &label) {
 #ifdef TB_MODEL
-  for (const auto &reg : kPlainStatus) {
+  for (const auto &reg : kStatus) {
     uint32_t got = env.apb.read(reg.first);
     uint32_t expected = env.model->apb_read(reg.first);
     char text[160];
@@ -33,17 +29,8 @@ void compare_with_offset(Env &env, uint32_t offset, const std::string &label) {
                   expected);
     env.check(got == expected, text);
   }
-  for (const auto &reg : kIndexStatus) {
-    uint32_t got = env.apb.read(reg.first);
-    uint32_t expected = env.model->apb_read(reg.first) + offset;
-    char text[200];
-    std::snprintf(text, sizeof(text), "%s: %s reads 0x%08x, reference model plus the start index 0x%08x",
-                  label.c_str(), reg.second, got, expected);
-    env.check(got == expected, text);
-  }
 #else
   (void)env;
-  (void)offset;
   (void)label;
 #endif
 }
@@ -71,6 +58,9 @@ int test_index_wrap(Env &env) {
   if (!scope) return 0;
   svSetScope(scope);
   tb_preset_index(static_cast<int>(start_index));
+#ifdef TB_MODEL
+  env.model->preset_sample_index(start_index);
+#endif
   env.check(env.apb.read(OK_RX_ID) == OK_RX_ID_RESET, "ID after reset");
   env.program_globals(bench.rx);
   env.program_bank(0, mode, bench.rx);
@@ -106,7 +96,7 @@ int test_index_wrap(Env &env) {
     bool left = static_cast<int>(results.size()) > b && results[b].last_seen;
     env.check(left, "burst " + std::to_string(b) + " has not left by sample " + std::to_string(limit));
     if (!left) continue;
-    compare_with_offset(env, start_index, "after burst " + std::to_string(b));
+    compare_status(env, "after burst " + std::to_string(b));
 
     // the first path lies on one of the channel's taps after the start of copy 1
     uint32_t first_path = bench.read(OK_RX_FIRST_PATH);
