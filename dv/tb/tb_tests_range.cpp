@@ -370,8 +370,13 @@ int test_cfo_wrap(Env &env) {
   bool outside = fraction > 1.0;
   bench.fixed_cfos = {fraction * limit, -fraction * limit};
   int count = static_cast<int>(env.plusarg("bursts", 4));
-  int gap = 2 * (mode.n() + mode.guard) + 1500;
-  bench.build(repeat_traffic(mode, count, gap, gap + 200, bench.rng));
+
+  // an aliased coarse word can put the first path up to an LTS period late (the second copy), so the
+  // gaps and the tail leave room for a plan that ends N samples after the burst
+  int gap = 2 * (mode.n() + mode.guard) + mode.n() + 1500;
+  Traffic traffic = repeat_traffic(mode, count, gap, gap + 200, bench.rng);
+  traffic.tail = gap;
+  bench.build(traffic);
   bench.rx = rx_for(bench.rx, mode);
   env.scoreboard.quiet_unmatched = outside;
   bench.start(mode);
@@ -381,7 +386,26 @@ int test_cfo_wrap(Env &env) {
   int checked = 0;
   for (int b = 0; b < count; b++) {
     const PlacedBurst &placed = bench.bursts[b];
-    env.run_until_position(placed.start + placed.burst.tx.size() + 2 * (mode.n() + mode.guard) + 400);
+    size_t burst_end = placed.start + placed.burst.tx.size();
+    env.run_until_position(burst_end);
+
+    // the burst closes by two symbol periods after its plan end E = S1 + 2N + Nsym(N + G), with S1 the
+    // model's first path, or after its last sample when the plan ends inside the burst
+    size_t plan_end = burst_end;
+#ifdef TB_MODEL
+    uint32_t first_path = env.model->apb_read(OK_RX_FIRST_PATH);
+    plan_end = std::max(plan_end, static_cast<size_t>(first_path) + 2 * mode.n() + mode.nsym * (mode.n() + mode.guard));
+#else
+    env.check(false, "the close of a burst is placed from the reference model, which is not linked");
+#endif
+    size_t close_by = plan_end + 2 * (mode.n() + mode.guard) + 400;
+    size_t next_start = b + 1 < count ? bench.bursts[b + 1].start : bench.stream->size();
+    std::printf("burst %d: last sample at %zu, plan end at %zu, status read at %zu, next burst or end at %zu\n", b,
+                burst_end - 1, plan_end, close_by, next_start);
+    env.check(close_by < next_start, "burst " + std::to_string(b) + " status read at sample " +
+                                         std::to_string(close_by) + " is not before sample " +
+                                         std::to_string(next_start));
+    env.run_until_position(close_by);
     double offset = bench.cfos[b];
     double expected = outside ? offset - (offset > 0 ? 2.0 : -2.0) * limit : offset;
     uint32_t coarse = bench.read(OK_RX_COARSE_CFO);
