@@ -99,6 +99,10 @@ struct SearchResult {
   uint64_t peak_magnitude = 0;
 };
 SearchResult lts_search(const std::vector<Cint> samples[2], uint32_t c0, const Mode &mode);
+// search window: candidate 0 is this many samples before the fall, and a first path past the limit
+// is taken as copy 2
+uint32_t search_offset(const Mode &mode);
+uint32_t first_path_limit(const Mode &mode);
 struct SyncResult {
   bool found = false;
   int shift = 0;
@@ -110,8 +114,8 @@ struct SyncResult {
 SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode);
 
 // coarse frequency
-int32_t coarse_frequency(const std::vector<Cint> &taken, uint32_t span, int fall_dwell, int repeat,
-                         uint32_t repeat_recip);
+bool coarse_frequency(const std::vector<Cint> &taken, const std::vector<bool> &checks, uint32_t span,
+                      int fall_dwell, int repeat, uint32_t repeat_recip, int32_t &word);
 
 // fine frequency
 int32_t fine_frequency(const Cint &z, int32_t coarse, int log2n);

@@ -18,18 +18,18 @@ interface ok_acq_if;
   index_t corr_index;
   /* verilator lint_on UNUSEDSIGNAL */
   corr_t corr;
-  // the units that read these four take them in later changes; until then they are tied off
-  /* verilator lint_off UNUSEDSIGNAL */
   // plateau test of the sample, with corr_valid
   logic corr_pass;
 
-  // coarse unit: a burst with no kept term, in place of its estimate
+  // coarse unit: a burst with no kept term, in place of its estimate; the framer takes both in a
+  // later change
+  /* verilator lint_off UNUSEDSIGNAL */
   logic coarse_reject;
   burst_id_t coarse_reject_id;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // front end: AGC gain not yet settled
   logic settling;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // framer: plan end, abort or rejection
   logic rearm;
