@@ -426,7 +426,7 @@ The latency target is met at every size except N = 64, G = 0. The run top.latenc
      - Fails. The detection freezes the gain 12 to 23 dB above the value that puts the burst at the target, so the data symbols clip (BER 0.089).
    * - Carrier offset just inside and outside the coarse limit
      - top.range/cfo_wrap_*
-     - Passes. The coarse word reads the offset inside and the alias outside at every size and D. Outside the limit at 2,048 points and D = 16 and 64, the plans of most bursts end 490 to 1,545 samples after their last sample, and every burst closes before its status is read.
+     - The coarse word reads the offset inside and the alias outside at every size and D. Outside the limit most bursts whose first path lands late are now rejected by the search window rule, and one at 2,048 points and D = 64 still completes with its plan ending 492 samples after its last sample, before its status is read. Fails at 2,048 points and D = 16 outside the limit, where two bursts that the model rejects are aborted.
    * - Pre-echo stronger or weaker than the first-path ratio
      - top.range/pre_echo_*
      - FIRST_PATH lands on the early path above the ratio and on the strong path below it in every run. The 2,048-point bursts decode at D = 64 and fail at D = 16.
