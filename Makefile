@@ -71,3 +71,40 @@ synth:
 
 pnr:
 	TMPDIR=/tmp $(FLOW) finish
+
+# one unit as top, from the same config and constraints, in its own work folder
+UNIT ?= ok_packer
+UNITS := ok_packer ok_demap ok_regs ok_frontend ok_detect ok_cfo_coarse ok_pilot ok_eq \
+	ok_framer ok_chest ok_fft ok_timing
+UNIT_WORK = $(abspath $(BUILD))/syn_units/$(UNIT)
+UNIT_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(UNIT_WORK) NUM_CORES=$(NUM_CORES) DESIGN_NAME=$(UNIT) \
+	UNIT_FLOORPLAN=$(UNIT_WORK)/floorplan.mk
+UNIT_RESULTS = $(UNIT_WORK)/results/ihp-sg13g2/$(UNIT)/base
+
+.PHONY: synth-unit place-unit synth-units place-units
+synth-unit:
+	mkdir -p $(UNIT_WORK)
+	TMPDIR=/tmp $(UNIT_FLOW) synth-report
+	TMPDIR=/tmp UNIT=$(UNIT) MULTIPLIER_RTLIL=$(UNIT_WORK)/multipliers.il \
+		yosys -q -l $(UNIT_WORK)/multipliers.log -c syn/multipliers.tcl
+	TMPDIR=/tmp TIMING_ODB=1_synth.odb TIMING_SDC=1_synth.sdc TIMING_STAGE=synthesis \
+		TIMING_REPORT=$(UNIT_WORK)/timing_synthesis.txt \
+		$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing_synthesis
+	$(PYTHON) syn/summary.py $(UNIT_WORK) $(UNIT)
+	$(PYTHON) syn/floorplan.py $(UNIT_WORK) $(UNIT) > $(UNIT_WORK)/floorplan.mk
+
+place-unit:
+	test -f $(UNIT_WORK)/floorplan.mk || $(MAKE) synth-unit UNIT=$(UNIT)
+	$(UNIT_FLOW) clean_floorplan clean_place
+	TMPDIR=/tmp $(UNIT_FLOW) place
+	TMPDIR=/tmp TIMING_ODB=3_place.odb TIMING_SDC=3_place.sdc TIMING_STAGE=placement \
+		TIMING_REPORT=$(UNIT_WORK)/timing_placement.txt \
+		$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing_placement
+	$(PYTHON) syn/summary.py $(UNIT_WORK) $(UNIT) placement
+
+synth-units:
+	for unit in $(UNITS); do $(MAKE) synth-unit UNIT=$$unit || exit 1; done
+
+place-units:
+	for unit in $(UNITS); do $(MAKE) place-unit UNIT=$$unit || exit 1; done

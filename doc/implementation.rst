@@ -18,7 +18,13 @@ The block is taken from RTL to layout by the stock OpenROAD flow on IHP SG13G2 a
    * - ``syn/filelist.sh``
      - Expands ``rtl/ok_ofdm_rx.f`` into the flat source list that the flow passes to slang
    * - ``syn/summary.py``
-     - Prints the synthesis figures from the flow's own reports
+     - Prints the synthesis and timing figures from the flow's own reports
+   * - ``syn/timing.tcl``
+     - Lists the worst setup paths of one flow result at the slow corner, for a unit run
+   * - ``syn/multipliers.tcl``
+     - Collects the multiplier cells of one unit before technology mapping
+   * - ``syn/floorplan.py``
+     - Sizes the die of one unit from its synthesis area and port count
 
 Flow settings
 -------------
@@ -103,10 +109,27 @@ Running the flow
      - Synthesizes the full-size design and prints the area, the cell and macro counts and the worst setup slack of the flow's post-synthesis report
    * - ``make pnr``
      - Runs the whole flow on the full-size design, from synthesis to the final layout and its reports
+   * - ``make synth-unit UNIT=ok_fft``
+     - Synthesizes one unit as top and prints its area, cells, flip-flops, multipliers, macros and the worst setup paths before placement
+   * - ``make place-unit UNIT=ok_fft``
+     - Runs one unit through floorplan and placement with the flow's buffering and sizing and prints the worst setup paths after placement
+   * - ``make synth-units``, ``make place-units``
+     - The same for every unit in turn, smallest first
 
 Both targets work in ``build/syn`` and take ``NUM_CORES`` (2 by default). ``TMPDIR`` is set to ``/tmp``, because Yosys's ABC hangs with a long ``TMPDIR``. The flow's reports are in ``build/syn/reports/ihp-sg13g2/ok_ofdm_rx/base`` and its logs in ``build/syn/logs/ihp-sg13g2/ok_ofdm_rx/base``. ``RTL_FILELIST`` can name another file list, such as that of a copy of ``rtl/`` taken so that a long run is not disturbed by edits to the tree.
 
-``make pnr`` takes the whole design from one config and one SDC. At 1.3 million cells the design is far above 40,000 cells, which would allow reduced sizes or a run unit by unit. Neither can come from the same config and SDC, because the sizes are constants of ``ok_pkg`` rather than top-level parameters, and the units connect through SystemVerilog interfaces, which the flow cannot take as top-level ports.
+``make pnr`` takes the whole design from one config and one SDC. At 1.3 million cells the design is far above 40,000 cells, so it is also taken unit by unit from the same config and SDC.
+
+Unit runs
+---------
+
+A unit run sets ``DESIGN_NAME`` to one unit module and changes nothing else in ``syn/config.mk`` or ``syn/constraints.sdc``. The slang front end accepts a module with interface ports as top (``--allow-toplevel-iface-ports`` in ``SYNTH_SLANG_ARGS``) and turns every modport member into a port of its own, such as ``cfg.soft_reset``, so no wrapper is needed. Each unit works in its own folder, ``build/syn_units/<unit>``, and the flow's reports and logs are in the usual places below it.
+
+``make synth-unit`` runs the flow's synthesis. It then counts the unit's multipliers and lists its worst setup paths at the slow corner before placement, with the reset ports excluded because their nets have no buffer tree yet. A multiplier is a ``$mul`` cell left after the unit is flattened, constants are folded and widths are reduced (``syn/multipliers.tcl``). A product with a constant operand is counted apart from the others. Last, ``syn/floorplan.py`` sizes a square core for the unit: the standard cells at 45% utilization, plus the SRAM macros with their 20 um halo and 30% more for their placement, with at least 100 um a side and at least 1.05 um of die edge for each port bit. The die is 20 um larger than the core on every side.
+
+``make place-unit`` takes the flow from the floorplan through global placement, buffering and sizing (``repair_design``) and detailed placement (``3_place``), and lists the worst setup paths again with parasitics estimated from placement. The path lists are in ``timing_synthesis.txt`` and ``timing_placement.txt`` of the unit's folder, with the slack, the number of cells between the two registers (and how many of them are buffers or inverters), the start point and the end point. ``summary.json`` holds every figure of the run.
+
+The ports of a unit face other units, which the SDC treats like the sample ports. Every input that is not a port of the block gets a maximum input delay of 3.75 ns and every such output a maximum output delay of 3.75 ns, with the same minimum delays as the block's ports. A path from a unit's input to its own output therefore has 4.75 ns. The ports of the block keep their own delays where a unit has them, for example ``m_axis_tready`` in the packer.
 
 Results
 -------

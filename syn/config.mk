@@ -1,5 +1,6 @@
-export DESIGN_NAME = ok_ofdm_rx
-export DESIGN_NICKNAME = ok_ofdm_rx
+# A unit run names one unit module here and leaves every other setting alone.
+export DESIGN_NAME ?= ok_ofdm_rx
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export PLATFORM = ihp-sg13g2
 
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
@@ -13,6 +14,10 @@ export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # synthesis
 export SYNTH_ARGS = -noabc
+
+# A unit taken as top keeps its interface ports, which slang flattens into one
+# port per modport member (cfg.soft_reset).
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
 
 # The sine and twiddle tables are read-only arrays of up to 1,024 x 15 bits
 # that map to gates. The limit is raised past them, and the synthesis summary
@@ -38,6 +43,10 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # floorplan
+# A unit run sizes its own die from its synthesis area in UNIT_FLOORPLAN.
+ifneq ($(UNIT_FLOORPLAN),)
+-include $(UNIT_FLOORPLAN)
+endif
 export DIE_AREA ?= 0 0 5800 5800
 export CORE_AREA ?= 20 20 5780 5780
 export MACRO_PLACE_HALO = 20 20

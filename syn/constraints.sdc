@@ -3,33 +3,72 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
+# A unit taken as top has only some of the block's ports, so a group may be
+# empty and is then skipped.
+proc port_group {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    foreach port [get_ports -quiet $pattern] {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+proc port_delay {direction ports max min} {
+  if {[llength $ports] == 0} {
+    return
+  }
+  if {$direction == "input"} {
+    set_input_delay -clock clk -max $max $ports
+    set_input_delay -clock clk -min $min $ports
+  } else {
+    set_output_delay -clock clk -max $max $ports
+    set_output_delay -clock clk -min $min $ports
+  }
+}
+
 # port groups
-set sample_ports [get_ports {ant0_i* ant0_q* ant0_valid ant1_i* ant1_q* ant1_valid}]
-set apb_in_ports [get_ports {paddr* psel penable pwrite pwdata* pstrb* pprot*}]
-set apb_out_ports [get_ports {prdata* pready pslverr}]
-set gain_ports [get_ports {gain_index* gain_freeze}]
-set stream_out_ports [get_ports {m_axis_tvalid m_axis_tdata* m_axis_tkeep* m_axis_tlast m_axis_tuser*}]
+set sample_ports [port_group {ant0_i* ant0_q* ant0_valid ant1_i* ant1_q* ant1_valid}]
+set reset_ports [port_group {rst_n}]
+set apb_in_ports [port_group {paddr* psel penable pwrite pwdata* pstrb* pprot*}]
+set apb_out_ports [port_group {prdata* pready pslverr}]
+set irq_ports [port_group {irq}]
+set gain_ports [port_group {gain_index* gain_freeze}]
+set ready_ports [port_group {m_axis_tready}]
+set stream_out_ports [port_group {m_axis_tvalid m_axis_tdata* m_axis_tkeep* m_axis_tlast m_axis_tuser*}]
 
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
 
 # inputs
-set_input_delay -clock clk -max 3.75 $sample_ports
-set_input_delay -clock clk -min 0.3 $sample_ports
-set_input_delay -clock clk -max 3.75 [get_ports rst_n]
-set_input_delay -clock clk -min 0.3 [get_ports rst_n]
-set_input_delay -clock clk -max 6.25 $apb_in_ports
-set_input_delay -clock clk -min 0.3 $apb_in_ports
-set_input_delay -clock clk -max 5.0 [get_ports m_axis_tready]
-set_input_delay -clock clk -min 0.3 [get_ports m_axis_tready]
+port_delay input $sample_ports 3.75 0.3
+port_delay input $reset_ports 3.75 0.3
+port_delay input $apb_in_ports 6.25 0.3
+port_delay input $ready_ports 5.0 0.3
 
 # outputs
-set_output_delay -clock clk -max 6.25 $apb_out_ports
-set_output_delay -clock clk -min -0.2 $apb_out_ports
-set_output_delay -clock clk -max 3.75 [get_ports irq]
-set_output_delay -clock clk -min -0.2 [get_ports irq]
-set_output_delay -clock clk -max 5.0 $gain_ports
-set_output_delay -clock clk -min -0.2 $gain_ports
-set_output_delay -clock clk -max 3.75 $stream_out_ports
-set_output_delay -clock clk -min -0.2 $stream_out_ports
+port_delay output $apb_out_ports 6.25 -0.2
+port_delay output $irq_ports 3.75 -0.2
+port_delay output $gain_ports 5.0 -0.2
+port_delay output $stream_out_ports 3.75 -0.2
+
+# Ports of a unit taken as top face another unit. Each one is given the
+# budget of the sample ports, 3.75 ns for the logic of the other unit.
+set block_ports [concat $sample_ports $reset_ports $apb_in_ports $ready_ports \
+  $apb_out_ports $irq_ports $gain_ports $stream_out_ports]
+set unit_inputs {}
+foreach port $data_inputs {
+  if {[lsearch -exact $block_ports $port] < 0} {
+    lappend unit_inputs $port
+  }
+}
+set unit_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $block_ports $port] < 0} {
+    lappend unit_outputs $port
+  }
+}
+port_delay input $unit_inputs 3.75 0.3
+port_delay output $unit_outputs 3.75 -0.2

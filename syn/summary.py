@@ -1,12 +1,20 @@
 #!/usr/bin/env python3
+"""Print the synthesis and timing figures of one flow run.
+
+Usage: summary.py WORK [UNIT [placement]]
+
+Without UNIT the whole block is read from the flow's own post-synthesis report.
+A unit run also reads the multiplier cells and the slow-corner paths that the
+unit targets write into WORK, and the figures go to WORK/summary.json as well.
+"""
 import json
 import re
 import sys
 from pathlib import Path
 
-DESIGN = "ok_ofdm_rx"
 MACRO_PREFIX = "RM_IHPSG13_"
 RAM_LIMIT_BITS = 4096
+FLOP_PATTERN = re.compile(r"^sg13g2_(s?df|dfrbp)")
 
 
 def section(text, title):
@@ -14,44 +22,64 @@ def section(text, title):
     return match.group(1) if match else ""
 
 
-def main():
-    work = Path(sys.argv[1])
-    reports = work / "reports" / "ihp-sg13g2" / DESIGN / "base"
-    results = work / "results" / "ihp-sg13g2" / DESIGN / "base"
-
-    # cells and area
+def synthesis_figures(reports, design):
     stat = (reports / "synth_stat.txt").read_text()
     cells = int(re.search(r"^\s+(\d+)\s+\S+\s+cells$", stat, re.M).group(1))
-    area = float(re.search(r"Chip area for module '\\" + DESIGN + r"': ([\d.]+)", stat).group(1))
+    area = float(re.search(r"Chip area for module '\\" + re.escape(design) + r"': ([\d.]+)", stat).group(1))
+    sequential = re.search(r"of which used for sequential elements: ([\d.]+)", stat)
     macros = {}
     macro_area = 0.0
-    for count, type_area, name in re.findall(
-        r"^\s+(\d+)\s+(\S+)\s+(" + MACRO_PREFIX + r"\S+)$", stat, re.M
-    ):
-        macros[name] = int(count)
-        macro_area += float(type_area)
+    flops = 0
+    for count, type_area, name in re.findall(r"^\s+(\d+)\s+(\S+)\s+(sg13g2_\S+|" + MACRO_PREFIX + r"\S+)$", stat, re.M):
+        if name.startswith(MACRO_PREFIX):
+            macros[name] = int(count)
+            macro_area += float(type_area)
+        elif FLOP_PATTERN.match(name):
+            flops += int(count)
+    return {
+        "cells": cells,
+        "standard_cells": cells - sum(macros.values()),
+        "area_um2": area,
+        "standard_cell_area_um2": area - macro_area,
+        "sequential_area_um2": float(sequential.group(1)) if sequential else 0.0,
+        "flip_flops": flops,
+        "macros": macros,
+    }
 
-    print(f"cells            {cells} ({cells - sum(macros.values())} standard cells)")
-    print(f"area             {area:.0f} um2 ({area - macro_area:.0f} um2 standard cells)")
-    print(f"macros           {sum(macros.values())}")
-    for name, count in sorted(macros.items()):
-        print(f"  {count:4d}  {name}")
 
-    # timing before placement, reset nets excluded
-    timing = (reports / "1_Post_synthesis.rpt").read_text()
-    worst = section(timing, "Post synthesis report_worst_slack").strip()
-    tns = section(timing, "Post synthesis report_tns").strip()
-    path = section(timing, "Post synthesis report_checks -path_delay max")
-    corner = re.search(r"^Corner: (\S+)", path, re.M)
-    start = re.search(r"^Startpoint: (.*)$", path, re.M)
-    end = re.search(r"^Endpoint: (.*)$", path, re.M)
-    print(f"setup            {worst}, {tns}")
-    if corner:
-        print(f"  corner         {corner.group(1)}")
-    if start and end:
-        print(f"  from           {start.group(1)}")
-        print(f"  to             {end.group(1)}")
+def multiplier_figures(rtlil):
+    """Count $mul cells, split by whether an operand is a constant."""
+    variable = 0
+    constant = 0
+    widths = {}
+    for cell in re.findall(r"^\s*cell \$mul .*?^\s*end$", rtlil, re.M | re.S):
+        operands = dict(re.findall(r"connect \\([AB]) (.*)$", cell, re.M))
+        if any(re.fullmatch(r"\d+'[01xz]+", value.strip()) for value in operands.values()):
+            constant += 1
+            continue
+        variable += 1
+        a_width = int(re.search(r"A_WIDTH (\d+)", cell).group(1))
+        b_width = int(re.search(r"B_WIDTH (\d+)", cell).group(1))
+        key = f"{max(a_width, b_width)}x{min(a_width, b_width)}"
+        widths[key] = widths.get(key, 0) + 1
+    return {"multipliers": variable, "constant_multipliers": constant, "multiplier_widths": widths}
 
+
+def timing_figures(path):
+    """Read the path lines of syn/timing.tcl."""
+    if not path.exists():
+        return None
+    text = path.read_text()
+    paths = []
+    for slack, depth, buffers, start, end in re.findall(r"^path (\S+) (\d+) (\d+) (\S+) (\S+)$", text, re.M):
+        paths.append({"slack_ns": float(slack), "depth": int(depth), "buffers": int(buffers), "from": start, "to": end})
+    tns = re.search(r"^tns max (\S+)$", text, re.M)
+    if not paths or not tns:
+        raise SystemExit(f"summary.py: {path}: no path or tns line")
+    return {"worst_slack_ns": paths[0]["slack_ns"], "tns_ns": float(tns.group(1)), "paths": paths}
+
+
+def check_memories(results):
     # Arrays above the RAM limit must be read-only tables, since the flow's
     # own limit is raised for them.
     memories = json.loads((results / "mem.json").read_text())
@@ -64,6 +92,60 @@ def main():
             bits = int(parameters["SIZE"], 2) * int(parameters["WIDTH"], 2)
             if bits > RAM_LIMIT_BITS and int(parameters.get("WR_PORTS", "0"), 2) > 0:
                 writable.append(f"{module}/{name} ({bits} bits)")
+    return writable
+
+
+def print_timing(label, timing):
+    worst = timing["paths"][0]
+    print(f"{label:17s}{timing['worst_slack_ns']:.3f} ns, tns {timing['tns_ns']:.3f} ns (slow corner)")
+    print(f"  from           {worst['from']}")
+    print(f"  to             {worst['to']}")
+    print(f"  depth          {worst['depth']} cells, {worst['buffers']} of them buffers or inverters")
+
+
+def main():
+    work = Path(sys.argv[1])
+    design = sys.argv[2] if len(sys.argv) > 2 else "ok_ofdm_rx"
+    placed = len(sys.argv) > 3 and sys.argv[3] == "placement"
+    reports = work / "reports" / "ihp-sg13g2" / design / "base"
+    results = work / "results" / "ihp-sg13g2" / design / "base"
+
+    figures = synthesis_figures(reports, design)
+    print(f"design           {design}")
+    print(f"cells            {figures['cells']} ({figures['standard_cells']} standard cells)")
+    print(f"area             {figures['area_um2']:.0f} um2 ({figures['standard_cell_area_um2']:.0f} um2 standard cells)")
+    print(f"flip-flops       {figures['flip_flops']}")
+    print(f"macros           {sum(figures['macros'].values())}")
+    for name, count in sorted(figures["macros"].items()):
+        print(f"  {count:4d}  {name}")
+
+    if len(sys.argv) > 2:
+        figures.update(multiplier_figures((work / "multipliers.il").read_text()))
+        print(f"multipliers      {figures['multipliers']} ({figures['constant_multipliers']} more by a constant)")
+        for key, count in sorted(figures["multiplier_widths"].items()):
+            print(f"  {count:4d}  {key}")
+        figures["synthesis_timing"] = timing_figures(work / "timing_synthesis.txt")
+        print_timing("setup, synthesis", figures["synthesis_timing"])
+        if placed:
+            figures["placement_timing"] = timing_figures(work / "timing_placement.txt")
+            print_timing("setup, placement", figures["placement_timing"])
+        (work / "summary.json").write_text(json.dumps(figures, indent=1) + "\n")
+    else:
+        timing = (reports / "1_Post_synthesis.rpt").read_text()
+        worst = section(timing, "Post synthesis report_worst_slack").strip()
+        tns = section(timing, "Post synthesis report_tns").strip()
+        path = section(timing, "Post synthesis report_checks -path_delay max")
+        corner = re.search(r"^Corner: (\S+)", path, re.M)
+        start = re.search(r"^Startpoint: (.*)$", path, re.M)
+        end = re.search(r"^Endpoint: (.*)$", path, re.M)
+        print(f"setup            {worst}, {tns}")
+        if corner:
+            print(f"  corner         {corner.group(1)}")
+        if start and end:
+            print(f"  from           {start.group(1)}")
+            print(f"  to             {end.group(1)}")
+
+    writable = check_memories(results)
     if writable:
         print("writable arrays above 4,096 bits outside the RAM wrappers:")
         for name in writable:

@@ -1,0 +1,65 @@
+# worst setup paths of one flow result at the slow corner
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design $::env(TIMING_ODB) $::env(TIMING_SDC)
+
+set stage $::env(TIMING_STAGE)
+set report [open $::env(TIMING_REPORT) w]
+
+# The reset ports have no buffer tree before placement, so only data paths
+# are timed at that stage.
+if {$stage == "synthesis"} {
+  set reset_ports [get_ports -quiet {rst_n datapath_rst_n}]
+  if {[llength $reset_ports] > 0} {
+    set_false_path -from $reset_ports
+  }
+} else {
+  estimate_parasitics -placement
+}
+
+proc instance_of {pin_name} {
+  set slash [string last "/" $pin_name]
+  if {$slash < 0} {
+    return ""
+  }
+  return [string range $pin_name 0 [expr {$slash - 1}]]
+}
+
+# One line a path: slack, cells between the registers (buffers and inverters
+# among them), start and end.
+set path_ends [find_timing_paths -path_delay max -corner slow -sort_by_slack \
+  -group_path_count 20 -endpoint_path_count 1]
+puts $report "stage $stage"
+puts $report "corner slow"
+foreach path_end $path_ends {
+  set slack [get_property $path_end slack]
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  set cells {}
+  foreach point [get_property $path_end points] {
+    set instance [instance_of [get_full_name [get_property $point pin]]]
+    if {$instance != "" && [lsearch -exact $cells $instance] < 0} {
+      lappend cells $instance
+    }
+  }
+  set start_cell [instance_of $start]
+  set end_cell [instance_of $end]
+  set depth 0
+  set buffers 0
+  foreach cell $cells {
+    if {$cell == $start_cell || $cell == $end_cell} {
+      continue
+    }
+    incr depth
+    set master [get_property [get_cells $cell] ref_name]
+    if {[regexp {^sg13g2_(buf|inv)_} $master]} {
+      incr buffers
+    }
+  }
+  puts $report [format "path %.3f %d %d %s %s" $slack $depth $buffers $start $end]
+}
+
+close $report
+report_tns -digits 3 >> $::env(TIMING_REPORT)
+
+report_checks -path_delay max -corner slow -fields {fanout cap slew} -digits 3 \
+  -format full_clock_expanded
