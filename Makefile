@@ -85,7 +85,7 @@ UNIT_RESULTS = $(UNIT_WORK)/results/ihp-sg13g2/$(UNIT)/base
 .PHONY: synth-unit place-unit synth-units place-units
 synth-unit:
 	mkdir -p $(UNIT_WORK)
-	TMPDIR=/tmp $(UNIT_FLOW) synth-report
+	TMPDIR=/tmp $(UNIT_FLOW) synth
 	TMPDIR=/tmp UNIT=$(UNIT) MULTIPLIER_RTLIL=$(UNIT_WORK)/multipliers.il \
 		yosys -q -l $(UNIT_WORK)/multipliers.log -c syn/multipliers.tcl
 	TMPDIR=/tmp TIMING_ODB=1_synth.odb TIMING_SDC=1_synth.sdc TIMING_STAGE=synthesis \

@@ -118,7 +118,7 @@ Running the flow
 
 Both targets work in ``build/syn`` and take ``NUM_CORES`` (2 by default). ``TMPDIR`` is set to ``/tmp``, because Yosys's ABC hangs with a long ``TMPDIR``. The flow's reports are in ``build/syn/reports/ihp-sg13g2/ok_ofdm_rx/base`` and its logs in ``build/syn/logs/ihp-sg13g2/ok_ofdm_rx/base``. ``RTL_FILELIST`` can name another file list, such as that of a copy of ``rtl/`` taken so that a long run is not disturbed by edits to the tree.
 
-``make pnr`` takes the whole design from one config and one SDC. At 1.3 million cells the design is far above 40,000 cells, so it is also taken unit by unit from the same config and SDC.
+``make pnr`` takes the whole design from one config and one SDC. The units add up to 1.58 million standard cells (``make synth-unit``), far above 40,000, so the design is also taken unit by unit from the same config and SDC.
 
 Unit runs
 ---------
@@ -127,14 +127,14 @@ A unit run sets ``DESIGN_NAME`` to one unit module and changes nothing else in `
 
 ``make synth-unit`` runs the flow's synthesis. It then counts the unit's multipliers and lists its worst setup paths at the slow corner before placement, with the reset ports excluded because their nets have no buffer tree yet. A multiplier is a ``$mul`` cell left after the unit is flattened, constants are folded and widths are reduced (``syn/multipliers.tcl``). A product with a constant operand is counted apart from the others. Last, ``syn/floorplan.py`` sizes a square core for the unit: the standard cells at 45% utilization, plus the SRAM macros with their 20 um halo and 30% more for their placement, with at least 100 um a side and at least 1.05 um of die edge for each port bit. The die is 20 um larger than the core on every side.
 
-``make place-unit`` takes the flow from the floorplan through global placement, buffering and sizing (``repair_design``) and detailed placement (``3_place``), and lists the worst setup paths again with parasitics estimated from placement. The path lists are in ``timing_synthesis.txt`` and ``timing_placement.txt`` of the unit's folder, with the slack, the number of cells between the two registers (and how many of them are buffers or inverters), the start point and the end point. ``summary.json`` holds every figure of the run.
+``make place-unit`` takes the flow from the floorplan through global placement, buffering and sizing (``repair_design``) and detailed placement (``3_place``), and lists the worst setup paths again with parasitics estimated from placement. The path lists are in ``timing_synthesis.txt`` and ``timing_placement.txt`` of the unit's folder, with the slack, the number of cells between the two registers (and how many of them are buffers or inverters), the start point and the end point. A second list holds only the paths from register to register, macros included, because a path through a port of the unit depends on the budget given to the neighbouring unit. ``summary.json`` holds every figure of the run.
 
 The ports of a unit face other units, which the SDC treats like the sample ports. Every input that is not a port of the block gets a maximum input delay of 3.75 ns and every such output a maximum output delay of 3.75 ns, with the same minimum delays as the block's ports. A path from a unit's input to its own output therefore has 4.75 ns. The ports of the block keep their own delays where a unit has them, for example ``m_axis_tready`` in the packer.
 
 Results
 -------
 
-``make elab`` elaborates the same sources and counts the SRAM macros. The mapping follows the tiling rule of the RAM wrappers.
+Every figure in this section was measured on the RTL of commit c017dc2. ``make elab`` elaborates the same sources and counts the SRAM macros. The mapping follows the tiling rule of the RAM wrappers.
 
 .. list-table:: SRAM macros (``make elab``)
    :header-rows: 1
@@ -144,14 +144,17 @@ Results
      - Count
      - Size (um)
    * - ``RM_IHPSG13_1P_1024x16_c2_bm_bist``
-     - 30
+     - 42
      - 236.8 x 336.5
    * - ``RM_IHPSG13_1P_1024x32_c2_bm_bist``
-     - 8
+     - 6
      - 416.6 x 336.5
    * - ``RM_IHPSG13_1P_2048x64_c2_bm_bist``
      - 2
      - 784.5 x 626.7
+   * - ``RM_IHPSG13_1P_256x64_c2_bm_bist``
+     - 4
+     - 784.5 x 118.8
    * - ``RM_IHPSG13_1P_512x16_c2_bm_bist``
      - 2
      - 236.8 x 191.3
@@ -165,28 +168,167 @@ Results
      - 3
      - 402.6 x 219.8
 
-The 54 macros cover 5.66 mm2, or 7.13 mm2 with the 20 um placement halo.
+The 68 macros cover 6.71 mm2, or 8.56 mm2 with the 20 um placement halo.
 
-In ``make synth`` the flow's memory check passed, and every array above 4,096 bits was one of the 17 read-only tables. ABC mapped 786,161 generic gates, and synthesis took 98 minutes on one core.
+Units
+~~~~~
 
-.. list-table:: Synthesis (``make synth``)
+Each unit was synthesized alone by ``make synth-unit`` and, where the table says so, placed by ``make place-unit``, one run at a time with ``NUM_CORES=3``. Cells and areas are the flow's synthesis statistics. Flip-flops are the cells of the ``sg13g2_df*`` and ``sg13g2_sdf*`` families. Multipliers are counted as described under Unit runs, and those with a constant operand are added in parentheses. The slack columns give the worst path of any kind and then the worst path from register to register (macros count as registers), both at the slow corner.
+
+.. list-table:: Units (``make synth-unit`` and ``make place-unit``, slow corner)
    :header-rows: 1
-   :widths: 40 60
+   :widths: 14 10 10 10 10 10 8 14 14
 
-   * - Figure
-     - Value
-   * - Cells
-     - 1,300,781 (1,300,727 standard cells and 54 macros)
-   * - Area
-     - 19.72 mm2 (14.06 mm2 standard cells, of which 2.94 mm2 sequential, and 5.66 mm2 macros)
-   * - Worst setup slack, slow corner
-     - -216.0 ns (TNS -2,459,497 ns), from ``u_timing.in_valid`` to ``u_timing.cell_im[3064]``
+   * - Unit
+     - Standard cells
+     - Cell area (mm2)
+     - Area with macros (mm2)
+     - Flip-flops
+     - Multipliers
+     - Macros
+     - Setup slack before placement (ns)
+     - Setup slack after placement (ns)
+   * - ``ok_packer``
+     - 1,904
+     - 0.05
+     - 0.05
+     - 612
+     - 0
+     - 0
+     - 5.66 / 10.11
+     - 3.63 / 7.73
+   * - ``ok_demap``
+     - 85,967
+     - 0.97
+     - 0.97
+     - 2,075
+     - 18 (+24)
+     - 0
+     - -3.95 / -3.95
+     - 0.81 / 0.81
+   * - ``ok_regs``
+     - 42,953
+     - 0.86
+     - 1.43
+     - 8,838
+     - 0
+     - 8
+     - 2.30 / 4.63
+     - not run
+   * - ``ok_frontend``
+     - 30,596
+     - 0.50
+     - 1.34
+     - 4,227
+     - 4 (+4)
+     - 6
+     - 1.73 / 4.66
+     - not run
+   * - ``ok_detect``
+     - 46,258
+     - 0.64
+     - 0.64
+     - 4,546
+     - 24
+     - 0
+     - 0.71 / 4.82
+     - not run
+   * - ``ok_cfo_coarse``
+     - 32,202
+     - 0.55
+     - 0.55
+     - 5,077
+     - 0
+     - 0
+     - 5.02 / 7.81
+     - not run
+   * - ``ok_pilot``
+     - 69,649
+     - 0.82
+     - 0.82
+     - 2,520
+     - 6
+     - 0
+     - -3.15 / -1.06
+     - not run
+   * - ``ok_eq``
+     - 151,375
+     - 1.64
+     - 1.64
+     - 7,579
+     - 27
+     - 0
+     - -26.58 / -0.24
+     - not run
+   * - ``ok_framer``
+     - 172,225
+     - 2.05
+     - 2.05
+     - 12,634
+     - 23
+     - 0
+     - -26.10 / -26.10
+     - not run
+   * - ``ok_chest``
+     - 488,308
+     - 5.35
+     - 6.33
+     - 22,999
+     - 57
+     - 2
+     - -51.33 / -51.33
+     - not run
+   * - ``ok_fft``
+     - 216,880
+     - 2.47
+     - 6.41
+     - 13,208
+     - 40
+     - 48
+     - -252.48 / -252.48
+     - not run
+   * - ``ok_timing``
+     - 237,035
+     - 2.52
+     - 2.89
+     - 9,629
+     - 4
+     - 4
+     - -583.46 / -583.46
+     - not run
 
-The worst path has two cells between its registers. Its delay comes from the unbuffered fanout of ``u_timing.in_valid``, which placement will buffer, so the slack says nothing yet about logic depth. The fast corner and the worst ten paths have not been analyzed.
+The units add up to 18.41 mm2 of standard cells, 25.12 mm2 with the macros of their own synthesis runs. The 24 products with a constant operand in ``ok_demap`` scale by the squared amplitude of one constellation (``sum_term``).
 
-The core in ``syn/config.mk`` (5,760 um square, 33.2 mm2) leaves 26.0 mm2 beside the macros and their halos, so the standard cells fill 54% of it. ``make pnr`` has not been run, so the core size, the macro placement and the power grid above are untried.
+Before placement the slack says little about logic depth. No net has a buffer tree yet and no cell is sized, so a register with a large fanout sets the figure: ``engine_log2n`` in ``ok_fft`` reaches the macro write enables through 9 cells at -252 ns, and ``turn`` in ``ok_timing`` reaches the lag bank through 15 cells at -583 ns. Placement buffers and sizes the netlist, which took ``ok_demap`` from -3.95 ns to +0.81 ns on the same path. The register paths before placement with the most logic cells other than buffers are in ``ok_chest`` (47 on the averaging of the sync-word taps, ``u_sync.row`` to ``u_sync.average``), ``ok_pilot`` (40, ``pilots.slope`` to ``u_loop.measured``) and ``ok_eq`` (35, ``u_unpack.h`` to the first stage of a complex multiplier). The placed ``ok_demap`` path has 33 and meets the clock, so these three are the paths to watch in units that have not been placed.
 
-The figures above predate the sync-word lag bank, the third FFT reorder slot, the pipelined binary16 operators and the block first-path search, so they do not describe the current RTL. Hierarchical synthesis (``SYNTH_HIERARCHICAL = 1`` with ``SYNTH_MINIMUM_KEEP_SIZE``) was started on an earlier tree to obtain figures per unit. Before the front end's ring ports drove their own ``wr_index``, Yosys reported conflicting drivers on that net and carried on. That run was stopped in technology mapping after about two and a half hours, so no figure per unit exists yet. Each ring port module now drives ``wr_index`` of its own interface.
+.. list-table:: Worst paths after placement (``make place-unit``, slow corner)
+   :header-rows: 1
+   :widths: 14 10 30 30 16
+
+   * - Unit
+     - Slack (ns)
+     - From
+     - To
+     - Cells (buffers)
+   * - ``ok_packer``
+     - 3.63
+     - ``datapath_rst_n``
+     - ``llrs.ready``
+     - 4 (3)
+   * - ``ok_packer``
+     - 7.73
+     - ``_2582_/Q``
+     - ``m_axis_tdata[45]$_SDFFE_PP0P_/D``
+     - 9 (6)
+   * - ``ok_demap``
+     - 0.81
+     - ``weight[1][48]$_DFFE_PP_/Q``
+     - ``weighted8[1][107]$_DFFE_PP_/D``
+     - 39 (6)
+
+Where a unit has two rows, the first is its worst path of any kind and the second its worst path from register to register. The worst path of ``ok_packer`` runs from one port to another, so it is bounded by the port delays of the SDC rather than by the unit.
+
+``ok_regs``, ``ok_frontend``, ``ok_detect``, ``ok_cfo_coarse``, ``ok_pilot``, ``ok_eq``, ``ok_framer``, ``ok_chest``, ``ok_fft`` and ``ok_timing`` were synthesized but not placed, because the runs were taken one at a time, every synthesis before the placements, and time ran out. No unit was routed, the fast corner and hold were not analyzed, and ``make synth`` and ``make pnr`` were not run on this RTL. Figures for the whole design from an earlier tree were removed because they predate the sync-word lag bank, the third FFT reorder slot, the pipelined binary16 operators and the block first-path search.
 
 Latency
 -------

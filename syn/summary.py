@@ -70,13 +70,23 @@ def timing_figures(path):
     if not path.exists():
         return None
     text = path.read_text()
-    paths = []
-    for slack, depth, buffers, start, end in re.findall(r"^path (\S+) (\d+) (\d+) (\S+) (\S+)$", text, re.M):
-        paths.append({"slack_ns": float(slack), "depth": int(depth), "buffers": int(buffers), "from": start, "to": end})
+    lists = {"path": [], "internal": []}
+    for label, slack, depth, buffers, start, end in re.findall(
+        r"^(path|internal) (\S+) (\d+) (\d+) (\S+) (\S+)$", text, re.M
+    ):
+        lists[label].append(
+            {"slack_ns": float(slack), "depth": int(depth), "buffers": int(buffers), "from": start, "to": end}
+        )
     tns = re.search(r"^tns max (\S+)$", text, re.M)
-    if not paths or not tns:
-        raise SystemExit(f"summary.py: {path}: no path or tns line")
-    return {"worst_slack_ns": paths[0]["slack_ns"], "tns_ns": float(tns.group(1)), "paths": paths}
+    if not lists["path"] or not lists["internal"] or not tns:
+        raise SystemExit(f"summary.py: {path}: no path, internal path or tns line")
+    return {
+        "worst_slack_ns": lists["path"][0]["slack_ns"],
+        "internal_slack_ns": lists["internal"][0]["slack_ns"],
+        "tns_ns": float(tns.group(1)),
+        "paths": lists["path"],
+        "internal_paths": lists["internal"],
+    }
 
 
 def check_memories(results):
@@ -96,11 +106,12 @@ def check_memories(results):
 
 
 def print_timing(label, timing):
-    worst = timing["paths"][0]
     print(f"{label:17s}{timing['worst_slack_ns']:.3f} ns, tns {timing['tns_ns']:.3f} ns (slow corner)")
-    print(f"  from           {worst['from']}")
-    print(f"  to             {worst['to']}")
-    print(f"  depth          {worst['depth']} cells, {worst['buffers']} of them buffers or inverters")
+    for kind, worst in (("any path", timing["paths"][0]), ("register to register", timing["internal_paths"][0])):
+        print(f"  {kind}, {worst['slack_ns']:.3f} ns")
+        print(f"    from         {worst['from']}")
+        print(f"    to           {worst['to']}")
+        print(f"    depth        {worst['depth']} cells, {worst['buffers']} of them buffers or inverters")
 
 
 def main():

@@ -25,39 +25,45 @@ proc instance_of {pin_name} {
 }
 
 # One line a path: slack, cells between the registers (buffers and inverters
-# among them), start and end.
-set path_ends [find_timing_paths -path_delay max -corner slow -sort_by_slack \
-  -group_path_count 20 -endpoint_path_count 1]
-puts $report "stage $stage"
-puts $report "corner slow"
-foreach path_end $path_ends {
-  set slack [get_property $path_end slack]
-  set start [get_full_name [get_property $path_end startpoint]]
-  set end [get_full_name [get_property $path_end endpoint]]
-  set cells {}
-  foreach point [get_property $path_end points] {
-    set instance [instance_of [get_full_name [get_property $point pin]]]
-    if {$instance != "" && [lsearch -exact $cells $instance] < 0} {
-      lappend cells $instance
+# among them), start and end. The internal list leaves out the paths from and
+# to the unit's ports, whose budget depends on the neighbouring unit.
+proc list_paths {report label path_ends} {
+  foreach path_end $path_ends {
+    set slack [get_property $path_end slack]
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    set cells {}
+    foreach point [get_property $path_end points] {
+      set instance [instance_of [get_full_name [get_property $point pin]]]
+      if {$instance != "" && [lsearch -exact $cells $instance] < 0} {
+        lappend cells $instance
+      }
     }
+    set start_cell [instance_of $start]
+    set end_cell [instance_of $end]
+    set depth 0
+    set buffers 0
+    foreach cell $cells {
+      if {$cell == $start_cell || $cell == $end_cell} {
+        continue
+      }
+      incr depth
+      set master [get_property [get_cells $cell] ref_name]
+      if {[regexp {^sg13g2_(buf|inv)_} $master]} {
+        incr buffers
+      }
+    }
+    puts $report [format "%s %.3f %d %d %s %s" $label $slack $depth $buffers $start $end]
   }
-  set start_cell [instance_of $start]
-  set end_cell [instance_of $end]
-  set depth 0
-  set buffers 0
-  foreach cell $cells {
-    if {$cell == $start_cell || $cell == $end_cell} {
-      continue
-    }
-    incr depth
-    set master [get_property [get_cells $cell] ref_name]
-    if {[regexp {^sg13g2_(buf|inv)_} $master]} {
-      incr buffers
-    }
-  }
-  puts $report [format "path %.3f %d %d %s %s" $slack $depth $buffers $start $end]
 }
 
+puts $report "stage $stage"
+puts $report "corner slow"
+list_paths $report path [find_timing_paths -path_delay max -corner slow -sort_by_slack \
+  -group_path_count 20 -endpoint_path_count 1]
+list_paths $report internal [find_timing_paths -path_delay max -corner slow -sort_by_slack \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 20 -endpoint_path_count 1]
 close $report
 report_tns -digits 3 >> $::env(TIMING_REPORT)
 
