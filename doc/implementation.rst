@@ -250,7 +250,7 @@ Each unit was synthesized alone by ``make synth-unit`` and, where the table says
      - 6
      - 0
      - -3.15 / -1.06
-     - not run
+     - -0.55 / 0.96
    * - ``ok_eq``
      - 151,375
      - 1.64
@@ -299,7 +299,7 @@ Each unit was synthesized alone by ``make synth-unit`` and, where the table says
 
 The units add up to 18.41 mm2 of standard cells, 25.12 mm2 with the macros of their own synthesis runs. The 24 products with a constant operand in ``ok_demap`` scale by the squared amplitude of one constellation (``sum_term``).
 
-Before placement the slack says little about logic depth. No net has a buffer tree yet and no cell is sized, so a register with a large fanout sets the figure: ``engine_log2n`` in ``ok_fft`` reaches the macro write enables through 9 cells at -252 ns, and ``turn`` in ``ok_timing`` reaches the lag bank through 15 cells at -583 ns. Placement buffers and sizes the netlist, which took ``ok_demap`` from -3.95 ns to +0.81 ns on the same path. The register paths before placement with the most logic cells other than buffers are in ``ok_chest`` (47 on the averaging of the sync-word taps, ``u_sync.row`` to ``u_sync.average``), ``ok_pilot`` (40, ``pilots.slope`` to ``u_loop.measured``) and ``ok_eq`` (35, ``u_unpack.h`` to the first stage of a complex multiplier). The placed ``ok_demap`` path has 33 and meets the clock, so these three are the paths to watch in units that have not been placed.
+Before placement the slack says little about logic depth. No net has a buffer tree yet and no cell is sized, so a register with a large fanout sets the figure: ``engine_log2n`` in ``ok_fft`` reaches the macro write enables through 9 cells at -252 ns, and ``turn`` in ``ok_timing`` reaches the lag bank through 15 cells at -583 ns. Placement buffers and sizes the netlist, which took ``ok_demap`` from -3.95 ns to +0.81 ns on the same path. The register paths before placement with the most logic cells other than buffers are in ``ok_chest`` (47 on the averaging of the sync-word taps, ``u_sync.row`` to ``u_sync.average``), ``ok_pilot`` (40, ``pilots.slope`` to ``u_loop.measured``) and ``ok_eq`` (35, ``u_unpack.h`` to the first stage of a complex multiplier). The placed ``ok_demap`` path has 33 and meets the clock. After placement the ``ok_pilot`` path is no longer among the unit's 20 worst register paths, which start at +0.96 ns, so the ``ok_chest`` and ``ok_eq`` paths are the ones to watch in the units that have not been placed.
 
 .. list-table:: Worst paths after placement (``make place-unit``, slow corner)
    :header-rows: 1
@@ -325,10 +325,20 @@ Before placement the slack says little about logic depth. No net has a buffer tr
      - ``weight[1][48]$_DFFE_PP_/Q``
      - ``weighted8[1][107]$_DFFE_PP_/D``
      - 39 (6)
+   * - ``ok_pilot``
+     - -0.55
+     - ``pilots.pilot_value[19]``
+     - ``u_neighbour.re_re[31]$_DFF_P_/D``
+     - 47 (6)
+   * - ``ok_pilot``
+     - 0.96
+     - ``freq_sum[9]$_SDFFE_PP0P_/Q``
+     - ``dividend[38]$_DFFE_PP_/D``
+     - 41 (1)
 
-Where a unit has two rows, the first is its worst path of any kind and the second its worst path from register to register. The worst path of ``ok_packer`` runs from one port to another, so it is bounded by the port delays of the SDC rather than by the unit.
+Where a unit has two rows, the first is its worst path of any kind and the second its worst path from register to register. The worst path of ``ok_packer`` runs from one port to another, so it is bounded by the port delays of the SDC rather than by the unit. Among the placed units, the only path that misses 12.5 ns starts at the ``ok_pilot`` input ``pilots.pilot_value`` and ends in the first stage of the complex multiplier ``u_neighbour``, at -0.55 ns. ``ok_eq`` drives ``pilot_value`` from a register, so in the block the 3.75 ns input delay of the unit's SDC is not spent there, but the unit does not meet its own constraint and the path is reported to the pilot tracker's designer.
 
-``ok_regs``, ``ok_frontend``, ``ok_detect``, ``ok_cfo_coarse``, ``ok_pilot``, ``ok_eq``, ``ok_framer``, ``ok_chest``, ``ok_fft`` and ``ok_timing`` were synthesized but not placed, because the runs were taken one at a time, every synthesis before the placements, and time ran out. No unit was routed, the fast corner and hold were not analyzed, and ``make synth`` and ``make pnr`` were not run on this RTL. Figures for the whole design from an earlier tree were removed because they predate the sync-word lag bank, the third FFT reorder slot, the pipelined binary16 operators and the block first-path search.
+``ok_regs``, ``ok_frontend``, ``ok_detect``, ``ok_cfo_coarse``, ``ok_eq``, ``ok_framer``, ``ok_chest``, ``ok_fft`` and ``ok_timing`` were synthesized but not placed, because the runs were taken one at a time, every synthesis before the placements, and time ran out. No unit was routed, the fast corner and hold were not analyzed, and ``make synth`` and ``make pnr`` were not run on this RTL. Figures for the whole design from an earlier tree were removed because they predate the sync-word lag bank, the third FFT reorder slot, the pipelined binary16 operators and the block first-path search.
 
 Latency
 -------
