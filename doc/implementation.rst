@@ -127,7 +127,7 @@ A unit run sets ``DESIGN_NAME`` to one unit module and changes nothing else in `
 
 ``make synth-unit`` runs the flow's synthesis. It then counts the unit's multipliers and lists its worst setup paths at the slow corner before placement, with the reset ports excluded because their nets have no buffer tree yet. A multiplier is a ``$mul`` cell left after the unit is flattened, constants are folded and widths are reduced (``syn/multipliers.tcl``). A product with a constant operand is counted apart from the others. Last, ``syn/floorplan.py`` sizes a square core for the unit: the standard cells at 45% utilization, plus the SRAM macros with their 20 um halo and 30% more for their placement, with at least 100 um a side and at least 1.05 um of die edge for each port bit. The die is 20 um larger than the core on every side.
 
-``make place-unit`` takes the flow from the floorplan through global placement, buffering and sizing (``repair_design``) and detailed placement (``3_place``), and lists the worst setup paths again with parasitics estimated from placement. The path lists are in ``timing_synthesis.txt`` and ``timing_placement.txt`` of the unit's folder, with the slack, the number of cells between the two registers (and how many of them are buffers or inverters), the start point and the end point. A second list holds only the paths from register to register, macros included, because a path through a port of the unit depends on the budget given to the neighbouring unit. ``summary.json`` holds every figure of the run.
+``make place-unit`` takes the flow from the floorplan, whose timing repair sizes and swaps cells, through global placement, buffering and sizing (``repair_design``) and detailed placement (``3_place``), and lists the worst setup paths again with parasitics estimated from placement. The path lists are in ``timing_synthesis.txt`` and ``timing_placement.txt`` of the unit's folder, with the slack, the number of cells between the two registers (and how many of them are buffers or inverters), the start point and the end point. A second list holds only the paths from register to register, macros included, because a path through a port of the unit depends on the budget given to the neighbouring unit. ``summary.json`` holds every figure of the run.
 
 The ports of a unit face other units, which the SDC treats like the sample ports. Every input that is not a port of the block gets a maximum input delay of 3.75 ns and every such output a maximum output delay of 3.75 ns, with the same minimum delays as the block's ports. A path from a unit's input to its own output therefore has 4.75 ns. The ports of the block keep their own delays where a unit has them, for example ``m_axis_tready`` in the packer.
 
