@@ -134,7 +134,7 @@ The ports of a unit face other units, which the SDC treats like the sample ports
 Results
 -------
 
-Every figure in this section was measured on the RTL of commit c017dc2. ``make elab`` elaborates the same sources and counts the SRAM macros. The mapping follows the tiling rule of the RAM wrappers.
+The unit figures in this section were measured on the RTL of commit c017dc2, before this round's changes to the detector, the fine timing unit, the channel estimator, the pilot tracker and the register file. The macro table below comes from ``make elab`` on the current RTL, where the two sync matrices have moved to one 256 x 64 RAM each. The mapping follows the tiling rule of the RAM wrappers.
 
 .. list-table:: SRAM macros (``make elab``)
    :header-rows: 1
