@@ -110,7 +110,7 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - unit.timing (every first-path case), ``make elab``
    * - The block search gave no cycle count and no register between the macro output and the 32-wide compare.
      - low
-     - A fixed 11-cycle search against T = ceil(R P / 256), with s0 and the first block registered and every compare behind the wrapper's output register. The LTS result comes exactly 35 cycles after the last beat.
+     - A fixed 11-cycle search against T = ceil(R P / 256), with s0 and the first block registered and every compare behind the wrapper's output register. The LTS result comes exactly 26 cycles after the last beat, after the registered compares added for the clock.
      - unit.timing (result time checked on every search), checker ``path_time_is_fixed``
    * - A new search job in the cycle after the last beat clears the block maxima before the two reads of the previous search.
      - low
@@ -126,12 +126,12 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - Measured on a scratch copy with top.evm and a 2,048-point burst. The design is unchanged.
    * - Sync-word matrix stored as 256 x 64 bits and read four elements at a time: the RAM wrapper has no lane write enables, so writing entries 0 to 3 of a row leaves only entry 3.
      - high
-     - Taken only with lane write enables on the RAM wrapper. Not built yet, so the channel estimator reads one element per cycle.
-     - unit.chest.sync (one and four lanes, the four-lane product alone)
+     - Lane write enables on the one-port RAM wrapper drive the macros' bit mask, and each bank holds the matrix in one 256 x 64 RAM. The 8,192 x 32 macro has no mask and is never chosen for a lane-written RAM.
+     - unit.ram (lane cases), unit.regs (four-entry read port), unit.chest (product time), unit.chest.sync
    * - Sync-word product still running when its draining bank becomes FREE (N = 64, G = 0, K = 1, L = 255).
      - low
-     - Not fixed yet. Listed in the README.
-     - None yet
+     - The end marker waits while a product reads the matrix, and a word whose burst's end marker has passed gets no product.
+     - unit.chest.sync (two bursts for it), checker assertions in ``ok_chest_checker``, top.sync/bank_free_in_product
    * - A detector sample in the metric pipeline when the active bank changes: bank 0 switched to bank 1 in mid-plateau, and the detection came at sample 1004 instead of 1007.
      - medium
      - Each sample carries its bank and the active flag, a sample whose bank changed before its decision fails.
@@ -139,7 +139,7 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
    * - Binary16 stages of the detector and the coarse estimator measured 41 to 54 gates deep.
      - medium
      - One pipelined binary16 library with at most 29 gates per stage in generic mapping.
-     - unit.fp16.pipe, ``dv/unit/fp16/depth.tcl``
+     - unit.fp16, ``dv/unit/fp16/depth.tcl``
    * - An APB access held while ``rst_n`` is low completed, because ``pready`` was high in reset.
      - high
      - ``pready`` and ``pslverr`` are gated by ``rst_n``, and an access held through the reset is served as a new transfer after it.
@@ -202,13 +202,105 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - unit.framer (sync_refresh_wait, sync_fault, sync_reset)
    * - K = 1: word w + 1 is placed before the shift of word w takes effect, so it measures the same offset again and the windows swing by the shift for the rest of the burst (480 of 960 bits wrong after a 2-sample jump).
      - high
-     - Not fixed. Listed in the README.
-     - None yet. Reproduced in the reference model only.
+     - A found word sets the correction of data symbol m + 2 to the correction it was placed with plus its measured shift, in place of that symbol's loop slip, and the correction is cleared at every hand-over. Reviewed before its RTL (rows below).
+     - unit.framer (sync_k1, sync_k1_offset, sync_k2_offset), top.sync/word_late_k1
    * - Late sync taps include samples of the next data symbol, so one refresh took the model's EVM from -46.8 dB to about -12 dB at L = 255.
      - medium
      - The timing chapter states the limit. Not fixed.
      - model.test (sync, sync_tracking)
-   * - The LTS search window starts after copy 1 when the plateau fall comes late, so the search locks on copy 2 and the burst completes with wrong LLRs.
+   * - The LTS search window starts after copy 1 when the plateau fall comes late, so the search locks on copy 2 and the burst completes with wrong LLRs (seed 208, burst 3, fall 26 samples after the short training).
      - high
-     - Not fixed. Listed in the README.
-     - top.range/antennas
+     - The search starts a margin M = min(D, floor((N - D - G) / 4)) earlier, and a first path more than floor((G + D + M + N) / 2) after the window start is rejected like a low-quality peak.
+     - top.range/antennas, unit.framer (reject, basic)
+   * - The SNR came out wrong when the last copy-2 bin was used and its term moved the leading one of the sum (0x3acb read, 0x40da expected).
+     - medium
+     - The result is captured one stage later inside the unit, and the timing at the unit's boundary is unchanged.
+     - unit.chest (edge_bin)
+   * - A sync refresh on a static channel made the estimate worse than the long training alone (-8.14 against -15.63 dB, two equal paths at N = 2,048).
+     - high
+     - The refresh follows only the taps within an eighth of word 1's strongest tap, and a kept tap's change is sent only once it reaches a sixteenth of it. The threshold is fixed, and the chest chapter states where it fails (chips at the data level, L = 31).
+     - unit.chest.sync, model.test (sync), top.sync/evm_n2048_echo100 (listed, compares two different bursts)
+   * - Pending coarse terms flushed by a detection in the same cycle as a push or a release.
+     - medium
+     - ``ok_fifo`` has a synchronous flush that wins over a push, and a word read in that cycle is still delivered. The coarse unit's own copy of the FIFO is gone.
+     - unit.fifo, fifo proofs (depth 1 to 5), unit.cfo_coarse
+   * - CORDIC iteration stages of 47, 52 and 75 generic gates (coarse, fine and pilot configurations) against about 25 to 30 at 80 MHz.
+     - medium
+     - Carry-select adders of 8-bit segments at the same latency, 26, 25 and 27 gates.
+     - unit.cordic, ``dv/unit/cordic/depth.tcl``
+   * - A forced term 0, or a spurious plateau pass in the fall dwell, let long-training products into the coarse sum, and the pre-echo burst at N = 2,048 left with wrong LLRs and no status.
+     - high
+     - Each term also needs the plateau test D samples after it (the detector's per-sample result on ``ok_acq_if``), and a burst with no kept term is rejected and counted instead of estimated.
+     - unit.cfo_coarse (check-fail, spurious-pass, late-detection and term-0 cases), model.test (coarse_terms), top.range/pre_echo_below_ratio_n2048 (listed until the framer reads the rejection)
+   * - Requiring a kept term other than term 0 rejects every legal short training, for example three repeats of D = 16.
+     - major
+     - Any kept term, term 0 included, is enough.
+     - unit.cfo_coarse (only term 0)
+   * - A detection during the clip fast-attack froze a gain 12 to 23 dB too high, and the data clipped (bit error rate 0.089).
+     - high
+     - The front end flags an unsettled gain on ``ok_acq_if`` until a clean block keeps it, and the detector counts no rise meanwhile.
+     - top.range_mix/agc_clip, unit.frontend, unit.detect
+   * - With the AGC on, the default 10-repeat training leaves too little plateau after the gain settles for bursts arriving 20 to 30 dB above the gain's starting point.
+     - major
+     - The front-end chapter states the training length the gate needs. Not otherwise fixed, and listed in the README.
+     - top.range_mix/agc_sts10_7db to agc_sts10_30db (listed)
+   * - AGC_ENABLE switched off and on while settled let a rise complete on a gain that had just jumped to its initial value.
+     - minor
+     - Settling stays set while AGC_ENABLE is low.
+     - unit.frontend (AGC off and on)
+   * - A detector beat in the same cycle as a change of D or antenna count was decided on the new bank with the old D's sums, where the reference model restarts it.
+     - medium
+     - That beat restarts.
+     - unit.detect.bank
+   * - Detector antenna sum (71 generic gates) and moving sums (63).
+     - medium
+     - One segmented accumulator per sum, fed by both antennas' multipliers in four slots. Latency 34 cycles.
+     - unit.detect, unit.detect_chain, ``dv/unit/detect`` depth command
+   * - Fine timing stages of 88 gates (block-hit encoder), 43 (cell update through ``sync_taps.ready``) and 34 (squares), and two control nets of about 6,000 loads in the correlator bank.
+     - high
+     - Registered block and lane hits, squares from byte products over two cycles, per-cell control registers kept apart in synthesis, the rotation decided a cycle ahead with two tap holding registers, and no load enable on the cells. Longest path 25 gates, largest fanout 264.
+     - unit.timing (exact cycle counts), top.single_burst, top.range, top.latency, top.evm
+   * - The pilot tracker took the common phase from the plain pilot sum, which vanishes once the window error passes about 1.23 samples, so at N = 2,048, G = 512 and 50 ppm whole symbols turned by half a turn from data symbol 16.
+     - high
+     - The pilots are summed in eight frequency bands, each turned back by the measured slope before the angle is taken.
+     - unit.pilot (window-error symbols), top.loops/sco_p50_n2048 and sco_m50_n2048 (no flips; listed for their EVM bound)
+   * - The banded sums fall to zero at 8 samples of window error at every size, not at N/32.
+     - major
+     - The pilot chapter states the usable range, about 5 samples at 10 dB, and what happens beyond it with the timing loop off.
+     - unit.pilot, top.loops_full/sco_p50_n2048_loops_off
+   * - The banded estimate as proposed added 33 cycles to every post, which would push guard lengths that pass today over the latency limit at N = 64.
+     - major
+     - The slope division runs while the angles are taken, and band pairs are turned together, so the post comes 10 cycles later. Every guard from 0 to 16 at N = 64 was measured before and after.
+     - top.latency (g0, g8 to g14, g16)
+   * - When the band sums clear was not stated.
+     - minor
+     - They clear with every post and at reset.
+     - checker ``sums_clear_at_first_pilot``, unit.pilot
+   * - K = 1: a word placed from a reference captured before the previous word's correction applied brings the swing back (windows 0, 2, 0, 2, 4).
+     - major
+     - The reference of a word is the placement its own sync job was issued with.
+     - unit.framer (K = 1 runs)
+   * - The proposed K = 1 rule reported measured shifts in status, where the interface chapter defines applied corrections.
+     - major
+     - Status reports the applied change, as the interface chapter says.
+     - unit.framer, top.sync (status compared with the model after every burst)
+   * - A loop slip replaced by a word's correction shows up as a one-sample step in the timing loop, and the loop and the words fight.
+     - minor
+     - With the timing loop on, a word is taken only when it lies 2 or more samples from the loop's plan.
+     - unit.framer (sync_loops, words_loops)
+   * - The slip of update m + 1 still applies after a word is taken, so one symbol can be a sample off with the loop on.
+     - low
+     - Stated in the framer chapter as a transient. No clean rule was found.
+     - unit.framer (sync_loops, words_loops)
+   * - The LTS search and a sync word can pick first paths one sample apart on a static channel, so a word reports a shift and a later refresh mixes two time references (2 of 120 words, four taps, 35 dB).
+     - high
+     - A dead zone of one sample, taps sent from lag 16 + shift - 2 and placed at (B - 2 + t) mod N, and a minimum first-path ratio. Reviewed. Not built in the framer, so the timing unit's part is held back as well.
+     - top.sync/cfo_step_k64 (listed)
+   * - With K >= 2 the refresh is ordered before data symbol m + 2, which arrives before the word's last tap (1,094 cycles against 512 at N = 64, G = 0, K = 4, L = 255). Waiting for the word's shift at m + 2 alone costs about 650 cycles.
+     - high
+     - The shift and the refresh of a word apply from data symbol m + J, the first one late enough for the correlation, product and refresh. Reviewed. Not built.
+     - top.sync/latency_n64_g0_k4_l255 (listed)
+   * - The sync-word top checker allowed no sync-word shift at the symbol where it applies.
+     - medium
+     - The top checker's window rule adds the sync-word shifts that apply at a symbol, as it does for slips.
+     - top.sync/word_late_k2, word_early_k4
