@@ -304,3 +304,11 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - medium
      - The top checker's window rule adds the sync-word shifts that apply at a symbol, as it does for slips.
      - top.sync/word_late_k2, word_early_k4
+   * - LTS copies derotated by an early fine estimate from the first 32-sample chunk: at N = 64 data symbol 0 would start about 25 cycles later, and G = 8 has 21 cycles of margin today.
+     - major
+     - Not built. The latency at G = 8 to 14 was measured first, as the review asked, and the change would break G = 8. A 16-sample chunk is not measured.
+     - top.latency (g8, g10, g12, g14)
+   * - The early estimate can wrap while the full estimate does not when the residual after the coarse word is near half a spacing, and both copies would be derotated a spacing off with nothing flagged.
+     - minor
+     - Not built with the change above. A compare of the two estimates and an abort would be needed.
+     - None
