@@ -20,17 +20,17 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 
 ## Features
 
-- DC removal, power measurement, AGC with clip fast-attack, and a 4,096-sample ring buffer per antenna.
+- DC removal, power measurement, AGC with clip fast-attack and a settling flag that holds off detection until the gain has settled, and a 4,096-sample ring buffer per antenna.
 - Delay-and-correlate burst detection with a binary16 normalized metric, minimum power, rise and fall dwell and a fall timeout. Every sample is decided on the bank it started with.
-- Coarse CFO from a binary16 sum of the repeat correlation, limited to the terms clear of the plateau fall, through a pipelined CORDIC, and fine CFO from the lag-N product over LTS copy 2.
-- LTS timing with a 64-tap adder-only correlator, a peak-quality check and a first-path search in blocks of 32 candidates with a fixed time of 11 cycles.
-- Sync words of 31 to 255 chips after every K-th data symbol: the same adder cells form a 64-lag bank, a found word corrects the timing from the second symbol after it, and every R-th found word refreshes the channel estimate through a CIR step, an FFT job and averaging by 2^-w.
-- Second-order residual-frequency and timing-drift loops from the pilots, applied from symbol m + 2 through the NCO anchor and sample slips.
+- Coarse CFO from a binary16 sum of the repeat correlation, limited to the terms clear of the plateau fall whose plateau test also passed D samples later (a burst with no such term is rejected), through a pipelined CORDIC, and fine CFO from the lag-N product over LTS copy 2.
+- LTS timing with a 64-tap adder-only correlator, a peak-quality check and a first-path search in blocks of 32 candidates at a fixed time, the search window placed with a margin before copy 1 and a late first path rejected.
+- Sync words of 31 to 255 chips after every K-th data symbol: the same adder cells form a 64-lag bank, a found word sets the window correction of the second symbol after it from the placement it was measured against, and every R-th found word refreshes the channel estimate through a CIR step with four matrix elements a cycle, an FFT job and averaging by 2^-w, following only the strong taps of the first word.
+- Second-order residual-frequency and timing-drift loops from the pilots, applied from symbol m + 2 through the NCO anchor and sample slips. The common phase comes from pilot sums in eight bands, each turned back by the measured slope.
 - One shared NCO phase anchor per burst for both read engines, derotation with two-stage complex multipliers.
 - One radix-2² FFT engine for every size from 64 to 2,048 with full word growth, three reorder slots and a list-driven readout.
 - Least-squares channel estimation on both LTS copies with copy combining, noise variance and SNR, smoothing with the window phase ramp removed, and a binary16 channel store.
 - MRC equalization with a Newton reciprocal, common phase and slope correction from the pilots, channel-state weights, and max-log LLRs for BPSK to 256-QAM.
-- One library of pipelined binary16 operators (add, multiply, conversions, compare) used by the detector, the coarse estimator and the channel estimator.
+- One library of pipelined binary16 operators (add, multiply, conversions, compare) used by the detector, the coarse estimator and the channel estimator, a FIFO with a synchronous flush, and a CORDIC on segmented adders.
 - AXI4-Stream output with a per-symbol header on tuser, complete symbols only, and a clean close-out after a soft reset.
 - APB4 register file with two configuration banks, commit checks, reciprocals formed at commit, bank states with open-burst counts, saturating counters, peak, loop, slip and sync status, and interrupts with enable, raw and masked status. The C header is `sw/ok_ofdm_rx_regs.h`.
 
@@ -53,18 +53,19 @@ The test command is `make lint test elab formal mutants`, which `.ci/run` calls 
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
 | `make test` | Every unit and top-level test, assertions on, random initial state |
 | `make elab` | Yosys reads the whole design and fails on a latch, loop, undriven or multiply driven net |
-| `make test-extended` | Adds the long runs: 400 bursts and one million noise samples, every ordered pair of FFT sizes, 2,048 points at 1.25 MSps, 30-burst residual frequency runs at 2,048 points |
+| `make test-extended` | Adds the long runs: 400 bursts and one million noise samples, every ordered pair of FFT sizes, 2,048 points at 1.25 MSps, 30-burst residual frequency runs at 2,048 points, and the loop runs over 2,000 symbols at 64 points and 100 symbols at 2,048 points |
 | `make formal` | SymbiYosys proofs of the FIFO, packer stream, register banks, interrupt and counter rules, and FFT input rule |
 | `make mutants` | The mutant table's faults for the units listed in `dv/mutants/ci_units.txt` |
 | `make mutant-proofs` | eqy proof of the mutant shown equivalent |
 | `make coverage` | Line, branch and cover-point coverage of the whole suite (not in CI yet) |
 | `make synth`, `make pnr` | The OpenROAD flow for IHP SG13G2 on the whole design (outside CI) |
+| `make synth-unit UNIT=ok_fft`, `make place-unit UNIT=ok_fft`, `make synth-units`, `make place-units` | The same flow, config and SDC on one unit (or every unit in turn) through synthesis, or through placement with buffering, with the worst paths at the slow corner (outside CI) |
 
 ml-dtypes provides no IEEE binary16 type, so the binary16 reference values come from NumPy's float16, with ml-dtypes used for the format limits.
 
 ## Measured results
 
-Each figure was measured by the named test under the named make target on 2026-12-20, two antennas unless stated. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`.
+Each figure was measured by the named test under the named make target on 2026-12-20, two antennas unless stated. The `make test` figures come from the tree of this README. The `make test-extended` figures come from an earlier commit of the same day (0469e1f), before the detector, fine timing, pilot tracker and framer changes that came after it. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`, which follows the design's coarse terms rule.
 
 | Target (requirements) | Required | Measured | Make target, test |
 |---|---|---|---|
@@ -76,12 +77,25 @@ Each figure was measured by the named test under the named make target on 2026-1
 | Same, N = 512, D = 16 | | 0.186% over 30 bursts, but 1 burst lost | `make test`, top.residual_cfo/n512_10db (listed) |
 | Same, N = 2,048, D = 16 | | 0.096% over 10 bursts, but 3 bursts lost | `make test`, top.residual_cfo/n2048_10db (listed) |
 | Same, N = 2,048, D = 64 | | 0.081% over 10 bursts | `make test`, top.residual_cfo/n2048_d64_10db |
-| Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4 (G = 16 at N = 64), back-off 0 | within 0.5 dB at every FFT size | D = 16: 0.02, -0.08, 0.04, 0.05, 0.04 and 0.42 dB at N = 64 to 2,048. D = 64: 0.02, 0.02, 0.08, 0.07 and 1.01 dB at N = 128 to 2,048 | `make test`, top.evm (n2048_d64_qam256_30db listed) |
-| Same, back-off G/2 | | D = 16: 0.01, 0.07, 0.19, 0.15 and 0.91 dB at N = 64 to 512 and 2,048, and a burst lost at 1,024. D = 64: 0.01, 0.04, 0.00, 0.13 and 0.04 dB at N = 128 to 2,048 | `make test`, top.evm (two D = 16 runs listed) |
-| Latency, last LLR after the symbol's last sample, no backpressure, N = 64 | two symbol periods, 640 cycles at G = 16 and 512 at G = 0 | G = 16: 523 cycles for data symbol 0, 437 for later symbols. G = 0: 657 and 540 | `make test`, top.latency/g16, g0 (g0 listed) |
-| Same, N = 128 to 2,048, G = 0 and G = N/4 | 8(N + G) cycles | 737 (limit 1,024), 1,172, 2,157, 4,107 and 8,023 cycles at G = 0; 681, 1,166, 2,161, 4,089 and 8,017 at G = N/4 | `make test`, top.latency/n128_g0 to n2048_g512 |
+| Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4 (G = 16 at N = 64), back-off 0 | within 0.5 dB at every FFT size | D = 16: 0.01, -0.06, 0.02, 0.06, 0.03 and 0.42 dB at N = 64 to 2,048. D = 64: 0.02, 0.03, 0.06, 0.07 and 1.02 dB at N = 128 to 2,048 | `make test`, top.evm (n2048_d64_qam256_30db listed) |
+| Same, back-off G/2 | | D = 16: 0.03, 0.08, 0.20, 0.15 and 0.91 dB at N = 64 to 512 and 2,048, and a burst lost at 1,024. D = 64: 0.01, 0.03, 0.00, 0.10 and 0.04 dB at N = 128 to 2,048 | `make test`, top.evm (two D = 16 runs listed) |
+| Latency, last LLR after the symbol's last sample, no backpressure, N = 64 | two symbol periods, 8(64 + G) cycles | G = 16: 486 cycles for data symbol 0, 447 for later symbols (limit 640). G = 8, 10, 12 and 14: 555, 531, 541 and 510 (limits 576 to 624). G = 0: 611 and 486 (limit 512) | `make test`, top.latency/g16, g8 to g14, g0 (g0 listed) |
+| Same, N = 128 to 2,048, G = 0 and G = N/4 | 8(N + G) cycles | 687 (limit 1,024), 1,182, 2,167, 4,117 and 8,033 cycles at G = 0; 691, 1,176, 2,171, 4,099 and 8,027 at G = N/4 | `make test`, top.latency/n128_g0 to n2048_g512 |
+| Same, with sync words, N = 64, G = 0, L = 255 | 512 cycles | K = 1: 612 for data symbol 0, 437 for later symbols and right after a refresh. K = 4: 1,100 right after a refresh | `make test`, top.sync/latency_n64_g0_k1_l255, latency_n64_g0_k4_l255 (both listed) |
 
-In the extended runs the detector found 400 of 400 bursts (100%) and made 0 false detections in 1,000,000 noise samples (`make test-extended`, top.acquisition_full/detect_6db_400 and noise_1m). The 30-burst residual frequency runs at N = 2,048 gave 0.066% RMS at D = 16 and 0.088% at D = 64, but 4 and 1 of their bursts were lost (top.residual_cfo_full, both listed). The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft). `make synth` and `make pnr` were not run on the current RTL (see the implementation chapter).
+Loops on and off, 256-QAM at 30 dB, equalized EVM of the RTL against the float64 model on the same bursts without the offset:
+
+| Case | Loops on | Loops off | Make target, test |
+|---|---|---|---|
+| +50 and -50 ppm clock offset, N = 64, 2,000 data symbols | -30.03 and -29.88 dB against -30.33 and -30.14 dB, 8 slips each | +2.96 and +2.99 dB, about 37% of bits wrong | `make test-extended`, top.loops_full/sco_p50_n64, sco_m50_n64 and their loops_off runs |
+| Same, 600 data symbols | -29.51 and -28.24 dB against -29.56 and -28.31 dB, 2 slips each | not run | `make test`, top.loops/sco_p50_n64, sco_m50_n64 |
+| +2% and -2% of a spacing left after the long training, N = 64 | -26.41 and -28.18 dB against -26.42 and -28.31 dB | -24.07 and -25.19 dB | `make test`, top.loops/residual_p2pct_n64, residual_m2pct_n64 and their loops_off runs |
+| +2% left after the long training, N = 2,048, D = 64 | -30.64 dB against -31.22 dB over the whole burst, within 0.03 dB from symbol 130 on | -26.51 dB | `make test-extended`, top.loops_full/residual_p2pct_n2048_d64 (listed) and its loops_off run |
+| +50 and -50 ppm, N = 2,048, G = 512, 20 data symbols | -22.11 and -22.03 dB, 2 slips each, against a bound of about -24.9 dB | not run | `make test`, top.loops/sco_p50_n2048, sco_m50_n2048 (listed) |
+
+Sync words (`make test`, top.sync): on a channel that turns over a 60-symbol burst, refreshes and averaging give -11.14 dB against -5.24 dB with the long training alone (one tap) and -20.52 against -8.38 dB (four taps). A 0.01-spacing carrier step 40 symbols after a word at K = 64 is followed to 0.01014 spacing (one tap). These EVM figures are against the transmitted points, since the float64 receiver has no sync words.
+
+Implementation (`make synth-unit`, `make place-unit`, slow corner, on the RTL of c017dc2 at the start of this round): the twelve units come to about 1.58 million standard cells, 18.4 mm2 of cells and 25.1 mm2 with the SRAM macros. Three units were placed: the packer and the demapper meet 12.5 ns with 3.63 and 0.81 ns of slack, and the pilot tracker misses by 0.55 ns on a path from its input port. On the final RTL the detector synthesizes to 36,831 cells and 0.55 mm2 (46,258 and 0.64 mm2 before), and the pilot tracker to 128,550 cells and 1.42 mm2 (69,649 and 0.82 mm2 before, the growth coming from the banded common phase). The per-unit table and what was not run are in the implementation chapter. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft).
 
 ## Known issues
 
@@ -89,36 +103,37 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 
 | Issue | Kind | Reason or state |
 |---|---|---|
-| Latency at N = 64, G = 0: 657 cycles for data symbol 0 and 540 for later symbols against 512 (top.latency/g0) | missed target | The LTS search result comes late, and copy 1, copy 2 and symbol 0 are then read back to back, so the backlog of symbol 0 carries into later symbols. |
-| EVM at N = 2,048: 1.01 dB at D = 64, back-off 0, and 0.91 dB at D = 16, back-off G/2, against 0.5 dB | missed target | The LTS copies go through the FFT derotated by the coarse word only, and the pilot slope estimate follows the first and last pilots rather than all of them. The shares are not separated. |
-| A burst is lost at N = 1,024, D = 16, back-off 128 (top.evm/n1024_qam256_30db_backoff128) | data loss | The plateau test passed 23 samples past the short training, so the coarse term at the F + D boundary still held long training. A margin of F + 2D moved the loss to another run. |
-| Bursts lost at 10 dB with D = 16: 1 of 30 at N = 512 and 3 of 10 at N = 2,048, with every frequency word within the target | data loss | Not traced. |
-| The LTS search locks on copy 2 when the plateau fall comes late, and the burst completes with wrong LLRs (top.range/antennas) | data corruption | The framer's search start needs a margin before copy 1 or a bound on how late the fall may come. The timing unit cannot tell the copies apart. |
-| A burst closes late after a coarse alias at N = 2,048 (top.range/cfo_wrap_outside_n2048) | missed target | Its LLRs match the model but leave later than the latency target allows. Not traced. |
-| Pre-echo at N = 2,048, D = 16: the plateau falls 19 samples after the detection, only term 0 enters the coarse sum, and both bursts are lost (top.range/pre_echo_below_ratio_n2048) | data loss | The D = 64 variant passes. |
-| A detection during the clip fast-attack freezes an unsettled gain, so the data clip (top.range_mix/agc_clip) | corner case fails | Needs a settling signal from the front end to the detector and the same rule in the reference model. |
-| 16-QAM with a 50 ppm clock offset and the loops off: 11 bit errors in 4,608 against the run's bound of 0.002, about 9 (top.single_burst/qam16_sco) | test that passed now fails | It rose from 9 to 11 errors with the coarse terms rule, which made ten EVM, range and latency runs pass. Seeds 1 to 12 are otherwise unchanged. |
-| One burst of 30 lost at N = 2,048, D = 64, 10 dB (top.residual_cfo_full/n2048_d64_10db_30, `make test-extended`) | test that passed now fails | It passed on the tree just before the coarse terms rule with the same residual frequency error. Not traced. |
-| LTS copies derotated by the coarse word only | weakness | Derotating them by the full fine estimate was reviewed and refused (copy 1 lost from the ring at 2,048 points, latency at 64). A variant with an early estimate from the first 32 samples of the fine pass is not reviewed. |
-| A late detection puts long-training samples into coarse term 0, and one spurious plateau pass inside the fall dwell moves the fall | weakness | Needs the detector's per-sample pass bit and a rule to reject such a burst. Found in the review of the coarse terms rule. |
-| The float64 receiver in `dv/pymodel` still sums the coarse terms up to the fall | weakness | The EVM reference therefore uses the old coarse rule. |
-| Sync words do not run at the top level | feature not tested | The timing, framer, channel-estimator and register parts are built and have unit tests, and the reference model has them, but no top-level run carries sync words and the testbench does not compute the sync matrix. |
-| K = 1: a sync word is placed before the previous word's shift applies, so the same offset is corrected twice and the windows swing | specification fault | Reproduced in the reference model, which follows the framer chapter. The chapter, the RTL and the model must change together. |
-| The first sync word's estimation noise stays in the store at full weight, and the late sync taps include samples of the next data symbol | weakness | Stated in the channel estimator and timing chapters. |
-| The sync-word CIR product takes 1,032 cycles with one matrix element per read, so a refresh is late at N = 64, G = 0, K = 1, L = 255 | missed target | The four-lane product is built and tested (unit.chest.sync). Its 64-bit matrix port was reviewed and needs lane write enables in the RAM wrapper first. |
-| The last sync product can outlive its draining bank | weakness | Found in review. Hold the end marker while a product runs. |
-| Frequency and timing loops are not run at the top level by a committed test | feature not tested | unit.pilot.loop checks every update against its own model, and a temporary top-level run with the loops on matched the reference model on 28,800 beats with slips. |
-| The pilot slope estimator reduces to the phase difference of the first and last pilots when their magnitudes are equal | weakness | Found by reasoning. A least-squares fit over the pilots would average them. |
-| The sample index across its 32-bit wrap, a clear meeting an event, and counter saturation are not tested at the top level | not tested at the top level | The ports cannot preset the index or align an event to a cycle. Unit tests and the regs/status proof cover them. |
+| Latency at N = 64, G = 0: 611 cycles for data symbol 0 and 486 for later symbols against 512 (top.latency/g0) | missed target | Three design attempts (a pilot pass and a third reorder slot, the feeder rewrite, then the search window and a 26-cycle LTS result) took it from 745/660 to 611/486. The LTS search result still gates copy 1, copy 2 and symbol 0, which are read back to back. |
+| EVM at N = 2,048: 1.02 dB at D = 64, back-off 0, and 0.91 dB at D = 16, back-off G/2, against 0.5 dB | missed target | The LTS copies go through the FFT derotated by the coarse word only. Derotating them by an early fine estimate was reviewed and not built, because it would cost about 25 cycles of the 21-cycle latency margin at N = 64, G = 8. |
+| A burst is lost at N = 1,024, D = 16, back-off 128 (top.evm/n1024_qam256_30db_backoff128) | data loss | The plateau test kept passing 23 samples past the short training, so the coarse word reads 0.219 spacing with no offset. The float64 receiver keeps the burst with the same word because it derotates the copies by the fine estimate too. |
+| Bursts lost at 10 dB with D = 16: 1 of 30 at N = 512 and 3 of 10 at N = 2,048, with every final frequency word within the target | data loss | At 2,048 points the lost bursts have coarse errors of 0.18 to 0.24 spacing and the copies are derotated by the coarse word only. The N = 512 loss is not traced. |
+| One burst of 30 lost at N = 2,048, D = 64, 10 dB (top.residual_cfo_full/n2048_d64_10db_30, `make test-extended`) | test that passed now fails | It passed before the coarse terms rule. Not traced. |
+| The framer does not read the coarse unit's rejection of a burst with no kept term, so it waits out its 1,024-cycle coarse wait and aborts where the reference model rejects (top.range/pre_echo_below_ratio_n2048, cfo_wrap_outside_n2048) | design differs from the model | Only the end kind and the counters differ; the stream beats are equal. |
+| With the AGC on, the default 10-repeat training loses bursts arriving 7 to 30 dB above the gain's starting point: 2 of 12 detected (top.range_mix/agc_sts10_*) | data loss | The settling gate leaves too little plateau once the gain has settled. Before the gate these bursts were detected with a clipping gain and corrupt data. The front-end chapter states the training the gate needs. |
+| A plateau test that keeps passing on the long training, or a spurious pass that lands on a term's check sample, still lets long-training products into the coarse sum | weakness | Found in the review of the coarse terms rule. The per-term plateau check removes the other cases. |
+| 16-QAM with a 50 ppm clock offset and the loops off: 11 bit errors in 4,608 against the run's bound of 0.002, about 9 (top.single_burst/qam16_sco) | test that passed now fails | It rose from 9 to 11 errors with the coarse terms rule; the coarse error itself fell below 0.0005 spacing, so the run sits on its bound. |
+| Loops at N = 2,048, G = 512, 50 ppm: EVM -22.1 dB against the run's bound of about -24.9 dB (top.loops/sco_*_n2048 and top.loops_full/sco_*_n2048*) | missed target | No symbol turns by half a turn any more. The same seed with the loops off gives -22.0 dB and an ideal float64 sketch -22.85 dB, so the bound's clock-offset term may leave out interference carried into the channel estimate. Not traced. |
+| The pilot tracker's common phase holds up to about 5 samples of window error at 10 dB and is half a turn off from 8 to 16 samples | limit | Stated in the pilot chapter. With the timing loop off a long 2,048-point burst at 50 ppm reaches it near symbol 59. |
+| The pilot slope estimator follows the first and last pilots (0.17 sample RMS at 10 dB, a least-squares line would give about 0.013), and unequal pilot magnitudes within a band bias the common phase | weakness | Found by reasoning and a unit case. |
+| The pilot tracker uses the equalizer's sine and cosine table (``ok_eq_sincos``) | structure | It should move to the library. |
+| EVM with a pre-echo above the first-path ratio at N = 2,048: 1.25 dB at D = 64, 0.52 dB beyond the span, 5.05 dB at D = 16 (top.pre_echo) | missed target | FIRST_PATH lands where the rule puts it. The coarse word misses by 0.008 to 0.037 spacing and the copies are derotated by it alone. |
+| EVM 0.52 to 0.60 dB above the float model at N = 2,048, D = 16 with and without a 2% step, and 0.58 dB over a whole D = 64 burst with a 2% step (top.loops_full, `make test-extended`) | missed target | The D = 16 loss is present with no step. At D = 64 the loss sits in the loop's first hundred symbols. |
+| Sync words with K >= 2: a symbol right after a refresh leaves 1,100 cycles after its last sample at N = 64, G = 0, L = 255 (top.sync/latency_n64_g0_k4_l255) | missed target | The refresh is ordered before data symbol m + 2, which arrives before the word's last tap. Applying the shift and refresh from a later symbol m + J was reviewed and is not built. |
+| A sync word can report a one-sample shift on a static channel, because its first-path rule and the LTS search pick different taps, and a later refresh then mixes two time references (top.sync/cfo_step_k64, bit error rate 0.021) | data corruption | A dead zone and a new tap placement were reviewed and are not built. |
+| The sync refresh follows only taps within an eighth of word 1's strongest and sends a change only once it reaches a sixteenth; the threshold is fixed and fails with chips at the data level or L = 31 | weakness | Stated in the channel estimator chapter. A register for it was requested. |
+| top.sync/evm_n2048_echo100 compares the EVM of two different bursts, which differ by -1.1 to +2.7 dB by themselves, against a 0.2 dB bound | test weakness | Listed as failing (-14.80 against -15.63 dB). A paired comparison on the same burst is needed. |
+| The first sync word's estimation noise stays in the store at full weight, the late sync taps include samples of the next data symbol, and a path weak at word 1 is never followed | weakness | Stated in the channel estimator and timing chapters. |
 | An abort caused by a poisoned sync read can let a data job already issued leave clean, depending on scheduling | weakness | Found by reading the framer. |
-| The framer's checker has no assertions for sync and refresh jobs, and the top checker's window rule has no sync shift yet | weakness | Sync words do not run at the top level. |
-| Deep fixed-point stages: the detector's antenna sum (71 gates) and moving sums (63), a CORDIC stage (46) and the magnitude stage (32) of the coarse estimator | timing risk | Generic Yosys mapping. About 25 to 30 gates fit 80 MHz. |
-| The fine timing unit grew from 1.96 to 3.04 mm2 in a synthesis of the unit alone, mostly buffers | area | Measured outside the make targets with a temporary wrapper. |
-| Synthesis figures in the implementation chapter predate this RTL, and `make pnr` has not been run | not run | A hierarchical synthesis of an earlier tree was stopped after two and a half hours in technology mapping. |
-| The combinational binary16 operators in `rtl/common` are no longer used by any unit | dead code | The library chapter defines the pipelined forms against them, and unit.fp16 still tests them. |
+| A clear meeting an event and counter saturation are not tested at the top level | not tested at the top level | The ports cannot align an event to a cycle. unit.regs and the regs/status proof cover them. |
+| Timing after placement: only the packer, the demapper and the pilot tracker were placed; the pilot tracker misses its unit constraint by 0.55 ns from its ``pilots.pilot_value`` input, and before placement the channel estimator's ``u_sync.row`` to ``u_sync.average`` path has 47 cells and the equalizer's unpack to numerator 35 | timing not closed | Two attempts: a hierarchical whole-design synthesis stopped after 2.5 hours, then unit-by-unit placement (`make place-unit`) of 3 of 12 units. `make synth` and `make pnr` were not run on this RTL. |
+| ``ok_cmul``'s sum stage measures 47 generic gates | timing risk | Generic Yosys mapping. About 25 to 30 gates fit 80 MHz. |
+| Area: about 1.58 million standard cells and 25.1 mm2 with macros over the twelve units (`make synth-unit` on c017dc2); the pilot tracker grew from 0.82 to 1.42 mm2 with the banded common phase | area | This round shared the detector's multipliers (0.64 to 0.55 mm2), the channel estimator's noise and SNR products and cut the fine timing unit's two 6,000-load nets. Sharing the timing correlator over four cycles needs the framer to stream its jobs and was not built. |
+| The coarse CORDIC configuration misses the chapter's 1.5 LSB angle bound, worst 2.41 LSB (about 6e-5 rad) | limit | The model and the RTL agree bit for bit, and the chapter states the figure. |
+| top.range_extended/rate_1m25_n2048 stops at the 2,000,001-cycle watchdog, and size_pairs_backpressure puts FIRST_PATH one sample before the earliest path, as the reference model does (`make test-extended`) | test fails | Not traced. |
+| unit.framer's testbench compiles to one 12 MB C++ file, and its build takes 10 to 17 minutes, which sets the time of `make test` | test time | The rest of `make test` takes about 6 minutes on eight cores. |
 | Coverage is not in CI | check not in CI | The last full run, before this work, gave 96.1% of lines and 97.4% of branches. |
 | `make elab` flattens the design, so it cannot see an undriven net inside one module's interface port | weakness | Found when the ring ports' `wr_index` was fixed. A pass that keeps the hierarchy would see it. |
-| Mutant M29 survives | waived | Equivalent in use, with the reason in `dv/mutants/waivers.tsv`, not proved by a tool. M19 left the table because its line is gone, and M32 was drawn in its place. |
+| Mutant M29 survives | waived | Equivalent in use, with the reason in `dv/mutants/waivers.tsv`, not proved by a tool. M19 left the table because its line is gone, and M32 was drawn in its place. M22's line was rewritten and M22 was placed on the new rise decision with the same operator. |
 | The packer's order proof is bounded at 15 cycles | bounded proof | abc pdr did not converge. |
 | The PILOT_LIST tables (256 x 12 bits per bank) are flip-flops | area | The RAM wrapper keeps arrays of 4,096 bits or less in flip-flops. |
 | Gate-level simulation of the netlist | not run | Icarus cannot read the interface ports of the units, so it needs a flat wrapper. |
