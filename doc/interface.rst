@@ -265,7 +265,7 @@ Global registers
      - REJECT_COUNT
      - RO
      - 0x0
-     - Detections rejected (peak quality or fall timeout)
+     - Detections rejected (peak quality, late first path, no kept coarse term or fall timeout)
    * - 0x048
      - DONE_COUNT
      - RO
@@ -716,7 +716,7 @@ Errors
 
    * - Event
      - Behavior
-   * - LTS peak below the quality threshold, or no plateau fall within DET_TIMEOUT
+   * - LTS peak below the quality threshold, a first path past the search window's limit (framer chapter, Search window), no kept coarse term (coarse frequency chapter), or no plateau fall within DET_TIMEOUT
      - Detection rejected, REJECT_COUNT and BURST_REJECTED, gain released, back to search
    * - Ring buffer overrun at a job start or on any read
      - Burst aborted. Clean symbols already in the back end leave complete, poisoned symbols never leave, OVERRUN_COUNT and OVERRUN are set at the decision, and ABORT_INFO, ABORT_COUNT and BURST_ABORTED when the end marker leaves. The detector re-arms.

@@ -329,7 +329,7 @@ The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam
      - -30.79, 1,083 bits
      - not run
 
-The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. At 64 points the runs with the loops on meet the 0.5 dB target, and with the loops off the sampling-clock runs decode about 37% of their bits wrong, because the windows drift past the back-off. At 2,048 points and 50 ppm the equalized symbols turn by half a turn whenever the window error passes about 1.2 samples, because the tracker takes the common phase from the plain pilot sum before it removes the slope, and the timing loop's transient (about 6 r with r = 0.128 sample per symbol) plus half a sample reaches that. The +2% step runs at 2,048 points miss by 0.60 dB at D = 16 and 0.58 dB at D = 64 over the whole burst. The same bursts without the step miss by 0.52 and 0.43 dB, and from data symbol 130 on, once the loop has settled, the step runs give -27.16 and -30.85 dB against -27.14 and -30.82 dB without it. The loop removes the step, and the excess over the whole burst comes from its first hundred symbols. The D = 16 run misses even without the step, as the EVM runs at D = 16 do. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture.
+The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. At 64 points the runs with the loops on meet the 0.5 dB target, and with the loops off the sampling-clock runs decode about 37% of their bits wrong, because the windows drift past the back-off. At 2,048 points and 50 ppm the equalized symbols turned by half a turn whenever the window error passed about 1.2 samples, while the tracker took the common phase from the plain pilot sum. Since the common phase comes from banded sums no symbol turns, and the runs give about -22.1 dB against a bound of about -24.9 dB, with -22.0 dB for the same seed with the loops off. The +2% step runs at 2,048 points miss by 0.60 dB at D = 16 and 0.58 dB at D = 64 over the whole burst. The same bursts without the step miss by 0.52 and 0.43 dB, and from data symbol 130 on, once the loop has settled, the step runs give -27.16 and -30.85 dB against -27.14 and -30.82 dB without it. The loop removes the step, and the excess over the whole burst comes from its first hundred symbols. The D = 16 run misses even without the step, as the EVM runs at D = 16 do. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture.
 
 .. list-table:: Pre-echo, 256-QAM, 30 dB, FIRST_PATH after the early path and equalized EVM in dB
    :header-rows: 1
