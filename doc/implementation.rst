@@ -340,6 +340,54 @@ Where a unit has two rows, the first is its worst path of any kind and the secon
 
 ``ok_regs``, ``ok_frontend``, ``ok_detect``, ``ok_cfo_coarse``, ``ok_eq``, ``ok_framer``, ``ok_chest``, ``ok_fft`` and ``ok_timing`` were synthesized but not placed, because the runs were taken one at a time, every synthesis before the placements, and time ran out. No unit was routed, the fast corner and hold were not analyzed, and ``make synth`` and ``make pnr`` were not run on this RTL. Figures for the whole design from an earlier tree were removed because they predate the sync-word lag bank, the third FFT reorder slot, the pipelined binary16 operators and the block first-path search.
 
+Units after this round
+~~~~~~~~~~~~~~~~~~~~~~
+
+Five units were synthesized again by ``make synth-unit`` on the RTL of this manual, after the changes named above. Placement was not run on them, and ``ok_chest``, ``ok_fft``, ``ok_framer``, ``ok_eq``, ``ok_frontend``, ``ok_demap`` and ``ok_packer`` were not synthesized again.
+
+.. list-table:: Units synthesized again (``make synth-unit``, slow corner, before placement)
+   :header-rows: 1
+   :widths: 16 16 16 14 12 26
+
+   * - Unit
+     - Standard cells (before)
+     - Cell area in mm2 (before)
+     - Flip-flops
+     - Multipliers
+     - Setup slack, any path / register to register (ns)
+   * - ``ok_detect``
+     - 36,831 (46,258)
+     - 0.55 (0.64)
+     - 4,654
+     - 20
+     - 2.23 / 5.61
+   * - ``ok_cfo_coarse``
+     - 36,445 (32,202)
+     - 0.60 (0.55)
+     - 5,282
+     - 0
+     - 5.53 / 7.90
+   * - ``ok_regs``
+     - 51,679 (42,953)
+     - 0.88 (0.86)
+     - 8,934
+     - 0
+     - 2.41 / 4.63
+   * - ``ok_pilot``
+     - 128,550 (69,649)
+     - 1.42 (0.82)
+     - 3,588
+     - 11
+     - -2.63 / -1.63
+   * - ``ok_timing``
+     - 244,648 (237,035)
+     - 2.53 (2.52)
+     - 10,440
+     - 12
+     - -2.33 / -2.33
+
+The detector shares its multipliers over the four cycles of a sample and is smaller. The pilot tracker nearly doubled with the banded common phase, and its worst path before placement runs from ``pilots.header`` into the band sums through 84 cells, 48 of them buffers. The fine timing unit's cell count did not fall in synthesis, but its worst slack before placement went from -583 ns to -2.3 ns, because the two control nets of about 6,000 loads are gone. The coarse unit grew with the per-term plateau check and the register file with the lane-written sync matrices.
+
 Latency
 -------
 
