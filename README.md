@@ -127,7 +127,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | A clear meeting an event and counter saturation are not tested at the top level | not tested at the top level | The ports cannot align an event to a cycle. unit.regs and the regs/status proof cover them. |
 | Timing after placement: only the packer, the demapper and the pilot tracker were placed; the pilot tracker misses its unit constraint by 0.55 ns from its ``pilots.pilot_value`` input, and before placement the channel estimator's ``u_sync.row`` to ``u_sync.average`` path has 47 cells and the equalizer's unpack to numerator 35 | timing not closed | Two attempts: a hierarchical whole-design synthesis stopped after 2.5 hours, then unit-by-unit placement (`make place-unit`) of 3 of 12 units. `make synth` and `make pnr` were not run on this RTL. |
 | ``ok_cmul``'s sum stage measures 47 generic gates | timing risk | Generic Yosys mapping. About 25 to 30 gates fit 80 MHz. |
-| Area: about 1.58 million standard cells and 25.1 mm2 with macros over the twelve units (`make synth-unit` on c017dc2); the pilot tracker grew from 0.82 to 1.42 mm2 with the banded common phase | area | This round shared the detector's multipliers (0.64 to 0.55 mm2), the channel estimator's noise and SNR products and cut the fine timing unit's two 6,000-load nets. Sharing the timing correlator over four cycles needs the framer to stream its jobs and was not built. |
+| Area: about 1.58 million standard cells and 25.1 mm2 with macros over the twelve units (`make synth-unit` on c017dc2); the pilot tracker grew from 0.82 to 1.42 mm2 with the banded common phase | area | This round shared the detector's multipliers (0.64 to 0.55 mm2) and the channel estimator's noise and SNR products, and cut the fine timing unit's two 6,000-load nets, which took its slack before placement from -583 to -2.3 ns but not its cell count. Sharing the timing correlator over four cycles needs the framer to stream its jobs and was not built. Five units were synthesized again (implementation chapter). |
 | The coarse CORDIC configuration misses the chapter's 1.5 LSB angle bound, worst 2.41 LSB (about 6e-5 rad) | limit | The model and the RTL agree bit for bit, and the chapter states the figure. |
 | top.range_extended/rate_1m25_n2048 stops at the 2,000,001-cycle watchdog, and size_pairs_backpressure puts FIRST_PATH one sample before the earliest path, as the reference model does (`make test-extended`) | test fails | Not traced. |
 | unit.framer's testbench compiles to one 12 MB C++ file, and its build takes 10 to 17 minutes, which sets the time of `make test` | test time | The rest of `make test` takes about 6 minutes on eight cores. |
