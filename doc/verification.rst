@@ -6,7 +6,7 @@ The block has one transaction-level reference model, ``dv/model``, written from 
 Simulation tests
 ----------------
 
-``make test`` runs every folder under ``dv`` that holds a ``sources.f``. A run passes when it exits with zero, prints a line starting with PASS and prints no line starting with FAIL. Runs listed in ``dv/known_issues.txt`` still run and are reported, but do not fail the target. Folders holding a file named ``extended`` run under ``make test-extended`` only, and the runner prints the reason.
+``make test`` runs every folder under ``dv`` that holds a ``sources.f``. A run passes when it exits with zero, prints a line starting with PASS and prints no line starting with FAIL. Runs listed in ``dv/known_issues.txt`` still run and are reported, but do not fail the target. Folders holding a file named ``extended`` run under ``make test-extended`` only, and the runner prints the reason. Folders whose ``sources.f`` hold the same text in the same parent folder share one build, and every run works in a folder of its own under the build directory.
 
 .. list-table::
    :header-rows: 1
