@@ -212,6 +212,8 @@ inline double ber_limit_for(int constellation) { return constellation >= 4 ? 5e-
 // status registers against the model at a quiet point, and GAIN against the port
 void compare_burst_status(Env &env, const std::string &label);
 bool wait_for(Env &env, const std::function<bool()> &done, uint64_t cycles);
+// waits until burst index has left the stream or the input has passed its end by gap samples
+bool wait_until_left(Env &env, const Bench &bench, int index, size_t gap);
 
 // tests kept in their own files, added to the dispatcher by name
 void add_range_tests(std::map<std::string, std::function<int(Env &)>> &tests);

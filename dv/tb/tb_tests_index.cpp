@@ -80,22 +80,10 @@ int test_index_wrap(Env &env) {
                 last < first ? ", across the wrap" : "");
   }
 
-  auto &results = env.scoreboard.results;
   int checked = 0;
   for (int b = 0; b < count; b++) {
     const PlacedBurst &placed = bench.bursts[b];
-    size_t limit = placed.start + placed.burst.tx.size() + gap;
-    wait_for(
-        env,
-        [&] {
-          return (static_cast<int>(results.size()) > b && results[b].last_seen) || env.source.position() >= limit ||
-                 env.source.done();
-        },
-        UINT64_MAX / 2);
-    env.run(200);
-    bool left = static_cast<int>(results.size()) > b && results[b].last_seen;
-    env.check(left, "burst " + std::to_string(b) + " has not left by sample " + std::to_string(limit));
-    if (!left) continue;
+    if (!wait_until_left(env, bench, b, gap)) continue;
     compare_status(env, "after burst " + std::to_string(b));
 
     // the first path lies on one of the channel's taps after the start of copy 1

@@ -277,18 +277,7 @@ int test_loops(Env &env) {
   int slip_checks = 0;
   for (int b = 0; b < count; b++) {
     const PlacedBurst &placed = bench.bursts[b];
-    size_t limit = placed.start + placed.burst.tx.size() + gap;
-    wait_for(
-        env,
-        [&] {
-          return (static_cast<int>(results.size()) > b && results[b].last_seen) || env.source.position() >= limit ||
-                 env.source.done();
-        },
-        UINT64_MAX / 2);
-    env.run(200);
-    bool left = static_cast<int>(results.size()) > b && results[b].last_seen;
-    env.check(left, "burst " + std::to_string(b) + " has not left by sample " + std::to_string(limit));
-    if (!left) continue;
+    if (!wait_until_left(env, bench, b, gap)) continue;
     compare_burst_status(env, "after burst " + std::to_string(b));
     uint32_t slips = bench.read(OK_RX_BURST_SLIPS);
     long late = field(slips, OK_RX_BURST_SLIPS_LATE_MASK, OK_RX_BURST_SLIPS_LATE_SHIFT);

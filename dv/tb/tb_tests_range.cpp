@@ -512,6 +512,17 @@ bool wait_for(Env &env, const std::function<bool()> &done, uint64_t cycles) {
   return true;
 }
 
+bool wait_until_left(Env &env, const Bench &bench, int index, size_t gap) {
+  auto &results = env.scoreboard.results;
+  const PlacedBurst &placed = bench.bursts[index];
+  size_t limit = placed.start + placed.burst.tx.size() + gap;
+  auto left = [&] { return static_cast<int>(results.size()) > index && results[index].last_seen; };
+  wait_for(env, [&] { return left() || env.source.position() >= limit || env.source.done(); }, UINT64_MAX / 2);
+  env.run(200);
+  env.check(left(), "burst " + std::to_string(index) + " has not left by sample " + std::to_string(limit));
+  return left();
+}
+
 void add_range_tests(std::map<std::string, std::function<int(Env &)>> &tests) {
   tests["range"] = test_range;
   tests["mode_change_size"] = test_mode_change_size;
