@@ -10,10 +10,8 @@ import argparse
 import collections
 import importlib.util
 import re
-import shutil
 import subprocess
 import sys
-import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -106,36 +104,13 @@ def main():
         plain_build = runner.build
         plain_run = runner.run
 
-        built = {}
-        locks = collections.defaultdict(threading.Lock)
-
-        # tests with the same sources.f share one build, because a coverage build of the top
-        # level takes many minutes
+        # the runner shares one build among folders with the same sources.f; the dump is added
+        # where the test bench has a C++ main of the whole block or the register file
         def build(name, folder, root, extra):
             sources = (folder / "sources.f").read_text()
-            key = (folder.parent, sources)
-            with locks[key]:
-                if key in built:
-                    first_ok, first_out = built[key]
-                    out = root / name
-                    out.mkdir(parents=True, exist_ok=True)
-                    log = out / "build.log"
-                    if not first_ok:
-                        log.write_text(f"shared build in {first_out} failed\n")
-                        return False, log
-                    shutil.copy2(first_out / "sim", out / "sim")
-                    log.write_text(f"sim copied from {first_out}\n")
-                    if (folder / "prepare.py").exists():
-                        with open(log, "a") as handle:
-                            result = subprocess.run([sys.executable, str(folder / "prepare.py")],
-                                                    cwd=out, stdout=handle, stderr=subprocess.STDOUT)
-                        return result.returncode == 0, log
-                    return True, log
-                ok, log = fresh_build(name, folder, root, extra, sources)
-                built[key] = (ok, root / name)
-                return ok, log
-
-        def fresh_build(name, folder, root, extra, sources):
+            for line in sources.splitlines():
+                if line.startswith("-F ") and (folder / line[3:].strip()).exists():
+                    sources += (folder / line[3:].strip()).read_text()
             # the checkers are found by module name, so they are read after the packages
             added = ["-y", str(HERE), "+libext+.sv", str(HERE / "ok_cover_bind.sv")]
             if "--exe" in sources and ("ok_ofdm_rx" in sources or "regs.f" in sources):
@@ -153,25 +128,6 @@ def main():
                 dump.rename(data)
             return result
 
-        plain_discover = runner.discover
-
-        # the first test of each shared build goes first, so the others overlap with it
-        def discover(*arguments):
-            found = plain_discover(*arguments)
-            tests = found[0] if isinstance(found, tuple) else found
-            seen = set()
-            leaders = []
-            for name, folder in tests.items():
-                key = (folder.parent, (folder / "sources.f").read_text())
-                if key not in seen:
-                    seen.add(key)
-                    leaders.append(name)
-            leaders.sort(key=lambda name: not name.startswith("top."))
-            order = leaders + [name for name in tests if name not in leaders]
-            ordered = {name: tests[name] for name in order}
-            return (ordered, *found[1:]) if isinstance(found, tuple) else ordered
-
-        runner.discover = discover
         runner.build = build
         runner.run = run
         sys.argv = ["run_tests.py", "--build", str(build_root), "-j", str(args.jobs),
