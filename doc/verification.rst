@@ -6,7 +6,7 @@ The block has one transaction-level reference model, ``dv/model``, written from 
 Simulation tests
 ----------------
 
-``make test`` runs every folder under ``dv`` that holds a ``sources.f``. A run passes when it exits with zero, prints a line starting with PASS and prints no line starting with FAIL. Runs listed in ``dv/known_issues.txt`` still run and are reported, but do not fail the target. Folders holding a file named ``extended`` run under ``make test-extended`` only, and the runner prints the reason. Folders whose ``sources.f`` hold the same text in the same parent folder share one build, and every run works in a folder of its own under the build directory.
+``make test`` runs every folder under ``dv`` that holds a ``sources.f``. A run passes when it exits with zero, prints a line starting with PASS and prints no line starting with FAIL. Runs listed in ``dv/known_issues.txt`` still run and are reported, but do not fail the target. Folders holding a file named ``extended`` run under ``make test-extended`` only, and the runner prints the reason. Folders whose ``sources.f`` hold the same text in the same parent folder share one build, every run works in a folder of its own under the build directory, and every top-level folder reads the one source list ``dv/tb/top.f``.
 
 .. list-table::
    :header-rows: 1
@@ -522,7 +522,7 @@ The packer close proof fails at step 6. A marker reaches the head of the buffer 
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage/run.py``. It builds and runs the whole test suite through ``dv/run_tests.py`` with ``--coverage-line --coverage-user`` added, in ``build/coverage``. Tests that share a ``sources.f`` share one build. Testbenches with their own C++ main never write the coverage data, so a small module bound to ``ok_regs`` writes it from a final block. The data of all runs are merged with ``verilator_coverage`` and counted per unit folder under ``rtl/``. Checkers, bind files and testbenches are not counted. Verilator line points count as lines and its branch points (each arm of an ``if`` or ``case``) as branches. The target is 90% of lines and 90% of branches over the whole RTL. A run that leaves no coverage data fails the target.
+``make coverage`` runs ``dv/coverage/run.py``. It builds and runs the whole test suite through ``dv/run_tests.py`` with ``--coverage-line --coverage-user`` added, in ``build/coverage``. Tests that share a ``sources.f`` share one build, as in ``make test``. Testbenches with their own C++ main never write the coverage data, so a small module bound to ``ok_regs`` writes it from a final block. The data of all runs are merged with ``verilator_coverage`` and counted per unit folder under ``rtl/``. Checkers, bind files and testbenches are not counted. Verilator line points count as lines and its branch points (each arm of an ``if`` or ``case``) as branches. The target is 90% of lines and 90% of branches over the whole RTL. A run that leaves no coverage data fails the target.
 
 Exclusions are read only from ``dv/coverage/exclusions.txt``, one a line, as a path under the repository with an optional line or line range, followed by the reason. A line without a reason fails the target.
 
