@@ -503,7 +503,7 @@ Offsets are from the bank's base (0x08000 or 0x10000). Every bank register reset
    * - 0x040
      - AVG_WEIGHT
      - RW
-     - [2:0] w, sync-word averaging weight 2^-w
+     - [2:0] w, sync-word averaging weight 2^-w, [7:4] CHANGE, sync-word change threshold c (0 sends every change)
    * - 0x044
      - LLR_SCALE
      - RW
@@ -621,6 +621,12 @@ A write to a bank that is COMMITTED, ACTIVE or DRAINING, or that is being commit
      - 1 <= LTS_USED <= N
    * - 14
      - RISE >= 1, FALL >= 1 and DET_TIMEOUT >= 1
+   * - 15
+     - RATIO of FIRST_PATH >= 64 when L is not zero
+   * - 16
+     - BACKOFF >= 1 when L is not zero and TIME_LOOP_EN is clear
+
+Rules 15 and 16 follow from the dead zone of the sync-word shift (fine timing chapter, Sync words). A word whose first path lies less than two samples from its nominal place corrects nothing, because the word's first-path rule and the long training's can pick neighbouring taps of the same channel. A lower ratio lets them disagree by more than that, and without the timing loop a window that is one sample early must still read inside the guard.
 
 The rate rule of sync-word mode is not checked at commit. Per group of K data symbols and one sync word the FFT needs 2NK cycles plus 2N for a refresh, against 4(K(N + G) + L) cycles of input at 20 MSps. A mode that breaks it overruns the ring buffer and aborts its bursts with an error, and never corrupts the output.
 

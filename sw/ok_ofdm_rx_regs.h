@@ -70,7 +70,7 @@
 #define OK_RX_CFG_ERROR 0x010u
 #define OK_RX_CFG_ERROR_RESET 0x00000000u
 #define OK_RX_CFG_ERROR_RULES_SHIFT 0u
-#define OK_RX_CFG_ERROR_RULES_MASK 0x00007FFFu
+#define OK_RX_CFG_ERROR_RULES_MASK 0x0001FFFFu
 #define OK_RX_CFG_ERROR_BANK_SHIFT 31u
 #define OK_RX_CFG_ERROR_BANK_MASK 0x80000000u
 
@@ -90,6 +90,8 @@
 #define OK_RX_RULE_AVG_WEIGHT 0x00001000u
 #define OK_RX_RULE_LTS_USED 0x00002000u
 #define OK_RX_RULE_DWELL 0x00004000u /* RISE, FALL and DET_TIMEOUT at least 1 */
+#define OK_RX_RULE_SYNC_PATH_RATIO 0x00008000u /* FIRST_PATH RATIO at least 64 with sync words */
+#define OK_RX_RULE_SYNC_BACKOFF 0x00010000u /* BACKOFF at least 1 with sync words and no timing loop */
 
 /* raw status, write one to clear, an event in the clearing cycle wins */
 #define OK_RX_IRQ_STATUS 0x014u
@@ -342,6 +344,8 @@
 #define OK_RX_BANK_AVG_WEIGHT 0x040u
 #define OK_RX_BANK_AVG_WEIGHT_W_SHIFT 0u
 #define OK_RX_BANK_AVG_WEIGHT_W_MASK 0x00000007u
+#define OK_RX_BANK_AVG_WEIGHT_CHANGE_SHIFT 4u
+#define OK_RX_BANK_AVG_WEIGHT_CHANGE_MASK 0x000000F0u
 
 #define OK_RX_BANK_LLR_SCALE 0x044u
 #define OK_RX_BANK_LLR_SCALE_VALUE_SHIFT 0u

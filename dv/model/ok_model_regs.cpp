@@ -40,7 +40,7 @@ uint32_t bank_mask(uint32_t offset) {
     case OK_RX_BANK_FIRST_PATH:
       return 0x03FF00FF;
     case OK_RX_BANK_AVG_WEIGHT:
-      return 0x7;
+      return 0xF7;
     case OK_RX_BANK_SYNC_QUALITY:
       return 0xFFFF;
     default:
@@ -84,6 +84,7 @@ Mode BankStore::decode() const {
   uint32_t coef = regs[OK_RX_BANK_SMOOTH_COEF / 4];
   for (int i = 0; i < 4; i++) mode.smooth_coef[i] = (coef >> (8 * i)) & 0xFF;
   mode.avg_weight = GET(AVG_WEIGHT, W);
+  mode.sync_change_shift = GET(AVG_WEIGHT, CHANGE);
   mode.sync_quality = GET(SYNC_QUALITY, VALUE);
   uint32_t gain = regs[OK_RX_BANK_LOOP_GAIN / 4];
   for (int i = 0; i < 4; i++) mode.loop_gain[i] = (gain >> (4 * i)) & 0xF;
@@ -325,6 +326,10 @@ void State::commit(int bank) {
   if (lts_used < 1 || lts_used > n) broken |= OK_RX_RULE_LTS_USED;
   uint32_t timeout = r[12] & 0xFFFF;
   if ((dwell & 0x3FF) < 1 || ((dwell >> 16) & 0x3FF) < 1 || timeout < 1) broken |= OK_RX_RULE_DWELL;
+  uint32_t ratio = r[OK_RX_BANK_FIRST_PATH / 4] & 0xFF;
+  bool time_loop = (r[0] >> 14) & 1;
+  if (length != 0 && ratio < 64) broken |= OK_RX_RULE_SYNC_PATH_RATIO;
+  if (length != 0 && !time_loop && backoff == 0) broken |= OK_RX_RULE_SYNC_BACKOFF;
 
   if (broken) {
     regs.cfg_error = broken | (uint32_t(bank) << 31);

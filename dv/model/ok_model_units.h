@@ -70,6 +70,7 @@ struct Mode {
   int first_path_span = 0;
   int smooth_coef[4] = {0, 0, 0, 0};
   int avg_weight = 0;
+  int sync_change_shift = 0;
   uint32_t sync_quality = 0;
   int loop_gain[4] = {0, 0, 0, 0};
   uint32_t llr_scale = 0;

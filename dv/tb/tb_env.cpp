@@ -624,7 +624,10 @@ void Env::program_bank(int bank, const BurstMode &mode, const RxConfig &rx) {
           OK_RX_FIELD_PUT(OK_RX_BANK_FIRST_PATH_SPAN, rx.first_path_span),
       "FIRST_PATH");
   put(OK_RX_BANK_SMOOTH_COEF, 0, "SMOOTH_COEF");
-  put(OK_RX_BANK_AVG_WEIGHT, OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_W, rx.avg_weight), "AVG_WEIGHT");
+  put(OK_RX_BANK_AVG_WEIGHT,
+      OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_W, rx.avg_weight) |
+          OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_CHANGE, rx.sync_change_shift),
+      "AVG_WEIGHT");
   put(OK_RX_BANK_LLR_SCALE, OK_RX_FIELD_PUT(OK_RX_BANK_LLR_SCALE_VALUE, rx.llr_scale), "LLR_SCALE");
   put(OK_RX_BANK_LOOP_GAIN, rx.loop_gain, "LOOP_GAIN");
 

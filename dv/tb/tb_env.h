@@ -28,6 +28,7 @@ struct RxConfig : RxSettings {
   int llr_scale = 0x100;
   int sync_refresh = 1;
   int avg_weight = 0;
+  int sync_change_shift = 4;
   uint32_t sync_quality = 0x0400;
   std::vector<uint16_t> sync_matrix;  // binary16, entry 32r + c, written with the chips
   bool freq_loop = false;

@@ -131,6 +131,7 @@ module ok_regs_bank
     mode.first_path_span = words[B_FIRST_PATH][25:16];
     mode.smooth_coef = words[B_SMOOTH_COEF];
     mode.avg_weight = words[B_AVG_WEIGHT][AVG_WEIGHT_W-1:0];
+    mode.sync_change_shift = words[B_AVG_WEIGHT][4+:SYNC_CHANGE_W];
     mode.llr_scale = words[B_LLR_SCALE][15:0];
     mode.freq_kp_shift = words[B_LOOP_GAIN][3:0];
     mode.freq_ki_shift = words[B_LOOP_GAIN][7:4];

@@ -3,7 +3,7 @@ package ok_regs_pkg;
 
   localparam int unsigned WORD_INDEX_W = 6;
   localparam int unsigned BANK_WORDS = 48;
-  localparam int unsigned COMMIT_RULES = 15;
+  localparam int unsigned COMMIT_RULES = 17;
   localparam int unsigned IRQ_BITS = 8;
   localparam int unsigned TABLE_INDEX_W = BIN_IDX_W;
   localparam int unsigned TABLE_DATA_W = 16;
@@ -120,7 +120,7 @@ package ok_regs_pkg;
       32'h0000_FFFF,
       32'h03FF_00FF,
       32'hFFFF_FFFF,
-      32'h0000_0007,
+      32'h0000_00F7,
       32'h0000_FFFF,
       32'h0000_FFFF,
       32'h0000_0000,
