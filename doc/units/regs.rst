@@ -153,7 +153,7 @@ A COMMIT write that is not refused starts the commit engine at the end of its co
    * - 28
      - The result is applied at the end of the cycle, and COMMIT_BUSY clears
 
-The rules of the commit table in :doc:`../interface` are evaluated independently with N = 2^LOG2N formed exactly, so a LOG2N outside 6 to 11 sets bit 0 and the other rules are still evaluated with that N. G <= N / 4 is evaluated as 4G <= N. If any rule is broken, the commit is refused. CFG_ERROR is then loaded with the broken rules in bits [14:0] and the bank in bit 31, COMMIT_REFUSED is set, and the bank becomes STAGED, also when it was FREE. An accepted commit leaves CFG_ERROR unchanged, loads REPEAT_RECIP and LTS_USED_RECIP of the bank, and makes the bank COMMITTED, or ACTIVE in the same cycle when the activation condition below holds. A refused commit leaves both reciprocals unchanged.
+The rules of the commit table in :doc:`../interface` are evaluated independently with N = 2^LOG2N formed exactly, so a LOG2N outside 6 to 11 sets bit 0 and the other rules are still evaluated with that N. G <= N / 4 is evaluated as 4G <= N. If any rule is broken, the commit is refused. CFG_ERROR is then loaded with the broken rules in bits [16:0] and the bank in bit 31, COMMIT_REFUSED is set, and the bank becomes STAGED, also when it was FREE. An accepted commit leaves CFG_ERROR unchanged, loads REPEAT_RECIP and LTS_USED_RECIP of the bank, and makes the bank COMMITTED, or ACTIVE in the same cycle when the activation condition below holds. A refused commit leaves both reciprocals unchanged.
 
 Reciprocals
 ~~~~~~~~~~~
@@ -278,13 +278,13 @@ The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB a
    * - Resets in traffic
      - No response while ``rst_n`` is low, with random pins and with a transfer cut in its access phase, a write so cut leaving no trace, an access phase held through the reset completing in the second cycle after it, transfers during the soft reset and in the first cycle after it
    * - Access types
-     - RW, RO and WO behavior and reserved bits of every register, RO bank registers not staging
+     - RW, RO and WO behavior and reserved bits of every register, RO bank registers not staging, every value of AVG_WEIGHT CHANGE read back and reaching ``cfg.mode``
    * - Byte lanes
      - All 16 strobe patterns on global and bank registers and on the W1C register
    * - Refusals
      - Unmapped addresses in every gap, table strobes, locked banks, COMMIT while busy or of a locked bank
    * - Commit rules
-     - Each rule broken alone, CFG_ERROR, COMMIT_REFUSED, STAGED after a refusal, CFG_ERROR kept by an accepted commit
+     - Each rule broken alone, rules 15 and 16 together and on their boundaries, both accepted with L = 0 whatever RATIO and BACKOFF are, rule 16 accepted with TIME_LOOP_EN set, CFG_ERROR, COMMIT_REFUSED, STAGED after a refusal, CFG_ERROR kept by an accepted commit
    * - Reciprocals
      - Every D from 16 to 512 and every LTS_USED from 1 to 2,048 against a floating-point reference and an integer one
    * - Bank sequence

@@ -177,7 +177,7 @@ uint32_t Model::bank_rw_mask(uint32_t offset) {
       return OK_RX_BANK_SMOOTH_COEF_C0_MASK | OK_RX_BANK_SMOOTH_COEF_C1_MASK |
              OK_RX_BANK_SMOOTH_COEF_C2_MASK | OK_RX_BANK_SMOOTH_COEF_C3_MASK;
     case OK_RX_BANK_AVG_WEIGHT:
-      return OK_RX_BANK_AVG_WEIGHT_W_MASK;
+      return OK_RX_BANK_AVG_WEIGHT_W_MASK | OK_RX_BANK_AVG_WEIGHT_CHANGE_MASK;
     case OK_RX_BANK_LLR_SCALE:
       return OK_RX_BANK_LLR_SCALE_VALUE_MASK;
     case OK_RX_BANK_SYNC_QUALITY:
@@ -391,6 +391,8 @@ uint32_t Model::rules(int bank) const {
   uint64_t rise = OK_RX_FIELD_GET(r[OK_RX_BANK_DET_DWELL / 4], OK_RX_BANK_DET_DWELL_RISE);
   uint64_t fall = OK_RX_FIELD_GET(r[OK_RX_BANK_DET_DWELL / 4], OK_RX_BANK_DET_DWELL_FALL);
   uint64_t timeout = OK_RX_FIELD_GET(r[OK_RX_BANK_DET_TIMEOUT / 4], OK_RX_BANK_DET_TIMEOUT_VALUE);
+  uint64_t ratio = OK_RX_FIELD_GET(r[OK_RX_BANK_FIRST_PATH / 4], OK_RX_BANK_FIRST_PATH_RATIO);
+  bool time_loop = OK_RX_FIELD_GET(r[OK_RX_BANK_MODE / 4], OK_RX_BANK_MODE_TIME_LOOP_EN) != 0;
 
   uint32_t broken = 0;
   if (!(log2n >= 6 && log2n <= 11)) broken |= OK_RX_RULE_LOG2N;
@@ -408,6 +410,8 @@ uint32_t Model::rules(int bank) const {
   if (!(w <= 5)) broken |= OK_RX_RULE_AVG_WEIGHT;
   if (!(lts_used >= 1 && lts_used <= n)) broken |= OK_RX_RULE_LTS_USED;
   if (!(rise >= 1 && fall >= 1 && timeout >= 1)) broken |= OK_RX_RULE_DWELL;
+  if (!(l == 0 || ratio >= 64)) broken |= OK_RX_RULE_SYNC_PATH_RATIO;
+  if (!(l == 0 || time_loop || backoff >= 1)) broken |= OK_RX_RULE_SYNC_BACKOFF;
   return broken;
 }
 

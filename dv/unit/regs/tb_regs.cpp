@@ -659,13 +659,17 @@ struct Config {
   uint32_t rise = 8;
   uint32_t fall = 8;
   uint32_t timeout = 600;
+  uint32_t path_ratio = 64;
+  bool time_loop = false;
+  uint32_t change_shift = 0;
 };
 
 void write_config(Bench &bench, int bank, const Config &c) {
   bench.write_ok(bank_addr(bank, OK_RX_BANK_MODE),
                  OK_RX_FIELD_PUT(OK_RX_BANK_MODE_LOG2N, c.log2n) |
                      OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TWO_ANT, 1) |
-                     OK_RX_FIELD_PUT(OK_RX_BANK_MODE_CONSTELLATION, c.constellation));
+                     OK_RX_FIELD_PUT(OK_RX_BANK_MODE_CONSTELLATION, c.constellation) |
+                     OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TIME_LOOP_EN, c.time_loop ? 1u : 0u));
   bench.write_ok(bank_addr(bank, OK_RX_BANK_GUARD), c.guard);
   bench.write_ok(bank_addr(bank, OK_RX_BANK_REPEAT), c.repeat);
   bench.write_ok(bank_addr(bank, OK_RX_BANK_NSYM), c.nsym);
@@ -677,7 +681,11 @@ void write_config(Bench &bench, int bank, const Config &c) {
                      OK_RX_FIELD_PUT(OK_RX_BANK_SYNC_K, c.sync_period) |
                      OK_RX_FIELD_PUT(OK_RX_BANK_SYNC_R, c.refresh));
   bench.write_ok(bank_addr(bank, OK_RX_BANK_BACKOFF), c.backoff);
-  bench.write_ok(bank_addr(bank, OK_RX_BANK_AVG_WEIGHT), c.avg_weight);
+  bench.write_ok(bank_addr(bank, OK_RX_BANK_AVG_WEIGHT),
+                 OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_W, c.avg_weight) |
+                     OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_CHANGE, c.change_shift));
+  bench.write_ok(bank_addr(bank, OK_RX_BANK_FIRST_PATH),
+                 OK_RX_FIELD_PUT(OK_RX_BANK_FIRST_PATH_RATIO, c.path_ratio));
   bench.write_ok(bank_addr(bank, OK_RX_BANK_DET_DWELL),
                  OK_RX_FIELD_PUT(OK_RX_BANK_DET_DWELL_RISE, c.rise) |
                      OK_RX_FIELD_PUT(OK_RX_BANK_DET_DWELL_FALL, c.fall));
@@ -801,6 +809,16 @@ void test_access_types(Bench &bench) {
   expect_state(bench, 1, OK_RX_BANK_STATE_STAGED, "bank write stages");
   bench.expect_eq(Model::bank_rw_mask(OK_RX_BANK_SYNC_CHIPS + 28), 0x7FFFFFFFu,
                   "chip 255 reserved");
+
+  // AVG_WEIGHT holds W in [2:0] and CHANGE in [7:4], bit 3 is reserved
+  bench.expect_eq(Model::bank_rw_mask(OK_RX_BANK_AVG_WEIGHT), 0xF7u, "AVG_WEIGHT mask");
+  for (uint32_t change = 0; change < 16; change++) {
+    uint32_t value = (change << 4) | 0x8u | (change % 6);
+    bench.write_ok(bank_addr(1, OK_RX_BANK_AVG_WEIGHT), value | 0xFFFFFF00u);
+    bench.expect_eq(bench.read_ok(bank_addr(1, OK_RX_BANK_AVG_WEIGHT)), value & 0xF7u,
+                    "AVG_WEIGHT CHANGE read back");
+  }
+  bench.write_ok(bank_addr(1, OK_RX_BANK_AVG_WEIGHT), 0);
 }
 
 void test_strobes(Bench &bench) {
@@ -890,6 +908,7 @@ void test_commit_rules(Bench &bench) {
          c.sync_len = 30;
          c.sync_period = 1;
          c.refresh = 1;
+         c.backoff = 1;
        },
        OK_RX_RULE_SYNC_LEN},
       {"period 65", [](Config &c) { c.sync_period = 65; }, OK_RX_RULE_SYNC_PERIOD},
@@ -898,6 +917,7 @@ void test_commit_rules(Bench &bench) {
          c.sync_len = 31;
          c.sync_period = 0;
          c.refresh = 1;
+         c.backoff = 1;
        },
        OK_RX_RULE_SYNC_PERIOD},
       {"refresh 0",
@@ -905,6 +925,7 @@ void test_commit_rules(Bench &bench) {
          c.sync_len = 255;
          c.sync_period = 64;
          c.refresh = 0;
+         c.backoff = 1;
        },
        OK_RX_RULE_REFRESH},
       {"refresh 17",
@@ -912,6 +933,7 @@ void test_commit_rules(Bench &bench) {
          c.sync_len = 31;
          c.sync_period = 1;
          c.refresh = 17;
+         c.backoff = 1;
        },
        OK_RX_RULE_REFRESH},
       {"ndata 0", [](Config &c) { c.ndata = 0; }, OK_RX_RULE_NDATA},
@@ -931,6 +953,48 @@ void test_commit_rules(Bench &bench) {
       {"rise", [](Config &c) { c.rise = 0; }, OK_RX_RULE_DWELL},
       {"fall", [](Config &c) { c.fall = 0; }, OK_RX_RULE_DWELL},
       {"timeout", [](Config &c) { c.timeout = 0; }, OK_RX_RULE_DWELL},
+      {"path ratio 63",
+       [](Config &c) {
+         c.sync_len = 31;
+         c.sync_period = 1;
+         c.refresh = 1;
+         c.backoff = 1;
+         c.path_ratio = 63;
+       },
+       OK_RX_RULE_SYNC_PATH_RATIO},
+      {"path ratio 0 with time loop",
+       [](Config &c) {
+         c.sync_len = 255;
+         c.sync_period = 64;
+         c.refresh = 16;
+         c.time_loop = true;
+         c.path_ratio = 0;
+       },
+       OK_RX_RULE_SYNC_PATH_RATIO},
+      {"sync backoff 0",
+       [](Config &c) {
+         c.sync_len = 31;
+         c.sync_period = 1;
+         c.refresh = 1;
+         c.path_ratio = 255;
+       },
+       OK_RX_RULE_SYNC_BACKOFF},
+      {"sync backoff 0 and ratio 63",
+       [](Config &c) {
+         c.sync_len = 127;
+         c.sync_period = 4;
+         c.refresh = 2;
+         c.path_ratio = 63;
+       },
+       OK_RX_RULE_SYNC_PATH_RATIO | OK_RX_RULE_SYNC_BACKOFF},
+      {"sync 30 with ratio and backoff",
+       [](Config &c) {
+         c.sync_len = 30;
+         c.sync_period = 1;
+         c.refresh = 1;
+         c.path_ratio = 0;
+       },
+       OK_RX_RULE_SYNC_LEN | OK_RX_RULE_SYNC_PATH_RATIO | OK_RX_RULE_SYNC_BACKOFF},
   };
   int bank = 1;
   for (const Case &test : cases) {
@@ -952,8 +1016,57 @@ void test_commit_rules(Bench &bench) {
                     "refused commit keeps REPEAT_RECIP");
   }
 
+  // the sync-word rules on their boundaries, and with L = 0 where they do not apply
+  const Case accepted[] = {
+      {"path ratio 64",
+       [](Config &c) {
+         c.sync_len = 31;
+         c.sync_period = 1;
+         c.refresh = 1;
+         c.backoff = 1;
+       },
+       0},
+      {"sync backoff 0 with time loop",
+       [](Config &c) {
+         c.sync_len = 255;
+         c.sync_period = 1;
+         c.refresh = 1;
+         c.time_loop = true;
+         c.path_ratio = 255;
+       },
+       0},
+      {"no sync words",
+       [](Config &c) {
+         c.path_ratio = 0;
+         c.sync_period = 0;
+       },
+       0},
+      {"no sync words with a period",
+       [](Config &c) {
+         c.path_ratio = 63;
+         c.sync_period = 64;
+         c.refresh = 16;
+       },
+       0},
+  };
+  for (const Case &test : accepted) {
+    bench.test_name = std::string("commit_rules accepted ") + test.name;
+    if (!bench.model.writable(bank)) bank ^= 1;
+    uint32_t error_before = bench.read_ok(OK_RX_CFG_ERROR);
+    Config config;
+    test.change(config);
+    write_config(bench, bank, config);
+    bench.write_ok(OK_RX_IRQ_STATUS, OK_RX_IRQ_ALL);
+    commit(bench, bank);
+    bench.expect_eq(bench.read_ok(OK_RX_CFG_ERROR), error_before, "CFG_ERROR kept");
+    expect_state(bench, bank, OK_RX_BANK_STATE_ACTIVE, "accepted bank active at once");
+    bench.expect_eq(bench.read_ok(OK_RX_IRQ_STATUS), OK_RX_IRQ_COMMIT_APPLIED,
+                    "COMMIT_APPLIED only");
+  }
+
   // an accepted commit leaves CFG_ERROR as it was
   bench.test_name = "commit_rules accepted";
+  if (!bench.model.writable(bank)) bank ^= 1;
   uint32_t error_before = bench.read_ok(OK_RX_CFG_ERROR);
   Config good;
   write_config(bench, bank, good);

@@ -184,7 +184,7 @@ module tb_regs_top
       mode_words[b][13] = 32'(m.peak_quality);
       mode_words[b][14] = {6'd0, m.first_path_span, 8'd0, m.first_path_ratio};
       mode_words[b][15] = m.smooth_coef;
-      mode_words[b][16] = 32'(m.avg_weight);
+      mode_words[b][16] = {24'd0, m.sync_change_shift, 1'b0, m.avg_weight};
       mode_words[b][17] = 32'(m.llr_scale);
       mode_words[b][18] = {
         16'd0, m.time_ki_shift, m.time_kp_shift, m.freq_ki_shift, m.freq_kp_shift
