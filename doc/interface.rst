@@ -503,7 +503,7 @@ Offsets are from the bank's base (0x08000 or 0x10000). Every bank register reset
    * - 0x040
      - AVG_WEIGHT
      - RW
-     - [2:0] w, sync-word averaging weight 2^-w, [7:4] CHANGE, sync-word change threshold c (0 sends every change)
+     - [2:0] w, sync-word averaging weight 2^-w, [7:4] CHANGE, sync-word change threshold 2^-c of the strongest tap, 0 sending every change (channel estimator chapter, Sync words)
    * - 0x044
      - LLR_SCALE
      - RW

@@ -237,9 +237,9 @@ When SMOOTH_EN is clear, F_j = G_j and p_k = 0, so both rotations are exact and 
 Sync words
 ----------
 
-Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at the t-th lag of the window that the fine timing unit sends (fine timing chapter, Sync words), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Antenna 1 is used as it arrives.
+Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag 16 + a_w - 2 + t of its correlation job, where a_w is the word's reported shift (fine timing chapter, Sync words), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Tap 2 is therefore the word's reference lag, and the taps reach from two lags before it to 29 lags after it. Antenna 1 is used as it arrives.
 
-Words are counted per burst from the first word whose burst id differs from that of the word before. REFRESH_PERIOD = R and AVG_WEIGHT = w are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
+Words are counted per burst from the first word whose burst id differs from that of the word before. The refresh period R, the weight w and the change threshold c are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
 
 For a channel word the unit forms the CIR with the word's matrix M, read through ``cfg.sync_rd_*`` from the bank of the word's header. The port returns ``SYNC_LANES`` = 4 elements per read, so read address 8 r + j holds elements (r, 4 j + l) for l = 0 to 3, with element (r, 4 j + l) in bits [16 l + 15 : 16 l]. The rows are read in order, one read a cycle, and the four products of a read are formed in parallel. Each element is split into its sign, its 11-bit magnitude m (the fraction with the hidden bit, or the fraction alone when the exponent field E is zero) and E' = max(E, 1). An element with E = 31 is taken as zero. Each product is truncated to 8 fraction bits and the sum of the row is exact:
 
@@ -258,11 +258,11 @@ h has 8 fraction bits. Software scales M so that h is the CIR in units of the FF
    * - word 1
      - A = h and P = h. Nothing is sent, so the long-training estimate stays in the store as the baseline. Tap r is kept for the burst when 8 s(r) >= max s, where s(r) = |h_0(r)| + |h_1(r)|, summed over the real and imaginary parts of both antennas.
    * - later channel words
-     - A = A + floor((h - A) / 2^w) for the kept taps, while A stays unchanged for the others, then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` when 16 u(r) >= max s, and d(r) = 0 otherwise, and P = P + 256 d(r)
+     - A = A + floor((h - A) / 2^w) for the kept taps, while A stays unchanged for the others, then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` when c = 0 or 2^c u(r) >= max s, and d(r) = 0 otherwise, and P = P + 256 d(r)
 
-Taps that are weak in word 1 carry mostly the data and delayed paths that share the word's correlation window, and every tap is added to every bin of the store, so only the kept taps follow the later words. The change of a tap that is not kept is always zero.
+Taps that are weak in word 1 carry mostly the data and delayed paths that share the word's correlation window, and every tap is added to every bin of the store, so only the kept taps follow the later words. The change of a tap that is not kept is always zero. Taps 0 and 1 lie ahead of the word's first path and are usually not kept.
 
-The size of a tap's change is u(r) = |A(r) - P(r)|, summed over the real and imaginary parts of both antennas, and max s is word 1's strongest tap. A change below a sixteenth of that tap is held back, because on a static channel it is the words' own estimation error, which would otherwise be added to the long-training estimate at every refresh. A held change is not lost. P stays where it was, so the change is sent once the average has moved far enough. A channel that turns is therefore followed in steps of about a sixteenth of the strongest tap.
+The size of a tap's change is u(r) = |A(r) - P(r)|, summed over the real and imaginary parts of both antennas, and max s is word 1's strongest tap. With c from 1 to 15 a change below 2^-c of that tap is held back, because on a static channel it is the words' own estimation error, which would otherwise be added to the long-training estimate at every refresh. A held change is not lost. P stays where it was, so the change is sent once the average has moved far enough. A channel that turns is therefore followed in steps of about 2^-c of the strongest tap. With c = 0 every kept tap's change is sent at every channel word. The unit compares u(r) with the smallest integer that is at least 2^-c max s, which it forms once word 1's strengths are known, so the test is exact.
 
 The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since word 1 is added to it. Paths outside the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
 
@@ -351,9 +351,11 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
 
 The refresh therefore delays no data symbol when K = 1, because the next word lies between the word and symbol m + 2. With K of 2 or more, symbol m + 2's last sample arrives 2(N + G) samples after the word, 512 cycles at N = 64 and G = 0, before the word's last tap, so the refresh holds that symbol's job. The top-level sync-word latency run at K = 4 (seed 530) measured up to 1,094 cycles from a symbol's last sample to its last LLR, against 512. Meeting the target there needs the refresh to apply from a later symbol, which is a rule of the framer.
 
-Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store at full weight, whatever w is, once a change of that tap is sent. A path that is weak at word 1 and grows later in the burst is not followed. A baseline taken from the long-training estimate's own 32 taps would avoid the baseline error, but the unit has no inverse transform to form them.
+Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store at full weight, whatever w is, once a change of that tap is sent. A path that is weak at word 1 and grows later in the burst is not followed. Because the taps start two lags before the word's reference lag, paths 30 and 31 samples after the first path lie beyond tap 31 and keep their long-training estimate for the whole burst. A baseline taken from the long-training estimate's own 32 taps would avoid the baseline error, but the unit has no inverse transform to form them.
 
-The top-level sync-word runs measured the mask and the change threshold on a static channel: N = 2,048, G = 512, D = 64, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0. The design equaled the reference model beat for beat in every run. Each row compares the same samples, refreshed three ways: with no change ever sent (the long-training estimate alone), with the threshold of a sixteenth, and with every change sent. The chip amplitude is given against the RMS amplitude of the data samples.
+The change threshold trades a static channel against a turning one. A higher threshold (a smaller c) keeps more of the words' estimation error out of the store, but follows a turning channel in coarser steps, and c = 0 follows it most closely. The estimation error of an L-chip word, relative to its strongest tap, grows as 1/sqrt(L) and in proportion to the data amplitude over the chip amplitude (fine timing chapter, Limits of the sync-word correlations), so software must set c from L and the chip level. Halving the chip amplitude or quartering L doubles the error, and the threshold must then be doubled (c one lower) to hold the same share of words back.
+
+The top-level sync-word runs measured the mask and the change threshold on a static channel: N = 2,048, G = 512, D = 64, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0. The design equaled the reference model beat for beat in every run. Each row compares the same samples, refreshed three ways: with no change ever sent (the long-training estimate alone), with c = 4 (a sixteenth), and with every change sent (c = 0). The chip amplitude is given against the RMS amplitude of the data samples.
 
 .. list-table::
    :header-rows: 1
@@ -362,8 +364,8 @@ The top-level sync-word runs measured the mask and the change threshold on a sta
    * - Word
      - Seed
      - No change sent
-     - Threshold 1/16
-     - Every change sent
+     - c = 4
+     - c = 0
    * - L = 255, chips 2x
      - 518
      - -14.67 dB
@@ -410,18 +412,18 @@ The top-level sync-word runs measured the mask and the change threshold on a sta
      - +1.32 to +4.36 dB
      - +1.64 to +4.19 dB
 
-With 255-chip words at twice the data amplitude the threshold keeps the store on the long-training estimate in six of seven seeds. The changes of the kept taps stayed between 0.01 and 0.066 of the strongest tap there, and seed 545 sent one tap and lost 0.47 dB. With chips at the data level the words' error is twice as large, most kept taps cross the threshold, and the refresh costs up to 5.7 dB. A 31-chip word is shorter than the 100-sample echo, so the previous symbol's delayed data overlaps the whole word, the mask keeps taps that hold mostly data, and the refresh destroys the estimate with or without the threshold. The refresh is therefore useful only with words well longer than the channel's delay spread and chips above the data level (fine timing chapter, Limits of the sync-word correlations). The threshold is fixed at a sixteenth, because a programmable one needs a register field.
+With 255-chip words at twice the data amplitude, c = 4 keeps the store on the long-training estimate in six of seven seeds. The changes of the kept taps stayed between 0.01 and 0.066 of the strongest tap there, and seed 545 sent one tap and lost 0.47 dB, which c = 3 avoids (-14.31 dB, nothing sent). With chips at the data level the words' error is twice as large, most kept taps cross the threshold of c = 4, and the refresh costs up to 5.7 dB. A 31-chip word is shorter than the 100-sample echo, so the previous symbol's delayed data overlaps the whole word, the mask keeps taps that hold mostly data, and the refresh destroys the estimate at every threshold measured. The refresh is therefore useful only with words well longer than the channel's delay spread and chips above the data level (fine timing chapter, Limits of the sync-word correlations).
 
-On turning channels (N = 64, L = 255, chips 2x, K = 2, w = 2, 60 symbols, EVM from symbol 30) the threshold costs up to 1.1 dB against sending every change:
+On turning channels (N = 64, L = 255, chips 2x, K = 2, w = 2, 60 symbols, EVM from symbol 30) c = 4 costs up to 1.1 dB against sending every change, and c = 3 up to 3.2 dB:
 
 .. list-table::
    :header-rows: 1
    :widths: 40 15 15 15 15
 
    * - Run (256-QAM, 30 dB)
-     - Threshold 1/16
-     - Threshold 1/8
-     - Every change sent
+     - c = 4
+     - c = 3
+     - c = 0
      - Long training only (other bursts of the run)
    * - one path turning 1.5 rad (seed 519)
      - -11.18 dB
@@ -434,4 +436,4 @@ On turning channels (N = 64, L = 255, chips 2x, K = 2, w = 2, 60 symbols, EVM fr
      - -21.70 dB
      - -8.24 dB
 
-Tap 0 of a word is the word's own first path (fine timing chapter), which on a static channel can lie a sample from the search's first path when a path sits near the first-path ratio. The framer then places the word's changes a sample off the store's reference, so a refresh that follows a change of the channel mixes two time references (top-level run cfo_step_k64, seed 517). A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Tap 2 of a word lies at the word's reference lag, 16 + a_w. A word whose first path lies within one sample of its planned place reports a_w = 0 (fine timing chapter, Sync words), so its taps are taken in the store's own time reference. The two first-path rules agree to within one sample only at high first-path ratios, and commit rule 15 (interface chapter, Configuration banks) sets the lowest ratio allowed with sync words. A word whose first path lies two samples or more from the search's on a static channel moves its taps by that much, so a refresh after it mixes two time references (top-level run cfo_step_k64, seed 517, at a ratio of 16/256). A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.

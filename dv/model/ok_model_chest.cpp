@@ -212,6 +212,7 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
     word_count = 0;
     refresh_period = mode.sync_refresh;
     average_shift = mode.avg_weight;
+    change_shift = mode.sync_change_shift;
   }
   word_count++;
   if ((word_count - 1) % refresh_period != 0) return false;
@@ -245,8 +246,8 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
     for (int r = 0; r < 32; r++) keep[r] = 8 * strength[r] >= strongest;
   }
 
-  // later channel words send the change of the average of the kept taps, once it reaches a
-  // sixteenth of word 1's strongest tap
+  // later channel words send the change of the average of the kept taps, once it reaches
+  // 2^-c of word 1's strongest tap, or at once when c is zero
   bool significant[32];
   for (int r = 0; r < 32; r++) {
     int64_t size = 0;
@@ -257,7 +258,7 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
         size += std::llabs(avg - sent[a][r][part]);
       }
     }
-    significant[r] = 16 * size >= strongest;
+    significant[r] = change_shift == 0 || (size << change_shift) >= strongest;
   }
   for (int a = 0; a < 2; a++) {
     for (int r = 0; r < 32; r++) {

@@ -136,6 +136,7 @@ struct ChannelEstimator {
   int word_count = 0;
   int refresh_period = 1;
   int average_shift = 0;
+  int change_shift = 0;
   int64_t average[2][32][2] = {};
   int64_t sent[2][32][2] = {};
   bool keep[32] = {};

@@ -133,6 +133,7 @@ module ok_chest
   logic      [       STORE_W-1:0] smooth_data;
   logic      [     REFRESH_W-1:0] refresh_period    [2];
   logic      [  AVG_WEIGHT_W-1:0] avg_weight        [2];
+  logic      [ SYNC_CHANGE_W-1:0] sync_change_shift [2];
   logic                           update_done;
   logic                           smooth_busy;
   logic                           stats_busy;
@@ -522,6 +523,7 @@ module ok_chest
     for (int b = 0; b < 2; b++) begin
       refresh_period[b] = cfg.mode[b].refresh_period;
       avg_weight[b] = cfg.mode[b].avg_weight;
+      sync_change_shift[b] = cfg.mode[b].sync_change_shift;
     end
   end
 
@@ -538,6 +540,7 @@ module ok_chest
       .tap_last(sync_taps.last),
       .refresh_period(refresh_period),
       .avg_weight(avg_weight),
+      .sync_change_shift(sync_change_shift),
       .closing(marker_push),
       .closing_burst(fft_bins.header.burst_id),
       .closed_held(closed_held),

@@ -16,6 +16,7 @@ module ok_chest_sync
 
     input logic [REFRESH_W-1:0] refresh_period[2],
     input logic [AVG_WEIGHT_W-1:0] avg_weight[2],
+    input logic [SYNC_CHANGE_W-1:0] sync_change_shift[2],
 
     input  logic      closing,
     input  burst_id_t closing_burst,
@@ -50,12 +51,11 @@ module ok_chest_sync
   localparam int EXP_BIAS = 17;
   localparam logic signed [SUM_BITS-1:0] TAP_MAX = SUM_BITS'((64'(1) << (CIR_W - 1)) - 1);
   localparam logic signed [SUM_BITS-1:0] TAP_MIN = -TAP_MAX - 1;
-  localparam logic signed [CIR_W:0] DELTA_MAX = (CIR_W + 1)'((1 << (DERO_W + CIR_FRAC - 1)) - 1);
-  localparam logic signed [CIR_W:0] DELTA_MIN = -DELTA_MAX - 1;
+  localparam logic signed [CIR_W+1:0] DELTA_MAX = (CIR_W + 2)'((1 << (DERO_W + CIR_FRAC - 1)) - 1);
+  localparam logic signed [CIR_W+1:0] DELTA_MIN = -DELTA_MAX - 1;
 
   localparam int STRENGTH_W = CIR_W + 2;
   localparam int KEEP_SHIFT = 3;
-  localparam int CHANGE_SHIFT = 4;
   localparam int CHANGE_W = CIR_W + 3;
 
   typedef enum logic [1:0] {
@@ -79,6 +79,7 @@ module ok_chest_sync
   burst_id_t burst;
   logic [REFRESH_W-1:0] countdown;
   logic [AVG_WEIGHT_W-1:0] weight;
+  logic [SYNC_CHANGE_W-1:0] change_shift;
   logic baseline;
   logic tap_accept;
   logic word_done;
@@ -128,6 +129,7 @@ module ok_chest_sync
   logic change_size_valid;
   logic [TAP_W-1:0] change_size_row;
   logic [CHANGE_W-1:0] change_size;
+  logic [STRENGTH_W-1:0] change_threshold;
 
   function automatic tap_t clamp_tap(logic signed [SUM_BITS-1:0] value);
     if (value > TAP_MAX) begin
@@ -147,9 +149,10 @@ module ok_chest_sync
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the difference of two full-scale taps plus the rounding offset needs CIR_W + 2 bits
   function automatic logic signed [DERO_W-1:0] round_delta(tap_t level, tap_t base);
-    logic signed [CIR_W:0] difference;
-    difference = ((CIR_W + 1)'(level) - (CIR_W + 1)'(base) + (CIR_W + 1)'(1 << (CIR_FRAC - 1)));
+    logic signed [CIR_W+1:0] difference;
+    difference = (CIR_W + 2)'(level) - (CIR_W + 2)'(base) + (CIR_W + 2)'(1 << (CIR_FRAC - 1));
     if (difference > DELTA_MAX) begin
       difference = DELTA_MAX;
     end else if (difference < DELTA_MIN) begin
@@ -178,6 +181,17 @@ module ok_chest_sync
       total = total + CHANGE_W'(magnitude);
     end
     return total;
+  endfunction
+
+  // smallest size u with 2^shift u >= total, or zero when every change is sent
+  function automatic logic [STRENGTH_W-1:0] threshold(logic [STRENGTH_W-1:0] total,
+                                                      logic [SYNC_CHANGE_W-1:0] shift);
+    logic [STRENGTH_W:0] rounded;
+    if (shift == '0) begin
+      return '0;
+    end
+    rounded = (STRENGTH_W + 1)'(total) + (((STRENGTH_W + 1)'(1) << shift) - 1'b1);
+    return STRENGTH_W'(rounded >> shift);
   endfunction
 
   function automatic logic [TAP_W-1:0] column(logic [CHUNK_W-1:0] read_chunk, int lane);
@@ -245,6 +259,7 @@ module ok_chest_sync
       if (new_burst) begin
         countdown <= refresh_period[tap_header.bank];
         weight <= avg_weight[tap_header.bank];
+        change_shift <= sync_change_shift[tap_header.bank];
         baseline <= 1'b1;
       end else if (channel_word) begin
         countdown <= refresh_period[word_header.bank];
@@ -430,8 +445,8 @@ module ok_chest_sync
     end
   end
 
-  // a kept tap follows only a change of at least a sixteenth of word 1's strongest, because
-  // smaller changes on a static channel are the words' own estimation error
+  // a kept tap follows only a change of at least 2^-c of word 1's strongest, because smaller
+  // changes on a static channel are the words' own estimation error
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       change_valid <= 1'b0;
@@ -448,12 +463,12 @@ module ok_chest_sync
     end
     change_size <= distance(average[change_row], sent[change_row]);
     change_size_row <= change_row;
+    change_threshold <= threshold(strongest, change_shift);
   end
 
   always_ff @(posedge clk) begin
     if (change_size_valid) begin
-      significant[change_size_row] <= (CHANGE_W + CHANGE_SHIFT)'(change_size) << CHANGE_SHIFT >=
-          (CHANGE_W + CHANGE_SHIFT)'(strongest);
+      significant[change_size_row] <= change_size >= CHANGE_W'(change_threshold);
     end
   end
 

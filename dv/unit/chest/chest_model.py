@@ -89,9 +89,11 @@ def results(noise_sum, power_sum, used_recip, two_ant):
 
 
 class Mode:
-    def __init__(self, log2n, two_ant, backoff, smooth_en, coef, lts_used, refresh_period=1, avg_weight=0):
+    def __init__(self, log2n, two_ant, backoff, smooth_en, coef, lts_used, refresh_period=1, avg_weight=0,
+                 change_shift=4):
         self.refresh_period = refresh_period
         self.avg_weight = avg_weight
+        self.change_shift = change_shift
         self.log2n = log2n
         self.two_ant = two_ant
         self.backoff = backoff
@@ -212,6 +214,7 @@ class SyncWords:
         self.burst = None
         self.countdown = 0
         self.weight = 0
+        self.change_shift = 0
         self.average = None
         self.sent = None
         self.keep = None
@@ -221,12 +224,13 @@ class SyncWords:
         self.caught_up = 0
         self.waiting = set()
 
-    def word(self, burst, taps, matrix, refresh_period, avg_weight):
+    def word(self, burst, taps, matrix, refresh_period, avg_weight, change_shift):
         """taps[c][p] with p = ant0 re, ant0 im, ant1 re, ant1 im. Returns the 32 changes or None."""
         if burst != self.burst:
             self.burst = burst
             self.countdown = refresh_period
             self.weight = avg_weight
+            self.change_shift = change_shift
             baseline = True
         elif self.countdown == 1:
             self.countdown = refresh_period
@@ -258,9 +262,9 @@ class SyncWords:
         changes = []
         for r in range(32):
             row = []
-            # a change smaller than a sixteenth of the strongest baseline tap waits in the average
+            # a change smaller than 2^-c of the strongest baseline tap waits in the average
             size = sum(abs(self.average[r][p] - self.sent[r][p]) for p in range(4))
-            significant = 16 * size >= self.strongest
+            significant = self.change_shift == 0 or (size << self.change_shift) >= self.strongest
             if self.keep[r]:
                 if significant:
                     self.followed += 1

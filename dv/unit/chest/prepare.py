@@ -108,7 +108,7 @@ class Scenario:
     def mode_line(self, bank, mode):
         self.stim.append(f"M {bank} {mode.log2n} {int(mode.two_ant)} {mode.backoff} {int(mode.smooth_en)} "
                          + " ".join(str(c) for c in mode.coef) + f" {mode.lts_used} {mode.recip} "
-                         f"{mode.refresh_period} {mode.avg_weight}")
+                         f"{mode.refresh_period} {mode.avg_weight} {mode.change_shift}")
 
     def set_matrix(self, bank, chips, amplitude):
         """Inverse of the words's aperiodic autocorrelation over 32 lags, scaled by 1 / amplitude."""
@@ -148,7 +148,8 @@ class Scenario:
         if stale:
             # taps after the burst's end marker get no product and change nothing
             return None
-        changes = self.sync.word(burst, taps, self.matrix[bank], mode.refresh_period, mode.avg_weight)
+        changes = self.sync.word(burst, taps, self.matrix[bank], mode.refresh_period, mode.avg_weight,
+                                 mode.change_shift)
         if changes is not None and expect:
             for r, row in enumerate(changes):
                 self.expect.append(f"C {burst} {r} " + " ".join(str(v) for v in row))
@@ -411,6 +412,7 @@ def main():
     s.mode_line(0, s.modes[0])
     s.modes[1].refresh_period = 2
     s.modes[1].avg_weight = 0
+    s.modes[1].change_shift = 0
     s.mode_line(1, s.modes[1])
     s.burst(40, 0, 25, symbols=6, words=4)
     s.burst(41, 1, 25, symbols=7, words=5)

@@ -292,7 +292,7 @@ module tb_chest;
         "M": begin
           void'($sscanf(
               line,
-              "M %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "M %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               value[0],
               value[1],
               value[2],
@@ -305,10 +305,12 @@ module tb_chest;
               value[9],
               value[10],
               value[11],
-              value[12]
+              value[12],
+              value[13]
           ));
           cfg.mode[value[0]].refresh_period = REFRESH_W'(value[11]);
           cfg.mode[value[0]].avg_weight = AVG_WEIGHT_W'(value[12]);
+          cfg.mode[value[0]].sync_change_shift = SYNC_CHANGE_W'(value[13]);
           cfg.mode[value[0]].log2n = LOG2N_W'(value[1]);
           cfg.mode[value[0]].two_ant = value[2][0];
           cfg.mode[value[0]].backoff = GUARD_W'(value[3]);

@@ -45,29 +45,30 @@ def scenario(seed, name, reset_words=()):
         for address, bits in enumerate(matrices[bank]):
             stim.append(f"Y {bank} {address} {bits}")
     plans = [
-        # burst, bank, refresh period, weight, words, tap scale
-        (1, 0, 1, 0, 4, 2.0 ** 14),
-        (2, 0, 1, 5, 5, 2.0 ** 14),
-        (3, 1, 2, 3, 6, 2.0 ** 10),
-        (4, 0, 3, 1, 7, 2.0 ** 22),
-        (5, 1, 1, 2, 3, 2.0 ** 23),
-        (6, 0, 16, 0, 18, 2.0 ** 12),
+        # burst, bank, refresh period, weight, change threshold shift, words, tap scale
+        (1, 0, 1, 0, 4, 4, 2.0 ** 14),
+        (2, 0, 1, 5, 0, 5, 2.0 ** 14),
+        (3, 1, 2, 3, 2, 6, 2.0 ** 10),
+        (4, 0, 3, 1, 15, 7, 2.0 ** 22),
+        (5, 1, 1, 2, 6, 3, 2.0 ** 23),
+        (6, 0, 16, 0, 4, 18, 2.0 ** 12),
+        (7, 1, 1, 0, 3, 5, 2.0 ** 16),
     ]
     count = 0
     held = 0
     followed = 0
     caught_up = 0
-    for burst, bank, period, weight, words, scale in plans:
-        if settings.get(bank) != (period, weight):
-            settings[bank] = (period, weight)
-            stim.append(f"P {bank} {period} {weight}")
+    for burst, bank, period, weight, change, words, scale in plans:
+        if settings.get(bank) != (period, weight, change):
+            settings[bank] = (period, weight, change)
+            stim.append(f"P {bank} {period} {weight} {change}")
         base = rng.normal(size=(32, 4)) * scale / 4.0
         for symbol in range(words):
             taps = np.clip(np.round(base + rng.normal(size=(32, 4)) * scale / 16.0), -TAP_LIMIT - 1, TAP_LIMIT)
             taps = [[int(v) for v in row] for row in taps]
             baseline = burst != model.burst
             before = (model.held, model.followed, model.caught_up)
-            changes = model.word(burst, taps, matrices[bank], period, weight)
+            changes = model.word(burst, taps, matrices[bank], period, weight, change)
             held += model.held - before[0]
             followed += model.followed - before[1]
             caught_up += model.caught_up - before[2]
@@ -96,8 +97,87 @@ def scenario(seed, name, reset_words=()):
           f"{followed} kept-tap changes sent, {held} held and {caught_up} sent after a hold")
 
 
+def threshold_scenario(name):
+    """Changes placed exactly on both sides of the threshold, with a matrix that passes the taps through."""
+    identity = [0x1C00 if address // 32 == address % 32 else 0 for address in range(1024)]
+    stim = [f"Y {bank} {address} {bits}" for bank in range(2) for address, bits in enumerate(identity)]
+    expect = []
+    strongest = (1 << 22) + 1
+    quarter = 1 << 20
+
+    def baseline_taps():
+        taps = [[0, 0, 0, 0] for _ in range(32)]
+        taps[0] = [strongest, 0, 0, 0]
+        for t in (1, 2, 5, 6, 7):
+            taps[t] = [quarter, 0, 0, 0]
+        taps[3] = [quarter // 2, -quarter // 2, 0, 0]
+        taps[4] = [quarter // 4, quarter // 4, -quarter // 4, quarter // 4]
+        # tap 10 misses the keep test by one and tap 11 passes it by one
+        taps[10] = [strongest // 8, 0, 0, 0]
+        taps[11] = [strongest // 8 + 1, 0, 0, 0]
+        return taps
+
+    def moved(word, limit):
+        """Taps of word 2, 3 or 4 of a burst, moved by limit, limit - 1 or their sum across parts."""
+        taps = baseline_taps()
+        half = (limit - 1) // 2
+        quarter_limit = limit // 4
+        taps[1][0] += limit
+        if word == 2:
+            taps[2][0] += limit - 1
+        taps[3][0] += half
+        taps[3][1] -= limit - 1 - half + (1 if word >= 4 else 0)
+        for p, sign in enumerate((1, -1, 1, 1)):
+            taps[4][p] += sign * (quarter_limit if p < 3 else limit - 3 * quarter_limit)
+        taps[6][0] += limit - 1 + (1 if word >= 3 else 0)
+        taps[7][0] -= limit
+        taps[10][0] += 4 * limit
+        taps[11][0] += limit
+        return taps
+
+    def rounded(value):
+        return (value + 128) >> 8
+
+    # burst, bank, change threshold shift, words with a held value for the threshold
+    plans = [(1, 0, 4), (2, 1, 9), (3, 0, 0)]
+    model = SyncWords()
+    for burst, bank, change in plans:
+        stim.append(f"P {bank} 1 0 {change}")
+        limit = -(-strongest // (1 << max(change, 4)))
+        for word in range(1, 5):
+            taps = baseline_taps() if word == 1 else moved(word, limit)
+            if burst == 3 and word == 3:
+                # a new setting in the bank does not reach a burst that has latched its own
+                stim.append(f"P {bank} 1 0 15")
+            changes = model.word(burst, taps, identity, 1, 0, change)
+            stim.append(f"K {2 if changes is not None else 1}")
+            for t, row in enumerate(taps):
+                stim.append(f"Z {burst} {bank} {word - 1} {t} " + " ".join(str(v) for v in row) + f" {int(t == 31)}")
+            if changes is None:
+                continue
+            for t, row in enumerate(changes):
+                expect.append(f"C {burst} {word - 1} {t} " + " ".join(str(v) for v in row))
+
+            # the chapter's rule worked by hand, which the model must agree with
+            sent = {t for t, row in enumerate(changes) if any(row)}
+            if change == 0:
+                wanted = {1, 2, 3, 4, 6, 7, 11} if word == 2 else None
+            else:
+                wanted = {2: {1, 4, 7, 11}, 3: {6}, 4: {3}}[word]
+            if wanted is not None and sent != wanted:
+                sys.exit(f"{name}: burst {burst} word {word} sends taps {sorted(sent)}, the rule gives {sorted(wanted)}")
+            if change != 0 and word == 2 and (changes[1][0] != rounded(limit) or changes[7][0] != rounded(-limit)):
+                sys.exit(f"{name}: burst {burst} word 2 sends {changes[1][0]} and {changes[7][0]}")
+            if change != 0 and word == 3 and changes[6][0] != rounded(limit):
+                sys.exit(f"{name}: burst {burst} word 3 sends {changes[6][0]} for a change of {limit} held once")
+    Path(f"{name}_stim.txt").write_text("\n".join(stim) + "\n")
+    Path(f"{name}_expect.txt").write_text("\n".join(expect) + "\n")
+    print(f"{name}: {len(plans)} bursts, {len(expect) // 32} refresh sets on the threshold")
+
+
 def main():
     scenario(2027, "sync")
+    threshold_scenario("threshold")
     # one reset in a baseline word's product and two in refresh words' products
     scenario(2028, "sync_reset", reset_words=(3, 5, 12))
 

@@ -16,6 +16,7 @@ module tb_chest_sync;
     int   kind;
     int   period;
     int   weight;
+    int   change;
     logic reset;
     int   value[CIR_TAPS][PARTS];
   } word_t;
@@ -41,8 +42,10 @@ module tb_chest_sync;
   logic [FP16_W-1:0] matrix[2][SYNC_MATRIX_SIZE];
   int bank_period[2];
   int bank_weight[2];
+  int bank_change[2];
   logic [REFRESH_W-1:0] refresh_period[DUTS][2];
   logic [AVG_WEIGHT_W-1:0] avg_weight[DUTS][2];
+  logic [SYNC_CHANGE_W-1:0] sync_change_shift[DUTS][2];
   word_t words[MAX_WORDS];
   int word_count;
   change_set_t sets[MAX_SETS];
@@ -90,6 +93,7 @@ module tb_chest_sync;
       .tap_last(tap_last[0]),
       .refresh_period(refresh_period[0]),
       .avg_weight(avg_weight[0]),
+      .sync_change_shift(sync_change_shift[0]),
       .closing(1'b0),
       .closing_burst('0),
       .closed_held(1'b0),
@@ -120,6 +124,7 @@ module tb_chest_sync;
       .tap_last(tap_last[1]),
       .refresh_period(refresh_period[1]),
       .avg_weight(avg_weight[1]),
+      .sync_change_shift(sync_change_shift[1]),
       .closing(1'b0),
       .closing_burst('0),
       .closed_held(1'b0),
@@ -186,9 +191,10 @@ module tb_chest_sync;
           matrix[value[0]][value[1]] = FP16_W'(value[2]);
         end
         "P": begin
-          code = $sscanf(line, "P %d %d %d", value[0], value[1], value[2]);
+          code = $sscanf(line, "P %d %d %d %d", value[0], value[1], value[2], value[3]);
           bank_period[value[0]] = value[1];
           bank_weight[value[0]] = value[2];
+          bank_change[value[0]] = value[3];
         end
         "X": begin
           words[word_count-1].reset = 1'b1;
@@ -218,6 +224,7 @@ module tb_chest_sync;
           words[word_count].reset = 1'b0;
           words[word_count].period = bank_period[value[1]];
           words[word_count].weight = bank_weight[value[1]];
+          words[word_count].change = bank_change[value[1]];
           for (int p = 0; p < PARTS; p++) words[word_count].value[tap][p] = value[4+p];
           if (value[8] != 0) word_count++;
         end
@@ -263,6 +270,7 @@ module tb_chest_sync;
     for (int w = 0; w < word_count; w++) begin
       refresh_period[dut][words[w].bank] = REFRESH_W'(words[w].period);
       avg_weight[dut][words[w].bank] = AVG_WEIGHT_W'(words[w].weight);
+      sync_change_shift[dut][words[w].bank] = SYNC_CHANGE_W'(words[w].change);
       for (int t = 0; t < CIR_TAPS; t++) begin
         while ($urandom_range(99) < gap_pct) @(negedge clk);
         tap_header[dut] = '0;
@@ -424,6 +432,7 @@ module tb_chest_sync;
       for (int b = 0; b < 2; b++) begin
         refresh_period[d][b] = '0;
         avg_weight[d][b] = '0;
+        sync_change_shift[d][b] = '0;
       end
     end
     if (!$value$plusargs("stim=%s", folder)) folder = "sync";
