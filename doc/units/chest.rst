@@ -412,7 +412,7 @@ The top-level sync-word runs measured the mask and the change threshold on a sta
      - +1.32 to +4.36 dB
      - +1.64 to +4.19 dB
 
-With 255-chip words at twice the data amplitude, c = 4 keeps the store on the long-training estimate in six of seven seeds. The changes of the kept taps stayed between 0.01 and 0.066 of the strongest tap there, and seed 545 sent one tap and lost 0.47 dB, which c = 3 avoids (-14.31 dB, nothing sent). With chips at the data level the words' error is twice as large, most kept taps cross the threshold of c = 4, and the refresh costs up to 5.7 dB. A 31-chip word is shorter than the 100-sample echo, so the previous symbol's delayed data overlaps the whole word, the mask keeps taps that hold mostly data, and the refresh destroys the estimate at every threshold measured. The refresh is therefore useful only with words well longer than the channel's delay spread and chips above the data level (fine timing chapter, Limits of the sync-word correlations).
+With 255-chip words at twice the data amplitude, c = 4 keeps the store on the long-training estimate in six of seven seeds. The changes of the kept taps stayed between 0.01 and 0.066 of the strongest tap there, and seed 545 sent one tap and lost 0.47 dB, which c = 3 avoids (-14.31 dB, nothing sent). With chips at the data level the words' error is twice as large, most kept taps cross the threshold of c = 4, and the refresh costs up to 5.7 dB. A 31-chip word is shorter than the 100-sample echo, so the previous symbol's delayed data overlaps the whole word, the mask keeps taps that hold mostly data, and the refresh destroys the estimate with c = 4 and with c = 0. The refresh is therefore useful only with words well longer than the channel's delay spread and chips above the data level (fine timing chapter, Limits of the sync-word correlations).
 
 On turning channels (N = 64, L = 255, chips 2x, K = 2, w = 2, 60 symbols, EVM from symbol 30) c = 4 costs up to 1.1 dB against sending every change, and c = 3 up to 3.2 dB:
 
