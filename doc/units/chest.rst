@@ -239,7 +239,7 @@ Sync words
 
 Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag 16 + a_w - 2 + t of its correlation job, where a_w is the word's reported shift (fine timing chapter, Sync words), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Tap 2 is therefore the word's reference lag, and the taps reach from two lags before it to 29 lags after it. Antenna 1 is used as it arrives.
 
-Words are counted per burst from the first word whose burst id differs from that of the word before. The refresh period R, the weight w and the change threshold c are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
+Words are counted per burst from the first word whose burst id differs from that of the word before. The refresh period R (SYNC), the weight w and the change threshold c (AVG_WEIGHT W and CHANGE) are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
 
 For a channel word the unit forms the CIR with the word's matrix M, read through ``cfg.sync_rd_*`` from the bank of the word's header. The port returns ``SYNC_LANES`` = 4 elements per read, so read address 8 r + j holds elements (r, 4 j + l) for l = 0 to 3, with element (r, 4 j + l) in bits [16 l + 15 : 16 l]. The rows are read in order, one read a cycle, and the four products of a read are formed in parallel. Each element is split into its sign, its 11-bit magnitude m (the fraction with the hidden bit, or the fraction alone when the exponent field E is zero) and E' = max(E, 1). An element with E = 31 is taken as zero. Each product is truncated to 8 fraction bits and the sum of the row is exact:
 
@@ -355,64 +355,150 @@ Word 1 is the baseline of the refresh, so its estimation error on the kept taps 
 
 The change threshold trades a static channel against a turning one. A higher threshold (a smaller c) keeps more of the words' estimation error out of the store, but follows a turning channel in coarser steps, and c = 0 follows it most closely. The estimation error of an L-chip word, relative to its strongest tap, grows as 1/sqrt(L) and in proportion to the data amplitude over the chip amplitude (fine timing chapter, Limits of the sync-word correlations), so software must set c from L and the chip level. Halving the chip amplitude or quartering L doubles the error, and the threshold must then be doubled (c one lower) to hold the same share of words back.
 
-The top-level sync-word runs measured the mask and the change threshold on a static channel: N = 2,048, G = 512, D = 64, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0. The design equaled the reference model beat for beat in every run. Each row compares the same samples, refreshed three ways: with no change ever sent (the long-training estimate alone), with c = 4 (a sixteenth), and with every change sent (c = 0). The chip amplitude is given against the RMS amplitude of the data samples.
+The top-level sync-word EVM test measured the mask and the change threshold on a static channel: N = 2,048, G = 512, D = 64, B = 1, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0 (the settings of run evm_n2048_echo100). Each row compares the same samples refreshed seven ways: with R = 16, so that word 1 is the only channel word and no change is sent (the long-training estimate alone), and with c from 4 down to 0. The chip amplitude is given against the RMS amplitude of the data samples. CHANGE was set per run on a local build of the testbench, which otherwise programs c = 4. The design equaled the reference model beat for beat in all 168 runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 24 24 24
+   :widths: 16 10 13 13 12 12 12 12
 
    * - Word
      - Seed
      - No change sent
      - c = 4
+     - c = 3
+     - c = 2
+     - c = 1
      - c = 0
    * - L = 255, chips 2x
      - 518
-     - -14.67 dB
-     - -14.67 dB
-     - -15.02 dB
+     - -14.83 dB
+     - -14.83 dB
+     - -14.83 dB
+     - -14.83 dB
+     - -14.83 dB
+     - -15.04 dB
    * -
      - 540
-     - -14.33 dB
-     - -14.33 dB
-     - -12.67 dB
+     - -14.61 dB
+     - -14.61 dB
+     - -14.61 dB
+     - -14.61 dB
+     - -14.61 dB
+     - -13.16 dB
    * -
      - 541
-     - -14.51 dB
-     - -14.51 dB
-     - -13.93 dB
+     - -14.53 dB
+     - -14.53 dB
+     - -14.53 dB
+     - -14.53 dB
+     - -14.53 dB
+     - -13.92 dB
    * -
      - 542
-     - -14.39 dB
-     - -14.39 dB
-     - -12.57 dB
+     - -14.49 dB
+     - -14.49 dB
+     - -14.49 dB
+     - -14.49 dB
+     - -14.49 dB
+     - -12.56 dB
    * -
      - 543
-     - -15.37 dB
-     - -15.37 dB
-     - -14.23 dB
+     - -15.38 dB
+     - -15.38 dB
+     - -15.38 dB
+     - -15.38 dB
+     - -15.38 dB
+     - -14.25 dB
    * -
      - 544
-     - -15.09 dB
-     - -15.09 dB
-     - -14.78 dB
+     - -15.00 dB
+     - -15.00 dB
+     - -15.00 dB
+     - -15.00 dB
+     - -15.00 dB
+     - -14.80 dB
    * -
      - 545
-     - -14.31 dB
-     - -13.84 dB
+     - -14.29 dB
+     - -13.83 dB
+     - -14.29 dB
+     - -14.29 dB
+     - -14.29 dB
      - -12.52 dB
    * - L = 255, chips 1x
+     - 518
+     - -14.83 dB
+     - -12.73 dB
+     - -14.83 dB
+     - -14.83 dB
+     - -14.83 dB
+     - -12.68 dB
+   * -
+     - 540
+     - -14.61 dB
+     - -8.72 dB
+     - -14.61 dB
+     - -14.61 dB
+     - -14.61 dB
+     - -8.58 dB
+   * -
+     - 541
+     - -14.53 dB
+     - -9.56 dB
+     - -14.53 dB
+     - -14.53 dB
+     - -14.53 dB
+     - -11.10 dB
+   * -
+     - 542
+     - -14.49 dB
+     - -9.90 dB
+     - -14.49 dB
+     - -14.49 dB
+     - -14.49 dB
+     - -9.56 dB
+   * -
+     - 543
+     - -15.38 dB
+     - -11.68 dB
+     - -15.38 dB
+     - -15.38 dB
+     - -15.38 dB
+     - -11.26 dB
+   * -
+     - 544
+     - -15.00 dB
+     - -15.00 dB
+     - -15.00 dB
+     - -15.00 dB
+     - -15.00 dB
+     - -13.96 dB
+   * -
+     - 545
+     - -14.29 dB
+     - -9.60 dB
+     - -12.66 dB
+     - -14.29 dB
+     - -14.29 dB
+     - -9.47 dB
+   * - L = 31, chips 2x
      - 518 to 545
-     - -15.37 to -14.31 dB
-     - -15.09 to -8.66 dB, worse by 0 to 5.7 dB
-     - -13.96 to -8.44 dB
-   * - L = 31, chips 1x and 2x
+     - -15.93 dB to -12.76 dB
+     - +1.30 dB to +4.14 dB
+     - +0.99 dB to +4.12 dB
+     - -0.44 dB to +3.90 dB
+     - -15.93 dB to -1.79 dB
+     - +1.64 dB to +4.12 dB
+   * - L = 31, chips 1x
      - 518 to 545
-     - -15.94 to -12.87 dB
-     - +1.32 to +4.36 dB
-     - +1.64 to +4.19 dB
+     - -15.93 dB to -12.76 dB
+     - +2.41 dB to +4.26 dB
+     - +2.86 dB to +4.12 dB
+     - +2.78 dB to +4.03 dB
+     - +0.41 dB to +4.51 dB
+     - +2.41 dB to +4.13 dB
 
-With 255-chip words at twice the data amplitude, c = 4 keeps the store on the long-training estimate in six of seven seeds. The changes of the kept taps stayed between 0.01 and 0.066 of the strongest tap there, and seed 545 sent one tap and lost 0.47 dB, which c = 3 avoids (-14.31 dB, nothing sent). With chips at the data level the words' error is twice as large, most kept taps cross the threshold of c = 4, and the refresh costs up to 5.7 dB. A 31-chip word is shorter than the 100-sample echo, so the previous symbol's delayed data overlaps the whole word, the mask keeps taps that hold mostly data, and the refresh destroys the estimate with c = 4 and with c = 0. The refresh is therefore useful only with words well longer than the channel's delay spread and chips above the data level (fine timing chapter, Limits of the sync-word correlations).
+With 255-chip words at twice the data amplitude, c = 3 and below gave exactly the long-training result in every seed, c = 4 lost 0.46 dB in seed 545, and c = 0 lost up to 1.9 dB. With chips at the data level the words' error is twice as large. c = 2 and below then gave the long-training result, while c = 3 lost 1.6 dB in seed 545 and c = 4 up to 5.9 dB. This follows the scaling above, one step of c for a factor of two in chip amplitude. A 31-chip word is shorter than the 100-sample echo, so the previous symbol's delayed data overlaps the whole word, the mask keeps taps that hold mostly data, and the refresh destroys the estimate at every c that sends anything. The refresh is therefore useful only with words well longer than the channel's delay spread and chips above the data level (fine timing chapter, Limits of the sync-word correlations).
 
 On turning channels (N = 64, L = 255, chips 2x, K = 2, w = 2, 60 symbols, EVM from symbol 30) c = 4 costs up to 1.1 dB against sending every change, and c = 3 up to 3.2 dB:
 
