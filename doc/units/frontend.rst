@@ -133,6 +133,43 @@ A burst is detected only when its short training outlasts the settling. With blo
 
 After reset the gain is ``GAIN_INIT``, the settle count is ``SETTLE``, both stages are empty, ``clean`` is set and the block count is zero. Because the front end is held in reset by the soft reset, ``gain_index`` also returns to ``GAIN_INIT`` then.
 
+Settings for a short training
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A training of 10 repeats of D = 16 is long enough when the loop takes large steps on short blocks and the settle count only just covers the delay of the gain path. The delay runs from the step to the first sample converted at the new gain. It is 2 samples in the front end plus the settling time of the RF gain stages (8 samples in the testbench's RF model), so about 10 samples at 20 MSps. The settings below assume a delay of at most 10 samples. The other AGC fields keep their values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Value
+     - Reason
+   * - POWER_LOG2
+     - 4
+     - B = 16 = D, so every block holds exactly one repeat and every block of the training measures the same power.
+   * - SETTLE
+     - 12
+     - At least the delay plus 2, so a clean block sees only the new gain, and at most B - 2, so the second block after a step is clean.
+   * - CLIP_STEP
+     - 15
+     - Three attacks cover 45 dB.
+   * - CLIP_COUNT
+     - 12
+     - More than the delay. The block after an attack still starts at the old gain, and it attacks again only when the new gain clips too.
+   * - STEP_MAX
+     - 15
+     - One step after the attacks reaches the deadband.
+   * - DEADBAND
+     - 3
+     - The power of a 16-sample block of noise rarely moves by more than 3 dB, so the loop keeps still between bursts.
+
+An attack then takes one block and a step two, the second of which is the clean block that confirms the level. The flag clears no later than (c + 2m + 2) B + 2 samples after the burst starts, where one block is added for a burst that starts too late in a block to clip it. A burst up to 40 dB above the level that the loop had settled on normally takes at most three attacks and one step, so the flag clears by sample 7B + 2 = 114 of the training. The last gain change comes at least 2B samples before that, which covers the 2D samples of the metric, and the rise dwell of 16 puts the detection at sample 130 at the latest. That leaves 30 samples of the 160-sample training, more than the D + F = 24 that the coarse estimate needs. A longer training only adds plateau after the detection, so the same settings serve it too.
+
+A level that settles close to the edge of the deadband can still step a few blocks after the flag has cleared, because the block power moves with the noise and, with ``DC_ENABLE`` set, with the DC estimate. The flag is then set again and the rise count starts over. ``unit.frontend`` saw this in 2 of its 24 trainings, in both cases after the flag had first cleared within the bound.
+
+``unit.frontend`` checks the bound on 8 trainings per run, each 15 to 40 dB above a loop settled on noise, with an RF delay of 8 samples on the gain. ``top.range_mix`` runs the four ``agc_sts10`` cases with these settings as ``agc_sts10_short_7db``, ``_13db``, ``_20db`` and ``_30db``, and ``agc_sts24_short_12db`` runs them on the 24-repeat training of ``agc_clip``. The ``agc_sts10`` runs keep the settings of ``agc_clip``, which are too slow for them.
+
 Ring buffer
 -----------
 

@@ -313,15 +313,22 @@ int test_agc_clip(Env &env) {
                                              OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MIN, 0) |
                                              OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MAX, gain_max)),
             "AGC_GAIN write");
+  // loop settings, by default those of a long training
+  uint32_t clip_count = static_cast<uint32_t>(env.plusarg("clip_count", 2));
+  uint32_t clip_step = static_cast<uint32_t>(env.plusarg("clip_step", 8));
+  uint32_t power_log2 = static_cast<uint32_t>(env.plusarg("power_log2", 4));
+  uint32_t deadband = static_cast<uint32_t>(env.plusarg("deadband", 1));
+  uint32_t step_max = static_cast<uint32_t>(env.plusarg("step_max", 6));
+  uint32_t settle = static_cast<uint32_t>(env.plusarg("settle", 24));
   env.check(env.apb.write(OK_RX_CLIP_CFG, OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_LEVEL, 2000) |
-                                             OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_COUNT, 2) |
-                                             OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_STEP, 8)),
+                                             OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_COUNT, clip_count) |
+                                             OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_STEP, clip_step)),
             "CLIP_CFG write");
   env.check(env.apb.write(OK_RX_AGC_CFG, OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_POWER_LOG2, 4) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_DEADBAND, 1) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_STEP_MAX, 6) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_SETTLE, 24)),
+                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_POWER_LOG2, power_log2) |
+                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_DEADBAND, deadband) |
+                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_STEP_MAX, step_max) |
+                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_SETTLE, settle)),
             "AGC_CFG write");
 
   // clips between each burst's start and its detection

@@ -103,6 +103,28 @@ module ok_frontend_tb;
   real tone;
   real phase = 0.0;
 
+  // training source: a pattern of one repeat over noise, behind an RF gain that settles late
+  localparam int REPEAT = 16;
+  localparam int RF_DELAY = 8;
+  bit training_source = 1'b0;
+  bit training_on = 1'b0;
+  bit rf_delay_on = 1'b0;
+  real noise_rms;
+  real pattern_re[REPEAT];
+  real pattern_im[REPEAT];
+  int pattern_position = 0;
+  int gain_line[$];
+
+  // 10 repeats of D = 16, and the settling bound of the front-end chapter for them, 7 B + 2
+  localparam int TRAINING_BURSTS = 8;
+  localparam int TRAINING_LENGTH = 160;
+  localparam int TRAINING_CLEAR_BOUND = 7 * 16 + 2;
+  localparam int TRAINING_TARGET = 26907;
+  global_t saved_global;
+  real mean_re;
+  real mean_im;
+  int training_clear_max = -1;
+
   function automatic longint floor_div(longint value, int shift);
     return value >>> shift;
   endfunction
@@ -319,6 +341,7 @@ module ok_frontend_tb;
   int gap_left = 0;
   bit quiet = 1'b0;
   int error_rate = 0;
+  int rf_gain;
 
   task automatic drive_inputs();
     sample_t [NANT-1:0] sample;
@@ -340,17 +363,32 @@ module ok_frontend_tb;
     end else begin
       gap_left = ($urandom % 4 == 0) ? 3 + ($urandom % 5) : 3;
     end
-    phase += tone;
-    for (int a = 0; a < NANT; a++) begin
-      sample[a] = adc_of(
-          amplitude * $cos(
-              phase + a
-          ) + dc_offset_re + 4.0 * gauss(),
-          amplitude * $sin(
-              phase + a
-          ) + dc_offset_im + 4.0 * gauss(),
-          gain_index
-      );
+    gain_line.push_back(int'(gain_index));
+    if (!rf_delay_on || gain_line.size() > RF_DELAY) rf_gain = gain_line.pop_front();
+    if (training_source) begin
+      for (int a = 0; a < NANT; a++) begin
+        sample[a] = adc_of(
+            (training_on ? amplitude * pattern_re[(pattern_position + 5 * a) % REPEAT] : 0.0)
+                + noise_rms * gauss(),
+            (training_on ? amplitude * pattern_im[(pattern_position + 5 * a) % REPEAT] : 0.0)
+                + noise_rms * gauss(),
+            rf_gain
+        );
+      end
+      pattern_position = (pattern_position + 1) % REPEAT;
+    end else begin
+      phase += tone;
+      for (int a = 0; a < NANT; a++) begin
+        sample[a] = adc_of(
+            amplitude * $cos(
+                phase + a
+            ) + dc_offset_re + 4.0 * gauss(),
+            amplitude * $sin(
+                phase + a
+            ) + dc_offset_im + 4.0 * gauss(),
+            rf_gain
+        );
+      end
     end
     both = 1'b1;
     if (error_rate != 0 && ($urandom % 1000) < error_rate) both = 1'b0;
@@ -712,6 +750,81 @@ module ok_frontend_tb;
     run_samples(3000);
     error_rate = 0;
 
+    // short-training settings, training bursts 15 to 40 dB above a loop settled on noise
+    $display("phase: AGC with short-training settings");
+    settle_inputs();
+    saved_global = cfg.global_cfg;
+    cfg.global_cfg.power_log2 = 4'd4;
+    cfg.global_cfg.agc_settle = 12'd12;
+    cfg.global_cfg.agc_step_max = 4'd15;
+    cfg.global_cfg.agc_deadband = 4'd3;
+    cfg.global_cfg.clip_step = 4'd15;
+    cfg.global_cfg.clip_count = 4'd12;
+    cfg.global_cfg.clip_level = 11'd2000;
+    cfg.global_cfg.agc_target = 16'(TRAINING_TARGET);
+    // zero mean, like a training without a DC subcarrier, so the DC removal leaves it alone
+    mean_re = 0.0;
+    mean_im = 0.0;
+    for (int k = 0; k < REPEAT; k++) begin
+      pattern_re[k] = gauss() / $sqrt(2.0);
+      pattern_im[k] = gauss() / $sqrt(2.0);
+      mean_re += pattern_re[k] / REPEAT;
+      mean_im += pattern_im[k] / REPEAT;
+    end
+    for (int k = 0; k < REPEAT; k++) begin
+      pattern_re[k] -= mean_re;
+      pattern_im[k] -= mean_im;
+    end
+    noise_rms = 10.0;
+    training_source = 1'b1;
+    training_on = 1'b0;
+    rf_delay_on = 1'b1;
+    run_samples(3000);
+    for (int burst = 0; burst < TRAINING_BURSTS; burst++) begin
+      int jump;
+      int clear_at;
+      bit seen_settling;
+      bit settled_twice;
+      longint start;
+      jump = 15 + int'($urandom % 26);
+      amplitude = noise_rms * $sqrt(2.0) * 10.0 ** (jump / 20.0);
+      run_samples(int'($urandom % 16));
+      start = next_index;
+      training_on = 1'b1;
+      clear_at = -1;
+      seen_settling = 1'b0;
+      settled_twice = 1'b0;
+      while (next_index < start + TRAINING_LENGTH) begin
+        run_samples(1);
+        if (unsettled && clear_at >= 0) settled_twice = 1'b1;
+        if (unsettled) seen_settling = 1'b1;
+        else if (seen_settling && clear_at < 0) clear_at = int'(next_index - start);
+      end
+      training_on = 1'b0;
+      if (settled_twice)
+        $display(
+            "training %0d dB above the loop: settling clear from sample %0d, set again later",
+            jump,
+            clear_at
+        );
+      else
+        $display("training %0d dB above the loop: settling clear from sample %0d", jump, clear_at);
+      if (!seen_settling || clear_at < 0 || clear_at > TRAINING_CLEAR_BOUND)
+        fail($sformatf(
+             "training %0d dB up: settling clear from sample %0d (bound %0d)",
+             jump,
+             clear_at,
+             TRAINING_CLEAR_BOUND
+             ));
+      if (clear_at > training_clear_max) training_clear_max = clear_at;
+      run_samples(1500);
+    end
+    settle_inputs();
+    training_source = 1'b0;
+    rf_delay_on = 1'b0;
+    cfg.global_cfg = saved_global;
+    run_samples(2000);
+
     // reset in mid-traffic, then samples from the first cycle after it
     $display("phase: reset");
     rst_n = 1'b0;
@@ -741,6 +854,7 @@ module ok_frontend_tb;
     $display("live beats %0d, gain checks %0d, gain changes %0d, input errors %0d, clips %0d",
              live_seen, gain_checks, gain_changes, error_checks, clip_checks);
     $display("clip attacks during settling %0d", clip_attacks_settling);
+    $display("latest settling clear in a training %0d", training_clear_max);
     $display("settled decisions %0d, beats with settling %0d", settled_decisions, settling_beats);
     $display("responses checked for gaps: %0d and %0d", fft_driver.gaps_checked,
              corr_driver.gaps_checked);
@@ -750,7 +864,8 @@ module ok_frontend_tb;
                        corr_driver.responses, corr_driver.flagged, corr_driver.edge_requests));
     if (gain_changes < 5 || clip_checks == 0 || error_checks == 0 || fft_driver.flagged == 0
         || corr_driver.flagged == 0 || fft_driver.responses < 10000 || clip_attacks_settling == 0
-        || settled_decisions == 0 || settling_beats == 0 || settling_beats == live_seen)
+        || settled_decisions == 0 || settling_beats == 0 || settling_beats == live_seen
+        || training_clear_max < 0)
       fail("stimulus did not reach its corner cases");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL %0d errors", errors);
