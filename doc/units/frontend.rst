@@ -164,11 +164,11 @@ A training of 10 repeats of D = 16 is long enough when the loop takes large step
      - 3
      - The power of a 16-sample block of noise rarely moves by more than 3 dB, so the loop keeps still between bursts.
 
-An attack is followed by the next decision one block later. A step, and an attack that a step follows, are followed two blocks later, because the block after a change is never clean. The flag therefore clears about (c + 2m + 2) B + 2 samples after the burst starts at the latest, where one block is added for a burst that starts too late in a block to clip it. A burst up to 40 dB above the level that the loop had settled on normally takes at most three attacks and one step, so the flag clears by sample 7B + 2 = 114 of the training. The flag clears 2B samples after the last step, about 22 samples after the new gain reaches the input, so the first 10 or so samples of the rise dwell still have the old gain in the 2D window of the metric. A few of them can fail the plateau test and restart the rise count. In a sweep of the reference model driven through the testbench's signal and RF models (252 bursts of 10 repeats, 15 to 45 dB above a loop settled on noise, threshold 0.3, rise dwell 16), the flag cleared by sample 113 and every burst was detected, by sample 129 at the latest, which leaves 31 samples of the training for the D + F = 24 that the coarse estimate needs. A longer training only adds plateau after the detection, so the same settings serve it too.
+An attack is followed by the next decision one block later. A step, and an attack that a step follows, are followed two blocks later, because the block after a change is never clean. The flag therefore clears about (c + 2m + 2) B + 2 samples after the burst starts at the latest, where one block is added for a burst that starts too late in a block to clip it. A burst up to 40 dB above the level that the loop had settled on normally takes at most three attacks and one step, so the flag clears by sample 7B + 2 = 114 of the training. The flag clears 2B samples after the last step, about 22 samples after the new gain reaches the input, so the first 10 or so samples of the rise dwell still have the old gain in the 2D window of the metric. A few of them can fail the plateau test and restart the rise count. A detection by sample 136 still leaves the D + F = 24 samples that the coarse estimate needs. A longer training only adds plateau after the detection, so the same settings serve it too.
 
 A level that settles close to the edge of the deadband can still step a few blocks after the flag has cleared, because the block power moves with the noise and, with ``DC_ENABLE`` set, with the DC estimate. The flag is then set again and the rise count starts over. ``unit.frontend`` saw this in 2 of its 24 trainings, in both cases after the flag had first cleared within the bound.
 
-``unit.frontend`` checks the bound on 8 trainings per run, each 15 to 40 dB above a loop settled on noise, with an RF delay of 8 samples on the gain. ``top.range_mix`` runs the four ``agc_sts10`` cases with these settings as ``agc_sts10_short_7db``, ``_13db``, ``_20db`` and ``_30db``, and ``agc_sts24_short_12db`` runs them on the 24-repeat training of ``agc_clip``. The ``agc_sts10`` runs keep the settings of ``agc_clip``, which are too slow for them.
+``model.agc`` runs the reference model through the testbench's burst generator and RF model on 252 bursts, 15 to 45 dB above a loop settled on noise, with a threshold of 0.3, a rise dwell of 16 and the settings above. It checks that the flag clears by sample 114 and that every burst is detected by sample 136 and completes. Its run ``short_training`` has 10 repeats and ``long_training`` 24. In both the latest clearing came at sample 114 and the latest detection at sample 129. ``unit.frontend`` checks the flag's bound on 8 trainings per run, each 15 to 40 dB above a loop settled on noise, with an RF delay of 8 samples on the gain. ``top.range_mix`` runs the four ``agc_sts10`` cases with these settings as ``agc_sts10_short_7db``, ``_13db``, ``_20db`` and ``_30db``, and ``agc_sts24_short_12db`` runs them on the 24-repeat training of ``agc_clip``. The ``agc_sts10`` runs keep the settings of ``agc_clip``, which are too slow for them.
 
 Ring buffer
 -----------
