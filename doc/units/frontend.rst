@@ -136,7 +136,7 @@ After reset the gain is ``GAIN_INIT``, the settle count is ``SETTLE``, both stag
 Settings for a short training
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A training of 10 repeats of D = 16 is long enough when the loop takes large steps on short blocks and the settle count only just covers the delay of the gain path. The delay runs from the step to the first sample converted at the new gain. It is 2 samples in the front end plus the settling time of the RF gain stages (8 samples in the testbench's RF model), so about 10 samples at 20 MSps. The settings below assume a delay of at most 10 samples. The other AGC fields keep their values.
+A training of 10 repeats of D = 16 is long enough when the loop takes large steps on short blocks and the settle count only just covers the delay of the gain path. The delay runs from the step to the first sample converted at the new gain. It is 2 samples in the front end plus the settling time of the RF gain stages (8 samples in the testbench's RF model), so about 10 samples at 20 MSps. The settings below assume a delay of at most 10 samples. The other AGC and DC fields keep their values.
 
 .. list-table::
    :header-rows: 1
@@ -163,12 +163,15 @@ A training of 10 repeats of D = 16 is long enough when the loop takes large step
    * - DEADBAND
      - 3
      - The power of a 16-sample block of noise rarely moves by more than 3 dB, so the loop keeps still between bursts.
+   * - DC_SHIFT
+     - 8 or more
+     - Only with ``DC_ENABLE`` set. A faster DC estimate follows the clipped samples of the attacks and moves the block power afterwards (see below).
 
 An attack is followed by the next decision one block later. A step, and an attack that a step follows, are followed two blocks later, because the block after a change is never clean. The flag therefore clears about (c + 2m + 2) B + 2 samples after the burst starts at the latest, where one block is added for a burst that starts too late in a block to clip it. A burst up to 40 dB above the level that the loop had settled on normally takes at most three attacks and one step, so the flag clears by sample 7B + 2 = 114 of the training. The flag clears 2B samples after the last step, about 22 samples after the new gain reaches the input, so the first 10 or so samples of the rise dwell still have the old gain in the 2D window of the metric. A few of them can fail the plateau test and restart the rise count. A detection by sample 136 still leaves the D + F = 24 samples that the coarse estimate needs. A longer training only adds plateau after the detection, so the same settings serve it too.
 
-A level that settles close to the edge of the deadband can still step a few blocks after the flag has cleared, because the block power moves with the noise and, with ``DC_ENABLE`` set, with the DC estimate. The flag is then set again and the rise count starts over. ``unit.frontend`` saw this in 2 of its 24 trainings, in both cases after the flag had first cleared within the bound.
+A level that settles close to the edge of the deadband can still step a few blocks after the flag has cleared, because the block power moves with the noise and, with ``DC_ENABLE`` set, with the DC estimate. The flag is then set again and the rise count starts over. ``unit.frontend`` (``DC_SHIFT`` 8) saw this in 2 of its 24 trainings, in both cases after the flag had first cleared within the bound. With ``DC_SHIFT`` at 4 or 6 the ``model.agc`` sweep below detected bursts as late as sample 145, which is why the table asks for 8 or more.
 
-``model.agc`` runs the reference model through the testbench's burst generator and RF model on 252 bursts, 15 to 45 dB above a loop settled on noise, with a threshold of 0.3, a rise dwell of 16 and the settings above. It checks that the flag clears by sample 114 and that every burst is detected by sample 136 and completes. Its run ``short_training`` has 10 repeats and ``long_training`` 24. In both the latest clearing came at sample 114 and the latest detection at sample 129. ``unit.frontend`` checks the flag's bound on 8 trainings per run, each 15 to 40 dB above a loop settled on noise, with an RF delay of 8 samples on the gain. ``top.range_mix`` runs the four ``agc_sts10`` cases with these settings as ``agc_sts10_short_7db``, ``_13db``, ``_20db`` and ``_30db``, and ``agc_sts24_short_12db`` runs them on the 24-repeat training of ``agc_clip``. The ``agc_sts10`` runs keep the settings of ``agc_clip``, which are too slow for them.
+``model.agc`` runs the reference model through the testbench's burst generator and RF model on 252 bursts, 15 to 45 dB above a loop settled on noise, with a threshold of 0.3, a rise dwell of 16 and the settings above. It checks that the flag clears by sample 114 and that every burst is detected by sample 136 and completes. Its run ``short_training`` has 10 repeats, ``long_training`` 24, and ``short_training_dc8`` 10 with ``DC_ENABLE`` set and ``DC_SHIFT`` 8. In all three the latest clearing came at sample 114 and the latest detection at sample 129. ``unit.frontend`` checks the flag's bound on 8 trainings per run, each 15 to 40 dB above a loop settled on noise, with an RF delay of 8 samples on the gain. ``top.range_mix`` runs the four ``agc_sts10`` cases with these settings as ``agc_sts10_short_7db``, ``_13db``, ``_20db`` and ``_30db``, and ``agc_sts24_short_12db`` runs them on the 24-repeat training of ``agc_clip``. The ``agc_sts10`` runs keep the settings of ``agc_clip``, which are too slow for them.
 
 Ring buffer
 -----------

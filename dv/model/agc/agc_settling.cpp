@@ -36,7 +36,7 @@ struct Result {
   int latest_detection = -1;
 };
 
-void program(okm::State &state, const tb::BurstMode &mode) {
+void program(okm::State &state, const tb::BurstMode &mode, int dc_shift) {
   const tb::Layout &layout = mode.layout;
   uint32_t base = OK_RX_BANK_BASE(0);
   auto write = [&](uint32_t addr, uint32_t data) { state.write(addr, data); };
@@ -80,6 +80,9 @@ void program(okm::State &state, const tb::BurstMode &mode) {
                                                     OK_RX_FIELD_PUT(OK_RX_PILOT_LIST_NEGATIVE, layout.pilot_negative[i]));
   }
   write(OK_RX_COMMIT, 0);
+  if (dc_shift >= 0) {
+    write(OK_RX_DC_CFG, OK_RX_FIELD_PUT(OK_RX_DC_CFG_DC_ENABLE, 1) | OK_RX_FIELD_PUT(OK_RX_DC_CFG_DC_SHIFT, dc_shift));
+  }
 
   // loop aimed at 300 LSB RMS, as in top.range_mix/agc_clip
   int target = static_cast<int>(std::lround(512.0 * 10.0 * std::log10(2.0 * 300.0 * 300.0)));
@@ -95,7 +98,7 @@ void program(okm::State &state, const tb::BurstMode &mode) {
 }
 
 // bursts above a noise floor that the loop has settled on, so each arrives snr dB above the target
-void run(int sts, double snr, double excess, uint64_t seed, Result &result) {
+void run(int sts, int dc_shift, double snr, double excess, uint64_t seed, Result &result) {
   tb::Rng rng("agc_settling", seed);
   tb::ChannelSpec spec;
   spec.snr_db = snr;
@@ -121,7 +124,7 @@ void run(int sts, double snr, double excess, uint64_t seed, Result &result) {
   stream.add_noise(rng);
 
   okm::State state;
-  program(state, mode);
+  program(state, mode, dc_shift);
 
   // the port shows a step's gain before the strobe two samples on, as at 4 cycles a sample
   tb::RfAdc rf;
@@ -181,13 +184,15 @@ void run(int sts, double snr, double excess, uint64_t seed, Result &result) {
 
 int main(int argc, char **argv) {
   int sts = 10;
+  int dc_shift = -1;
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+sts=", 5) == 0) sts = std::atoi(argv[i] + 5);
+    if (std::strncmp(argv[i], "+dc_shift=", 10) == 0) dc_shift = std::atoi(argv[i] + 10);
   }
   Result result;
   for (int snr = 15; snr <= 45; snr += 5) {
     for (int excess : {7, 13, 20, 30}) {
-      for (uint64_t seed = 1; seed <= 3; seed++) run(sts, snr, excess, 100 * seed + excess, result);
+      for (uint64_t seed = 1; seed <= 3; seed++) run(sts, dc_shift, snr, excess, 100 * seed + excess, result);
     }
   }
   std::printf("%d bursts of %d repeats, latest settling clear at sample %d (bound %d), latest detection %d\n",
