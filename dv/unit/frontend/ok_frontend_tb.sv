@@ -762,6 +762,8 @@ module ok_frontend_tb;
     cfg.global_cfg.clip_count = 4'd12;
     cfg.global_cfg.clip_level = 11'd2000;
     cfg.global_cfg.agc_target = 16'(TRAINING_TARGET);
+    cfg.global_cfg.dc_enable = 1'b1;
+    cfg.global_cfg.dc_shift = 4'd8;
     // zero mean, like a training without a DC subcarrier, so the DC removal leaves it alone
     mean_re = 0.0;
     mean_im = 0.0;
