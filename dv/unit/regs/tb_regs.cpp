@@ -659,7 +659,7 @@ struct Config {
   uint32_t rise = 8;
   uint32_t fall = 8;
   uint32_t timeout = 600;
-  uint32_t path_ratio = 64;
+  uint32_t path_ratio = OK_RX_SYNC_MIN_PATH_RATIO;
   bool time_loop = false;
   uint32_t change_shift = 0;
 };
@@ -953,13 +953,13 @@ void test_commit_rules(Bench &bench) {
       {"rise", [](Config &c) { c.rise = 0; }, OK_RX_RULE_DWELL},
       {"fall", [](Config &c) { c.fall = 0; }, OK_RX_RULE_DWELL},
       {"timeout", [](Config &c) { c.timeout = 0; }, OK_RX_RULE_DWELL},
-      {"path ratio 63",
+      {"path ratio one below the minimum",
        [](Config &c) {
          c.sync_len = 31;
          c.sync_period = 1;
          c.refresh = 1;
          c.backoff = 1;
-         c.path_ratio = 63;
+         c.path_ratio = OK_RX_SYNC_MIN_PATH_RATIO - 1;
        },
        OK_RX_RULE_SYNC_PATH_RATIO},
       {"path ratio 0 with time loop",
@@ -979,12 +979,12 @@ void test_commit_rules(Bench &bench) {
          c.path_ratio = 255;
        },
        OK_RX_RULE_SYNC_BACKOFF},
-      {"sync backoff 0 and ratio 63",
+      {"sync backoff 0 and ratio one below the minimum",
        [](Config &c) {
          c.sync_len = 127;
          c.sync_period = 4;
          c.refresh = 2;
-         c.path_ratio = 63;
+         c.path_ratio = OK_RX_SYNC_MIN_PATH_RATIO - 1;
        },
        OK_RX_RULE_SYNC_PATH_RATIO | OK_RX_RULE_SYNC_BACKOFF},
       {"sync 30 with ratio and backoff",
@@ -1018,7 +1018,7 @@ void test_commit_rules(Bench &bench) {
 
   // the sync-word rules on their boundaries, and with L = 0 where they do not apply
   const Case accepted[] = {
-      {"path ratio 64",
+      {"path ratio at the minimum",
        [](Config &c) {
          c.sync_len = 31;
          c.sync_period = 1;
@@ -1043,7 +1043,7 @@ void test_commit_rules(Bench &bench) {
        0},
       {"no sync words with a period",
        [](Config &c) {
-         c.path_ratio = 63;
+         c.path_ratio = OK_RX_SYNC_MIN_PATH_RATIO - 1;
          c.sync_period = 64;
          c.refresh = 16;
        },
