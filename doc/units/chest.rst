@@ -500,6 +500,8 @@ The top-level sync-word EVM test measured the mask and the change threshold on a
 
 With 255-chip words at twice the data amplitude, c = 3 and below gave exactly the long-training result in every seed, c = 4 lost 0.46 dB in seed 545, and c = 0 lost up to 1.9 dB. With chips at the data level the words' error is twice as large. c = 2 and below then gave the long-training result, while c = 3 lost 1.6 dB in seed 545 and c = 4 up to 5.9 dB. This follows the scaling above, one step of c for a factor of two in chip amplitude. A 31-chip word is shorter than the 100-sample echo, so the previous symbol's delayed data overlaps the whole word, the mask keeps taps that hold mostly data, and the refresh destroys the estimate at every c that sends anything. The refresh is therefore useful only with words well longer than the channel's delay spread and chips above the data level (fine timing chapter, Limits of the sync-word correlations).
 
+A 31-chip word also fails without an echo. On a static one-tap channel (N = 64, G = 16, B = 2, 35 dB, K = 1, R = 1, w = 0, 16-QAM, two bursts of 12 data symbols, seeds 538 and 546 to 552, same local build) with chips 6 dB above the data, c = 1 gave no bit error in any seed, c = 2 gave a bit error rate of 0.006 to 0.049 in five of eight seeds, and c = 3 and c = 4 gave 0.021 to 0.083 in every seed. With chips 12 dB above the data, every c from 1 to 4 gave no bit error. The late taps of a short word sum up to 29 samples of the next symbol against 31 chips, so their error reaches a large part of the strongest tap even on one path, the mask keeps some of them, and only the highest threshold holds their changes back. With 31-chip words software must use c = 1 or chips well above the data level.
+
 On turning channels (N = 64, L = 255, chips 2x, K = 2, w = 2, 60 symbols, EVM from symbol 30) c = 4 costs up to 1.1 dB against sending every change, and c = 3 up to 3.2 dB:
 
 .. list-table::
