@@ -502,26 +502,34 @@ With 255-chip words at twice the data amplitude, c = 3 and below gave exactly th
 
 A 31-chip word also fails without an echo. On a static one-tap channel (N = 64, G = 16, B = 2, 35 dB, K = 1, R = 1, w = 0, 16-QAM, two bursts of 12 data symbols, seeds 538 and 546 to 552, same local build) with chips 6 dB above the data, c = 1 gave no bit error in any seed, c = 2 gave a bit error rate of 0.006 to 0.049 in five of eight seeds, and c = 3 and c = 4 gave 0.021 to 0.083 in every seed. With chips 12 dB above the data, every c from 1 to 4 gave no bit error. The late taps of a short word sum up to 29 samples of the next symbol against 31 chips, so their error reaches a large part of the strongest tap even on one path, the mask keeps some of them, and only the highest threshold holds their changes back. With 31-chip words software must use c = 1 or chips well above the data level.
 
-On turning channels (N = 64, L = 255, chips 2x, K = 2, w = 2, 60 symbols, EVM from symbol 30) c = 4 costs up to 1.1 dB against sending every change, and c = 3 up to 3.2 dB:
+On turning channels the threshold sets the size of the steps in which the store follows the channel. The same local build ran the settings of runs evm_slow_channel and evm_slow_channel_4taps (N = 64, G = 16, B = 1, L = 255, chips 2x, K = 2, R = 1, w = 2, 256-QAM, 30 dB, four bursts of 60 data symbols, EVM from symbol 30 of the bursts that use the words):
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 15 15
+   :widths: 30 10 10 10 10 10 30
 
-   * - Run (256-QAM, 30 dB)
+   * - Run
      - c = 4
      - c = 3
+     - c = 2
+     - c = 1
      - c = 0
      - Long training only (other bursts of the run)
    * - one path turning 1.5 rad (seed 519)
-     - -11.18 dB
-     - -10.38 dB
-     - -11.20 dB
+     - -11.14 dB
+     - -10.35 dB
+     - -9.03 dB
+     - -8.05 dB
+     - -11.13 dB
      - -5.24 dB
    * - four paths turning 0.5 rad (seed 521)
-     - -20.56 dB
-     - -18.46 dB
-     - -21.70 dB
-     - -8.24 dB
+     - -20.54 dB
+     - -18.44 dB
+     - -14.91 dB
+     - -10.83 dB
+     - -21.66 dB
+     - -8.58 dB
+
+With chips at the data level every figure was within 0.14 dB of these, and every run equaled the reference model beat for beat. Taken with the static-channel table, c = 3 suits 255-chip words at twice the data level: it kept the static channel on the long-training estimate in every seed and cost 0.8 and 3.2 dB against c = 0 on the turning channels, where c = 4 cost at most 1.1 dB but lost 0.46 dB in one static seed.
 
 Tap 2 of a word lies at the word's reference lag, 16 + a_w. A word whose first path lies within one sample of its planned place reports a_w = 0 (fine timing chapter, Sync words), so its taps are taken in the store's own time reference. The two first-path rules agree to within one sample only at high first-path ratios, and commit rule 15 (interface chapter, Configuration banks) sets the lowest ratio allowed with sync words. A word whose first path lies two samples or more from the search's on a static channel moves its taps by that much, so a refresh after it mixes two time references (top-level run cfo_step_k64, seed 517, at a ratio of 16/256). A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
