@@ -532,4 +532,4 @@ On turning channels the threshold sets the size of the steps in which the store 
 
 With chips at the data level every figure was within 0.14 dB of these, and every run equaled the reference model beat for beat. Taken with the static-channel table, c = 3 suits 255-chip words at twice the data level: it kept the static channel on the long-training estimate in every seed and cost 0.8 and 3.2 dB against c = 0 on the turning channels, where c = 4 cost at most 1.1 dB but lost 0.46 dB in one static seed.
 
-Tap 2 of a word lies at the word's reference lag, 16 + a_w. A word whose first path lies within one sample of its planned place reports a_w = 0 (fine timing chapter, Sync words), so its taps are taken in the store's own time reference. The two first-path rules agree to within one sample only at high first-path ratios, and commit rule 15 (interface chapter, Configuration banks) sets the lowest ratio allowed with sync words. A word whose first path lies two samples or more from the search's on a static channel moves its taps by that much, so a refresh after it mixes two time references (top-level run cfo_step_k64, seed 517, at a ratio of 16/256). A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Tap 2 of a word lies at the word's reference lag, 16 + a_w. A word whose first path lies within one sample of its planned place reports a_w = 0 (fine timing chapter, Sync words), so its taps are taken in the store's own time reference. The word's first-path rule and the search's do not always agree to within one sample. Commit rule 15 sets the lowest first-path ratio allowed with sync words, and the interface chapter (Configuration banks) gives how often the two lay further apart above it. A word whose first path lies two samples or more from the search's on a static channel moves its taps by that much, so a refresh after it mixes two time references (top-level run cfo_step_k64, seed 517, at a ratio of 16/256). A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
