@@ -168,6 +168,35 @@ std::vector<cd> lts_time(const Layout &layout) {
   return freq;
 }
 
+// Hann-windowed sinc interpolation, so the late part keeps its band and the chips their shape
+static void delay_tail(Burst &burst, int from, double delay) {
+  constexpr int kHalf = 8;
+  const std::vector<cd> &sent = burst.tx;
+  int length = static_cast<int>(sent.size());
+  int extra = static_cast<int>(std::ceil(delay));
+  std::vector<cd> moved(sent.begin(), sent.begin() + from);
+  for (int n = from; n < length + extra; n++) {
+    double at = n - delay;
+    cd sum(0.0, 0.0);
+    for (int j = static_cast<int>(std::floor(at)) - kHalf; j <= static_cast<int>(std::ceil(at)) + kHalf; j++) {
+      if (j < 0 || j >= length) continue;
+      double t = at - j;
+      if (std::fabs(t) > kHalf) continue;
+      double sinc = std::fabs(t) < 1e-12 ? 1.0 : std::sin(M_PI * t) / (M_PI * t);
+      sum += sent[j] * sinc * 0.5 * (1.0 + std::cos(M_PI * t / (kHalf + 1)));
+    }
+    moved.push_back(sum);
+  }
+  burst.tx = std::move(moved);
+  int whole = static_cast<int>(std::lround(delay));
+  for (auto &end : burst.symbol_end) {
+    if (end >= from) end += whole;
+  }
+  for (auto &start : burst.sync_start) {
+    if (start >= from) start += whole;
+  }
+}
+
 Burst make_burst(const BurstMode &mode, const std::vector<cd> &sts, Rng &rng) {
   Burst burst;
   burst.mode = mode;
@@ -218,6 +247,10 @@ Burst make_burst(const BurstMode &mode, const std::vector<cd> &sts, Rng &rng) {
       burst.sync_start.push_back(static_cast<int>(burst.tx.size()));
       for (int chip : mode.sync_chips) burst.tx.push_back(cd(chip * amplitude, 0.0));
     }
+  }
+  if (mode.sync_delay > 0.0 && mode.sync_delay_word >= 0 &&
+      mode.sync_delay_word < static_cast<int>(burst.sync_start.size())) {
+    delay_tail(burst, burst.sync_start[mode.sync_delay_word], mode.sync_delay);
   }
   return burst;
 }
@@ -320,6 +353,14 @@ void Stream::add_noise(Rng &rng) {
   double variance = spec_.amplitude * spec_.amplitude / std::pow(10.0, spec_.snr_db / 10.0);
   for (int a = 0; a < 2; a++) {
     for (auto &v : antenna_[a]) v += rng.complex_normal(variance);
+  }
+}
+
+void Stream::repeat(size_t from, size_t to, size_t length) {
+  for (int a = 0; a < 2; a++) {
+    for (size_t i = 0; i < length && from + i < antenna_[a].size() && to + i < antenna_[a].size(); i++) {
+      antenna_[a][to + i] = antenna_[a][from + i];
+    }
   }
 }
 

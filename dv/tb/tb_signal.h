@@ -64,6 +64,9 @@ struct BurstMode {
   int sync_jump = 0;
   int sync_jump_word = -1;
   int sync_blank_word = -1;  // sent as silence, so it is missed
+  // from word sync_delay_word on, the rest of the burst arrives sync_delay samples late (fractional)
+  double sync_delay = 0.0;
+  int sync_delay_word = -1;
   int n() const { return 1 << layout.log2n; }
   int sync_words() const {
     return sync_chips.empty() || sync_period == 0 ? 0 : (nsym - 1) / sync_period;
@@ -105,6 +108,8 @@ class Stream {
   void add_burst(const Burst &burst, size_t start, Rng &rng);
   void add_burst(const Burst &burst, size_t start, Rng &rng, double cfo);
   void add_noise(Rng &rng);
+  // the received samples of one stretch, noise included, repeated further on
+  void repeat(size_t from, size_t to, size_t length);
   size_t size() const { return antenna_[0].size(); }
   const cd &at(int antenna, size_t index) const { return antenna_[antenna][index]; }
   std::vector<std::vector<cd>> last_taps;

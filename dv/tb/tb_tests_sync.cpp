@@ -9,12 +9,16 @@
 #include <vector>
 
 #include "tb_bench.h"
+#ifdef TB_MODEL
+#include "../model/ok_model_units.h"
+#endif
 
 namespace tb {
 
 namespace {
 
 constexpr int kLags = 32;
+constexpr int kSyncMinPathRatio = 64;  // FIRST_PATH RATIO floor of commit rule 15
 
 struct SyncWord {
   std::vector<int> chips;
@@ -84,6 +88,7 @@ struct SyncSetup {
   int weight = 0;
   uint32_t quality = 0x0400;
   double amplitude = 2.0;
+  int change = 4;
 };
 
 SyncSetup read_setup(Env &env, const std::string &suffix = "") {
@@ -94,6 +99,7 @@ SyncSetup read_setup(Env &env, const std::string &suffix = "") {
   setup.weight = static_cast<int>(env.plusarg("weight" + suffix, 0));
   setup.quality = static_cast<uint32_t>(env.plusarg("quality" + suffix, 0x0400));
   setup.amplitude = env.plusarg_double("chip_amp" + suffix, 2.0);
+  setup.change = static_cast<int>(env.plusarg("change" + suffix, 4));
   return setup;
 }
 
@@ -105,6 +111,7 @@ void apply_setup(Env &env, const std::map<int, SyncWord> &words, const SyncSetup
   rx.sync_refresh = setup.refresh;
   rx.avg_weight = setup.weight;
   rx.sync_quality = setup.quality;
+  rx.sync_change_shift = setup.change;
   rx.sync_matrix.clear();
   if (setup.length == 0) return;
   auto found = words.find(setup.length);
@@ -127,6 +134,9 @@ int found_words(const BurstMode &mode, const RxConfig &rx) {
   bool blank = mode.sync_blank_word >= 0 && mode.sync_blank_word < mode.sync_words();
   return mode.sync_words() - (blank ? 1 : 0);
 }
+
+// a word's measured shift under two samples is taken as no timing information
+int applied_shift(int shift) { return shift >= 2 || shift <= -2 ? shift : 0; }
 
 // sync counters against the words sent, and the per-burst fields of the last burst
 void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs,
@@ -159,10 +169,12 @@ void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std:
   bool last_word_found = last_found && last.sync_blank_word != last.sync_words() - 1;
   uint32_t expected = last_word_found ? OK_RX_SYNC_LAST_FOUND_MASK : 0;
   if (last_word_found && last.sync_jump_word == last.sync_words() - 1) {
-    expected |= static_cast<uint32_t>(last.sync_jump) & OK_RX_SYNC_LAST_SHIFT_MASK;
+    expected |= static_cast<uint32_t>(applied_shift(last.sync_jump)) & OK_RX_SYNC_LAST_SHIFT_MASK;
   }
+  // a fractional delay leaves the word's shift to its first-path rule, so only the model knows it
+  uint32_t compared = last.sync_delay_word >= 0 ? ~OK_RX_SYNC_LAST_SHIFT_MASK : ~0u;
   std::snprintf(text, sizeof(text), "SYNC_LAST 0x%08x, expected 0x%08x", sync_last, expected);
-  env.check(sync_last == expected, text);
+  env.check((sync_last & compared) == (expected & compared), text);
   bool raised = env.apb.read(OK_RX_IRQ_STATUS) & OK_RX_IRQ_SYNC_MISSED;
   env.check(raised == (missed != 0), missed ? "SYNC_MISSED not raised" : "SYNC_MISSED raised with every word found");
 }
@@ -189,6 +201,66 @@ void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std
     env.check(seen == expected, text);
     std::printf("burst %zu: %zu refresh jobs\n", b, seen.size());
   }
+}
+
+// SYNC_LAST of every decided word in order, kMissedWord for a missed one
+constexpr int kMissedWord = 1000;
+
+struct WordLog {
+  uint32_t decided = 0;
+  std::vector<int> shifts;
+  void poll(uint32_t count, const std::function<uint32_t()> &sync_last) {
+    if (count == decided) return;
+    uint32_t value = sync_last();
+    int shift = static_cast<int8_t>(field(value, OK_RX_SYNC_LAST_SHIFT_MASK, OK_RX_SYNC_LAST_SHIFT_SHIFT));
+    for (; decided < count; decided++) shifts.push_back(value & OK_RX_SYNC_LAST_FOUND_MASK ? shift : kMissedWord);
+  }
+  std::string text() const {
+    std::string line;
+    for (int shift : shifts) line += shift == kMissedWord ? " missed" : " " + std::to_string(shift);
+    return line.empty() ? " none" : line;
+  }
+};
+
+// applied shifts word by word against the model, and against the sent timing: a word moved by a whole
+// jump applies it outside the dead zone and every other word applies nothing, while a fractional
+// delay may be applied once, by a whole sample next to it, and never swings back
+void check_word_shifts(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs,
+                       const WordLog &port, const WordLog &model) {
+  std::printf("applied shifts by word, port:%s\n", port.text().c_str());
+  std::printf("applied shifts by word, model:%s\n", model.text().c_str());
+#ifdef TB_MODEL
+  env.check(port.shifts == model.shifts, "applied shifts by word differ from the reference model");
+#endif
+  std::vector<int> expected;
+  bool fractional = false;
+  for (size_t b = 0; b < modes.size(); b++) {
+    const BurstMode &mode = modes[b];
+    fractional = fractional || mode.sync_delay_word >= 0;
+    for (int w = 0; w < mode.sync_words(); w++) {
+      bool missed = configs[b].sync_quality >= 0xFF00 || w == mode.sync_blank_word;
+      expected.push_back(missed ? kMissedWord : w == mode.sync_jump_word ? applied_shift(mode.sync_jump) : 0);
+    }
+  }
+  if (!fractional) {
+    WordLog sent;
+    sent.shifts = expected;
+    env.check(port.shifts == expected, "applied shifts by word, expected" + sent.text());
+    return;
+  }
+  env.check(port.shifts.size() == expected.size(), "words decided " + std::to_string(port.shifts.size()) +
+                                                       ", sent " + std::to_string(expected.size()));
+  double delay = modes[0].sync_delay;
+  int moves = 0;
+  bool allowed = true;
+  for (int shift : port.shifts) {
+    if (shift == 0 || shift == kMissedWord) continue;
+    moves++;
+    allowed = allowed && std::abs(shift) >= 2 &&
+              (shift == static_cast<int>(std::floor(delay)) || shift == static_cast<int>(std::ceil(delay)));
+  }
+  env.check(moves <= 1 && allowed, "windows moved more than once, or by other than a whole sample next to the " +
+                                       std::to_string(delay) + "-sample delay");
 }
 
 // where the sync path of the block stood in a given cycle
@@ -246,22 +318,27 @@ void add_evm(Env &env, const Bench &bench, int g, int first, Evm &evm) {
   }
 }
 
-// sync words end to end: runs, word misses, resets and aborts in a sync job, commits in a burst
-int test_sync(Env &env) {
-  std::map<int, SyncWord> words = read_sync_words(env);
-  Bench bench(env);
+// channel, mode and receiver settings of a sync run, drawn in the same order for every use
+BurstMode sync_mode(Env &env, const std::map<int, SyncWord> &words, Bench &bench, SyncSetup &setup) {
   bench.spec.snr_db = env.plusarg_double("snr", 35.0);
   bench.spec.taps = static_cast<int>(env.plusarg("taps", 4));
   bench.rx.first_path_ratio_u8 = static_cast<int>(env.plusarg("ratio", 128));
   BurstMode mode = bench.base_mode();
-  SyncSetup setup = read_setup(env);
+  setup = read_setup(env);
   apply_setup(env, words, setup, mode, bench.rx);
   mode.sync_jump = static_cast<int>(static_cast<int64_t>(env.plusarg("jump", 0)));
   mode.sync_jump_word = static_cast<int>(env.plusarg("jump_word", 0));
   mode.sync_blank_word = static_cast<int>(static_cast<int64_t>(env.plusarg("blank_word", static_cast<uint64_t>(-1))));
+  mode.sync_delay = env.plusarg_double("late_by", 0.0);
+  mode.sync_delay_word = mode.sync_delay > 0.0 ? static_cast<int>(env.plusarg("late_from", 1)) : -1;
   if (env.has_plusarg("loops")) {
     bench.rx.freq_loop = true;
     bench.rx.loop_gain = OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_FREQ_KP, 3) | OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_FREQ_KI, 8);
+  }
+  if (env.has_plusarg("time_loop")) {
+    bench.rx.time_loop = true;
+    bench.rx.loop_gain |=
+        OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_TIME_KP, 3) | OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_TIME_KI, 8);
   }
   if (env.has_plusarg("cfo_step")) {
     // the first word follows data symbol K - 1, so the step starts data symbol K + step_after
@@ -269,6 +346,26 @@ int test_sync(Env &env) {
     bench.spec.cfo_step = env.plusarg_double("cfo_step", 0.01);
     bench.spec.cfo_step_at = symbol_start(mode, mode.sync_period + after);
   }
+  return mode;
+}
+
+// the refresh of a word applies from data symbol m + J, J from the mode alone
+int refresh_delay(const BurstMode &mode) {
+  int n = mode.n();
+  int length = static_cast<int>(mode.sync_chips.size());
+  int period = std::max(1, mode.sync_period);
+  int ready = 256 + length / 4 + ((mode.two_ant ? 2 : 1) * n) / 4;
+  int j = 2;
+  while (j * (n + mode.guard) + ((j - 1) / period) * length < ready) j++;
+  return j;
+}
+
+// sync words end to end: runs, word misses, resets and aborts in a sync job, commits in a burst
+int test_sync(Env &env) {
+  std::map<int, SyncWord> words = read_sync_words(env);
+  Bench bench(env);
+  SyncSetup setup;
+  BurstMode mode = sync_mode(env, words, bench, setup);
 
   std::string event = env.plusarg_string("event", "");
   int count = static_cast<int>(env.plusarg("bursts", 2));
@@ -351,6 +448,61 @@ int test_sync(Env &env) {
     env.check(field(status, OK_RX_BANK_STATUS_BANK1_STATE_MASK, OK_RX_BANK_STATUS_BANK1_STATE_SHIFT) ==
                   OK_RX_BANK_STATE_COMMITTED,
               "bank 1 not COMMITTED during burst 0, BANK_STATUS " + std::to_string(status));
+  } else if (event == "refuse") {
+    // a sync mode that breaks one commit rule is refused during burst 0 and leaves bank 1 STAGED,
+    // then the same mode at the rule's limit is taken from burst 1 on
+    std::string rule = env.plusarg_string("refuse", "ratio");
+    RxConfig refused = bench.rx;
+    RxConfig limit = bench.rx;
+    uint32_t expected_rule = OK_RX_RULE_SYNC_PATH_RATIO;
+    if (rule == "ratio") {
+      refused.first_path_ratio_u8 = kSyncMinPathRatio - 1;
+      limit.first_path_ratio_u8 = kSyncMinPathRatio;
+    } else {
+      expected_rule = OK_RX_RULE_SYNC_BACKOFF;
+      refused.backoff = 0;
+      refused.time_loop = false;
+      limit.backoff = 1;
+      limit.time_loop = false;
+    }
+    env.run_until_position(bench.bursts[0].start + bench.bursts[0].burst.lts_start);
+    env.check(env.top->gain_freeze == 1, "burst 0 not detected before the commit");
+    env.check(env.apb.write(OK_RX_IRQ_STATUS, OK_RX_IRQ_ALL), "IRQ_STATUS write");
+    env.program_bank(1, mode, refused);
+    env.check(env.apb.write(OK_RX_COMMIT, OK_RX_FIELD_PUT(OK_RX_COMMIT_BANK, 1)), "COMMIT write refused");
+    uint32_t status = 0;
+    for (int i = 0; i < 200; i++) {
+      status = env.apb.read(OK_RX_BANK_STATUS);
+      if (!(status & OK_RX_BANK_STATUS_COMMIT_BUSY_MASK)) break;
+    }
+    uint32_t cfg_error = env.apb.read(OK_RX_CFG_ERROR);
+    uint32_t irq = env.apb.read(OK_RX_IRQ_STATUS);
+    char text[200];
+    std::snprintf(text, sizeof(text), "CFG_ERROR 0x%08x after a %s commit, expected 0x%08x", cfg_error, rule.c_str(),
+                  expected_rule | OK_RX_CFG_ERROR_BANK_MASK);
+    env.check(cfg_error == (expected_rule | OK_RX_CFG_ERROR_BANK_MASK), text);
+    std::snprintf(text, sizeof(text), "BANK_STATUS 0x%08x, bank 1 not STAGED after the refused commit", status);
+    env.check(field(status, OK_RX_BANK_STATUS_BANK1_STATE_MASK, OK_RX_BANK_STATUS_BANK1_STATE_SHIFT) ==
+                  OK_RX_BANK_STATE_STAGED,
+              text);
+    env.check((irq & OK_RX_IRQ_COMMIT_REFUSED) && !(irq & OK_RX_IRQ_COMMIT_APPLIED),
+              "IRQ_STATUS 0x" + std::to_string(irq) + " without COMMIT_REFUSED alone");
+#ifdef TB_MODEL
+    uint32_t model_status = env.model->apb_read(OK_RX_BANK_STATUS);
+    uint32_t model_error = env.model->apb_read(OK_RX_CFG_ERROR);
+    // the model runs ahead of the port, so only the commit events are compared
+    uint32_t commit_events = OK_RX_IRQ_COMMIT_REFUSED | OK_RX_IRQ_COMMIT_APPLIED;
+    uint32_t model_irq = env.model->apb_read(OK_RX_IRQ_STATUS) & commit_events;
+    irq &= commit_events;
+    std::snprintf(text, sizeof(text),
+                  "BANK_STATUS 0x%08x CFG_ERROR 0x%08x IRQ_STATUS 0x%08x, reference model 0x%08x 0x%08x 0x%08x", status,
+                  cfg_error, irq, model_status, model_error, model_irq);
+    std::printf("%s\n", text);
+    env.check(status == model_status && cfg_error == model_error && irq == model_irq, text);
+#endif
+    env.program_bank(1, mode, limit);
+    env.commit(1);
+    for (int b = 1; b < count; b++) configs[b] = limit;
   } else if (resets) {
     // burst 1: a word's correlation job is issued once its last sample plus 47 has arrived
     const PlacedBurst &placed = bench.bursts[1];
@@ -425,27 +577,54 @@ int test_sync(Env &env) {
 #endif
     }
   }
-  bench.drain(static_cast<uint64_t>(env.plusarg("drain", 8000)));
+  WordLog port_words;
+  WordLog model_words;
+  uint64_t drain = env.plusarg("drain", 8000);
+  if (env.has_plusarg("word_shifts")) {
+    // SYNC_LAST after every word decision, from the port and from the model
+    auto poll = [&]() {
+      port_words.poll(env.apb.read(OK_RX_SYNC_FOUND_COUNT) + env.apb.read(OK_RX_SYNC_MISSED_COUNT),
+                      [&]() { return env.apb.read(OK_RX_SYNC_LAST); });
+#ifdef TB_MODEL
+      model_words.poll(env.model->apb_read(OK_RX_SYNC_FOUND_COUNT) + env.model->apb_read(OK_RX_SYNC_MISSED_COUNT),
+                       [&]() { return env.model->apb_read(OK_RX_SYNC_LAST); });
+#endif
+    };
+    while (!env.source.done()) {
+      env.run(64);
+      poll();
+    }
+    for (uint64_t waited = 0; waited < drain; waited += 64) {
+      env.run(64);
+      poll();
+    }
+    drain = 0;
+  }
+  bench.drain(drain);
+
+  if (env.has_plusarg("word_shifts")) check_word_shifts(env, modes, configs, port_words, model_words);
 
   auto &results = env.scoreboard.results;
   double ber_limit = env.plusarg_double("ber", ber_limit_for(mode.constellation));
   if (mode.sync_jump != 0 && mode.sync_jump_word >= 0) {
-    // the symbol after a moved word is read before the word corrects it, and one cut short loses its tail
+    // symbols after a moved word up to m + J are read before the word corrects them, and one cut short
+    // loses its tail, while a move inside the dead zone is never corrected and left to the back-off
     int before = (mode.sync_jump_word + 1) * mode.sync_period - 1;
+    int corrected = applied_shift(mode.sync_jump) != 0 ? before + refresh_delay(mode) : before + 1;
     long bits = 0;
     long wrong = 0;
     for (const auto &result : results) {
       for (size_t m = 0; m < result.symbol_errors.size(); m++) {
         int symbol = static_cast<int>(m);
-        if (symbol == before + 1 || (mode.sync_jump < 0 && symbol == before)) continue;
+        if ((symbol > before && symbol < corrected) || (mode.sync_jump < 0 && symbol == before)) continue;
         wrong += result.symbol_errors[m];
         bits += result.ndata * constellation_bits(result.constellation);
       }
     }
     double ber = bits ? static_cast<double>(wrong) / bits : 1.0;
-    char text[160];
-    std::snprintf(text, sizeof(text), "bit error rate %.3g over %ld bits, symbol %d%s left out", ber, bits, before + 1,
-                  mode.sync_jump < 0 ? " and the one before" : "");
+    char text[200];
+    std::snprintf(text, sizeof(text), "bit error rate %.3g over %ld bits, symbols %d to %d%s left out", ber, bits,
+                  before + 1, corrected - 1, mode.sync_jump < 0 ? " and the one cut short" : "");
     std::printf("%s\n", text);
     env.check(ber <= ber_limit, text);
     ber_limit = 1.0;
@@ -501,13 +680,20 @@ int test_sync(Env &env) {
     // every data symbol, and those whose estimate a refresh has just changed
     uint64_t target = 2 * 4 * static_cast<uint64_t>(mode.n() + mode.guard);
     const LatencyStats &latency = env.scoreboard.latency;
+    // symbols m + 2 to m + J of a refreshed word, which wait for its result or follow its refresh job
     uint64_t after_refresh = 0;
+    uint64_t later = 0;
+    int period = std::max(1, mode.sync_period);
+    int delay = refresh_delay(mode);
     for (const auto &entry : latency.symbols) {
       int m = entry.symbol;
-      int word = (m - 1) / std::max(1, mode.sync_period) - 1;  // word whose refresh lands before symbol m
-      bool refreshed = mode.sync_period > 0 && (m - 1) % mode.sync_period == 0 && word >= 1 &&
-                       word % std::max(1, setup.refresh) == 0;
-      if (refreshed) after_refresh = std::max(after_refresh, entry.cycles);
+      if (m > 0) later = std::max(later, entry.cycles);
+      for (int word = 1; word < mode.sync_words(); word++) {
+        int after = (word + 1) * period - 1;
+        if (word % std::max(1, setup.refresh) == 0 && m >= after + 2 && m <= after + delay) {
+          after_refresh = std::max(after_refresh, entry.cycles);
+        }
+      }
     }
     if (env.has_plusarg("trace")) {
       for (const auto &entry : latency.symbols) {
@@ -521,9 +707,14 @@ int test_sync(Env &env) {
     env.measures.push_back("sync_latency_symbol0_cycles_" + tag + " " + std::to_string(latency.max_symbol0));
     env.measures.push_back("sync_latency_later_cycles_" + tag + " " + std::to_string(latency.max_later));
     env.measures.push_back("sync_latency_after_refresh_cycles_" + tag + " " + std::to_string(after_refresh));
+    std::printf("latency: symbol 0 %llu, later symbols %llu, symbols %d to %d after a refresh %llu cycles\n",
+                static_cast<unsigned long long>(latency.max_symbol0), static_cast<unsigned long long>(later), 2, delay,
+                static_cast<unsigned long long>(after_refresh));
     env.check(latency.count > 0 && after_refresh > 0, "no latency measured after a refresh");
-    env.check(latency.max_cycles <= target, "latency " + std::to_string(latency.max_cycles) + " cycles over the " +
-                                                std::to_string(target) + "-cycle target");
+    env.check(later <= target, "latency of the symbols after symbol 0 " + std::to_string(later) + " cycles over the " +
+                                   std::to_string(target) + "-cycle target");
+    env.check(latency.max_symbol0 <= target, "latency of data symbol 0 " + std::to_string(latency.max_symbol0) +
+                                                 " cycles over the " + std::to_string(target) + "-cycle target");
   }
   if (env.has_plusarg("trace")) print_sync_events(env);
   if (env.failures) {
@@ -561,7 +752,23 @@ int test_sync_evm(Env &env) {
   bench.rx = refresh_rx;
 
   int count = static_cast<int>(env.plusarg("bursts", 2));
-  bench.build(repeat_traffic(mode, count, 2000, 2000, bench.rng));
+  bool paired = env.has_plusarg("paired");
+  Traffic traffic = repeat_traffic(mode, count, 2000, 2000, bench.rng);
+  if (paired) traffic.lead = 2000;
+  bench.build(traffic);
+  if (paired) {
+    // each odd burst repeats the received samples of the one before, noise included, so a pair
+    // differs only in its bank's SYNC_QUALITY
+    constexpr size_t kBefore = 1500;
+    constexpr size_t kAfter = 400;
+    for (int b = 1; b < count; b += 2) {
+      const PlacedBurst &source = bench.bursts[b - 1];
+      PlacedBurst &copy = bench.bursts[b];
+      bench.stream->repeat(source.start - kBefore, copy.start - kBefore,
+                           kBefore + source.burst.tx.size() + kAfter);
+      copy.burst = source.burst;
+    }
+  }
   bench.start(mode);
   std::vector<RxConfig> configs;
   for (int b = 0; b < count; b++) configs.push_back(b % 2 == 0 ? refresh_rx : lts_rx);
@@ -587,6 +794,19 @@ int test_sync_evm(Env &env) {
   for (int b = 0; b < count; b++) add_evm(env, bench, b, first, b % 2 == 0 ? refreshed : lts_only);
   std::string tag = env.plusarg_string("tag", "n" + std::to_string(mode.n()));
   char text[200];
+  if (paired) {
+    for (int b = 1; b < count; b += 2) {
+      Evm with;
+      Evm without;
+      add_evm(env, bench, b - 1, first, with);
+      add_evm(env, bench, b, first, without);
+      std::snprintf(text, sizeof(text), "sync_evm_pair_db_%s_burst%d %.2f %.2f %.2f", tag.c_str(), b - 1, with.db(),
+                    without.db(), with.db() - without.db());
+      env.measures.push_back(text);
+      std::printf("pair %d: EVM %.2f dB with refreshes, %.2f dB without, difference %+.2f dB\n", b / 2, with.db(),
+                  without.db(), with.db() - without.db());
+    }
+  }
   std::snprintf(text, sizeof(text), "sync_evm_refresh_db_%s %.2f", tag.c_str(), refreshed.db());
   env.measures.push_back(text);
   std::snprintf(text, sizeof(text), "sync_evm_lts_only_db_%s %.2f", tag.c_str(), lts_only.db());
@@ -611,11 +831,132 @@ int test_sync_evm(Env &env) {
   return 0;
 }
 
+#ifdef TB_MODEL
+// largest difference between a word's first path and the LTS search's, over every word at one ratio
+struct PathSpread {
+  int largest = 0;
+  long words = 0;
+  long one = 0;
+  long more = 0;
+};
+
+// both searches of the reference model on the ADC samples at unity gain, with no derotation, since
+// these channels carry no carrier offset before a step; each word is read where the plan puts it
+// from the LTS first path, so the difference is the word's measured shift
+void measure_first_paths(Env &env, const Bench &bench, const BurstMode &mode, const RxConfig &rx,
+                         const std::vector<int> &ratios, std::map<int, PathSpread> &spread) {
+  okm::Mode model;
+  model.log2n = mode.layout.log2n;
+  model.two_ant = mode.two_ant;
+  model.peak_quality = rx.peak_quality;
+  model.first_path_span = rx.first_path_span;
+  model.sync_len = static_cast<int>(mode.sync_chips.size());
+  model.sync_quality = rx.sync_quality;
+  for (size_t k = 0; k < mode.sync_chips.size(); k++) {
+    if (mode.sync_chips[k] < 0) model.sync_chips[k / 32] |= 1u << (k % 32);
+  }
+  std::vector<cd> lts = lts_time(mode.layout);
+  for (uint32_t k = 0; k < 64; k++) {
+    const cd &v = lts[k % lts.size()];
+    uint32_t code = (v.real() < 0 ? OK_RX_LTS_REF_NEG_RE : 0) | (v.imag() < 0 ? OK_RX_LTS_REF_NEG_IM : 0);
+    model.lts_ref[k / 16] |= code << OK_RX_BANK_LTS_REF_SHIFT(k);
+  }
+  RfAdc adc;
+  auto samples = [&](size_t from, size_t count, std::vector<okm::Cint> out[2]) {
+    for (int a = 0; a < 2; a++) {
+      out[a].assign(count, okm::Cint{});
+      if (a == 1 && !mode.two_ant) continue;
+      for (size_t i = 0; i < count; i++) {
+        int re = 0;
+        int im = 0;
+        adc.convert(bench.stream->at(a, from + i), re, im);
+        out[a][i] = okm::derotate(okm::Cint{re, im}, 0);
+      }
+    }
+  };
+  constexpr size_t kBeforeLts = 32;
+  for (size_t b = 0; b < bench.bursts.size(); b++) {
+    const PlacedBurst &placed = bench.bursts[b];
+    size_t c0 = placed.start + placed.burst.lts_start - kBeforeLts;
+    std::vector<okm::Cint> search[2];
+    samples(c0, mode.n() + 63, search);
+    std::string line = "seed " + std::to_string(env.seed) + " burst " + std::to_string(b) + ":";
+    for (int ratio : ratios) {
+      model.first_path_ratio = ratio;
+      okm::SearchResult lts_result = okm::lts_search(search, static_cast<uint32_t>(c0), model);
+      long offset = static_cast<long>(lts_result.first_path) - static_cast<long>(placed.start + placed.burst.lts_start);
+      line += " ratio " + std::to_string(ratio) + " LTS " + std::to_string(offset) + " words";
+      for (int start : placed.burst.sync_start) {
+        std::vector<okm::Cint> word[2];
+        samples(static_cast<size_t>(static_cast<long>(placed.start + start) + offset - 16), model.sync_len + 63, word);
+        okm::SyncResult result = okm::sync_search(word, model);
+        PathSpread &entry = spread[ratio];
+        if (!result.found) {
+          line += " missed";
+          continue;
+        }
+        line += " " + std::to_string(result.shift);
+        entry.words++;
+        entry.largest = std::max(entry.largest, std::abs(result.shift));
+        if (std::abs(result.shift) == 1) entry.one++;
+        if (std::abs(result.shift) > 1) entry.more++;
+      }
+      line += ",";
+    }
+    std::printf("%s\n", line.c_str());
+  }
+}
+
+// the word's and the LTS search's first paths on static channels, seed to seed_last, at each ratio
+int test_sync_paths(Env &env) {
+  std::map<int, SyncWord> words = read_sync_words(env);
+  std::vector<int> ratios;
+  std::istringstream list(env.plusarg_string("path_ratios", "16,32,48,64,96,128,192"));
+  for (std::string item; std::getline(list, item, ',');) ratios.push_back(std::stoi(item));
+  uint64_t last = env.plusarg("seed_last", env.seed);
+  std::map<int, PathSpread> spread;
+  std::string name = env.test;
+  env.test = "sync";  // the bursts of +test=sync on the same seed
+  for (uint64_t seed = env.seed; seed <= last; seed++) {
+    uint64_t kept = env.seed;
+    env.seed = seed;
+    {
+      Bench bench(env);
+      SyncSetup setup;
+      BurstMode mode = sync_mode(env, words, bench, setup);
+      int count = static_cast<int>(env.plusarg("bursts", 2));
+      bench.build(repeat_traffic(mode, count, 300, 600, bench.rng));
+      measure_first_paths(env, bench, mode, bench.rx, ratios, spread);
+      env.scoreboard.generated = nullptr;
+    }
+    env.seed = kept;
+  }
+  env.test = name;
+  for (int ratio : ratios) {
+    const PathSpread &entry = spread[ratio];
+    std::printf("ratio %3d/256: %ld words, %ld one sample apart, %ld more, largest %d\n", ratio, entry.words,
+                entry.one, entry.more, entry.largest);
+    env.measures.push_back("sync_first_path_spread_ratio" + std::to_string(ratio) + " " +
+                           std::to_string(entry.largest));
+    env.check(entry.words > 0, "no word found at ratio " + std::to_string(ratio));
+    // commit rule 15 lets words run at this ratio, so the dead zone must cover what it leaves
+    if (ratio >= kSyncMinPathRatio) {
+      env.check(entry.largest <= 1, "first paths " + std::to_string(entry.largest) + " samples apart at ratio " +
+                                        std::to_string(ratio) + ", outside the dead zone");
+    }
+  }
+  return 0;
+}
+#endif
+
 }  // namespace
 
 void add_sync_tests(std::map<std::string, std::function<int(Env &)>> &tests) {
   tests["sync"] = test_sync;
   tests["sync_evm"] = test_sync_evm;
+#ifdef TB_MODEL
+  tests["sync_paths"] = test_sync_paths;
+#endif
 }
 
 }  // namespace tb
