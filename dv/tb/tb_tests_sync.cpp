@@ -555,6 +555,13 @@ int test_sync(Env &env) {
                     at.correlating ? "in a correlation job"
                     : at.product   ? "with taps taken and no CIR set sent"
                                    : "with no correlation or product under way");
+        int sets = 0;
+        int refreshes = 0;
+        for (const auto &sync : env.sync_events) {
+          if (sync.cycle <= env.cycle && sync.kind == 3) sets++;
+          if (sync.cycle <= env.cycle && sync.kind == 4 && sync.burst_id == 1) refreshes++;
+        }
+        std::printf("by then %d CIR sets sent in all and %d refresh jobs of burst 1\n", sets, refreshes);
       }
       env.check(seen, "no overrun within 20,000 cycles of the hold");
       env.run(hold_end > env.cycle ? hold_end - env.cycle : 0);
