@@ -82,6 +82,8 @@ Sync words
 
 The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips and SYNC_MATRIX of each bank. The test folder's ``prepare.py`` draws one word of each length (31, 63, 127 and 255 chips, the best-conditioned of 64 draws on a fixed seed) and inverts the word's aperiodic autocorrelation over 32 lags with NumPy in float64. The run scales the inverse by N / (A sqrt(U)), where A is the chip amplitude and 1 / sqrt(U) the time-domain scale of a unit LTS entry over U used bins, so the product gives the CIR in FFT input units for a unit LTS entry, and rounds it to binary16. It also checks that the inverse times the autocorrelation of its own chips is the identity. Chips are sent at twice the data amplitude unless a run says otherwise. Every run compares the stream, the equalized subcarriers and all status registers with the reference model, and checks the sync counters, BURST_SYNC and SYNC_LAST against the words sent, and the refresh jobs seen at the FFT input against the found channel words after each burst's first.
 
+A mode with words needs a back-off or the timing loop (commit rule 16), so every run with a guard of 2 or more reads its windows with a back-off of 2, and the runs with G = 0 turn the timing loop on (kp = 3, ki = 8). The first-path ratio is 128 unless a run says otherwise. A word's expected shift is the move sent, taken as none inside the dead zone (under two samples). Runs marked ``+word_shifts`` read SYNC_LAST from the port and from the model after every word decision and require both sequences to be equal and to match the moves sent. A run with a fractional delay may move its windows once, by a whole sample next to the delay, and never back.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -96,18 +98,32 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
      - SYNC_QUALITY above any peak (every word missed and counted, SYNC_MISSED raised, no refresh and no abort), and one word sent as silence with a refresh every other found word
    * - soft_reset_in_correlation, soft_reset_in_product, hard_reset_in_product, abort_in_sync
      - SOFT_RESET 40 and 700 cycles, and ``rst_n`` 700 cycles (the bank is then written again), after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held from the same point for 24,000 cycles. The overrun is decided at the next job start after the release, with a CIR set still waiting in the channel estimator, and aborts the burst. A bound tap (``dv/tb/ok_tb_sync_tap.sv``) reports the job's first and last beats, the last tap, the last CIR change and the refresh job, so the run waits for the job itself and checks where the reset lands. The later bursts must leave whole.
+   * - abort_with_sets_held
+     - The same overrun at word 3 of a K = 1, L = 31, G = 0 burst, where CIR sets follow each other closely, so the framer holds one while the channel estimator has the next. The run prints the sets and refresh jobs seen at the overrun but cannot see the framer's hold itself. The two bursts after it must leave whole.
    * - commit_in_burst, commit_words_on, commit_words_off
      - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst, and commits that turn words on and off
+   * - refuse_ratio_63, refuse_backoff_0
+     - A sync mode with FIRST_PATH RATIO 63, and one with BACKOFF 0 and the timing loop off, committed during burst 0. CFG_ERROR must hold the one rule and the bank bit, IRQ_STATUS COMMIT_REFUSED, and bank 1 must stay STAGED, all equal to the model. The same mode at the rule's limit (ratio 64, back-off 1) is then committed and used from burst 1 on.
    * - bank_free_in_product
      - Bank 1 staged ahead and committed during a one-word burst on bank 0, whose baseline product still runs when bank 0 becomes FREE, and bank 0 written at once
    * - word_late_k2, word_early_k4, word_late_k1
-     - One word 3 samples late, 2 samples early, and 2 samples late at K = 1. The symbol read before the correction (and one cut short) are left out of the bit error bound.
-   * - latency_n64_g0_k1_l255, latency_n64_g0_k4_l255
-     - Latency at N = 64, G = 0, K = 1 and 4, L = 255, one tap, every data symbol and those right after a refresh
+     - One word 3 samples late, 2 samples early, and 2 samples late at K = 1, each applied by its word. Symbols m + 1 to m + J - 1 after the word, read before the correction, and one cut short, are left out of the bit error bound.
+   * - word_early_1_b1, word_early_1_b0_time_loop
+     - One word 1 sample early, inside the dead zone, with B = 1 and the loops off, and with B = 0 and the timing loop on. No word may move the windows and no symbol but the one cut short is left out of the bound.
+   * - late_1p5_k1_one_tap
+     - K = 1, one tap, and everything from word 1 on delayed by 1.5 samples (windowed-sinc interpolation in the burst generator), B = 2, loops off
+   * - latency_n64_g0_k1_l31 to latency_n64_g0_k64_l255
+     - Latency at N = 64, G = 0, K = 1, 4 and 64, L = 31 and 255, one tap. Symbol 0, the later symbols and symbols m + 2 to m + J of each refreshed word are reported apart, and each must meet the target. The 31-chip runs carry QPSK.
+   * - k1_l31_16qam
+     - K = 1, L = 31, one tap, 16-QAM at 35 dB, which must decode within the noise bound through the refreshes
    * - cfo_step_k64, cfo_step_k64_one_tap
-     - A carrier step of 0.01 subcarrier 40 symbols after the first word, K = 64, frequency loop on. COARSE_CFO + FINE_CFO + LOOP_FREQ at the end must lie within 15% of the step from the offset sent.
+     - A carrier step of 0.01 subcarrier 40 symbols after the first word, K = 64, frequency loop on. COARSE_CFO + FINE_CFO + LOOP_FREQ at the end must lie within 15% of the step from the offset sent, and no word may move the windows.
    * - evm_n2048_echo100, evm_slow_channel, evm_slow_channel_4taps
-     - Equalized EVM with the words used (even bursts) against the same words all missed through SYNC_QUALITY 0xFFFF on the other bank (odd bursts), from the first refreshed symbol or from symbol 30. Two equal paths 100 samples apart at N = 2,048 must give the same EVM within 0.2 dB, and a channel turning over a 60-symbol burst must gain at least 1 dB.
+     - Equalized EVM with the words used (even bursts) against the same words all missed through SYNC_QUALITY 0xFFFF on the other bank (odd bursts), from the first refreshed symbol or from symbol 30. In evm_n2048_echo100 each odd burst repeats the received samples of the burst before it, noise included, so the pair differs only in the refresh. Two equal paths 100 samples apart at N = 2,048 must give the same EVM within 0.2 dB, and a channel turning over a 60-symbol burst must gain at least 1 dB.
+   * - first_paths_static, first_paths_cfo_step_k64
+     - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path, so the difference of the two first paths is the word's shift. From ratio 64 on it must stay within the dead zone.
+
+The folder ``top.sync_static`` runs under ``make test-extended``. It repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, CHANGE = 4 and seeds 518 and 540 to 545, and the first-path measurement over seeds 600 to 999. The figures below come from a channel estimator that gave the same results with CHANGE = 0 and 4, so every change was sent.
 
 .. list-table:: Sync-word runs that measure a figure or fail
    :header-rows: 1
@@ -117,26 +133,41 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
      - Result
      - Note
    * - evm_n2048_echo100
-     - -8.14 dB with refreshes, -15.63 dB with the long training alone
-     - Fails the 0.2 dB bound. The RTL equals the model. Each of the 32 taps carries data of the neighbouring symbols (timing chapter, Limits of the sync-word correlations) and all of them are added to every bin.
-   * - evm_slow_channel, evm_slow_channel_4taps
-     - -10.86 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -19.95 against -8.24 dB (four taps, 0.5 rad)
+     - -14.22 dB with and without refreshes
+     - Passes. Both bursts of the pair give the same EVM to 0.01 dB, so the refreshes changed nothing measurable.
+   * - top.sync_static, L = 255, chips 6 dB above the data
+     - 0.00 dB in six seeds, -0.12 dB (seed 545)
      - Pass
-   * - latency_n64_g0_k1_l255, latency_n64_g0_k4_l255
-     - 831 and 1,862 cycles right after a refresh, 662 and 635 for symbol 0, against 512
-     - Fail. The matrix product takes 1,032 cycles while the matrix port is one element wide. With K = 4 the refresh also comes after data symbol m + 2 has arrived, because no word lies between them.
-   * - cfo_step_k64_one_tap, cfo_step_k64
-     - Carrier followed 0.01014 and 0.01132 subcarrier against 0.01
-     - The one-tap run passes. With four taps the first word reports a shift of -1 on a static channel and the refresh after the step then corrupts 64 symbols. The run stops at the top checker first.
-   * - word_late_k2, word_early_k4, word_late_k1, commit_words_on
-     - Stop at the top checker's window-step assertion
-     - The checker allows no sync-word shift. Without it the first two equal the model with no bit error outside the excused symbols, and the K = 1 run shows the double correction (bit error rate 0.22). In commit_words_on the first word of burst 1 reports a shift of -1 on a static channel and the run then passes.
+   * - top.sync_static, L = 255, chips at the data level
+     - +0.0 to +5.2 dB
+     - Fail in six of seven seeds, seed 540 also on bit errors
+   * - top.sync_static, L = 31
+     - +14.7 to +19.2 dB, bit error rate 0.11 to 0.15
+     - Fail. A 31-chip word is shorter than the 100-sample echo.
+   * - evm_slow_channel, evm_slow_channel_4taps
+     - -11.15 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -20.53 against -8.56 dB (four taps, 0.5 rad)
+     - Pass
+   * - latency runs
+     - Symbol 0: 561 to 648 cycles. Later symbols: 441 (K = 1, L = 255), 753 (K = 1, L = 31), 870 to 1,104 (K = 4 and 64). Every worst case is a symbol m + 2 to m + J of a refreshed word.
+     - Fail against 512, but for the later symbols of K = 1, L = 255. The refresh is still ordered before data job m + 2, as the rule with J is not built.
+   * - k1_l31_16qam
+     - Bit error rate 0.0256
+     - Fails. The refreshes of a 31-chip word corrupt a one-tap static channel.
+   * - cfo_step_k64
+     - First word shifts by -1, bit error rate 0.0061 in symbols 129 to 192
+     - Fails. The dead zone is not built.
+   * - commit_words_on, word_early_1_b1, late_1p5_k1_one_tap
+     - A word moves the windows by -1 or +1
+     - Fail. The dead zone is not built. No bit errors.
+   * - first_paths_static
+     - Largest difference 8, 3, 1, 2, 1, 1 and 2 samples at ratios 16, 32, 48, 64, 96, 128 and 192
+     - Fails at 64 and 192. Over seeds 600 to 999, ratios 80 to 128 leave two samples in about one burst of 800, and ratios of 144 and above three.
+   * - first_paths_cfo_step_k64
+     - 3 at ratio 16, 0 at 32 to 64, 1 at 96 and 128, 0 at 192
+     - Passes
    * - bank_free_in_product
-     - Stops at the register file checker (``datapath_reads_locked_bank``) in the cycle bank 0 becomes FREE
-     - The product of burst 0's word reads bank 0 for 981 more cycles. Without the register file checkers the run passes, as the baseline product's result is never used.
-   * - k4_l31_r1_bpsk
-     - Bit error rate 0.0098
-     - Fails. One subcarrier per symbol is wrong after the first refresh, as the late taps of a 31-chip word hold mostly data.
+     - Bank 0 FREE 728 cycles before a 1,032-cycle product from the last tap would end
+     - Passes with the time loop on
 
 Targets
 ~~~~~~~
