@@ -123,7 +123,7 @@ A mode with words needs a back-off or the timing loop (commit rule 16), so every
    * - first_paths_static, first_paths_cfo_step_k64
      - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path, so the difference of the two first paths is the word's shift. From ratio 64 on it must stay within the dead zone.
 
-The folder ``top.sync_static`` runs under ``make test-extended``. It repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, CHANGE = 4 and seeds 518 and 540 to 545, and the first-path measurement over seeds 600 to 999. The figures below come from a channel estimator that gave the same results with CHANGE = 0 and 4, so every change was sent.
+The folder ``top.sync_static`` runs under ``make test-extended``. It repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, CHANGE = 4 and seeds 518 and 540 to 545, and the first-path measurement over seeds 600 to 999. On this branch the channel estimator ignores the CHANGE field and always applies the threshold of CHANGE = 4 (a sixteenth of the strongest tap).
 
 .. list-table:: Sync-word runs that measure a figure or fail
    :header-rows: 1
