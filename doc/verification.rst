@@ -99,7 +99,7 @@ A mode with words needs a back-off or the timing loop (commit rule 16), so every
    * - soft_reset_in_correlation, soft_reset_in_product, hard_reset_in_product, abort_in_sync
      - SOFT_RESET 40 and 700 cycles, and ``rst_n`` 700 cycles (the bank is then written again), after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held from the same point for 24,000 cycles. The overrun is decided at the next job start after the release, with a CIR set still waiting in the channel estimator, and aborts the burst. A bound tap (``dv/tb/ok_tb_sync_tap.sv``) reports the job's first and last beats, the last tap, the last CIR change and the refresh job, so the run waits for the job itself and checks where the reset lands. The later bursts must leave whole.
    * - abort_with_sets_held
-     - The same overrun at word 3 of a K = 1, L = 31, G = 0 burst, where CIR sets follow each other closely, so the framer holds one while the channel estimator has the next. The run prints the sets and refresh jobs seen at the overrun but cannot see the framer's hold itself. The two bursts after it must leave whole.
+     - The same overrun at word 3 of a K = 1, L = 31, G = 0 burst. At the overrun, burst 1 must have one CIR set more at the framer than refresh jobs at the FFT input (a set held, as the stalled stream holds its slot) and the next word's taps in the matrix product. The two bursts after it must leave whole.
    * - commit_in_burst, commit_words_on, commit_words_off
      - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst, and commits that turn words on and off
    * - refuse_ratio_63, refuse_backoff_0

@@ -555,13 +555,25 @@ int test_sync(Env &env) {
                     at.correlating ? "in a correlation job"
                     : at.product   ? "with taps taken and no CIR set sent"
                                    : "with no correlation or product under way");
+        // a CIR set sent in burst 1 with no refresh job after it is one the framer holds
+        uint64_t burst_begin = 0;
+        for (const auto &sync : env.sync_events) {
+          if (sync.kind == 0 && sync.burst_id == 1) {
+            burst_begin = sync.cycle;
+            break;
+          }
+        }
         int sets = 0;
         int refreshes = 0;
         for (const auto &sync : env.sync_events) {
-          if (sync.cycle <= env.cycle && sync.kind == 3) sets++;
-          if (sync.cycle <= env.cycle && sync.kind == 4 && sync.burst_id == 1) refreshes++;
+          if (sync.cycle < burst_begin || sync.cycle > env.cycle) continue;
+          if (sync.kind == 3) sets++;
+          if (sync.kind == 4 && sync.burst_id == 1) refreshes++;
         }
-        std::printf("by then %d CIR sets sent in all and %d refresh jobs of burst 1\n", sets, refreshes);
+        std::printf("burst 1 by then: %d CIR sets sent, %d refresh jobs\n", sets, refreshes);
+        if (env.has_plusarg("expect_held")) {
+          env.check(sets > refreshes && at.product, "overrun without a CIR set held and the next one in the product");
+        }
       }
       env.check(seen, "no overrun within 20,000 cycles of the hold");
       env.run(hold_end > env.cycle ? hold_end - env.cycle : 0);
