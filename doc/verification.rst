@@ -102,8 +102,8 @@ A mode with words needs a back-off or the timing loop (commit rule 16), so every
      - The same overrun at word 3 of a K = 1, L = 31, G = 0 burst. At the overrun, burst 1 must have one CIR set more at the framer than refresh jobs at the FFT input (a set held, as the stalled stream holds its slot) and the next word's taps in the matrix product. The two bursts after it must leave whole.
    * - commit_in_burst, commit_words_on, commit_words_off
      - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst, and commits that turn words on and off
-   * - refuse_ratio_63, refuse_backoff_0
-     - A sync mode with FIRST_PATH RATIO 63, and one with BACKOFF 0 and the timing loop off, committed during burst 0. CFG_ERROR must hold the one rule and the bank bit, IRQ_STATUS COMMIT_REFUSED, and bank 1 must stay STAGED, all equal to the model. The same mode at the rule's limit (ratio 64, back-off 1) is then committed and used from burst 1 on.
+   * - refuse_ratio_below_floor, refuse_backoff_0
+     - A sync mode with FIRST_PATH RATIO one below the floor of rule 15 (79), and one with BACKOFF 0 and the timing loop off, committed during burst 0. CFG_ERROR must hold the one rule and the bank bit, IRQ_STATUS COMMIT_REFUSED, and bank 1 must stay STAGED, all equal to the model. The same mode at the rule's limit (ratio 80, back-off 1) is then committed and used from burst 1 on.
    * - bank_free_in_product
      - Bank 1 staged ahead and committed during a one-word burst on bank 0, whose baseline product still runs when bank 0 becomes FREE, and bank 0 written at once
    * - word_late_k2, word_early_k4, word_late_k1
@@ -121,7 +121,7 @@ A mode with words needs a back-off or the timing loop (commit rule 16), so every
    * - evm_n2048_echo100, evm_slow_channel, evm_slow_channel_4taps
      - Equalized EVM with the words used (even bursts) against the same words all missed through SYNC_QUALITY 0xFFFF on the other bank (odd bursts), from the first refreshed symbol or from symbol 30. In evm_n2048_echo100 each odd burst repeats the received samples of the burst before it, noise included, so the pair differs only in the refresh. Two equal paths 100 samples apart at N = 2,048 must give the same EVM within 0.2 dB, and a channel turning over a 60-symbol burst must gain at least 1 dB.
    * - first_paths_static, first_paths_cfo_step_k64
-     - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path, so the difference of the two first paths is the word's shift. From ratio 64 on it must stay within the dead zone.
+     - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path, so the difference of the two first paths is the word's shift. From the floor of rule 15 (ratio 80) on it must stay within the dead zone.
 
 The folder ``top.sync_static`` runs under ``make test-extended``. It repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, CHANGE = 4 and seeds 518 and 540 to 545, and the first-path measurement over seeds 600 to 999. On this branch the channel estimator ignores the CHANGE field and always applies the threshold of CHANGE = 4 (a sixteenth of the strongest tap).
 

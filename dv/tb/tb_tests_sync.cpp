@@ -18,7 +18,7 @@ namespace tb {
 namespace {
 
 constexpr int kLags = 32;
-constexpr int kSyncMinPathRatio = 64;  // FIRST_PATH RATIO floor of commit rule 15
+constexpr int kSyncMinPathRatio = 80;  // FIRST_PATH RATIO floor of commit rule 15
 
 struct SyncWord {
   std::vector<int> chips;
