@@ -355,7 +355,7 @@ Word 1 is the baseline of the refresh, so its estimation error on the kept taps 
 
 The change threshold trades a static channel against a turning one. A higher threshold (a smaller c) keeps more of the words' estimation error out of the store, but follows a turning channel in coarser steps, and c = 0 follows it most closely. The estimation error of an L-chip word, relative to its strongest tap, grows as 1/sqrt(L) and in proportion to the data amplitude over the chip amplitude (fine timing chapter, Limits of the sync-word correlations), so software must set c from L and the chip level. Halving the chip amplitude or quartering L doubles the error, and the threshold must then be doubled (c one lower) to hold the same share of words back.
 
-The top-level sync-word EVM test measured the mask and the change threshold on a static channel: N = 2,048, G = 512, D = 64, B = 1, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0 (the settings of run evm_n2048_echo100). Each row compares the same samples refreshed seven ways: with R = 16, so that word 1 is the only channel word and no change is sent (the long-training estimate alone), and with c from 4 down to 0. The chip amplitude is given against the RMS amplitude of the data samples. CHANGE was set per run on a local build of the testbench, which otherwise programs c = 4. The design equaled the reference model beat for beat in all 168 runs.
+The top-level sync-word EVM test measured the mask and the change threshold on a static channel: N = 2,048, G = 512, D = 64, B = 1, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0 (the settings of run evm_n2048_echo100). Each row compares the same samples refreshed seven ways: with R = 16, so that word 1 is the only channel word and no change is sent (the long-training estimate alone), and with c from 4 down to 0. The chip amplitude is given against the RMS amplitude of the data samples. CHANGE was set per run with the testbench's plusarg change (4 when not given). The design equaled the reference model beat for beat in all 168 runs.
 
 .. list-table::
    :header-rows: 1
@@ -500,9 +500,9 @@ The top-level sync-word EVM test measured the mask and the change threshold on a
 
 With 255-chip words at twice the data amplitude, c = 3 and below gave exactly the long-training result in every seed, c = 4 lost 0.46 dB in seed 545, and c = 0 lost up to 1.9 dB. With chips at the data level the words' error is twice as large. c = 2 and below then gave the long-training result, while c = 3 lost 1.6 dB in seed 545 and c = 4 up to 5.9 dB. This follows the scaling above, one step of c for a factor of two in chip amplitude. A 31-chip word is shorter than the 100-sample echo, so the previous symbol's delayed data overlaps the whole word, the mask keeps taps that hold mostly data, and the refresh destroys the estimate at every c that sends anything. The refresh is therefore useful only with words well longer than the channel's delay spread and chips above the data level (fine timing chapter, Limits of the sync-word correlations).
 
-A 31-chip word also fails without an echo. On a static one-tap channel (N = 64, G = 16, B = 2, 35 dB, K = 1, R = 1, w = 0, 16-QAM, two bursts of 12 data symbols, seeds 538 and 546 to 552, same local build) with chips 6 dB above the data, c = 1 gave no bit error in any seed, c = 2 gave a bit error rate of 0.006 to 0.049 in five of eight seeds, and c = 3 and c = 4 gave 0.021 to 0.083 in every seed. With chips 12 dB above the data, every c from 1 to 4 gave no bit error. The late taps of a short word sum up to 29 samples of the next symbol against 31 chips, so their error reaches a large part of the strongest tap even on one path, the mask keeps some of them, and only the highest threshold holds their changes back. With 31-chip words software must use c = 1 or chips well above the data level.
+A 31-chip word also fails without an echo. On a static one-tap channel (N = 64, G = 16, B = 2, 35 dB, K = 1, R = 1, w = 0, 16-QAM, two bursts of 12 data symbols, seeds 538 and 546 to 552) with chips 6 dB above the data, c = 1 gave no bit error in any seed, c = 2 gave a bit error rate of 0.006 to 0.049 in five of eight seeds, and c = 3 and c = 4 gave 0.021 to 0.083 in every seed. With chips 12 dB above the data, every c from 1 to 4 gave no bit error. The late taps of a short word sum up to 29 samples of the next symbol against 31 chips, so their error reaches a large part of the strongest tap even on one path, the mask keeps some of them, and only the highest threshold holds their changes back. With 31-chip words software must use c = 1 or chips well above the data level.
 
-On turning channels the threshold sets the size of the steps in which the store follows the channel. The same local build ran the settings of runs evm_slow_channel and evm_slow_channel_4taps (N = 64, G = 16, B = 1, L = 255, chips 2x, K = 2, R = 1, w = 2, 256-QAM, 30 dB, four bursts of 60 data symbols, EVM from symbol 30 of the bursts that use the words):
+On turning channels the threshold sets the size of the steps in which the store follows the channel. The same test ran the settings of runs evm_slow_channel and evm_slow_channel_4taps (N = 64, G = 16, B = 1, L = 255, chips 2x, K = 2, R = 1, w = 2, 256-QAM, 30 dB, four bursts of 60 data symbols, EVM from symbol 30 of the bursts that use the words):
 
 .. list-table::
    :header-rows: 1
