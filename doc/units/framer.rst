@@ -23,7 +23,7 @@ Ports
      - Mode of the burst's bank, latched at detection
    * - acq
      - ok_acq_if.framer
-     - Detection, plateau fall and timeout in, ``rearm`` out
+     - Detection, plateau fall, timeout and coarse rejection in, ``rearm`` out
    * - coarse
      - ok_phase_if.sink
      - Coarse frequency word of the burst
@@ -67,7 +67,7 @@ Burst sequence
 
 #. ``acq.detect`` opens a burst. The framer ignores ``detect`` until the burst has been handed to the plan half.
 #. ``acq.fall`` gives the search start c0 = ``fall_index`` - ``fall_dwell`` - D - M, where M is the window margin of Search window. ``acq.timeout`` before the fall rejects the burst.
-#. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on. When none has come in the ``COARSE_WAIT`` = 1,024 cycles that start with the cycle of ``acq.fall``, the burst is aborted (see End of a burst).
+#. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on. An ``acq.coarse_reject`` whose ``coarse_reject_id`` matches, from the detection on, rejects the burst instead, with no search. A rejection that carries another id is stale and is ignored. When neither has come in the ``COARSE_WAIT`` = 1,024 cycles that start with the cycle of ``acq.fall``, the burst is aborted (see End of a burst). A matching rejection or word in the last of these cycles is still taken, and a rejection in the same cycle as ``acq.fall`` or ``acq.timeout`` rejects the burst once.
 #. Once the fall and the coarse word have been received and sample c0 + N + 62 has arrived, the LTS search job is read (N + 63 samples from c0 on each antenna) and sent to the fine timing unit on ``corr``. The search is derotated with the coarse anchor below, and its beats carry ``header.job_type`` = JOB_LTS_SEARCH, ``first`` on the first beat and ``last`` on the final one.
 #. The search result with the matching ``burst_id`` decides. A poisoned search aborts the burst, and a rejected one rejects it. An accepted one whose first path lies more than the limit Z after c0 (``first_path`` - c0 > Z, see Search window) is rejected as well. Otherwise S1 = ``first_path``.
 #. When the plan half is idle, the burst is handed over. A rejected or aborted burst gets only its end marker.
@@ -281,7 +281,7 @@ Every burst handed to the plan half gets exactly one end marker, and ``acq.rearm
    * - all data jobs sent
      - END_DONE
      - ``acq.rearm`` at plan end
-   * - timeout before the fall, search rejected, or first path past Z
+   * - timeout before the fall, coarse rejection, search rejected, or first path past Z
      - END_REJECT
      - ``status.reject`` at hand-over, ``acq.rearm`` after the marker is accepted
    * - overrun, not yet re-armed

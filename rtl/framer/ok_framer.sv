@@ -117,6 +117,8 @@ module ok_framer
       .fall(acq.fall),
       .fall_index(acq.fall_index),
       .timeout(acq.timeout),
+      .coarse_reject(acq.coarse_reject),
+      .coarse_reject_id(acq.coarse_reject_id),
       .corr_written(corr_ring.wr_index),
       .corr_cmd_valid(acq_cmd_valid),
       .corr_cmd_ready(acq_cmd_ready),

@@ -18,6 +18,8 @@ module ok_framer_acq
     input logic fall,
     input index_t fall_index,
     input logic timeout,
+    input logic coarse_reject,
+    input burst_id_t coarse_reject_id,
 
     input index_t corr_written,
     output logic corr_cmd_valid,
@@ -89,6 +91,8 @@ module ok_framer_acq
   logic fine_start;
   logic [WAIT_W-1:0] coarse_wait;
   logic coarse_late;
+  logic coarse_match;
+  logic coarse_rejected;
   logic [OFFSET_W-1:0] window_length;
   logic [OFFSET_W-1:0] window_repeat;
   logic [OFFSET_W-1:0] window_guard;
@@ -125,17 +129,20 @@ module ok_framer_acq
             fall_seen <= 1'b1;
             acq_state <= A_COARSE;
           end
-          if (coarse.valid && coarse.burst_id == acq_burst) begin
+          if (coarse_match) begin
             coarse_seen <= 1'b1;
           end
           if (timeout && acq_state == A_FALL) begin
             outcome   <= OUTCOME_REJECT;
             acq_state <= A_HANDOFF;
-          end else if (fall_seen && coarse_seen) begin
-            acq_state <= A_SEARCH_WAIT;
           end else if (coarse_late) begin
             outcome   <= OUTCOME_LATE;
             acq_state <= A_HANDOFF;
+          end else if (coarse_rejected) begin
+            outcome   <= OUTCOME_REJECT;
+            acq_state <= A_HANDOFF;
+          end else if (fall_seen && coarse_seen) begin
+            acq_state <= A_SEARCH_WAIT;
           end
         end
         A_SEARCH_WAIT: begin
@@ -204,8 +211,7 @@ module ok_framer_acq
     if (acq_state == A_FALL && fall) begin
       search_start <= fall_index - index_t'(search_offset);
     end
-    if ((acq_state == A_FALL || acq_state == A_COARSE) && coarse.valid &&
-        coarse.burst_id == acq_burst) begin
+    if ((acq_state == A_FALL || acq_state == A_COARSE) && coarse_match) begin
       coarse_freq <= coarse.freq;
     end
     if (acq_state == A_SEARCH && corr_done) begin
@@ -234,6 +240,11 @@ module ok_framer_acq
   end
 
   assign path_late = OFFSET_W'(first_path - search_start) > path_limit;
+
+  assign coarse_match = coarse.valid && coarse.burst_id == acq_burst;
+
+  // a rejection for an earlier burst id is stale and ignored
+  assign coarse_rejected = coarse_reject && coarse_reject_id == acq_burst;
 
   // a coarse word that never comes must not hold the burst open
   assign coarse_late = acq_state == A_COARSE && coarse_wait == WAIT_W'(COARSE_WAIT) && !coarse_seen;

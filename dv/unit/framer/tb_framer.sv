@@ -7,6 +7,8 @@ module tb_framer;
   localparam int TAIL_STALL_CYCLES = 2400;
   localparam int FAR_SAMPLES = 4070;
   localparam int LATENCY_LIMIT = 22;
+  localparam int REJECT_MARKER_CYCLES = 40;
+  localparam int COARSE_WAIT_CYCLES = 1024;
 
   typedef enum int {
     OVERRUN_NONE,
@@ -16,6 +18,15 @@ module tb_framer;
     FAULT_FINE,
     FAULT_SYNC
   } overrun_e;
+
+  // coarse rejection pulses of the coarse unit
+  typedef enum int {
+    REJECT_NONE,
+    REJECT_MATCH,
+    REJECT_STALE,
+    REJECT_AT_FALL,
+    REJECT_AT_TIMEOUT
+  } coarse_reject_e;
 
   typedef struct {
     int log2n;
@@ -42,6 +53,8 @@ module tb_framer;
     int cir_delay;
     int refresh_stall;
     bit no_coarse;
+    coarse_reject_e coarse_reject;
+    int coarse_delay;
   } burst_t;
 
   localparam int SYNC_LEAD = 16;
@@ -207,6 +220,9 @@ module tb_framer;
   int clean_data_jobs;
   int marker_cycle;
   int fall_cycle;
+  int reject_cycle;
+  bit word_missing;
+  bit coarse_rejection;
   logic burst_poisoned;
   int window_arrival[int];
   int slip_status_sum;
@@ -1114,25 +1130,37 @@ module tb_framer;
       expect_held = 1'b0;
     end
 
+    reject_cycle = -1;
     if (acq_b.timeout) begin
       repeat (200) @(posedge clk);
       acq.timeout <= 1'b1;
+      if (acq_b.coarse_reject == REJECT_AT_TIMEOUT) send_coarse_reject(acq_id);
       @(posedge clk);
       acq.timeout <= 1'b0;
+      acq.coarse_reject <= 1'b0;
     end else begin
       while ($signed(written - fall_index) < 0) @(posedge clk);
       acq.fall <= 1'b1;
       acq.fall_index <= fall_index;
+      if (acq_b.coarse_reject == REJECT_AT_FALL) send_coarse_reject(acq_id);
+      if (acq_b.coarse_reject == REJECT_STALE) send_coarse_reject(acq_id - 8'd1);
       @(posedge clk);
       fall_cycle = cycles - 1;
       acq.fall <= 1'b0;
-      repeat (30) @(posedge clk);
-      if (!acq_b.no_coarse) begin
-        coarse.valid <= 1'b1;
-        coarse.burst_id <= acq_id;
-        coarse.freq <= acq_coarse;
+      acq.coarse_reject <= 1'b0;
+      // the word or the rejection is sampled coarse_delay cycles after the fall
+      if (acq_b.coarse_reject != REJECT_AT_FALL) begin
+        repeat (acq_b.coarse_delay - 1) @(posedge clk);
+        if (acq_b.coarse_reject == REJECT_MATCH) send_coarse_reject(acq_id);
+        if (acq_b.coarse_reject == REJECT_STALE) send_coarse_reject(acq_id - 8'd1);
+        if (!acq_b.no_coarse && acq_b.coarse_reject != REJECT_MATCH) begin
+          coarse.valid <= 1'b1;
+          coarse.burst_id <= acq_id;
+          coarse.freq <= acq_coarse;
+        end
         @(posedge clk);
         coarse.valid <= 1'b0;
+        acq.coarse_reject <= 1'b0;
       end
     end
 
@@ -1140,6 +1168,8 @@ module tb_framer;
     wait (!burst_open);
     b = acq_b;
     n = acq_n;
+    word_missing = coarse_missing(b);
+    coarse_rejection = coarse_rejected(b);
     burst_id = acq_id;
     bank = acq_bank;
     first_path = acq_first_path;
@@ -1164,8 +1194,8 @@ module tb_framer;
     anchor_freq = coarse_word;
     stall_next = 1'b0;
     delayed_start = overlap || hold_grant || (prev_log2n >= 0 && prev_log2n != b.log2n);
-    expected_end = (b.timeout || !b.accept || b.offset > path_limit(b)) ? END_REJECT :
-        b.overrun != OVERRUN_NONE || b.no_coarse ? END_ABORT : END_DONE;
+    expected_end = (b.timeout || !b.accept || b.offset > path_limit(b) || coarse_rejection) ?
+        END_REJECT : b.overrun != OVERRUN_NONE || word_missing ? END_ABORT : END_DONE;
     for (int w = 0; w < MAX_WORDS; w++) sync_seen[w] = 1'b0;
     sync_jobs = 0;
     refreshes_seen = 0;
@@ -1210,7 +1240,7 @@ module tb_framer;
       fail($sformatf("%0d jobs, expected %0d", jobs_done, b.nsym + 2));
     end
     if (expected_end == END_ABORT && b.overrun != FAULT_SYNC &&
-        jobs_done != (b.overrun == FAULT_SEARCH || b.no_coarse ? 0 :
+        jobs_done != (b.overrun == FAULT_SEARCH || word_missing ? 0 :
                       b.overrun == FAULT_FINE ? 1 : b.overrun_symbol + 3)) begin
       fail($sformatf("%0d jobs before the abort", jobs_done));
     end
@@ -1247,18 +1277,23 @@ module tb_framer;
     if (slip_status_sum != slip_total) begin
       fail($sformatf("status slips sum to %0d, applied %0d", slip_status_sum, slip_total));
     end
-    if (b.no_coarse && !(marker_cycle - fall_cycle >= 1024 && marker_cycle - fall_cycle < 1100)) begin
+    if (word_missing && !(marker_cycle - fall_cycle >= COARSE_WAIT_CYCLES &&
+               marker_cycle - fall_cycle < COARSE_WAIT_CYCLES + 76)) begin
       fail($sformatf("coarse wait ended %0d cycles after the fall", marker_cycle - fall_cycle));
     end
     if (expected_end == END_REJECT && jobs_done != 0) fail("jobs sent for a rejected burst");
+    if (coarse_rejection && acq_search_seen) fail("search run after a coarse rejection");
+    if (coarse_rejection && !b.timeout && marker_cycle - reject_cycle > REJECT_MARKER_CYCLES) begin
+      fail($sformatf("marker %0d cycles after the coarse rejection", marker_cycle - reject_cycle));
+    end
     if (rearms != 1) fail($sformatf("%0d re-arms", rearms));
     if (rejects != (expected_end == END_REJECT)) fail("reject status");
-    if (overruns != (expected_end == END_ABORT && !b.no_coarse)) fail("overrun status");
-    if (fine_pulses != (expected_end == END_REJECT || b.no_coarse ||
+    if (overruns != (expected_end == END_ABORT && !word_missing)) fail("overrun status");
+    if (fine_pulses != (expected_end == END_REJECT || word_missing ||
                         b.overrun == FAULT_SEARCH || b.overrun == FAULT_FINE ? 0 : 1)) begin
       fail("fine pulses");
     end
-    if (timing_pulses != (expected_end == END_REJECT || b.no_coarse ||
+    if (timing_pulses != (expected_end == END_REJECT || word_missing ||
                           b.overrun == FAULT_SEARCH ? 0 : 1)) begin
       fail("timing status pulses");
     end
@@ -1268,6 +1303,23 @@ module tb_framer;
              cycles - start_cycle);
     if (overlap) $display("burst %0d was acquired during the previous burst", burst_id);
     burst_open = 1'b0;
+  endtask
+
+  // a rejection after the coarse wait comes too late and the burst is aborted
+  function automatic bit coarse_rejected(burst_t setting);
+    return setting.coarse_reject inside {REJECT_AT_FALL, REJECT_AT_TIMEOUT} ||
+        (setting.coarse_reject == REJECT_MATCH && setting.coarse_delay < COARSE_WAIT_CYCLES);
+  endfunction
+
+  function automatic bit coarse_missing(burst_t setting);
+    return setting.no_coarse ||
+        (setting.coarse_reject == REJECT_MATCH && setting.coarse_delay >= COARSE_WAIT_CYCLES);
+  endfunction
+
+  task automatic send_coarse_reject(burst_id_t id);
+    acq.coarse_reject <= 1'b1;
+    acq.coarse_reject_id <= id;
+    if (id == acq_id) reject_cycle = cycles;
   endtask
 
   function automatic burst_t basic(int log2n);
@@ -1296,6 +1348,8 @@ module tb_framer;
     setting.cir_delay = 200;
     setting.refresh_stall = 0;
     setting.no_coarse = 1'b0;
+    setting.coarse_reject = REJECT_NONE;
+    setting.coarse_delay = 31;
     return setting;
   endfunction
 
@@ -1320,6 +1374,8 @@ module tb_framer;
     acq.fall = 1'b0;
     acq.timeout = 1'b0;
     acq.busy = 1'b0;
+    acq.coarse_reject = 1'b0;
+    acq.coarse_reject_id = '0;
     coarse.valid = 1'b0;
     coarse.slip = '0;
     coarse.symbol = '0;
@@ -1496,6 +1552,38 @@ module tb_framer;
         setting.sync_len = 31;
         run_burst(setting);
         setting.no_coarse = 1'b0;
+        run_burst(setting);
+      end
+      "coarse_reject": begin
+        setting = basic(6);
+        setting.coarse_reject = REJECT_MATCH;
+        run_burst(setting);
+        run_burst(basic(6));
+        setting.coarse_reject = REJECT_STALE;
+        run_burst(setting);
+        setting.coarse_reject = REJECT_AT_FALL;
+        run_burst(setting);
+        setting.coarse_reject = REJECT_AT_TIMEOUT;
+        setting.timeout = 1'b1;
+        run_burst(setting);
+        // the last cycle of the coarse wait still takes a rejection or a word, the next is too late
+        setting = basic(6);
+        setting.coarse_delay = COARSE_WAIT_CYCLES - 1;
+        setting.coarse_reject = REJECT_MATCH;
+        run_burst(setting);
+        setting.coarse_reject = REJECT_NONE;
+        run_burst(setting);
+        setting.coarse_delay  = COARSE_WAIT_CYCLES;
+        setting.coarse_reject = REJECT_MATCH;
+        run_burst(setting);
+        run_burst(basic(6));
+        setting = basic(6);
+        setting.sync_period = 2;
+        setting.sync_len = 63;
+        setting.nsym = 8;
+        setting.coarse_reject = REJECT_MATCH;
+        run_burst(setting);
+        setting.coarse_reject = REJECT_NONE;
         run_burst(setting);
       end
       "back_to_back": begin
