@@ -21,12 +21,9 @@ interface ok_acq_if;
   // plateau test of the sample, with corr_valid
   logic corr_pass;
 
-  // coarse unit: a burst with no kept term, in place of its estimate; the framer takes both in a
-  // later change
-  /* verilator lint_off UNUSEDSIGNAL */
+  // coarse unit: a burst with no kept term, in place of its estimate
   logic coarse_reject;
   burst_id_t coarse_reject_id;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // front end: AGC gain not yet settled
   logic settling;
