@@ -177,12 +177,14 @@ The first path of a found word is the earliest lag f from max(0, q - S) to q wit
 
    256 \cdot M_s(f) \ge R \cdot P_s
 
-which is the rule of the search, so the word is measured the way the plan was anchored. A stronger later path does not move the timing. The shift is f - 16, from -16 to +47. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+which is the rule of the search, so the word is measured the way the plan was anchored. A stronger later path does not move the timing. The reported shift s is f - 16 when it is 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise, so a word that moves by one sample or less leaves the timing alone. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+
+The two rules agree to within one sample only at a first-path ratio of 128/256 or more. At lower ratios the word's first path and the search's can lie further apart on a static channel (a ratio of 16/256 gave a shift of +3 in top.sync cfo_step_k64, seed 517), and that difference is applied as a timing correction.
 
 Correlations to the channel estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag f + t, unscaled:
+For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag 16 + s - 2 + t for the reported shift s, unscaled. The taps therefore cover two lags before the word's reference lag and 29 after it, so paths 30 and 31 samples after the first path are not refreshed.
 
 .. list-table::
    :header-rows: 1
@@ -195,7 +197,7 @@ For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31
    * - tap
      - t
    * - value[a][0], value[a][1]
-     - Re z_a(f + t) and Im z_a(f + t), ``SYNC_CORR_W`` = 24 bits signed, zero when f + t > 63
+     - Re z_a(14 + s + t) and Im z_a(14 + s + t), ``SYNC_CORR_W`` = 24 bits signed, zero when the lag lies outside 0 to 63
    * - last
      - 1 on tap 31
 
@@ -219,14 +221,14 @@ Sync result
    * - sync_found
      - 1 when the word is found
    * - sync_shift
-     - f - 16 for a found word, otherwise 0
+     - s, the reported shift, for a found word, otherwise 0
 
-For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 197 + s cycles after the cycle that carries the job's last beat, for a shift s, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 197 + s cycles after the cycle that carries the job's last beat, for a reported shift s, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
 
 Limits of the sync-word correlations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The correlation at lag f + t sums L samples from the word's first path on shifted by t, so its last t samples lie past the word's end through the first path, in the guard of the next data symbol. The word has no guard of its own either, so delayed paths of the previous data symbol overlap the word's first chips. Neither is part of the word's aperiodic autocorrelation, so both reach the channel estimate as interference that grows with t and with the data power relative to the chip power. The refresh is accurate only when L times the chip power is well above t times the data power for the taps that matter, which favours long words (L = 255) and chips at or above the data level.
+Tap t sums L samples starting t - 2 samples after the word's reference lag, so for t > 2 its last t - 2 samples lie past the word's end through the first path, in the guard of the next data symbol, and for t < 2 its first samples lie in the previous data symbol. The word has no guard of its own either, so delayed paths of the previous data symbol overlap the word's first chips. Neither is part of the word's aperiodic autocorrelation, so both reach the channel estimate as interference that grows with t and with the data power relative to the chip power. The refresh is accurate only when L times the chip power is well above t times the data power for the taps that matter, which favours long words (L = 255) and chips at or above the data level.
 
 Implementation
 --------------

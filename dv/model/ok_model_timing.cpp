@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdlib>
 
 #include "ok_model_units.h"
 
@@ -115,10 +116,16 @@ SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode) {
       break;
     }
   }
+  // a shift under two samples is reported as none, and the taps start two lags before the
+  // reported shift
   result.first = first;
-  result.shift = first - 16;
+  result.shift = std::abs(first - 16) >= 2 ? first - 16 : 0;
+  int start = 16 + result.shift - 2;
   for (int a = 0; a < 2; a++) {
-    for (int t = 0; t < 32; t++) result.taps[a][t] = first + t <= 63 ? z[a][first + t] : Cint{};
+    for (int t = 0; t < 32; t++) {
+      int lag = start + t;
+      result.taps[a][t] = lag >= 0 && lag <= 63 ? z[a][lag] : Cint{};
+    }
   }
   return result;
 }

@@ -33,6 +33,8 @@ module ok_timing
   localparam int TURN_W = LAG_W + 1;
   localparam int TAP_W = $clog2(CIR_TAPS);
   localparam int NOMINAL_LAG = 16;
+  localparam int DEAD_ZONE = 2;
+  localparam int SEND_LEAD = 2;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -175,6 +177,7 @@ module ok_timing
   // shared cells
   logic rotate;
   logic rotate_next;
+  logic shift_next;
   acc_t [NANT-1:0] tail_re;
   acc_t [NANT-1:0] tail_im;
 
@@ -193,7 +196,7 @@ module ok_timing
       .chip_negative(in_chip_negative),
       .part_a(cell_part_a),
       .part_b(cell_part_b),
-      .rotate_next(rotate_next),
+      .rotate_next(shift_next),
       .tail_re(tail_re),
       .tail_im(tail_im)
   );
@@ -430,7 +433,8 @@ module ok_timing
     end
   end
 
-  // third pass: taps from the first path on, through two holding registers
+  // third pass: taps from two lags before the reported shift, through two holding registers
+  // turn steps through lags -2 and -1 first, while the bank stays put
   localparam int HELD_W = 2;
 
   typedef struct packed {
@@ -439,7 +443,10 @@ module ok_timing
     logic last;
   } tap_t;
 
+  logic dead_zone;
+  logic [TURN_W-1:0] send_start;
   logic [TURN_W-1:0] send_offset;
+  logic send_outside;
   logic send_push;
   logic send_pop;
   logic send_done;
@@ -450,16 +457,26 @@ module ok_timing
   tap_t tap_head;
   tap_t tap_spare;
 
-  assign send_offset = turn - {1'b0, first_lag};
-  assign send_push = rotate && state == SEND && turn >= {1'b0, first_lag} && !pushed_all;
+  // a shift under two samples is reported as none, and the taps then start at lag 14
+  // first_lag cannot change at the last lag of the pass, so the copies are ready for the send pass
+  always_ff @(posedge clk) begin
+    dead_zone <= first_lag >= LAG_W'(NOMINAL_LAG - DEAD_ZONE + 1) &&
+        first_lag <= LAG_W'(NOMINAL_LAG + DEAD_ZONE - 1);
+    send_start <= first_lag >= LAG_W'(NOMINAL_LAG - DEAD_ZONE + 1) &&
+        first_lag <= LAG_W'(NOMINAL_LAG + DEAD_ZONE - 1) ? TURN_W'(NOMINAL_LAG) : {1'b0, first_lag};
+  end
+
+  assign send_offset = turn - send_start;
+  assign send_outside = turn < TURN_W'(SEND_LEAD) || turn >= TURN_W'(TAPS + SEND_LEAD);
+  assign send_push = rotate && state == SEND && turn >= send_start && !pushed_all;
   assign send_pop = held != '0 && sync_taps.ready;
   assign send_done = send_pop && tap_head.last;
   assign held_next = held + HELD_W'(send_push) - HELD_W'(send_pop);
 
   always_comb begin
     for (int a = 0; a < NANT; a++) begin
-      tap_in.value[a][0] = turn[LAG_W] ? '0 : tail_re[a];
-      tap_in.value[a][1] = turn[LAG_W] ? '0 : tail_im[a];
+      tap_in.value[a][0] = send_outside ? '0 : tail_re[a];
+      tap_in.value[a][1] = send_outside ? '0 : tail_im[a];
     end
     tap_in.tap  = TAP_W'(send_offset);
     tap_in.last = send_offset == TURN_W'(CIR_TAPS - 1);
@@ -567,6 +584,7 @@ module ok_timing
   assign send_next = ((state == LAGS && magnitude_last) || (state == SEND && !send_done)) &&
       held_next < HELD_W'(2);
   assign rotate_next = pass_next || send_next;
+  assign shift_next = pass_next || (send_next && turn_next >= TURN_W'(SEND_LEAD));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -629,9 +647,11 @@ module ok_timing
 
   always_ff @(posedge clk) begin
     if (sync_report) begin
-      timing.sync_word  <= job_header.symbol;
+      timing.sync_word <= job_header.symbol;
       timing.sync_found <= send_done;
-      timing.sync_shift <= send_done ? 8'($signed({1'b0, first_lag}) - NOMINAL_LAG) : '0;
+      timing.sync_shift <= send_done && !dead_zone ? 8'($signed(
+          {1'b0, first_lag}
+      ) - NOMINAL_LAG) : '0;
     end
   end
 

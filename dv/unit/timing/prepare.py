@@ -7,6 +7,8 @@ TAPS = 64
 LAGS = 64
 CIR_TAPS = 32
 NOMINAL_LAG = 16
+DEAD_ZONE = 2
+TAP_LEAD = 2
 FIRST = 0
 LAST = 1
 
@@ -152,7 +154,7 @@ def crafted_cases(rng, quality):
 
 
 def sync_model(samples, chips, two_ant, quality, ratio, span, poisoned):
-    """Lag bank result: found, shift and the 32 taps from the first path."""
+    """Lag bank result (found, reported shift, the 32 taps), magnitudes and the first path."""
     beats = len(samples)
     lags = []
     for lag in range(LAGS):
@@ -173,10 +175,12 @@ def sync_model(samples, chips, two_ant, quality, ratio, span, poisoned):
     mean = sum(magnitudes) >> 6
     found = (not poisoned) and peak != 0 and 256 * peak >= quality * mean
     if not found:
-        return (False, 0, []), magnitudes
+        return (False, 0, []), magnitudes, None
     f = next(lag for lag in range(max(0, q - span), q + 1) if 256 * magnitudes[lag] >= ratio * peak)
-    taps = [lags[f + t] if f + t < LAGS else [0, 0, 0, 0] for t in range(CIR_TAPS)]
-    return (True, f - NOMINAL_LAG, taps), magnitudes
+    shift = f - NOMINAL_LAG if abs(f - NOMINAL_LAG) >= DEAD_ZONE else 0
+    start = NOMINAL_LAG + shift - TAP_LEAD
+    taps = [lags[start + t] if 0 <= start + t < LAGS else [0, 0, 0, 0] for t in range(CIR_TAPS)]
+    return (True, shift, taps), magnitudes, f
 
 
 def sync_samples(rng, chips, paths, arrival, amplitude, noise, data_level):
@@ -211,6 +215,11 @@ def sync_cases(rng):
         ("earliest255", 255, 1, [(0, 1.0)], -16, 64, 8, "found"),
         ("late_past_taps127", 127, 1, [(0, 1.0), (2, 0.5)], 30, 64, 8, "found"),
         ("latest31", 31, 1, [(0, 1.0)], 47, 64, 8, "found"),
+        ("dead_late127", 127, 1, [(0, 1.0), (3, 0.4)], 1, 64, 8, "found"),
+        ("dead_early255", 255, 1, [(0, 1.0)], -1, 64, 8, "found"),
+        ("edge_late255", 255, 1, [(0, 1.0), (2, 0.5)], 2, 64, 8, "found"),
+        ("edge_early127", 127, 0, [(0, 1.0)], -2, 64, 8, "found"),
+        ("second_lag31", 31, 1, [(0, 1.0)], -15, 64, 8, "found"),
         ("one_antenna127", 127, 0, [(0, 1.0), (5, 0.4)], -3, 64, 8, "found"),
         ("one_antenna31", 31, 0, [(0, 1.0)], 4, 64, 8, "found"),
         ("pre_echo_above127", 127, 1, [(0, 0.7), (4, 1.0)], 0, 64, 8, "first_path"),
@@ -228,7 +237,8 @@ def sync_cases(rng):
         level = 1500.0 if length == 31 else 600.0
         samples = sync_samples(rng, sent, channel, arrival, 6000.0, 300.0, level)
         poisoned = kind == "poison"
-        result, magnitudes = sync_model(samples, chips, two_ant, quality, ratio, span, poisoned)
+        result, magnitudes, f = sync_model(samples, chips, two_ant, quality, ratio, span,
+                                           poisoned)
         found, shift, _ = result
         # the scenarios must mean what they say under the specified rule
         if kind in ("missing", "wrong", "poison"):
@@ -236,7 +246,8 @@ def sync_cases(rng):
         else:
             assert found, name
             delay = 0 if kind != "peak" else 4
-            assert shift == arrival + delay, (name, shift, arrival)
+            assert f - NOMINAL_LAG == arrival + delay, (name, f, arrival)
+            assert shift == (arrival + delay if abs(arrival + delay) >= DEAD_ZONE else 0), name
         case = dict(name=name, bank=int(rng.integers(2)), burst_id=int(rng.integers(256)),
                     symbol=int(rng.integers(1 << 16)), two_ant=two_ant,
                     index0=int(rng.integers(1 << 32)), chips=chips, quality=quality, ratio=ratio,
@@ -247,20 +258,20 @@ def sync_cases(rng):
             first = NOMINAL_LAG + arrival
             peak_lag = magnitudes.index(max(magnitudes))
             for width in (peak_lag - first - 1, peak_lag - first):
-                result, _ = sync_model(samples, chips, two_ant, quality, ratio, width, False)
-                assert (result[1] == arrival) == (width == peak_lag - first), name
+                result, _, f = sync_model(samples, chips, two_ant, quality, ratio, width, False)
+                assert (f == first) == (width == peak_lag - first), name
                 cases.append(dict(case, name=f"{name}_span{width}", span=width, result=result))
             edge = (256 * magnitudes[first]) // max(magnitudes)
             for r in (edge, edge + 1):
-                result, _ = sync_model(samples, chips, two_ant, quality, r, span, False)
-                assert (result[1] == arrival) == (r == edge), name
+                result, _, f = sync_model(samples, chips, two_ant, quality, r, span, False)
+                assert (f == first) == (r == edge), name
                 cases.append(dict(case, name=f"{name}_ratio{r}", ratio=r, result=result))
         # quality exactly at the found rule's edge, and one step past it
         if kind == "found" and length != 31:
             mean = sum(magnitudes) >> 6
             edge = (256 * max(magnitudes)) // mean
             for q in (edge, edge + 1):
-                result, _ = sync_model(samples, chips, two_ant, q, ratio, span, False)
+                result, _, _ = sync_model(samples, chips, two_ant, q, ratio, span, False)
                 assert result[0] == (q == edge), name
                 cases.append(dict(case, name=f"{name}_quality{q}", quality=q, result=result))
     # full-scale samples reach the widest correlation and magnitude
@@ -273,7 +284,7 @@ def sync_cases(rng):
             value = level * chips[k] if 0 <= k < 255 else 0
             value = max(-32768, min(32767, value))
             samples.append([(value, value), (value, value)])
-        result, magnitudes = sync_model(samples, chips, 1, 256, 128, 8, False)
+        result, magnitudes, _ = sync_model(samples, chips, 1, 256, 128, 8, False)
         assert result[0] and result[1] == 0 and max(magnitudes) >= 1 << 31, name
         cases.append(dict(name=name, bank=0, burst_id=3, symbol=1, two_ant=1, index0=5,
                           chips=chips, quality=256, ratio=128, span=8, poison_beat=-1,
