@@ -33,8 +33,6 @@ module ok_timing
   localparam int TURN_W = LAG_W + 1;
   localparam int TAP_W = $clog2(CIR_TAPS);
   localparam int NOMINAL_LAG = 16;
-  localparam int DEAD_ZONE = 2;
-  localparam int SEND_LEAD = 2;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -460,14 +458,14 @@ module ok_timing
   // a shift under two samples is reported as none, and the taps then start at lag 14
   // first_lag cannot change at the last lag of the pass, so the copies are ready for the send pass
   always_ff @(posedge clk) begin
-    dead_zone <= first_lag >= LAG_W'(NOMINAL_LAG - DEAD_ZONE + 1) &&
-        first_lag <= LAG_W'(NOMINAL_LAG + DEAD_ZONE - 1);
-    send_start <= first_lag >= LAG_W'(NOMINAL_LAG - DEAD_ZONE + 1) &&
-        first_lag <= LAG_W'(NOMINAL_LAG + DEAD_ZONE - 1) ? TURN_W'(NOMINAL_LAG) : {1'b0, first_lag};
+    dead_zone <= first_lag >= LAG_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
+        first_lag <= LAG_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1);
+    send_start <= first_lag >= LAG_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
+        first_lag <= LAG_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1) ? TURN_W'(NOMINAL_LAG) : {1'b0, first_lag};
   end
 
   assign send_offset = turn - send_start;
-  assign send_outside = turn < TURN_W'(SEND_LEAD) || turn >= TURN_W'(TAPS + SEND_LEAD);
+  assign send_outside = turn < TURN_W'(SYNC_PRE_TAPS) || turn >= TURN_W'(TAPS + SYNC_PRE_TAPS);
   assign send_push = rotate && state == SEND && turn >= send_start && !pushed_all;
   assign send_pop = held != '0 && sync_taps.ready;
   assign send_done = send_pop && tap_head.last;
@@ -584,7 +582,7 @@ module ok_timing
   assign send_next = ((state == LAGS && magnitude_last) || (state == SEND && !send_done)) &&
       held_next < HELD_W'(2);
   assign rotate_next = pass_next || send_next;
-  assign shift_next = pass_next || (send_next && turn_next >= TURN_W'(SEND_LEAD));
+  assign shift_next = pass_next || (send_next && turn_next >= TURN_W'(SYNC_PRE_TAPS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
