@@ -107,7 +107,7 @@ The plan is anchored at S1. Each FFT job reads a window of N samples per antenna
      - JOB_DATA, ``symbol`` = m
      - W_m = S1 + 2N + m(N + G) + G - B + floor(m / K) L + sigma(m)
 
-Here sigma(m) is the timing correction of symbol m, built from loop slips and sync words as described below, and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above, with the refresh jobs of sync words placed between data jobs as described in Sync words. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 2 also waits for the fine estimate, data symbol m waits for loop update m - 2 when a loop is enabled, and it waits for the result of a sync word that precedes symbol m - 1. After the last data symbol (and its refresh job, if any) comes an end marker with ``END_DONE``.
+Here sigma(m) is the timing correction of symbol m, built from loop slips and sync words as described below, and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above, with the refresh jobs of sync words placed between data jobs as described in Sync words. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 2 also waits for the fine estimate, data symbol m waits for loop update m - 2 when a loop is enabled, and it waits for the result of the sync word whose slot is m (Sync words). After the last data symbol and the results of every word of the burst comes an end marker with ``END_DONE``.
 
 The plan ends at E = W + B + N for the last data symbol's window W, one past the last sample of that symbol. E is worked out at the hand-over from the layout above,
 
@@ -115,7 +115,7 @@ The plan ends at E = W + B + N for the last data symbol's window W, one past the
 
    E = S1 + 2N + N_{sym}(N + G) + \lfloor (N_{sym} - 1) / K \rfloor L + \Sigma
 
-where the sync term is zero when Nsym, L or K is zero and Σ is the correction decided so far. A found word counts from the cycle its result is taken until the correction of its data symbol is decided, and a slip from the cycle it is applied. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent. The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
+where the sync term is zero when Nsym, L or K is zero and Σ is the correction decided so far. A found word with a nonzero shift counts from the cycle its result is taken until the correction of its data symbol is decided, and a slip from the cycle it is applied. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent. The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
 
 Sync words
 ----------
@@ -124,15 +124,58 @@ Sync words are on when L and K are both nonzero. Word w (w = 0, 1, ... within th
 
 Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the search of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first.
 
-The fine timing unit answers every word with one ``timing.sync_valid`` whose ``burst_id`` is the burst's and ``sync_word`` = w. Its ``sync_shift`` s_w (signed samples, positive meaning later) is measured against the placement V_w, which carries the correction r_w = sigma(m_w). A found word therefore sets the correction of data symbol m_w + 2 to r_w + s_w instead of adding to it. This replaces, for that symbol, the slip of loop update m_w and the change of any earlier word, which the measurement already contains, and later symbols add their own corrections to the new value. Without this rule a word placed before the previous word's change takes effect (K = 1) would measure the same offset again, and the windows would swing. When ``time_loop_en`` is set, the word is taken only when r_w + s_w differs by two samples or more from sigma(m_w + 1) plus the slip of update m_w, and the loop's value is kept otherwise, so that the loop and the words do not undo each other's single-sample steps. A word that is not found changes nothing. Data job m_w + 2 waits for the result of word w, as it waits for a loop update. A result whose ``burst_id`` does not match the burst in the plan half is ignored.
+Word w takes effect at data symbol m_w + J, its slot. J depends on the mode alone and is the smallest j >= 2 with
 
-The slip of update m_w + 1 still applies at data symbol m_w + 3 after a word was taken. When the loop saw the same movement as the word, that symbol is read one sample off and the loop then returns it. The word reference r_w is held per word, and two are live at most (K = 1), so the correction register and two references are cleared at every hand-over and by reset.
+.. math::
 
-Found words are counted per burst (f = 1, 2, ...). Found word f is a channel word when (f - 1) mod R = 0. The first channel word is the baseline of the channel estimator's averaging and gets no refresh. Every later channel word gets one refresh job, which runs after data job m_w + 1 and before data job m_w + 2 (or before the end marker when m_w + 1 is the last data symbol). The job waits for the word's CIR set on ``cir`` and then, like every FFT job, for a reorder bank, so no symbol is dropped while it waits. The following data jobs wait behind it, and a wait long enough to push their windows out of the ring aborts the burst by the rules in Overrun.
+   A_j = j(N + G) + \lfloor (j - 1) / K \rfloor L \ge T_R, \quad
+   T_R = 182 + \lfloor (1024 / \mathtt{SYNC\_LANES} + 41) / 4 \rfloor + \lfloor L / 4 \rfloor + \lfloor 2^a N / 4 \rfloor
 
-A CIR set is 32 beats, tap 0 first and ``last`` on tap 31, with ``header.burst_id`` and ``header.symbol`` = w of its word. Tap t of antenna a is d_a(t) = (``value[a][0]``, ``value[a][1]``) as real and imaginary part. ``cir.ready`` is high while the framer holds no set. A set is kept when the plan half holds a burst with its ``burst_id`` and has not yet run the refresh of word w, and is dropped otherwise.
+with a = 1 when ``two_ant`` is set and 0 otherwise. A_j is the number of samples from the word's last chip to the last sample of data symbol m_w + j, and T_R bounds, in samples at the highest input rate, the time from the word's last chip to the end of its refresh job's FFT input (correlation, product and CIR set in the channel estimator, refresh job). With ``SYNC_LANES`` = 4 the first two terms of T_R are 256. J is at most 4 for K = 1 and at most 6 in every mode, and it is 2 in every mode at N >= 256. Some values at N = 64, G = 0 with two antennas:
 
-The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B + t) mod N for a tap t, and zero elsewhere, so tap 0 sits where the first path lies in a data window. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20
+
+   * - K
+     - L
+     - J
+   * - 1
+     - 31
+     - 4
+   * - 1
+     - 255
+     - 2
+   * - 4
+     - 31
+     - 5
+   * - 4
+     - 255
+     - 5
+   * - 64
+     - 31
+     - 5
+   * - 64
+     - 255
+     - 6
+
+J is worked out at the hand-over from the settings latched for the burst, never from the staged bank. It starts at 2 with A_2 and steps j by one, adding N + G to A_j and also L whenever j is a multiple of K, until A_j >= T_R, one step a cycle.
+
+The fine timing unit answers every word with one ``timing.sync_valid`` whose ``burst_id`` is the burst's and ``sync_word`` = w. Its ``sync_shift`` s_w (signed samples, positive meaning later) is measured against the placement V_w, which carries the correction r_w = sigma(m_w). The unit reports a shift under ``SYNC_DEAD_ZONE`` = 2 samples in size as 0. A found word with a nonzero shift sets the correction of data symbol m_w + J to r_w + s_w instead of adding to it. This replaces, for that symbol, the slip of loop update m_w + J - 2 and the change of any earlier word, which the measurement already contains, and later symbols add their own corrections to the new value. Without this rule a word placed before an earlier word's change takes effect would measure the same offset again, and the windows would swing. When ``time_loop_en`` is set, the word is taken only when r_w + s_w differs by two samples or more from sigma(m_w + J - 1) plus the slip of update m_w + J - 2, and the loop's value is kept otherwise, so that the loop and the words do not undo each other's single-sample steps. A word that is not found, and a found word with a shift of 0, change nothing in the timing: sigma(m_w + J) is sigma(m_w + J - 1) plus the planned slip. A found word with a shift of 0 still counts as found for the channel. Data job m_w + J waits for the result of word w, as it waits for a loop update. A result whose ``burst_id`` does not match the burst in the plan half is ignored.
+
+A word whose slot lies past the last data symbol (m_w + J > Nsym - 1) decides nothing. After the last data job the plan takes the results of these words in word order before it sends the end marker.
+
+A real move of the signal at word w is corrected only from symbol m_w + J, so symbols m_w + 1 to m_w + J - 1 are read with the move, up to five of them at N = 64. With the dead zone the words do not correct a move of one sample. When ``time_loop_en`` is clear, only the back-off then absorbs it, so a sync-word mode with the time loop off needs ``backoff`` >= 1, which the register file checks at commit. The word's first path and the search's are found by the same rule on different correlations and may still differ by two samples or more at a low first-path ratio. The windows and the word's changes are then off the stored estimate by that amount until the timing loop slips back (loop on), or for the rest of the burst (loop off).
+
+The slip of update m_w + J - 1 still applies at data symbol m_w + J + 1 after a word was taken. When the loop saw the same movement as the word, that symbol is read one sample off and the loop then returns it. The word reference r_w is held per word from the word's sync job to its slot, and up to J of them are live at once (K = 1), so the correction register and eight references are kept. They are cleared at every hand-over and by reset.
+
+Found words are counted per burst (f = 1, 2, ...). Found word f is a channel word when (f - 1) mod R = 0. The first channel word is the baseline of the channel estimator's averaging and gets no refresh. Every later channel word whose slot is a data symbol gets one refresh job, which runs after data job m_w + J - 1 and before data job m_w + J. The job waits for the word's CIR set on ``cir`` and then, like every FFT job, for a reorder bank, so no symbol is dropped while it waits. The following data jobs wait behind it, and a wait long enough to push their windows out of the ring aborts the burst by the rules in Overrun. When the slot lies past the last data symbol, the framer takes the word's CIR set and drops it, and no refresh job is run.
+
+The sets of later channel words can arrive while an earlier set waits for its slot. The framer holds one set, and the channel estimator holds the next with ``cir.ready`` low, so the sets queue in word order. Data job m_w + J - 1 waits only for words before w, so the queue cannot deadlock.
+
+A CIR set is 32 beats, tap 0 first and ``last`` on tap 31, with ``header.burst_id`` and ``header.symbol`` = w of its word. Tap t of antenna a is d_a(t) = (``value[a][0]``, ``value[a][1]``) as real and imaginary part. ``cir.ready`` is high while the framer holds no set. A set is kept when the plan half holds a burst with its ``burst_id`` and has not yet run the refresh of word w, and is dropped otherwise. A held set is also dropped once the last data job has been issued, and when the burst is aborted (after a refresh job that has started has been sent), so ``cir.ready`` rises again and neither the channel estimator nor the fine timing unit is left stalled.
+
+The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B - ``SYNC_PRE_TAPS`` + t) mod N for a tap t, with ``SYNC_PRE_TAPS`` = 2, and zero elsewhere. Tap t is the correlation at lag 16 + s - 2 + t for the reported shift s, so tap 2 sits where the first path lies in a data window and taps 0 and 1 carry a path that the word sees up to two samples earlier. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
 
 A soft reset clears the framer with the rest of the datapath, so no half job is left on any port. An abort never cuts a job short either. A correlation job that has started is sent to its last beat, and a refresh job that has started is sent in full. A correlation or refresh job that has not started when the burst is aborted is dropped, and a CIR set that arrives for it later is dropped. A poisoned correlation job aborts the burst like a poisoned FFT job, without waiting for its result.
 
@@ -318,7 +361,7 @@ Status
    * - slip
      - The loop slip (-1, 0 or +1) in the cycle it is applied to a window, zero in every other cycle and for a slip that a sync word replaced
    * - sync_valid, sync_found, sync_shift
-     - One pulse per word of the burst in the plan half, in the cycle after the correction of data symbol m_w + 2 is decided, or after the word's result is taken when no data symbol follows m_w + 1. ``sync_shift`` is the change the word applied to the windows (r_w + s_w - sigma(m_w + 1)), and zero for a word not found, a word left to the loop, or a word with no window after it. ``sync_found`` and ``sync_shift`` are zero when ``sync_valid`` is low.
+     - One pulse per word of the burst in the plan half, in the cycle after the correction of data symbol m_w + J is decided, or after the word's result is taken when its slot lies past the last data symbol. ``sync_shift`` is the change the word applied to the windows (r_w + s_w - sigma(m_w + J - 1)), and zero for a word not found, a word with a shift of 0, a word left to the loop, or a word whose slot lies past the last data symbol. ``sync_found`` and ``sync_shift`` are zero when ``sync_valid`` is low.
 
 Reset
 -----

@@ -177,14 +177,14 @@ The first path of a found word is the earliest lag f from max(0, q - S) to q wit
 
    256 \cdot M_s(f) \ge R \cdot P_s
 
-which is the rule of the search, so the word is measured the way the plan was anchored. A stronger later path does not move the timing. The reported shift s is f - 16 when it is 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise, so a word that moves by one sample or less leaves the timing alone. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+which is the rule of the search, so the word is measured the way the plan was anchored. A stronger later path does not move the timing. The reported shift s is f - 16 when it is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise, so a word that moves by one sample or less leaves the timing alone. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
 
 The two rules agree to within one sample only at a first-path ratio of 128/256 or more. At lower ratios the word's first path and the search's can lie further apart on a static channel (a ratio of 16/256 gave a shift of +3 in top.sync cfo_step_k64, seed 517), and that difference is applied as a timing correction.
 
 Correlations to the channel estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag 16 + s - 2 + t for the reported shift s, unscaled. The taps therefore cover two lags before the word's reference lag and 29 after it, so paths 30 and 31 samples after the first path are not refreshed.
+For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag 16 + s - ``SYNC_PRE_TAPS`` + t for the reported shift s, unscaled, with ``SYNC_PRE_TAPS`` = 2. The taps therefore cover two lags before the word's reference lag and 29 after it, so paths 30 and 31 samples after the first path are not refreshed.
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +197,7 @@ For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31
    * - tap
      - t
    * - value[a][0], value[a][1]
-     - Re z_a(14 + s + t) and Im z_a(14 + s + t), ``SYNC_CORR_W`` = 24 bits signed, zero when the lag lies outside 0 to 63
+     - Re z_a(14 + s + t) and Im z_a(14 + s + t), ``SYNC_CORR_W`` = 24 bits signed, zero when the lag lies outside 0 to 63. Taps 2 to 31 span the first path to 29 samples after it, and these are the paths that a refresh updates.
    * - last
      - 1 on tap 31
 

@@ -46,15 +46,18 @@ void start_data(BurstPlan &plan) {
   plan.shifts.assign(mode_symbols(plan) + 2, 0);
   plan.words.assign(mode_symbols(plan) + 2, 0);
   plan.sync_pending = false;
-  plan.refresh_pending = false;
+  plan.slot = sync_slot(plan.mode);
+  plan.refreshes.clear();
+  plan.final_words.clear();
   plan.loops = LoopState();
 }
 
 }  // namespace
 
-// loop update of symbol job - 2 and the word after symbol job - 2, in force from the moved window of job,
+// loop update of symbol job - 2 and the word decided at job, in force from the moved window of job,
 // returning the slip applied. A found word sets the correction it measured against its own placement and
-// replaces the slip, unless the timing loop is on and the two lie within one sample of each other.
+// replaces the slip, unless the timing loop is on and the two lie within one sample of each other. A
+// found word with no shift leaves the window to the slip.
 int State::apply_update(int job) {
   BurstPlan &plan = burst;
   const Mode &mode = plan.mode;
@@ -62,7 +65,7 @@ int State::apply_update(int job) {
   int slip = mode.time_loop_en ? update.slip : 0;
   int planned = plan.slips + slip;
   bool take = plan.words[job] == 2 && (!mode.time_loop_en || std::abs(plan.shifts[job] - planned) >= 2);
-  if (plan.words[job] != 0) report_word(plan.words[job] == 2, take ? plan.shifts[job] - plan.slips : 0);
+  if (plan.words[job] != 0) report_word(plan.words[job] >= 2, take ? plan.shifts[job] - plan.slips : 0);
   if (take) slip = 0;
   plan.slips = take ? plan.shifts[job] : planned;
   uint32_t window = data_window(plan, job);
@@ -88,6 +91,15 @@ void State::report_word(bool found, int shift) {
 uint32_t search_offset(const Mode &mode) {
   int margin = std::min(mode.repeat, (mode.n() - mode.repeat - mode.guard) / 4);
   return static_cast<uint32_t>(mode.repeat + mode.fall_dwell + margin);
+}
+
+// smallest j >= 2 whose data symbol m + j ends after the word's correlation, product, set and refresh job
+int sync_slot(const Mode &mode) {
+  if (!mode.sync_on()) return 2;
+  int needed = 182 + (1024 / kSyncLanes + 41) / 4 + mode.sync_len / 4 + (mode.n() << (mode.two_ant ? 1 : 0)) / 4;
+  int j = 2;
+  while (j * (mode.n() + mode.guard) + (j - 1) / mode.sync_period * mode.sync_len < needed) j++;
+  return j;
 }
 
 uint32_t first_path_limit(const Mode &mode) {
@@ -169,7 +181,7 @@ void State::advance_plan(uint32_t n) {
     } else if (job == kCopy2) {
       window = s1 + size - backoff;
     } else {
-      if (plan.refresh_pending && plan.refresh_before == job) run_refresh();
+      if (!plan.refreshes.empty() && plan.refreshes.front().before == job) run_refresh();
       if (plan.sync_pending) {
         uint32_t start = sync_start(plan, plan.sync_symbol);
         if (!arrived(n, start + static_cast<uint32_t>(mode.sync_len) + 62)) break;
@@ -196,7 +208,12 @@ void State::advance_plan(uint32_t n) {
     }
     plan.next_job++;
   }
-  if (plan.next_job >= mode.nsym && plan.refresh_pending) run_refresh();
+
+  // words with no data symbol left to decide are reported after the last data job, in word order
+  if (plan.next_job >= mode.nsym) {
+    for (bool found : plan.final_words) report_word(found, 0);
+    plan.final_words.clear();
+  }
 
   // plan end
   if (plan.next_job >= mode.nsym) {
@@ -229,20 +246,24 @@ void State::run_sync(uint32_t start) {
   }
   SyncResult result = sync_search(samples, mode);
 
-  // the word is decided at data symbol m + 2, or at once when no window follows it
-  int m = plan.sync_symbol;
-  if (m + 2 < mode.nsym) {
-    plan.words[m + 2] = result.found ? 2 : 1;
-    plan.shifts[m + 2] = plan.slips + result.shift;
+  // the word is decided at data symbol m + J, or after the last data job when there is none
+  int slot = plan.sync_symbol + plan.slot;
+  if (slot < mode.nsym) {
+    plan.words[slot] = !result.found ? 1 : result.shift != 0 ? 2 : 3;
+    plan.shifts[slot] = plan.slips + result.shift;
   } else {
-    report_word(result.found, 0);
+    plan.final_words.push_back(result.found);
   }
   if (!result.found) return;
 
-  if (plan.refresh_pending) unsupported("two refreshes waiting");
-  if (chest.sync_word(result.taps, plan.id, mode, plan.change)) {
-    plan.refresh_pending = true;
-    plan.refresh_before = m + 2;
+  // a set with no data symbol after its slot is taken and dropped
+  if (chest.sync_word(result.taps, plan.id, mode, plan.change) && slot < mode.nsym) {
+    BurstPlan::Refresh refresh;
+    refresh.before = slot;
+    for (int a = 0; a < 2; a++) {
+      for (int t = 0; t < 32; t++) refresh.change[a][t] = plan.change[a][t];
+    }
+    plan.refreshes.push_back(refresh);
   }
 }
 
@@ -258,11 +279,11 @@ void State::run_refresh() {
       continue;
     }
     std::vector<Cint> samples(size);
-    for (int t = 0; t < 32; t++) samples[(mode.backoff + t) % size] = plan.change[a][t];
+    for (int t = 0; t < 32; t++) samples[(mode.backoff - kSyncPreTaps + t + size) % size] = plan.refreshes.front().change[a][t];
     bins[a] = fft_transform(samples, mode.log2n);
   }
   chest.refresh(bins);
-  plan.refresh_pending = false;
+  plan.refreshes.pop_front();
 }
 
 void State::run_job(int job, uint32_t window) {

@@ -144,13 +144,19 @@ struct BurstPlan {
   int applied = 1;
 
   // sync words by the window they decide: the correction a found word measured and whether a
-  // word is waiting there (0 none, 1 missed, 2 found), and the refresh waiting for its data job
+  // word is waiting there (0 none, 1 missed, 2 found, 3 found with no shift), the refreshes waiting
+  // for their data jobs in word order, and the words decided after the last data job
+  struct Refresh {
+    int before = 0;
+    Cint change[2][32];
+  };
   std::vector<int> shifts;
   std::vector<int> words;
   bool sync_pending = false;
   int sync_symbol = 0;
-  bool refresh_pending = false;
-  int refresh_before = 0;
+  int slot = 2;
+  std::deque<Refresh> refreshes;
+  std::vector<bool> final_words;
   Cint change[2][32];
   LoopState loops;
 };

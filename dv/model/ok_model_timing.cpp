@@ -119,8 +119,8 @@ SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode) {
   // a shift under two samples is reported as none, and the taps start two lags before the
   // reported shift
   result.first = first;
-  result.shift = std::abs(first - 16) >= 2 ? first - 16 : 0;
-  int start = 16 + result.shift - 2;
+  result.shift = std::abs(first - 16) >= kSyncDeadZone ? first - 16 : 0;
+  int start = 16 + result.shift - kSyncPreTaps;
   for (int a = 0; a < 2; a++) {
     for (int t = 0; t < 32; t++) {
       int lag = start + t;

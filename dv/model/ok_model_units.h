@@ -104,6 +104,11 @@ SearchResult lts_search(const std::vector<Cint> samples[2], uint32_t c0, const M
 // is taken as copy 2
 uint32_t search_offset(const Mode &mode);
 uint32_t first_path_limit(const Mode &mode);
+// a sync word's shift and refresh take effect from data symbol m + sync_slot(mode) after the word
+int sync_slot(const Mode &mode);
+constexpr int kSyncDeadZone = 2;
+constexpr int kSyncPreTaps = 2;
+constexpr int kSyncLanes = 4;
 struct SyncResult {
   bool found = false;
   int shift = 0;

@@ -46,5 +46,10 @@ bind ok_framer ok_framer_checker u_ok_framer_checker (
     .fine_valid(fine.valid),
     .reject(status.reject),
     .overrun(status.overrun),
-    .timing_valid(status.timing_valid)
+    .timing_valid(status.timing_valid),
+    .slot_busy(u_plan.slot_busy),
+    .slot_reached(u_plan.slot_reached),
+    .slot(u_plan.slot),
+    .wait_word(u_plan.wait_word),
+    .word_count(u_plan.word_count)
 );

@@ -60,8 +60,16 @@ module ok_framer_checker
     input logic fine_valid,
     input logic reject,
     input logic overrun,
-    input logic timing_valid
+    input logic timing_valid,
+
+    input logic slot_busy,
+    input logic slot_reached,
+    input logic [2:0] slot,
+    input logic [NSYM_W-1:0] wait_word,
+    input logic [NSYM_W-1:0] word_count
 );
+
+  localparam int SLOT_MAX = 6;
 
   localparam int FFT_REQUESTS_MAX = 4;
 
@@ -311,7 +319,7 @@ module ok_framer_checker
   logic refresh_first;
 
   assign job_mode = mode[job_header.bank];
-  assign refresh_position = (job_index - index_t'(job_mode.backoff)) &
+  assign refresh_position = (job_index - index_t'(job_mode.backoff) + index_t'(SYNC_PRE_TAPS)) &
       ((index_t'(1) << job_header.log2n) - 1'b1);
   assign job_is_refresh = job_valid && !job_bubble && !job_marker &&
       job_header.job_type == JOB_SYNC_REFRESH;
@@ -348,6 +356,15 @@ module ok_framer_checker
   refresh_checked :
   cover property (@(posedge clk) disable iff (!rst_n)
       job_is_refresh && job_ready && refresh_position == index_t'(CIR_TAPS - 1));
+
+  // every mode reaches its slot by j = 6, and no more than J word references are in flight
+  slot_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_busy && !slot_reached |-> slot < 3'(SLOT_MAX));
+
+  words_in_flight_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !slot_busy |-> word_count - wait_word <= NSYM_W'(slot));
 
   sync_job_checked :
   cover property (@(posedge clk) disable iff (!rst_n)

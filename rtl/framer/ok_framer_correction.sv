@@ -1,6 +1,8 @@
 module ok_framer_correction
   import ok_pkg::*;
-(
+#(
+    parameter int REFERENCE_W = 3
+) (
     input logic clk,
     input logic rst_n,
 
@@ -8,10 +10,10 @@ module ok_framer_correction
     input logic time_loop,
 
     input logic place,
-    input logic place_slot,
+    input logic [REFERENCE_W-1:0] place_slot,
 
     input logic word_valid,
-    input logic word_slot,
+    input logic [REFERENCE_W-1:0] word_slot,
     input logic word_found,
     input logic signed [7:0] word_shift,
     input logic word_final,
@@ -31,9 +33,10 @@ module ok_framer_correction
   localparam int HYSTERESIS = 2;
 
   index_t correction;
-  index_t reference[2];
+  index_t reference[2**REFERENCE_W];
   logic pending;
   logic pending_found;
+  logic pending_moves;
   index_t target;
   index_t planned;
   index_t departure;
@@ -45,6 +48,7 @@ module ok_framer_correction
     end
     if (word_valid) begin
       pending_found <= word_found;
+      pending_moves <= word_found && word_shift != '0;
       target <= reference[word_slot] + index_t'(word_shift);
     end
   end
@@ -60,9 +64,10 @@ module ok_framer_correction
   end
 
   // the word sets the correction it measured, replacing the loop slip of the same window
+  // a found word with no shift is left out of the timing, like a word not found
   assign planned = correction + index_t'(loop_slip);
   assign departure = target - planned;
-  assign take = pending && pending_found && (!time_loop || $signed(
+  assign take = pending && pending_moves && (!time_loop || $signed(
       departure
   ) >= HYSTERESIS || $signed(
       departure
@@ -70,7 +75,7 @@ module ok_framer_correction
   assign step = (take ? target : planned) - correction;
 
   // the plan end follows a found word from the moment its result is taken
-  assign expected = pending && pending_found ? target : correction;
+  assign expected = pending && pending_moves ? target : correction;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

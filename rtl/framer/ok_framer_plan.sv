@@ -64,6 +64,13 @@ module ok_framer_plan
 );
 
   localparam int UPDATE_DEPTH = 4;
+  localparam int REACH_W = 16;
+  localparam int SLOT_W = 3;
+  localparam int SLOT_MIN = 2;
+  localparam int REFERENCE_W = 3;
+
+  // correlation start, product and set, less the refresh job and the quarter of the word, in samples
+  localparam int SLOT_BASE = 182 + (1024 / SYNC_LANES + 41) / 4;
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -137,9 +144,13 @@ module ok_framer_plan
   logic job_issued;
   logic run_done;
   logic word_due;
-  logic after_word;
-  logic [NSYM_W-1:0] after_word_number;
   logic [NSYM_W-1:0] word_count;
+  logic [NSYM_W-1:0] wait_word;
+  logic [NSYM_W:0] wait_base;
+  logic [NSYM_W:0] wait_symbol;
+  logic words_open;
+  logic slot_due;
+  logic more_words;
   logic [NSYM_W-1:0] needed_word;
   logic finished;
   logic correction_apply;
@@ -156,6 +167,7 @@ module ok_framer_plan
   logic refresh_due;
   logic word_match;
   logic set_match;
+  logic set_drop;
   logic sync_eval_done;
   logic run_finish;
   logic sync_eval;
@@ -378,17 +390,17 @@ module ok_framer_plan
               KIND_REFRESH: begin
                 kind <= KIND_DATA;
                 end_kind <= END_DONE;
-                plan_state <= finished ? P_MARKER : P_UPDATE;
+                plan_state <= P_UPDATE;
               end
               default: begin
                 if (!last_symbol) begin
                   symbol <= symbol + 1'b1;
                 end
                 end_kind <= END_DONE;
-                if (after_word) begin
-                  plan_state <= P_WORD;
+                if (last_symbol) begin
+                  plan_state <= words_open ? P_WORD : P_MARKER;
                 end else begin
-                  plan_state <= last_symbol ? P_MARKER : P_UPDATE;
+                  plan_state <= slot_due ? P_WORD : P_UPDATE;
                 end
               end
             endcase
@@ -399,10 +411,12 @@ module ok_framer_plan
             end_kind   <= END_ABORT;
             plan_state <= P_MARKER;
           end else if (word_match) begin
-            if (refresh_due) begin
+            if (finished) begin
+              plan_state <= more_words ? P_WORD : P_MARKER;
+            end else if (refresh_due) begin
               plan_state <= P_REFRESH;
             end else begin
-              plan_state <= finished ? P_MARKER : P_UPDATE;
+              plan_state <= P_UPDATE;
             end
           end
         end
@@ -470,29 +484,87 @@ module ok_framer_plan
 
   // sync words: a word follows every K-th data symbol but the last
   assign word_due = sync_due && !last_symbol;
-  assign word_match = plan_state == P_WORD && result_valid && result_word == needed_word;
+
+  // the slot J of the burst, stepped up from 2 at the hand-over
+  logic [SLOT_W-1:0] slot;
+  logic slot_busy;
+  logic slot_reached;
+  logic [REACH_W-1:0] slot_reach;
+  logic [REACH_W-1:0] slot_need;
+  logic [SYNC_PERIOD_W-1:0] slot_phase;
+  logic [REACH_W-1:0] slot_size;
+  logic [REACH_W-1:0] slot_step;
+  logic slot_sync;
+
+  assign slot_sync = acq_mode.sync_len != '0 && acq_mode.sync_period != '0;
+  assign slot_size = REACH_W'(length_of(acq_mode.log2n));
+  assign slot_reached = slot_reach >= slot_need;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_busy <= 1'b0;
+    end else if (handoff) begin
+      slot_busy <= outcome == OUTCOME_GO && slot_sync;
+    end else if (slot_busy && slot_reached) begin
+      slot_busy <= 1'b0;
+    end
+  end
+
+  // floor((j - 1) / K) steps up by one after every j that is a multiple of K
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      slot <= SLOT_W'(SLOT_MIN);
+      slot_step <= slot_size + REACH_W'(acq_mode.guard);
+      slot_phase <= acq_mode.sync_period <= SYNC_PERIOD_W'(SLOT_MIN) ? '0 : SYNC_PERIOD_W'(SLOT_MIN);
+      slot_reach <= ((slot_size + REACH_W'(acq_mode.guard)) << 1) +
+          (acq_mode.sync_period == SYNC_PERIOD_W'(1) ? REACH_W'(acq_mode.sync_len) : '0);
+      slot_need <= REACH_W'(SLOT_BASE) + REACH_W'(acq_mode.sync_len >> 2) +
+          ((slot_size << acq_mode.two_ant) >> 2);
+    end else if (slot_busy && !slot_reached) begin
+      slot <= slot + 1'b1;
+      slot_phase <= slot_phase == mode.sync_period - 1'b1 ? '0 : slot_phase + 1'b1;
+      slot_reach <= slot_reach + slot_step + (slot_phase == '0 ? REACH_W'(mode.sync_len) : '0);
+    end
+  end
+
+  // words wait in order: word w decides data symbol m_w + J and is awaited after data job m_w + J - 1
+  assign wait_symbol = wait_base + (NSYM_W + 1)'(slot);
+  assign words_open = wait_word != word_count;
+  assign slot_due = words_open && wait_symbol == {1'b0, symbol} + 1'b1;
+  assign more_words = wait_word + 1'b1 != word_count;
+  assign word_match = plan_state == P_WORD && result_valid && result_word == wait_word;
   assign result_pop = plan_state == P_WORD && result_valid && !aborting;
   assign set_match = set_valid && set_burst == burst && set_word == needed_word;
+
+  // a set is dropped when its slot lies past the last data symbol or the burst is ending, but
+  // never while a refresh job still reads it
+  assign set_drop = set_valid && ((plan_state == P_WORD && finished) || plan_state == P_MARKER ||
+      plan_state == P_MARKER_RUN || plan_state == P_CLOSE ||
+      (aborting && !(plan_state == P_RUN && kind == KIND_REFRESH)));
   assign set_release = (plan_state == P_REFRESH && set_valid && !set_match) ||
-      (run_finish && kind == KIND_REFRESH);
+      (run_finish && kind == KIND_REFRESH) || set_drop;
   assign refresh_last = mode.refresh_period == '0 ? '0 : mode.refresh_period - 1'b1;
   assign refresh_due = result_found && found_any && refresh_count == refresh_last;
 
   always_ff @(posedge clk) begin
     if (plan_state == P_IDLE) begin
-      after_word <= 1'b0;
       word_count <= '0;
+      wait_word <= '0;
+      wait_base <= (NSYM_W + 1)'(acq_mode.sync_period) - 1'b1;
       found_any <= 1'b0;
       refresh_count <= '0;
+      finished <= 1'b0;
     end else begin
       if (run_finish && kind == KIND_DATA) begin
-        after_word <= word_due;
-        after_word_number <= word_count;
-        needed_word <= after_word_number;
         finished <= last_symbol;
         if (word_due) begin
           word_count <= word_count + 1'b1;
         end
+      end
+      if (word_match) begin
+        needed_word <= wait_word;
+        wait_word   <= wait_word + 1'b1;
+        wait_base   <= wait_base + (NSYM_W + 1)'(mode.sync_period);
       end
       if (word_match && result_found) begin
         found_any <= 1'b1;
@@ -505,15 +577,17 @@ module ok_framer_plan
   assign correction_apply = plan_state == P_UPDATE && !aborting && (!needs_update || update_match);
   assign loop_slip = needs_update && update_match ? update_head.slip : '0;
 
-  ok_framer_correction u_correction (
+  ok_framer_correction #(
+      .REFERENCE_W(REFERENCE_W)
+  ) u_correction (
       .clk(clk),
       .rst_n(rst_n),
       .clear(handoff),
       .time_loop(mode.time_loop),
       .place(sync_eval && eval_valid),
-      .place_slot(word_count[0]),
+      .place_slot(word_count[REFERENCE_W-1:0]),
       .word_valid(word_match),
-      .word_slot(needed_word[0]),
+      .word_slot(wait_word[REFERENCE_W-1:0]),
       .word_found(result_found),
       .word_shift(result_shift),
       .word_final(finished),
@@ -666,7 +740,8 @@ module ok_framer_plan
       plan_state == P_MARKER;
   assign fft_cmd_marker = plan_state == P_MARKER;
   assign fft_cmd_refresh = kind == KIND_REFRESH;
-  assign fft_cmd_start = kind == KIND_REFRESH ? index_t'(mode.backoff) : window;
+  assign fft_cmd_start = kind == KIND_REFRESH ?
+      index_t'(mode.backoff) - index_t'(SYNC_PRE_TAPS) : window;
   assign fft_cmd_phase = job_phase;
   assign fft_cmd_freq = anchor_freq;
 

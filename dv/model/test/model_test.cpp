@@ -60,7 +60,8 @@ struct Setup {
   // a word whose first chip comes jump samples off its place, a word that cannot be found
   int jump_word = -1;
   int jump = 0;
-  int unchecked_symbol = -1;
+  int unchecked_first = -1;
+  int unchecked_last = -1;
   bool foreign_word = false;
 
   // frequency step of the carrier from a data symbol on, in subcarrier spacings
@@ -119,6 +120,20 @@ cd evaluate(const std::vector<Segment> &segments, double scale, double time) {
 }
 
 int bits_of(int constellation) { return constellation == 0 ? 1 : 2 * constellation; }
+
+// the data symbol after a word's own at which its shift and refresh apply: samples from the word's last
+// chip to the end of data symbol m + j against the correlation, product, set and refresh time, four lanes
+int word_slot(const Setup &setup) {
+  int n = 1 << setup.log2n;
+  int needed = 256 + setup.sync_len / 4 + (setup.two_ant ? n / 2 : n / 4);
+  int reach = 2 * (n + setup.guard) + (setup.sync_period == 1 ? setup.sync_len : 0);
+  int j = 2;
+  while (reach < needed) {
+    reach += n + setup.guard + (j % setup.sync_period == 0 ? setup.sync_len : 0);
+    j++;
+  }
+  return j;
+}
 
 // gray labels to a unit-energy point, first bit of each axis group most significant
 cd map_point(int constellation, const std::vector<int> &bits) {
@@ -440,7 +455,7 @@ Result run_burst(const Setup &setup) {
             if (llr != 0) result.format_errors++;
             continue;
           }
-          if (m == setup.unchecked_symbol) continue;
+          if (m >= setup.unchecked_first && m <= setup.unchecked_last) continue;
           if (llr == 0) result.zero_llrs++;
           if ((llr > 0) != (labels[m][i][b] == 1)) result.bit_errors++;
         }
@@ -455,7 +470,8 @@ Result run_burst(const Setup &setup) {
       if (m >= setup.nsym - 8) {
         for (size_t i = 0; i < data.size(); i++) result.tail_power += std::norm(equalized[i] - points[m][i]);
       }
-      for (size_t i = 0; i < data.size() && m != setup.unchecked_symbol; i++) {
+      bool unchecked = m >= setup.unchecked_first && m <= setup.unchecked_last;
+      for (size_t i = 0; i < data.size() && !unchecked; i++) {
         result.worst_error = std::max(result.worst_error, std::abs(equalized[i] - points[m][i]));
       }
     }
@@ -587,7 +603,12 @@ bool check(const Setup &setup, const char *name) {
   if (setup.sync_len != 0) {
     uint32_t words = static_cast<uint32_t>(result.words);
     uint32_t found = setup.foreign_word ? 0 : words;
-    uint32_t last_shift = setup.jump_word == result.words - 1 ? static_cast<uint32_t>(setup.jump) & 0xFF : 0;
+    // the last word reported is the last word of the burst, and it shifts only when a data symbol
+    // follows its slot and it measured two samples or more
+    int last_symbol = static_cast<int>(words) * setup.sync_period - 1;
+    bool decided = last_symbol + word_slot(setup) <= setup.nsym - 1;
+    bool shifted = setup.jump_word == result.words - 1 && decided && std::abs(setup.jump) >= 2;
+    uint32_t last_shift = shifted ? static_cast<uint32_t>(setup.jump) & 0xFF : 0;
     uint32_t sync_last = setup.foreign_word ? 0 : last_shift | 0x100;
     bool missed_irq = (result.irq & OK_RX_IRQ_SYNC_MISSED) != 0;
     uint32_t bursts = static_cast<uint32_t>(setup.repeats);
@@ -682,7 +703,8 @@ int main(int argc, char **argv) {
         setup.echo_delay = 3;
         setup.echo_start = cd(0.1, -0.15);
         setup.echo_end = cd(-0.05, 0.1);
-        setup.backoff = 4 * (constellation % 3);
+        // a burst with sync words and the timing loop off needs a back-off
+        setup.backoff = constellation % 3 == 0 ? 2 : 4 * (constellation % 3);
         setup.smooth = constellation == 3;
         setup.two_ant = constellation != 4;
         setup.bound = 0.6;
@@ -740,6 +762,7 @@ int main(int argc, char **argv) {
         setup.echo_delay = 3;
         setup.echo_start = cd(0.3, 0.0);
         setup.echo_end = cd(-0.3, 0.0);
+        setup.backoff = 2;
         setup.bound = 1.0;
         setup.refresh = 16;
         Result fixed = run_burst(setup);
@@ -813,9 +836,9 @@ int main(int argc, char **argv) {
       } else if (which == "sync_events") {
         // a word that is never found, and words that arrive late or early
         setup.constellation = constellation == 4 ? 2 : constellation;
-        setup.nsym = 12;
+        setup.nsym = 16;
         setup.sync_len = 127;
-        setup.sync_period = 2 + constellation % 2;
+        setup.sync_period = constellation % 2 ? 4 : 2;
         setup.refresh = 16;
         setup.backoff = 4;
         setup.bound = 0.6;
@@ -827,9 +850,13 @@ int main(int argc, char **argv) {
         setup.sync_quality = 0x0800;
         setup.repeats = 2;
 
-        // the correction starts two symbols after the word, so the symbol between sees the whole
-        // jump as a phase slope beyond the reach of the four test pilots
-        if (setup.jump_word >= 0) setup.unchecked_symbol = (setup.jump_word + 1) * setup.sync_period;
+        // the correction starts J symbols after the word, so the symbols between see the whole jump
+        // as a phase slope beyond the reach of the four test pilots, and a jump of one sample is
+        // left alone
+        if (setup.jump_word >= 0 && std::abs(setup.jump) >= 2) {
+          setup.unchecked_first = (setup.jump_word + 1) * setup.sync_period;
+          setup.unchecked_last = setup.unchecked_first + word_slot(setup) - 2;
+        }
         ok &= check(setup, "sync_events");
         runs++;
       }

@@ -42,6 +42,7 @@ module tb_framer;
     int cir_delay;
     int refresh_stall;
     bit no_coarse;
+    bit fraction;
   } burst_t;
 
   localparam int SYNC_LEAD = 16;
@@ -188,6 +189,7 @@ module tb_framer;
   int word_shift[MAX_WORDS];
   bit word_refresh[MAX_WORDS];
   bit shift_applied[MAX_WORDS];
+  bit word_moved[MAX_WORDS];
   int word_reference[MAX_WORDS];
   index_t word_start[MAX_WORDS];
   logic [31:0] word_phase[MAX_WORDS];
@@ -204,6 +206,9 @@ module tb_framer;
   dero_t cir_tap[MAX_WORDS][32][NANT];
   int pending_refresh = -1;
   int refreshes_seen;
+  int sets_waiting = 0;
+  int cir_tickets = 0;
+  int cir_serving = 0;
   int clean_data_jobs;
   int marker_cycle;
   int fall_cycle;
@@ -443,7 +448,7 @@ module tb_framer;
     dero_t expected;
     antenna = beat / n;
     position = beat % n;
-    tap = (position - b.backoff + n) % n;
+    tap = (position - b.backoff + SYNC_PRE_TAPS + n) % n;
     expected = tap < 32 ? cir_tap[refresh_now][tap][antenna] : '0;
     if (job.index != index_t'(position) || job.antenna != 1'(antenna)) begin
       fail($sformatf("refresh beat %0d index %0d antenna %0d", beat, job.index, job.antenna));
@@ -547,15 +552,19 @@ module tb_framer;
       if (sync_on() && (symbol + 1) % b.sync_period == 0) begin
         data_window = data_window + index_t'(b.sync_len);
       end
-      // symbol is the first after word w: its refresh comes now, and a word with no data symbol
-      // after this one is reported as it is taken
-      if (sync_on() && symbol >= b.sync_period && symbol % b.sync_period == 0) begin
+      // the word whose slot is the next symbol gets its refresh now, and the words with no data
+      // symbol at their slot are reported after the last one, in word order
+      if (sync_on() && symbol + 1 < b.nsym) begin
         int w;
-        w = symbol / b.sync_period - 1;
-        if (word_refresh[w]) pending_refresh = w;
-        if (symbol + 1 >= b.nsym) begin
-          expected_found.push_back(word_found[w]);
-          expected_shift.push_back(0);
+        w = slot_word(symbol + 1);
+        if (w >= 0 && word_refresh[w]) pending_refresh = w;
+      end
+      if (sync_on() && symbol + 1 >= b.nsym) begin
+        for (int w = 0; w < words; w++) begin
+          if (!word_decided(w)) begin
+            expected_found.push_back(word_found[w]);
+            expected_shift.push_back(0);
+          end
         end
       end
       if ((b.freq_loop || b.time_loop) && symbol + 1 <= b.nsym - 1) begin
@@ -584,7 +593,7 @@ module tb_framer;
     int total;
     total = 0;
     for (int w = 0; w < words; w++) begin
-      if (word_found[w] && !shift_applied[w] && (w + 1) * b.sync_period + 1 < b.nsym) begin
+      if (word_found[w] && word_shift[w] != 0 && !shift_applied[w] && word_decided(w)) begin
         total += (word_shift[w] < 0 ? -word_shift[w] : word_shift[w]) + 4;
       end
     end
@@ -597,6 +606,59 @@ module tb_framer;
     return b.sync_len != 0 && b.sync_period != 0;
   endfunction
 
+  // J: the first data symbol m + j after the word's own m whose last sample comes after the
+  // word's correlation, product, CIR set and refresh job
+  function automatic int slot_of(burst_t setting);
+    int size;
+    int needed;
+    size = 1 << setting.log2n;
+    needed = 182 + (1024 / SYNC_LANES + 41) / 4 + setting.sync_len / 4 +
+        (setting.two_ant ? 2 * size : size) / 4;
+    for (int j = 2; j < 16; j++) begin
+      if (j * (size + setting.guard) + (j - 1) / setting.sync_period * setting.sync_len >= needed) begin
+        return j;
+      end
+    end
+    return 16;
+  endfunction
+
+  function automatic bit word_decided(int w);
+    return (w + 1) * b.sync_period - 1 + slot_of(b) <= b.nsym - 1;
+  endfunction
+
+  // the word decided at data symbol s, or -1
+  function automatic int slot_word(int symbol);
+    int after;
+    after = symbol - slot_of(b) + 1;
+    if (after < b.sync_period || after % b.sync_period != 0) return -1;
+    return after / b.sync_period - 1 < words ? after / b.sync_period - 1 : -1;
+  endfunction
+
+  // the proposal's table at N = 64, G = 0, two antennas
+  task automatic check_slot_table();
+    burst_t setting;
+    int periods[6] = '{1, 1, 4, 4, 64, 64};
+    int lengths[6] = '{31, 255, 31, 255, 31, 255};
+    int slots[6] = '{4, 2, 5, 5, 5, 6};
+    setting = basic(6);
+    setting.guard = 0;
+    for (int row = 0; row < 6; row++) begin
+      setting.sync_period = periods[row];
+      setting.sync_len = lengths[row];
+      if (slot_of(setting) != slots[row]) begin
+        fail($sformatf(
+             "J %0d for K = %0d, L = %0d, table %0d",
+             slot_of(
+                 setting
+             ),
+             periods[row],
+             lengths[row],
+             slots[row]
+             ));
+      end
+    end
+  endtask
+
   // a word after data symbol s reads from the anchor and window of s, and its result is taken
   // against the correction of that window
   task automatic note_word(int symbol);
@@ -607,6 +669,7 @@ module tb_framer;
     word_start[w] = data_window + index_t'(b.backoff + n - SYNC_LEAD);
     word_phase[w] = phase_at(anchor_index, anchor_phase, anchor_freq, word_start[w]);
     word_freq[w] = anchor_freq;
+    word_noted[w] = 1'b1;
     if (b.overrun == FAULT_SYNC && w == b.overrun_symbol) begin
       fault_index  = word_start[w] + index_t'(20);
       fault_enable = 1'b1;
@@ -617,45 +680,55 @@ module tb_framer;
   task automatic plan_words();
     int found_count;
     int carried;
-    int carried_before;
+    int back;
+    int established [MAX_WORDS];
     words = sync_on() && b.nsym > 0 ? (b.nsym - 1) / b.sync_period : 0;
     found_count = 0;
     refreshes_expected = 0;
-    // with a word offset the signal moves by that many samples from word 1 on, and each word
-    // measures it against the correction its placement carried: the offset of the last found word
-    // whose change reached the window before it (two words back with K = 1, one otherwise)
-    carried = 0;
-    carried_before = 0;
+    // with a word offset the signal moves by that many samples from word 1 on (by 1 or 2 at random
+    // with a fraction of 1.5), and each word measures it against the correction its placement
+    // carried, which only words ceil(J / K) or more before it have changed. The fine timing unit
+    // reports a measured shift under two samples as none.
+    back = (slot_of(b) + b.sync_period - 1) / b.sync_period;
     for (int w = 0; w < MAX_WORDS; w++) begin
       word_found[w] = w != b.miss_word;
-      if (b.word_offset != 0) begin
-        word_shift[w] = (w >= 1 ? b.word_offset : 0) - (b.sync_period == 1 ? carried_before : carried);
-        carried_before = carried;
-        if (word_found[w]) carried = w >= 1 ? b.word_offset : 0;
+      carried = w >= back ? established[w-back] : 0;
+      if (b.fraction) begin
+        word_shift[w] = (w >= 1 ? 1 + int'($urandom % 2) : 0) - carried;
+        if (word_shift[w] > -2 && word_shift[w] < 2) word_shift[w] = 0;
+      end else if (b.word_offset != 0) begin
+        word_shift[w] = (w >= 1 ? b.word_offset : 0) - carried;
       end else begin
         word_shift[w] = int'($urandom % 5) - 2;
       end
-      word_refresh[w]  = 1'b0;
+      established[w] = w >= 1 ? established[w-1] : 0;
+      if (word_found[w] && word_shift[w] != 0) established[w] = carried + word_shift[w];
+      word_refresh[w] = 1'b0;
       shift_applied[w] = 1'b0;
+      word_moved[w] = 1'b0;
       if (w < words && word_found[w]) begin
         found_count++;
         if (found_count > 1 && (found_count - 1) % (b.refresh_period == 0 ? 1 : b.refresh_period) == 0)
         begin
           word_refresh[w] = 1'b1;
-          refreshes_expected++;
+          if (word_decided(w)) refreshes_expected++;
         end
       end
     end
   endtask
 
-  // sync correlation jobs and the fine timing unit's answers
+  // sync correlation jobs and the fine timing unit's answers. The beats are checked once the
+  // model has placed the word, because a job can start before the FFT has taken the last beat of
+  // the data job before it.
   int sync_beat;
   int sync_word_now;
+  index_t sync_index[$];
+  dero_t sync_sample[NANT][$];
+  logic sync_poison[$];
+  bit word_noted[MAX_WORDS];
 
   always @(posedge clk) begin
     if (rst_n && corr.valid && corr.header.job_type == JOB_SYNC_CORR) begin
-      index_t index;
-      logic [31:0] phase;
       if (corr.first) begin
         sync_beat = 0;
         sync_word_now = int'(corr.header.symbol);
@@ -663,45 +736,30 @@ module tb_framer;
           fail($sformatf("unexpected sync job for word %0d", sync_word_now));
         end
         sync_open = 1'b1;
+        sync_index.delete();
+        for (int a = 0; a < NANT; a++) sync_sample[a].delete();
+        sync_poison.delete();
       end
       if (!sync_open) fail("sync beat outside a job");
-      index = word_start[sync_word_now] + index_t'(sync_beat);
-      if (corr.index != index || corr.first != (sync_beat == 0) ||
-          corr.last != (sync_beat == b.sync_len + 62)) begin
-        fail($sformatf("sync beat %0d index %0d, expected %0d", sync_beat, corr.index, index));
+      if (corr.first != (sync_beat == 0) || corr.last != (sync_beat == b.sync_len + 62)) begin
+        fail($sformatf("sync beat %0d first %0d last %0d", sync_beat, corr.first, corr.last));
       end
       if (corr.header.burst_id != burst_id || corr.header.bank != bank ||
-          corr.header.log2n != LOG2N_W'(b.log2n) || corr.header.two_ant != b.two_ant) begin
+          corr.header.log2n != LOG2N_W'(b.log2n) || corr.header.two_ant != b.two_ant ||
+          corr.header.poison != corr.poison) begin
         fail("sync header");
       end
-      if (corr.poison != (fault_enable && b.overrun == FAULT_SYNC &&
-                          sync_word_now == b.overrun_symbol && $signed(
-              index - fault_index
-          ) >= 0) || corr.header.poison != corr.poison) begin
-        fail($sformatf("sync beat %0d poison %0d", sync_beat, corr.poison));
-      end
-      phase = word_phase[sync_word_now] + word_freq[sync_word_now] * 32'(sync_beat);
-      for (int a = 0; a < NANT && !corr.poison; a++) begin
-        dero_t expected;
-        expected = (a == 0 || b.two_ant) ? derotate(stream_sample(index, a), phase) : '0;
-        if (corr.sample[a] != expected) begin
-          fail($sformatf(
-               "sync word %0d beat %0d antenna %0d sample %0d %0d, expected %0d %0d",
-               sync_word_now,
-               sync_beat,
-               a,
-               corr.sample[a].re,
-               corr.sample[a].im,
-               expected.re,
-               expected.im
-               ));
-        end
-      end
+      sync_index.push_back(corr.index);
+      for (int a = 0; a < NANT; a++) sync_sample[a].push_back(corr.sample[a]);
+      sync_poison.push_back(corr.poison);
       sync_beat++;
       if (corr.last) begin
         sync_open = 1'b0;
         sync_seen[sync_word_now] = 1'b1;
         sync_jobs++;
+        fork
+          check_sync_job(sync_word_now, sync_index, sync_sample[0], sync_sample[1], sync_poison);
+        join_none
         if (!corr.poison) begin
           fork
             respond_sync(sync_word_now, burst_id);
@@ -711,7 +769,52 @@ module tb_framer;
     end
   end
 
+  task automatic check_sync_job(int w, index_t indices[$], dero_t samples0[$], dero_t samples1[$],
+                                logic poisons[$]);
+    int limit;
+    limit = cycles + 20000;
+    while (!word_noted[w] && cycles < limit) @(posedge clk);
+    if (!word_noted[w]) begin
+      fail($sformatf("sync job for word %0d never placed by the model", w));
+      return;
+    end
+    for (int beat = 0; beat < indices.size(); beat++) begin
+      index_t index;
+      logic [31:0] phase;
+      index = word_start[w] + index_t'(beat);
+      if (indices[beat] != index) begin
+        fail($sformatf("sync beat %0d index %0d, expected %0d", beat, indices[beat], index));
+      end
+      if (poisons[beat] != (fault_enable && b.overrun == FAULT_SYNC && w == b.overrun_symbol &&
+                            $signed(
+              index - fault_index
+          ) >= 0)) begin
+        fail($sformatf("sync beat %0d poison %0d", beat, poisons[beat]));
+      end
+      phase = word_phase[w] + word_freq[w] * 32'(beat);
+      for (int a = 0; a < NANT && !poisons[beat]; a++) begin
+        dero_t expected;
+        dero_t seen;
+        expected = (a == 0 || b.two_ant) ? derotate(stream_sample(index, a), phase) : '0;
+        seen = a == 0 ? samples0[beat] : samples1[beat];
+        if (seen != expected) begin
+          fail($sformatf(
+               "sync word %0d beat %0d antenna %0d sample %0d %0d, expected %0d %0d",
+               w,
+               beat,
+               a,
+               seen.re,
+               seen.im,
+               expected.re,
+               expected.im
+               ));
+        end
+      end
+    end
+  endtask
+
   task automatic respond_sync(int w, burst_id_t id);
+    int ticket;
     repeat (20 + $urandom % 100) @(posedge clk);
     while (timing_busy) @(posedge clk);
     timing_busy = 1'b1;
@@ -722,17 +825,26 @@ module tb_framer;
     timing.sync_shift <= 8'(word_shift[w]);
     @(posedge clk);
     timing.sync_valid <= 1'b0;
+    if (word_refresh[w]) begin
+      ticket = cir_tickets;
+      cir_tickets++;
+      sets_waiting++;
+    end
     timing_busy = 1'b0;
     if (word_refresh[w]) begin
-      send_cir(w, id);
+      send_cir(w, id, ticket);
     end
   endtask
 
-  // the channel estimator's CIR change, with a stray set of another burst first
-  task automatic send_cir(int w, burst_id_t id);
+  // the channel estimator's CIR change, with a stray set of another burst first. Sets leave one at
+  // a time in word order, as from the channel estimator.
+  task automatic send_cir(int w, burst_id_t id, int ticket);
     repeat (b.cir_delay + $urandom % 100) @(posedge clk);
+    while (cir_serving != ticket) @(posedge clk);
     if (w == 0 || $urandom % 3 == 0) send_set(w, id + 8'd77, 1'b0);
     send_set(w, id, 1'b1);
+    cir_serving++;
+    sets_waiting--;
   endtask
 
   task automatic send_set(int w, burst_id_t id, bit keep);
@@ -760,7 +872,16 @@ module tb_framer;
     cir.last  <= 1'b0;
   endtask
 
-  // corrections of data symbol s: the loop update of s - 2 and the word after s - 2. A found word
+  // every CIR set is taken, so the channel estimator is never left stalled
+  task automatic check_sets_taken(burst_id_t id);
+    int limit;
+    limit = cycles + b.cir_delay + 6000;
+    while (sets_waiting != 0 && cycles < limit) @(posedge clk);
+    if (sets_waiting != 0)
+      fail($sformatf("%0d CIR sets still waiting after burst %0d", sets_waiting, id));
+  endtask
+
+  // corrections of data symbol s: the loop update of s - 2 and the word decided at s. A found word
   // sets the correction it measured against its placement and replaces the slip, unless the timing
   // loop is on and the two lie within one sample. The model takes the update as soon as it is sent,
   // since the job waits for it.
@@ -783,17 +904,17 @@ module tb_framer;
       end
       if (b.time_loop) slip = update_slip[m];
     end
-    w = sync_on() && symbol > b.sync_period && (symbol - 1) % b.sync_period == 0 ?
-        (symbol - 1) / b.sync_period - 1 : -1;
+    w = sync_on() ? slot_word(symbol) : -1;
     correction = slip_total + sync_total;
     planned = correction + slip;
     target = w >= 0 ? word_reference[w] + word_shift[w] : 0;
-    take = w >= 0 && word_found[w] && (!b.time_loop || target - planned >= 2 ||
-        target - planned <= -2);
+    take = w >= 0 && word_found[w] && word_shift[w] != 0 && (!b.time_loop ||
+        target - planned >= 2 || target - planned <= -2);
     if (take) begin
       data_window = data_window + index_t'(target - correction);
       sync_total += target - correction;
       shift_applied[w] = 1'b1;
+      word_moved[w] = target != correction;
     end else begin
       data_window = data_window + index_t'(slip);
       slip_total += slip;
@@ -1076,6 +1197,13 @@ module tb_framer;
     cfg.mode[acq_bank].sync_period = SYNC_PERIOD_W'(acq_b.sync_period);
     cfg.mode[acq_bank].refresh_period = REFRESH_W'(acq_b.refresh_period);
     if (!overlap) cfg.mode[!acq_bank] = '1;
+    // the staged bank holds a sync mode with another J, which the burst must not use
+    if (!overlap && $test$plusargs("staged_mode")) begin
+      cfg.mode[!acq_bank] = cfg.mode[acq_bank];
+      cfg.mode[!acq_bank].guard = '0;
+      cfg.mode[!acq_bank].sync_period = SYNC_PERIOD_W'(1);
+      cfg.mode[!acq_bank].sync_len = SYNC_LEN_W'(31);
+    end
 
     // the stream carries the long training from S1 on
     acq_first_path = written + index_t'(acq_b.guard + 8 * acq_b.repeat_len + 40);
@@ -1166,7 +1294,10 @@ module tb_framer;
     delayed_start = overlap || hold_grant || (prev_log2n >= 0 && prev_log2n != b.log2n);
     expected_end = (b.timeout || !b.accept || b.offset > path_limit(b)) ? END_REJECT :
         b.overrun != OVERRUN_NONE || b.no_coarse ? END_ABORT : END_DONE;
-    for (int w = 0; w < MAX_WORDS; w++) sync_seen[w] = 1'b0;
+    for (int w = 0; w < MAX_WORDS; w++) begin
+      sync_seen[w]  = 1'b0;
+      word_noted[w] = 1'b0;
+    end
     sync_jobs = 0;
     refreshes_seen = 0;
     pending_refresh = -1;
@@ -1236,13 +1367,24 @@ module tb_framer;
            reported_found.size()
            ));
     end
-    if (b.word_offset != 0 && expected_end == END_DONE && 2 * b.sync_period + 1 < b.nsym &&
-        slip_total + sync_total != b.word_offset) begin
+    if (b.word_offset != 0 && expected_end == END_DONE && word_decided(
+            1
+        ) && slip_total + sync_total != b.word_offset) begin
       fail($sformatf(
            "windows end %0d samples off, the signal moved %0d",
            slip_total + sync_total,
            b.word_offset
            ));
+    end
+    // a signal 1.5 samples late from word 1 on moves the windows once, and never back
+    if (b.fraction) begin
+      int moves;
+      moves = 0;
+      for (int w = 0; w < words; w++) moves += word_moved[w];
+      if (moves > 1 || (moves == 1 && sync_total != 2) || (moves == 0 && sync_total != 0)) begin
+        fail($sformatf("%0d word moves ending at %0d with a 1.5-sample delay", moves, sync_total));
+      end
+      $display("1.5-sample delay: %0d word moves, windows end %0d samples late", moves, sync_total);
     end
     if (slip_status_sum != slip_total) begin
       fail($sformatf("status slips sum to %0d, applied %0d", slip_status_sum, slip_total));
@@ -1267,6 +1409,11 @@ module tb_framer;
     $display("burst %0d: end %0d, %0d jobs, %0d cycles", burst_id, expected_end, jobs_done,
              cycles - start_cycle);
     if (overlap) $display("burst %0d was acquired during the previous burst", burst_id);
+    if (sync_on()) begin
+      fork
+        check_sets_taken(burst_id);
+      join_none
+    end
     burst_open = 1'b0;
   endtask
 
@@ -1296,6 +1443,7 @@ module tb_framer;
     setting.cir_delay = 200;
     setting.refresh_stall = 0;
     setting.no_coarse = 1'b0;
+    setting.fraction = 1'b0;
     return setting;
   endfunction
 
@@ -1313,6 +1461,7 @@ module tb_framer;
     if (!$value$plusargs("tail_stall=%d", tail_stall_cycles)) tail_stall_cycles = TAIL_STALL_CYCLES;
     if (!$value$plusargs("start=%d", start_index)) start_index = 1000;
     void'($urandom(seed));
+    check_slot_table();
     stream_seed = seed;
     written = index_t'(start_index);
     cfg.mode = '0;
@@ -1429,6 +1578,9 @@ module tb_framer;
         void'($value$plusargs("word_offset=%d", setting.word_offset));
         void'($value$plusargs("cir_delay=%d", setting.cir_delay));
         void'($value$plusargs("refresh_stall=%d", setting.refresh_stall));
+        void'($value$plusargs("guard=%d", setting.guard));
+        void'($value$plusargs("backoff=%d", setting.backoff));
+        setting.fraction = $test$plusargs("fraction");
         if ($test$plusargs("one_antenna")) setting.two_ant = 1'b0;
         if ($test$plusargs("loops")) begin
           setting.freq_loop = 1'b1;
@@ -1454,6 +1606,34 @@ module tb_framer;
         setting.sync_len = 127;
         setting.overrun = FAULT_SYNC;
         setting.overrun_symbol = 1;
+        run_burst(setting);
+        run_burst(basic(6));
+      end
+      "sync_abort_held": begin
+        // an abort while the framer holds a set for a slot J - 1 symbols ahead and the next set
+        // waits on cir.ready, then bursts right behind it
+        setting = basic(6);
+        setting.guard = 0;
+        setting.backoff = 0;
+        setting.nsym = 12;
+        setting.sync_period = 1;
+        setting.sync_len = 31;
+        setting.refresh_period = 1;
+        setting.cir_delay = 0;
+        setting.overrun = FAULT_SYNC;
+        setting.overrun_symbol = 3;
+        fork
+          begin
+            while (!status.overrun) @(posedge clk);
+            if (!dut.u_sync.held || !cir.valid) begin
+              fail($sformatf("abort with %0d set held and %0d offered", dut.u_sync.held, cir.valid
+                   ));
+            end
+          end
+        join_none
+        run_burst(setting);
+        setting.overrun = OVERRUN_NONE;
+        setting.detect_now = 1'b1;
         run_burst(setting);
         run_burst(basic(6));
       end
