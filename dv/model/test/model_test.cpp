@@ -349,7 +349,7 @@ Result run_burst(const Setup &setup) {
   put(OK_RX_BANK_LOOP_GAIN, setup.loop_gain);
   put(OK_RX_BANK_SYNC, setup.sync_len | (uint32_t(setup.sync_period) << OK_RX_BANK_SYNC_K_SHIFT) |
                            (uint32_t(setup.refresh) << OK_RX_BANK_SYNC_R_SHIFT));
-  put(OK_RX_BANK_AVG_WEIGHT, setup.weight);
+  put(OK_RX_BANK_AVG_WEIGHT, setup.weight | (4u << OK_RX_BANK_AVG_WEIGHT_CHANGE_SHIFT));
   put(OK_RX_BANK_SYNC_QUALITY, setup.sync_quality);
   if (setup.sync_len != 0) {
     uint32_t words[8] = {0, 0, 0, 0, 0, 0, 0, 0};
