@@ -179,7 +179,7 @@ The first path of a found word is the earliest lag f from max(0, q - S) to q wit
 
 which is the rule of the search, so the word is measured the way the plan was anchored. A stronger later path does not move the timing. The reported shift s is f - 16 when it is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise, so a word that moves by one sample or less leaves the timing alone. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
 
-The two rules agree to within one sample only at a first-path ratio of 128/256 or more. At lower ratios the word's first path and the search's can lie further apart on a static channel (a ratio of 16/256 gave a shift of +3 in top.sync cfo_step_k64, seed 517), and that difference is applied as a timing correction.
+The two rules work on different correlations, so on a static channel the word's first path and the search's can still lie two samples or more apart, and that difference is then applied as a timing correction. Low ratios make it likely (a ratio of 16/256 gave a shift of +3 in top.sync cfo_step_k64, seed 517). Commit rule 15 (interface chapter, Configuration banks) sets the minimum ratio for bursts with sync words, and the interface chapter gives the rate of such shifts measured at and above it.
 
 Correlations to the channel estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
