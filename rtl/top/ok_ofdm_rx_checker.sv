@@ -157,9 +157,9 @@ module ok_ofdm_rx_checker
 
   // window starts: copy 1 at S1 - B, copy 2 one symbol of N later, data symbol 0 at N + G after
   // copy 2, and each further data symbol N + G later, plus L after every K-th symbol, plus a
-  // slip of at most one sample when the timing loop is on. A found sync word sets the correction
-  // of the second data symbol after it to the one it was placed with plus its shift, or leaves
-  // that symbol to the timing loop.
+  // slip of at most one sample when the timing loop is on. A found sync word with a nonzero shift
+  // sets the correction of data symbol m + J after it to the one it was placed with plus its
+  // shift, or leaves that symbol to the timing loop.
   index_t anchor;
   index_t previous_start;
   burst_id_t previous_burst;
@@ -210,10 +210,29 @@ module ok_ofdm_rx_checker
 
   assign slip = job_index - expected_start;
 
-  // sync-word results by word number modulo four, enough for the two words a burst can have
+  // sync-word results by word number modulo eight, enough for the J words a burst can have
   // between a word and the data job it moves
-  localparam int WORD_SLOTS = 4;
+  localparam int WORD_SLOTS = 8;
   localparam int SLOT_W = $clog2(WORD_SLOTS);
+  localparam int HISTORY = 8;
+
+  // J: the smallest j >= 2 whose data symbol m + j ends T_R samples or more after the word
+  function automatic int word_slot(logic [LOG2N_W-1:0] log2n, logic two_ant,
+                                   logic [GUARD_W-1:0] guard, logic [SYNC_LEN_W-1:0] sync_len,
+                                   logic [SYNC_PERIOD_W-1:0] sync_period);
+    int length;
+    int needed;
+    int reach;
+    length = 1 << log2n;
+    needed = 182 + (1024 / SYNC_LANES + 41) / 4 + int'(sync_len) / 4 +
+        (two_ant ? 2 * length : length) / 4;
+    reach = 2 * (length + int'(guard)) + (sync_period == SYNC_PERIOD_W'(1) ? int'(sync_len) : 0);
+    for (int j = 2; j < HISTORY; j++) begin
+      if (reach >= needed) return j;
+      reach += length + int'(guard) + (j % int'(sync_period) == 0 ? int'(sync_len) : 0);
+    end
+    return HISTORY;
+  endfunction
 
   logic [WORD_SLOTS-1:0] word_known;
   logic [WORD_SLOTS-1:0] word_found;
@@ -221,7 +240,9 @@ module ok_ofdm_rx_checker
   logic [WORD_SLOTS-1:0][NSYM_W-1:0] word_number;
   logic signed [WORD_SLOTS-1:0][7:0] word_shift;
   logic [NSYM_W-1:0] words_passed;
-  logic after_word;
+  logic [HISTORY-1:0] gap_history;
+  logic [HISTORY-1:0][NSYM_W-1:0] word_history;
+  int slot;
   logic [NSYM_W-1:0] last_word;
   logic [SLOT_W-1:0] applied_slot;
   logic word_applies;
@@ -237,10 +258,9 @@ module ok_ofdm_rx_checker
 
   always_ff @(posedge clk) begin
     if (!running) begin
-      word_known <= '0;
+      word_known   <= '0;
       words_passed <= '0;
-      after_word <= 1'b0;
-      last_word <= '0;
+      gap_history  <= '0;
     end else begin
       if (sync_valid) begin
         word_known[SLOT_W'(sync_word)]  <= 1'b1;
@@ -250,8 +270,8 @@ module ok_ofdm_rx_checker
         word_shift[SLOT_W'(sync_word)]  <= sync_shift;
       end
       if (job_start && job_header.job_type == JOB_DATA) begin
-        after_word <= sync_gap;
-        last_word <= words_passed;
+        gap_history <= job_header.symbol == '0 ? '0 : {gap_history[HISTORY-2:0], sync_gap};
+        word_history <= {word_history[HISTORY-2:0], words_passed};
         correction_seen <= job_header.symbol == '0 ? '0 : correction_seen + slip;
         if (word_follows) begin
           word_reference[next_word] <= job_header.symbol == '0 ? '0 : correction_seen + slip;
@@ -265,8 +285,13 @@ module ok_ofdm_rx_checker
     end
   end
 
-  // the data job after the one that followed word w carries the shift of word w
-  assign word_applies = after_word && job_header.symbol > NSYM_W'(1);
+  // data job m + J carries the shift of the word that followed data symbol m, whose gap came
+  // before data job m + 1
+  assign slot = job_mode.sync_len != '0 && job_mode.sync_period != '0 ? word_slot(
+      job_mode.log2n, job_mode.two_ant, job_mode.guard, job_mode.sync_len, job_mode.sync_period
+  ) : 2;
+  assign word_applies = job_header.symbol != '0 && gap_history[slot-2];
+  assign last_word = word_history[slot-2];
   assign applied_slot = SLOT_W'(last_word);
   assign word_result_known = word_known[applied_slot] &&
       word_burst[applied_slot] == job_header.burst_id && word_number[applied_slot] == last_word;
@@ -281,7 +306,7 @@ module ok_ofdm_rx_checker
   assign word_step = word_reference[applied_slot] + index_t'(signed'(word_shift[applied_slot])) -
       correction_seen;
   assign loop_step = slip == '0 || job_mode.time_loop_en && (slip == index_t'(1) || slip == '1);
-  assign step_in_rule = word_applies && word_found[applied_slot] ?
+  assign step_in_rule = word_applies && word_found[applied_slot] && word_shift[applied_slot] != '0 ?
       slip == word_step || job_mode.time_loop_en && loop_step : loop_step;
 
   lts1_window_at_first_path :
