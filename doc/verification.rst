@@ -47,13 +47,13 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - Test
      - Runs
    * - top.single_burst
-     - Every constellation, carrier offsets up to the coarse estimator's wrap, 50 ppm sampling-clock offset, one antenna, gain status
+     - Every constellation, carrier offsets up to the coarse estimator's wrap, 50 ppm sampling-clock offset, one antenna, gain status. The 16-QAM run with the clock offset (qam16_sco) is held to the float model on the same samples within 0.5 dB of EVM, because with a back-off of 0 its first burst's first path lies one tap late and the next symbol leaks into every window, in the float model too (-18.3 dB). Its bit error rate is then bounded at 0.1, which catches only a wrong map or order
    * - top.range
      - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed. Carrier offsets at 0.97 and 1.03 of the coarse limit N / (2D), both signs, at 64 points with D = 16 and 32 and at 2,048 points with D = 16, 64 and 512: COARSE_CFO must read the offset inside the limit, and outside it the alias one full range N / D away, within 5% of the limit. An aliased word can put the first path more than a thousand samples late and the plan end E after the burst, so each burst's status is compared with the model once it must have closed, 2(N + G) + 400 samples after the later of its last sample and E (computed from the model's FIRST_PATH), and the gaps and the tail leave room for that. An early path 3 samples before a stronger one, with 0.65 and 0.35 of its power against a first-path ratio of 0.5, and 40 samples before at 2,048 points: FIRST_PATH must land exactly on the early path when it reaches the ratio and on the strong one otherwise.
    * - top.range_mix
      - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles
    * - top.range_extended
-     - Every ordered pair of FFT sizes (37 bursts) with and without backpressure, 2,048 points at 1.25 MSps, 60 bursts of random modes (``make test-extended``)
+     - Every ordered pair of FFT sizes (37 bursts) with and without backpressure, 2,048 points at 1.25 MSps, 60 bursts of random modes (``make test-extended``). A range run raises its watchdog to its own length, every sample at the widest spacing plus the first staging and the drain and an eighth more, since two 2,048-point bursts at 1.25 MSps take about 3.2 million cycles
    * - top.back_to_back, top.backpressure, top.overrun
      - Bursts with short gaps and in the tail of the last, random and long stream stalls, ring overrun aborts under a held stream
    * - top.resets

@@ -13,6 +13,49 @@ using namespace tb;
 
 namespace {
 
+std::string pymodel_folder() {
+  std::ifstream in("pymodel_path");
+  std::string path;
+  std::getline(in, path);
+  return path;
+}
+
+// equalized symbols of the run against the double-precision model on the recorded samples
+void check_float_evm(Env &env, const Bench &bench, double gap_db) {
+  write_bursts_json("bursts.json", bench.bursts, bench.rx);
+  std::ofstream out("rtl_symbols.txt");
+  std::map<std::pair<int, int>, int> entries;
+  for (const auto &beat : env.symbol_beats) {
+    int entry = entries[{beat.burst_id, beat.symbol}]++;
+    out << beat.burst_id << " " << beat.symbol << " " << entry << " " << beat.re << " " << beat.im << "\n";
+  }
+  out.close();
+
+  std::string folder = pymodel_folder();
+  env.check(!folder.empty(), "pymodel_path missing, prepare.py did not run");
+  if (folder.empty()) return;
+  std::string command = "python3 " + folder + "/evm_check.py . --gap-db " + std::to_string(gap_db) + " 2>&1";
+  FILE *pipe = popen(command.c_str(), "r");
+  char line[512];
+  bool passed = false;
+  while (pipe && std::fgets(line, sizeof(line), pipe)) {
+    std::string text(line);
+    if (text.rfind("MEASURE ", 0) == 0) {
+      text.erase(0, 8);
+      if (!text.empty() && text.back() == '\n') text.pop_back();
+      env.measures.push_back(text);
+      continue;
+    }
+    if (text.rfind("PASS", 0) == 0) {
+      passed = true;
+      continue;
+    }
+    std::printf("  %s", line);
+  }
+  int status = pipe ? pclose(pipe) : -1;
+  env.check(passed && status == 0, "EVM check against the float model failed");
+}
+
 // single bursts of one constellation at high SNR
 int test_single(Env &env) {
   Bench bench(env);
@@ -21,9 +64,17 @@ int test_single(Env &env) {
   BurstMode mode = bench.base_mode();
   int count = static_cast<int>(env.plusarg("bursts", 3));
   bench.build(repeat_traffic(mode, count, 300, 600, bench.rng));
+  bool float_ref = env.has_plusarg("float_ref");
+  if (float_ref) env.source.recorder = std::make_unique<SampleRecorder>("samples.i16");
   bench.start(mode);
   bench.drain(6000);
-  bench.check_all_received(ber_limit_for(mode.constellation));
+  env.source.recorder.reset();
+
+  // With back-off 0 the first-path rule can start the windows up to taps - 1 samples after the first tap
+  // (check_first_path below allows it), and then the next symbol leaks into every window in any receiver.
+  // Such runs are held to the float model on the same samples, and their rate bound only catches a wrong map.
+  bench.check_all_received(float_ref ? 0.1 : ber_limit_for(mode.constellation));
+  if (float_ref) check_float_evm(env, bench, 0.5);
 
   bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, mode.nsym, 0);
   bench.check_first_path(count - 1, 0, bench.spec.taps - 1);
@@ -342,13 +393,6 @@ int test_latency(Env &env) {
   return 0;
 }
 
-std::string pymodel_folder() {
-  std::ifstream in("pymodel_path");
-  std::string path;
-  std::getline(in, path);
-  return path;
-}
-
 // equalized EVM against the double-precision model on the same samples
 int test_evm(Env &env) {
   Bench bench(env);
@@ -360,39 +404,7 @@ int test_evm(Env &env) {
   bench.drain(6000);
   env.source.recorder.reset();
   bench.check_all_received(ber_limit_for(mode.constellation));
-
-  write_bursts_json("bursts.json", bench.bursts, bench.rx);
-  std::ofstream out("rtl_symbols.txt");
-  std::map<std::pair<int, int>, int> entries;
-  for (const auto &beat : env.symbol_beats) {
-    int entry = entries[{beat.burst_id, beat.symbol}]++;
-    out << beat.burst_id << " " << beat.symbol << " " << entry << " " << beat.re << " " << beat.im << "\n";
-  }
-  out.close();
-
-  std::string folder = pymodel_folder();
-  env.check(!folder.empty(), "pymodel_path missing, prepare.py did not run");
-  if (folder.empty()) return 0;
-  std::string command = "python3 " + folder + "/evm_check.py . 2>&1";
-  FILE *pipe = popen(command.c_str(), "r");
-  char line[512];
-  bool passed = false;
-  while (pipe && std::fgets(line, sizeof(line), pipe)) {
-    std::string text(line);
-    if (text.rfind("MEASURE ", 0) == 0) {
-      text.erase(0, 8);
-      if (!text.empty() && text.back() == '\n') text.pop_back();
-      env.measures.push_back(text);
-      continue;
-    }
-    if (text.rfind("PASS", 0) == 0) {
-      passed = true;
-      continue;
-    }
-    std::printf("  %s", line);
-  }
-  int status = pipe ? pclose(pipe) : -1;
-  env.check(passed && status == 0, "EVM check against the float model failed");
+  check_float_evm(env, bench, 0.5);
   return 0;
 }
 

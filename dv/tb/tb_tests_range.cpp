@@ -160,6 +160,14 @@ int test_range(Env &env) {
   }
   traffic.tail = 4 * (traffic.modes.back().n() + traffic.modes.back().guard) + 2000;
   bench.build(traffic);
+
+  // At 1.25 MSps the samples alone outlast the default watchdog, so it is raised to the run's own length: every
+  // sample at the widest spacing, bank 0 staged before the first one and the drain, with an eighth more as margin.
+  // The later stagings overlap the samples.
+  uint64_t spacing = static_cast<uint64_t>(env.source.period + env.source.jitter);
+  uint64_t need = bench.stream->size() * spacing + static_cast<uint64_t>(staging_cycles(traffic.modes[0])) + 8000;
+  need += need / 8;
+  env.watchdog = std::max(env.watchdog, env.cycle + need);
   std::printf("modes:");
   for (int b = 0; b < count; b++) {
     const BurstMode &mode = traffic.modes[b];
