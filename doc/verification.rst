@@ -180,19 +180,19 @@ The figures measured on this tree are below. A run marked as failing stays in th
    * - top.residual_cfo/n512_10db (D = 16)
      - 30
      - 0.186%
-     - Target met. The run fails because 5 bursts decode to no sent burst (more than a quarter of their bits wrong).
+     - Target met. The run fails because burst 23 decodes to no sent burst (more than a quarter of its bits wrong). The float model keeps it on the same samples (EVM -4.07 dB against the RTL's +1.90 dB).
    * - top.residual_cfo/n2048_10db (D = 16)
      - 10
-     - 83.7%
-     - Fails. Most bursts end exactly one subcarrier spacing off, because the coarse word misses by more than half a spacing and the fine word then picks the wrong integer.
+     - 0.096%
+     - Target met. The run fails because bursts 3, 5 and 8 decode to no sent burst. The float model loses burst 3 as well (+0.62 dB), through a pilot slope of 0.0026 rad per subcarrier with no timing error, and keeps bursts 5 and 8 (-9.26 and -9.69 dB against the RTL's +1.33 and +1.85 dB).
    * - top.residual_cfo/n2048_d64_10db (D = 64)
      - 10
      - 0.081%
      - Passes
    * - top.residual_cfo_full/n2048_10db_30 (D = 16, ``make test-extended``)
      - 30
-     - 25.8%
-     - Fails, as n2048_10db
+     - 0.066%
+     - Target met. The run fails because bursts 0, 2, 9 and 15 decode to no sent burst, which the float model keeps (-9.53, -10.97, -9.90 and -7.36 dB against -0.97, +4.94, +5.82 and +4.85 dB).
    * - top.residual_cfo_full/n2048_d64_10db_30 (D = 64, ``make test-extended``)
      - 30
      - 0.088%
@@ -254,37 +254,37 @@ The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam
      - 8 early (8.01)
      - -30.33
      - -30.32
-     - -30.03, 545 of 768,000 bits
-     - +2.96, 283,290 bits
+     - -30.23, 428 of 768,000 bits
+     - +1.73, 257,054 bits
    * - top.loops_full/sco_m50_n64, -50 ppm
      - 8 late (8.01)
      - -30.14
      - -30.13
-     - -29.88, 697 bits
-     - +2.99, 281,886 bits
+     - -29.97, 643 bits
+     - +1.76, 256,327 bits
    * - top.loops_full/sco_p50_n2048, N = 2,048, G = 512, B = 64, +50 ppm, 100 symbols
      - 13 early (13.00)
      - -31.12
      - -25.73
-     - -13.12 (fails), 52,933 of 1,228,800 bits
-     - +2.90, 278,203 bits
+     - -22.49 (fails), 40,047 of 1,228,800 bits
+     - +2.14, 175,250 bits
    * - top.loops_full/sco_m50_n2048, -50 ppm
      - 13 late (13.00)
      - -30.53
      - -25.55
-     - -8.71 (fails), 92,695 bits
-     - +2.73, 275,026 bits
+     - -21.96 (fails), 44,946 bits
+     - +2.27, 187,078 bits
    * - top.loops_full/sco_p50_n2048_d64, as above with D = 64, B = 256
      - 13 early (13.00)
      - -30.13
      - -25.42
-     - -9.69 (fails), 95,770 bits
+     - -22.48 (fails), 45,902 bits
      - not run
    * - top.loops_full/sco_m50_n2048_d64
      - 13 late (13.00)
      - -31.19
      - -25.75
-     - -8.74 (fails), 83,374 bits
+     - -22.96 (fails), 34,758 bits
      - not run
    * - top.loops/residual_p2pct_n64, N = 64, +2% step, 2 bursts of 200 symbols
      - none
@@ -302,34 +302,34 @@ The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam
      - none
      - -27.69
      - -27.69
-     - -27.09 (fails), 17,164 of 2,457,600 bits
-     - -24.74, 34,493 bits
+     - -27.08 (fails), 17,178 of 2,457,600 bits
+     - -24.74, 34,571 bits
    * - top.loops_full/residual_none_n2048, the same burst without the step
      - none
      - -27.69
      - -27.69
-     - -27.17 (fails), 16,867 bits
+     - -27.16 (fails), 16,886 bits
      - not run
    * - top.loops_full/residual_p2pct_n2048_d64, D = 64, B = 256, +2% step
      - none
      - -31.22
      - -31.22
-     - -30.64 (fails), 1,325 bits
-     - -26.51, 14,538 bits
+     - -30.61 (fails), 1,360 bits
+     - -26.50, 14,632 bits
    * - top.loops_full/residual_m2pct_n2048_d64, -2% step
      - none
      - -28.72
      - -28.72
-     - -28.53, 8,952 bits
+     - -28.52, 9,053 bits
      - not run
    * - top.loops_full/residual_none_n2048_d64, the same burst as the +2% step without it
      - none
      - -31.22
      - -31.22
-     - -30.79, 1,083 bits
+     - -30.76, 1,134 bits
      - not run
 
-The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. At 64 points the runs with the loops on meet the 0.5 dB target, and with the loops off the sampling-clock runs decode about 37% of their bits wrong, because the windows drift past the back-off. At 2,048 points and 50 ppm the equalized symbols turned by half a turn whenever the window error passed about 1.2 samples, while the tracker took the common phase from the plain pilot sum. Since the common phase comes from banded sums no symbol turns, and the runs give about -22.1 dB against a bound of about -24.9 dB, with -22.0 dB for the same seed with the loops off. The +2% step runs at 2,048 points miss by 0.60 dB at D = 16 and 0.58 dB at D = 64 over the whole burst. The same bursts without the step miss by 0.52 and 0.43 dB, and from data symbol 130 on, once the loop has settled, the step runs give -27.16 and -30.85 dB against -27.14 and -30.82 dB without it. The loop removes the step, and the excess over the whole burst comes from its first hundred symbols. The D = 16 run misses even without the step, as the EVM runs at D = 16 do. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture.
+The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. At 64 points the runs with the loops on meet the 0.5 dB target, and with the loops off the sampling-clock runs decode about 33% of their bits wrong, because the windows drift past the back-off. At 2,048 points and 50 ppm the equalized symbols turned by half a turn whenever the window error passed about 1.2 samples, while the tracker took the common phase from the plain pilot sum. Since the common phase comes from banded sums no symbol turns, and the runs give about -22.1 dB against a bound of about -24.9 dB, with -22.0 dB for the same seed with the loops off. The +2% step runs at 2,048 points miss by 0.61 dB at D = 16 and at D = 64 over the whole burst. The same bursts without the step miss by 0.53 and 0.46 dB, and from data symbol 130 on, once the loop has settled, the step runs give -27.15 and -30.81 dB against -27.14 and -30.75 dB without it. The loop removes the step, and the excess over the whole burst comes from its first hundred symbols. The D = 16 run misses even without the step, as the EVM runs at D = 16 do. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture.
 
 .. list-table:: Pre-echo, 256-QAM, 30 dB, FIRST_PATH after the early path and equalized EVM in dB
    :header-rows: 1

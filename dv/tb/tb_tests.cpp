@@ -20,8 +20,8 @@ std::string pymodel_folder() {
   return path;
 }
 
-// equalized symbols of the run against the double-precision model on the recorded samples
-void check_float_evm(Env &env, const Bench &bench, double gap_db) {
+// the files evm_check.py reads next to samples.i16
+void write_float_inputs(Env &env, const Bench &bench) {
   write_bursts_json("bursts.json", bench.bursts, bench.rx);
   std::ofstream out("rtl_symbols.txt");
   std::map<std::pair<int, int>, int> entries;
@@ -29,7 +29,11 @@ void check_float_evm(Env &env, const Bench &bench, double gap_db) {
     int entry = entries[{beat.burst_id, beat.symbol}]++;
     out << beat.burst_id << " " << beat.symbol << " " << entry << " " << beat.re << " " << beat.im << "\n";
   }
-  out.close();
+}
+
+// equalized symbols of the run against the double-precision model on the recorded samples
+void check_float_evm(Env &env, const Bench &bench, double gap_db) {
+  write_float_inputs(env, bench);
 
   std::string folder = pymodel_folder();
   env.check(!folder.empty(), "pymodel_path missing, prepare.py did not run");
@@ -500,6 +504,9 @@ int test_residual_cfo(Env &env) {
   // the coarse estimator is unambiguous to +-fs/(2D), which is N/(2D) subcarriers
   bench.cfo_limit = env.plusarg_double("span", 0.95) * mode.n() / (2.0 * mode.repeat);
   bench.build(repeat_traffic(mode, count, 600, 900, bench.rng));
+  // +record leaves the files for evm_check.py, which gives each burst's EVM in the float model and the RTL
+  bool record = env.has_plusarg("record");
+  if (record) env.source.recorder = std::make_unique<SampleRecorder>("samples.i16");
   bench.start(mode);
 
   double sum = 0.0;
@@ -532,6 +539,8 @@ int test_residual_cfo(Env &env) {
     freeze = now;
   }
   env.run(4000);
+  env.source.recorder.reset();
+  if (record) write_float_inputs(env, bench);
 
   double rms = measured ? std::sqrt(sum / measured) : 1.0;
   char text[96];
