@@ -218,8 +218,8 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - unit.chest (edge_bin)
    * - A sync refresh on a static channel made the estimate worse than the long training alone (-8.14 against -15.63 dB, two equal paths at N = 2,048).
      - high
-     - The refresh follows only the taps within an eighth of word 1's strongest tap, and a kept tap's change is sent only once it reaches a sixteenth of it. The threshold is fixed, and the chest chapter states where it fails (chips at the data level, L = 31).
-     - unit.chest.sync, model.test (sync), top.sync/evm_n2048_echo100 (listed, compares two different bursts)
+     - The refresh follows only the taps within an eighth of word 1's strongest tap, and a kept tap's change is sent only once it reaches 2^-c of it, with c set by AVG_WEIGHT CHANGE (0 sends every change). The chest chapter gives c from the word length and the chip level.
+     - unit.chest.sync (threshold), model.test (sync), top.sync/evm_n2048_echo100 (the same burst with and without its refreshes), top.sync_static (`make test-extended`)
    * - Pending coarse terms flushed by a detection in the same cycle as a push or a release.
      - medium
      - ``ok_fifo`` has a synchronous flush that wins over a push, and a word read in that cycle is still delivered. The coarse unit's own copy of the FIFO is gone.
@@ -294,16 +294,68 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - unit.framer (sync_loops, words_loops)
    * - The LTS search and a sync word can pick first paths one sample apart on a static channel, so a word reports a shift and a later refresh mixes two time references (2 of 120 words, four taps, 35 dB).
      - high
-     - A dead zone of one sample, taps sent from lag 16 + shift - 2 and placed at (B - 2 + t) mod N, and a minimum first-path ratio. Reviewed. Not built in the framer, so the timing unit's part is held back as well.
-     - top.sync/cfo_step_k64 (listed)
+     - A word whose first path lies within one sample of its place corrects nothing (dead zone), its taps are sent from lag 16 + a - 2 and placed at (B - 2 + t) mod N, and commit rule 15 sets a first-path ratio of at least 80 with sync words.
+     - unit.timing (dead zone and edge runs), unit.framer (refresh beats in every sync run), top.sync/cfo_step_k64, commit_words_on
    * - With K >= 2 the refresh is ordered before data symbol m + 2, which arrives before the word's last tap (1,094 cycles against 512 at N = 64, G = 0, K = 4, L = 255). Waiting for the word's shift at m + 2 alone costs about 650 cycles.
      - high
-     - The shift and the refresh of a word apply from data symbol m + J, the first one late enough for the correlation, product and refresh. Reviewed. Not built.
-     - top.sync/latency_n64_g0_k4_l255 (listed)
+     - The shift and the refresh of a word both apply from data symbol m + J, the first one late enough for the correlation, product and refresh, with J computed at the hand-over from the burst's own mode. A real jump then also corrupts symbols m + 2 to m + J - 1, which the framer chapter states.
+     - unit.framer (sync_j_k1_l31 to sync_j_k64_l255), model.test (sync_events), top.sync/latency_n64_g0_* runs
    * - The sync-word top checker allowed no sync-word shift at the symbol where it applies.
      - medium
      - The top checker's window rule adds the sync-word shifts that apply at a symbol, as it does for slips.
      - top.sync/word_late_k2, word_early_k4
+   * - Under the absolute rule for a word's shift, a word inside the dead zone set the correction back to the word's own reference, so with a delay of 1.5 samples the windows swung between two values (51% of 2,000 bursts in a float64 sketch, K = 1, loop off).
+     - major
+     - A found word inside the dead zone is treated as not found for timing, and still counts as found for the channel.
+     - unit.framer/sync_fraction_k1, top.sync/late_1p5_k1_one_tap
+   * - A minimum first-path ratio alone does not keep the word's and the search's first paths within one sample: over seeds 600 to 999 (four taps, 35 dB) two samples apart in about one burst of 800 at ratios 80 to 128, and three from 144 up.
+     - major
+     - Commit rule 15 (ratio of at least 80 with sync words), and the residue stated as a limit in the interface chapter. A wider dead zone or an upper bound on the ratio was not built.
+     - unit.regs (commit rules), top.sync/refuse_ratio_below_floor, top.sync/first_paths_static (listed), top.sync_static/first_paths_400_seeds (`make test-extended`, listed)
+   * - With the dead zone a real early move of one sample is never corrected by a word, and with B = 0 and the timing loop off every later window reads a sample of the next symbol.
+     - minor
+     - Commit rule 16: BACKOFF of at least 1 with sync words and the timing loop off.
+     - unit.regs (commit rules), top.sync/refuse_backoff_0, word_early_1_b1, word_early_1_b0_time_loop
+   * - A fixed change threshold of a sixteenth: 255-chip words at the data level lost up to 5.9 dB on a static channel, and 31-chip refreshes corrupted a static one-tap channel.
+     - minor
+     - The threshold is programmable (AVG_WEIGHT CHANGE). 31-chip words six decibels above the data need c = 1 (channel estimator chapter, Limits).
+     - unit.chest.sync/threshold, top.sync/k1_l31_16qam (listed at c = 4), top.sync/k1_l31_16qam_change1
+   * - The refresh threshold T_R assumed a four-lane matrix product.
+     - minor
+     - T_R carries the product term (1024 / SYNC_LANES + 41) / 4.
+     - unit.framer (the J table is checked in every sync run)
+   * - An abort while the framer holds a CIR set for a later slot and the channel estimator holds the next one would leave ``cir.ready`` low, stalling the estimator and the fine timing unit.
+     - major
+     - A held set is dropped at an abort and at the end of its burst, unless a started refresh job still reads it.
+     - unit.framer/sync_abort_held, top.sync/abort_with_sets_held
+   * - A CIR set whose slot m + J lies after the last data symbol, and J taken from a bank staged during the burst.
+     - minor
+     - The set is taken and dropped with no refresh job, and J is computed from the burst's latched mode.
+     - unit.framer/sync_drop_last, sync_staged_bank
+   * - Taps now start two lags before the word's reported shift, so paths 30 and 31 samples after the first path keep their long-training estimate.
+     - minor
+     - Stated in the channel estimator and fine timing chapters.
+     - unit.timing
+   * - Opposite full-scale kept-tap levels made a change wrap to -32768 instead of +32767.
+     - low
+     - One more bit in the rounding of the change.
+     - unit.chest.sync (full_rate, stall, reset)
+   * - A burst with no kept coarse term waited out the framer's 1,024-cycle coarse wait and was aborted where the reference model rejects it.
+     - medium
+     - The framer takes a coarse rejection with the burst's id as a rejection and ignores a stale id. A rejection in the same cycle as the fall, the timeout or the last cycle of the wait rejects the burst once.
+     - unit.framer/coarse_reject, top.range/cfo_wrap_outside_n2048
+   * - After a rejection the design re-arms the detector once the end marker has left, about 20 samples after the fall at 4 cycles per sample, where the model re-arms at the fall, so the next detection can differ.
+     - medium
+     - Not built. A re-arm in force from a fixed sample after the fall was proposed for the detector and the model.
+     - top.range/pre_echo_below_ratio_n2048 (listed)
+   * - With the loop settings for a long training, a 10-repeat training of D = 16 arriving 7 to 30 dB above the starting gain lost 10 of 12 bursts to the settling gate.
+     - major
+     - The front-end chapter gives the AGC settings for a short training (block of D samples, SETTLE 12, STEP_MAX 15, CLIP_STEP 15, CLIP_COUNT 12, DEADBAND 3, DC_SHIFT of at least 8).
+     - model.agc, unit.frontend (training phase), top.range_mix/agc_sts10_short_*, agc_sts24_short_12db
+   * - A gain that settles near the deadband's edge can step again after the settling flag has cleared, which restarts the rise count.
+     - minor
+     - Not built. Hysteresis on the deadband would be needed; the short-training rule asks for DC_SHIFT of at least 8.
+     - model.agc/short_training_dc8; unit.frontend prints the case without checking it
    * - LTS copies derotated by an early fine estimate from the first 32-sample chunk: at N = 64 data symbol 0 would start about 25 cycles later, and G = 8 has 21 cycles of margin today.
      - major
      - Not built. The latency at G = 8 to 14 was measured first, as the review asked, and the change would break G = 8. A 16-sample chunk is not measured.
