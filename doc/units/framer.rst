@@ -122,7 +122,7 @@ Sync words
 
 Sync words are on when L and K are both nonzero. Word w (w = 0, 1, ... within the burst) follows data symbol m_w = (w + 1)K - 1, and only when m_w < Nsym - 1, so no word follows the last data symbol and a burst has floor((Nsym - 1) / K) words. The word's first chip lies at V_w = W_(m_w) + B + N, so it moves with every correction applied to symbol m_w and with no later one.
 
-Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the search of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first.
+Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the search of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first. No correlator job of either kind is issued while the result of the last sync job is still owed (``timing.sync_valid``), because the fine timing unit takes one job at a time and a word's result can come after its burst has closed.
 
 Word w takes effect at data symbol m_w + J, its slot. J depends on the mode alone and is the smallest j >= 2 with
 

@@ -41,6 +41,7 @@ module ok_framer
   logic corr_done_poison;
   logic sync_cmd_valid;
   logic sync_cmd_ready;
+  logic sync_result_owed;
   job_header_t sync_cmd_header;
   index_t sync_cmd_start;
   logic [RING_COUNT_W-1:0] sync_cmd_count;
@@ -223,6 +224,7 @@ module ok_framer
       .request_phase(sync_phase),
       .request_freq(sync_freq),
       .pending(sync_pending),
+      .result_owed(sync_result_owed),
       .corr_written(corr_ring.wr_index),
       .cmd_valid(sync_cmd_valid),
       .cmd_ready(sync_cmd_ready),
@@ -245,9 +247,9 @@ module ok_framer
       .tap_value(tap_value)
   );
 
-  // a sync word goes ahead of a waiting search
-  assign sync_cmd_ready  = corr_cmd_ready;
-  assign acq_cmd_ready   = corr_cmd_ready && !sync_cmd_valid;
+  // a sync word goes ahead of a waiting search, and both wait for a word's result still owed
+  assign sync_cmd_ready  = corr_cmd_ready && !sync_result_owed;
+  assign acq_cmd_ready   = corr_cmd_ready && !sync_cmd_valid && !sync_result_owed;
   assign corr_cmd_valid  = sync_cmd_valid || acq_cmd_valid;
   assign corr_cmd_fine   = !sync_cmd_valid && acq_cmd_fine;
   assign corr_cmd_header = sync_cmd_valid ? sync_cmd_header : acq_cmd_header;

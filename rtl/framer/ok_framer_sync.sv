@@ -19,6 +19,7 @@ module ok_framer_sync
     input logic [PHASE_W-1:0] request_phase,
     input logic signed [PHASE_W-1:0] request_freq,
     output logic pending,
+    output logic result_owed,
 
     input index_t corr_written,
     output logic cmd_valid,
@@ -80,6 +81,18 @@ module ok_framer_sync
   end
 
   assign cmd_valid = pending && arrived(corr_written, request_end);
+
+  // the fine timing unit takes one job at a time, and a word's result can come after the burst has
+  // closed, so no correlator job starts while one is owed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_owed <= 1'b0;
+    end else if (cmd_valid && cmd_ready) begin
+      result_owed <= 1'b1;
+    end else if (timing.sync_valid) begin
+      result_owed <= 1'b0;
+    end
+  end
 
   // word results, in word order
   result_t result_in;
