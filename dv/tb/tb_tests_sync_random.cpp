@@ -238,7 +238,7 @@ class WordWatch {
   void poll() {
     uint32_t count = env_.apb.read(OK_RX_SYNC_FOUND_COUNT) + env_.apb.read(OK_RX_SYNC_MISSED_COUNT);
     if (count != block_count_) {
-      env_.check(count == block_count_ + 1, "word counters moved by " + std::to_string(count - block_count_) +
+      env_.check(!every_word || count == block_count_ + 1, "word counters moved by " + std::to_string(count - block_count_) +
                                                 " between polls, so a SYNC_LAST was not seen");
       block.push_back({count, env_.apb.read(OK_RX_SYNC_LAST)});
       block_count_ = count;
@@ -273,6 +273,7 @@ class WordWatch {
 
   std::vector<WordReport> block;
   std::vector<WordReport> model;
+  bool every_word = true;  // polled often enough to see each word, which a held stream prevents
 
  private:
   Env &env_;
@@ -347,7 +348,13 @@ int test_sync_random(Env &env) {
   build_traffic(bench, traffic, jump_word, jump);
   env.scoreboard.measure_latency = event.empty();
   bench.start(draw.mode);
+  for (size_t a = 0; a < bench.stream->last_taps.size(); a++) {
+    std::printf("channel of the last burst, antenna %zu tap powers:", a);
+    for (const cd &tap : bench.stream->last_taps[a]) std::printf(" %.3f", std::norm(tap));
+    std::printf("\n");
+  }
   WordWatch watch(env);
+  watch.every_word = event.empty();
 
   if (event == "abort") {
     // hold the stream once a CIR set of burst 1 waits for its refresh slot, until the ring overruns
@@ -452,9 +459,13 @@ int test_sync_random(Env &env) {
 #endif
 
   // words on a static channel inside the dead zone correct nothing, a jump of two or more is applied;
-  // after an applied jump the next word must lie past m_w + J to see the corrected windows
-  bool settled = mode.sync_period >= draw.refresh_j || (draw.mode.sync_jump == 0 && jump == 0);
-  if (!settled) std::printf("shift check left out: a jump with K below J\n");
+  // after an applied jump the next word must lie past m_w + J to see the corrected windows, and a
+  // word may rightly undo the timing loop's slips
+  uint32_t late = bench.read(OK_RX_SLIP_LATE_COUNT);
+  uint32_t early = bench.read(OK_RX_SLIP_EARLY_COUNT);
+  std::printf("slips: %u late, %u early\n", late, early);
+  bool settled = (mode.sync_period >= draw.refresh_j || (draw.mode.sync_jump == 0 && jump == 0)) && late + early == 0;
+  if (!settled) std::printf("shift check left out: a jump with K below J, or loop slips\n");
   if (found_count == static_cast<uint32_t>(words * draw.bursts) && settled) {
     for (size_t i = 0; i < watch.block.size(); i++) {
       int burst = static_cast<int>(i) / std::max(1, words);
