@@ -287,7 +287,7 @@ int shift_of(uint32_t sync_last) {
 
 bool found_of(uint32_t sync_last) { return (sync_last & OK_RX_SYNC_LAST_FOUND_MASK) != 0; }
 
-void print_mode(const Draw &draw) {
+void print_mode(Env &env, const Draw &draw) {
   const BurstMode &mode = draw.mode;
   const RxConfig &rx = draw.rx;
   std::printf("mode: N %d G %d D %d B %d L %zu K %d R %d w %d CHANGE %d ratio %d ant %d const %d freq_loop %d "
@@ -299,6 +299,7 @@ void print_mode(const Draw &draw) {
   long fft = (mode.two_ant ? 2L : 1L) * mode.n() * (mode.sync_period + 1);
   long input = 4L * (static_cast<long>(mode.sync_period) * (mode.n() + mode.guard) + mode.sync_chips.size());
   std::printf("rate rule: %ld FFT cycles per group against %ld cycles of input\n", fft, input);
+  env.check(fft <= input, "the drawn mode breaks the rate rule of sync-word mode");
 }
 
 // refresh jobs into the FFT: every found channel word but the first, when symbol m_w + J is in the burst
@@ -333,7 +334,7 @@ int test_sync_random(Env &env) {
   bench.rx = draw.rx;
   bench.spec.snr_db = draw.snr;
   bench.spec.taps = draw.taps;
-  print_mode(draw);
+  print_mode(env, draw);
 
   // hunts: a second, real jump after a word in the dead zone, or an abort with a refresh pending
   draw.mode.sync_jump = static_cast<int>(static_cast<int64_t>(env.plusarg("jump", 0)));
@@ -437,6 +438,15 @@ int test_sync_random(Env &env) {
   // SYNC_LAST of every word, block against model, in order
   std::printf("SYNC_LAST by word:");
   for (const auto &report : watch.block) {
+    std::printf(" %s%+d", found_of(report.sync_last) ? "" : "missed", shift_of(report.sync_last));
+  }
+  std::printf("\n");
+  std::printf("SYNC_LAST by word, reference model:");
+  for (const auto &report : watch.model) {
+    if (report.sync_last == kUnseen) {
+      std::printf(" unseen");
+      continue;
+    }
     std::printf(" %s%+d", found_of(report.sync_last) ? "" : "missed", shift_of(report.sync_last));
   }
   std::printf("\n");
