@@ -122,10 +122,12 @@ def build(name, folder, build_root, extra):
             return prepare(folder, out, log), log
         cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-F", str(folder / "sources.f"),
                "--Mdir", str(out / "obj"), "-o", "../sim"]
+        start = time.time()
         with open(log, "w") as handle:
             result = subprocess.run(cmd, cwd=out, stdout=handle, stderr=subprocess.STDOUT)
         ok = result.returncode == 0
         BUILT[key] = (ok, out)
+        print(f"BUILD  {name:50} {time.time() - start:7.1f} s", flush=True)
     return ok and prepare(folder, out, log), log
 
 
@@ -181,6 +183,7 @@ def main():
         print("no test selected")
         return 1
 
+    started = time.time()
     build_root = Path(args.build).resolve()
     extra = [f"+define+{d}" for d in args.define]
     known = read_known()
@@ -238,6 +241,7 @@ def main():
     known_failed = sum(1 for p, k in results if not p and k)
     print(f"known issues: {known_failed} listed runs failed")
     print(f"tests: {passed} passed, {failed} failed, {len(skipped)} skipped")
+    print(f"time: {time.time() - started:.0f} s with {args.jobs} jobs")
     return 0 if failed == 0 else 1
 
 

@@ -1050,8 +1050,29 @@ module tb_framer;
     return (setting.guard + setting.repeat_len + search_margin(setting) + (1 << setting.log2n)) / 2;
   endfunction
 
-  // one burst from detection to re-arm
+  // Scenarios hand their bursts to one player process, because a task is expanded at every call
+  // and one process holding all of them took minutes to compile. A burst that a reset cuts short,
+  // or that the next burst overlaps, is played in the scenario's own fork instead.
+  burst_t burst_request;
+  int bursts_requested = 0;
+  int bursts_played = 0;
+
   task automatic run_burst(burst_t setting);
+    burst_request = setting;
+    bursts_requested++;
+    wait (bursts_played == bursts_requested);
+  endtask
+
+  initial begin
+    forever begin
+      wait (bursts_played != bursts_requested);
+      play_burst(burst_request);
+      bursts_played++;
+    end
+  end
+
+  // one burst from detection to re-arm
+  task automatic play_burst(burst_t setting);
     index_t detect_index;
     index_t fall_index;
     int start_cycle;
@@ -1464,7 +1485,7 @@ module tb_framer;
         setting.sync_period = 1;
         setting.sync_len = 255;
         fork
-          run_burst(setting);
+          play_burst(setting);
         join_none
         while (!(sync_open && sync_beat > 100 && sync_jobs >= 2)) @(posedge clk);
         disable fork;
@@ -1551,7 +1572,7 @@ module tb_framer;
         held_burst = acq_id + 8'd1;
         expect_held = 1'b1;
         fork
-          run_burst(setting);
+          play_burst(setting);
         join_none
         wait (burst_open && rearms > 0);
         run_burst(basic(6));
@@ -1567,7 +1588,7 @@ module tb_framer;
         held_burst = acq_id + 8'd1;
         expect_held = 1'b1;
         fork
-          run_burst(setting);
+          play_burst(setting);
         join_none
         wait (burst_open && rearms > 0);
         // the next burst lands late enough to stay in the ring behind the held job
@@ -1602,7 +1623,7 @@ module tb_framer;
         setting = basic(6);
         setting.nsym = 12;
         fork
-          run_burst(setting);
+          play_burst(setting);
         join_none
         while (jobs_done < 5 || !in_job) @(posedge clk);
         disable fork;
