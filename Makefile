@@ -10,6 +10,11 @@ TESTS ?=
 
 SV_FILES := $(shell find rtl dv -name '*.sv' -not -path '*/build/*' 2>/dev/null)
 
+# every compile in Verilator's generated makefiles goes through OBJCACHE, and each build
+# compiles the same runtime library, so a compiler cache saves about half of a small bench's build
+OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export OBJCACHE
+
 .PHONY: all lint lint-verilator lint-slang lint-format test elab clean
 
 all: lint test elab
