@@ -10,6 +10,8 @@ file named `extended` is left out of a run that names no test, and the file's
 text, its reason, is printed; name it, or give --extended, to run it.
 Folders whose sources.f are the same text in the same parent folder share
 one build, and every run is scheduled on its own, in a folder of its own.
+With --first-failure no run starts after one has failed other than by a
+time-out, which is all the mutant runner needs to know.
 """
 
 import argparse
@@ -120,8 +122,11 @@ def build(name, folder, build_root, extra):
             shutil.copy2(first_out / "sim", out / "sim")
             log.write_text(f"sim copied from {first_out}\n")
             return prepare(folder, out, log), log
-        cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-F", str(folder / "sources.f"),
-               "--Mdir", str(out / "obj"), "-o", "../sim"]
+        # a relative path keeps the generated C++ free of the tree's location, so a mutant's copy
+        # hits the compiler cache for every file its changed line leaves alone
+        cmd = ["verilator", *VERILATOR_FLAGS, *extra,
+               "-F", os.path.relpath(folder / "sources.f", out),
+               "--Mdir", "obj", "-o", "../sim"]
         start = time.time()
         with open(log, "w") as handle:
             result = subprocess.run(cmd, cwd=out, stdout=handle, stderr=subprocess.STDOUT)
@@ -170,6 +175,8 @@ def main():
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--extended", action="store_true")
+    parser.add_argument("--first-failure", action="store_true",
+                        help="start no further run once a run fails other than by a time-out")
     args = parser.parse_args()
 
     tests, skipped = discover(args.tests, args.extended)
@@ -188,6 +195,8 @@ def main():
     extra = [f"+define+{d}" for d in args.define]
     known = read_known()
     results = []
+    failure_seen = threading.Event()
+    not_run = []
 
     def one(item):
         name, folder = item
@@ -195,6 +204,8 @@ def main():
         return name, folder, ok, log
 
     def one_run(name, run_name, plusargs):
+        if failure_seen.is_set():
+            return name, run_name
         passed, code, seconds, log = run(name, build_root / name, run_name, plusargs, args.timeout)
         return name, run_name, passed, code, seconds, log
 
@@ -207,6 +218,8 @@ def main():
             verdict = "KNOWN" if listed else "FAIL"
         print(f"{verdict:6} {key:50} {seconds:7.1f} s  exit {code}  {log}", flush=True)
         results.append((passed, listed))
+        if args.first_failure and verdict == "FAIL" and code != "timeout":
+            failure_seen.set()
 
     # one folder of each shared build is built first, and the others follow once it is done,
     # so no worker waits on another's build
@@ -233,6 +246,8 @@ def main():
                         continue
                     for run_name, plusargs in read_runs(folder):
                         pending.add(pool.submit(one_run, name, run_name, plusargs))
+                elif len(outcome) == 2:
+                    not_run.append("/".join(outcome))
                 else:
                     report(*outcome)
 
@@ -241,6 +256,8 @@ def main():
     known_failed = sum(1 for p, k in results if not p and k)
     print(f"known issues: {known_failed} listed runs failed")
     print(f"tests: {passed} passed, {failed} failed, {len(skipped)} skipped")
+    if not_run:
+        print(f"not run after the first failure: {len(not_run)} runs")
     print(f"time: {time.time() - started:.0f} s with {args.jobs} jobs")
     return 0 if failed == 0 else 1
 

@@ -3,8 +3,9 @@
 
 A mutant is killed when its test fails, by a check, an assertion or the
 testbench's cycle watchdog. A build error or a wall-clock time-out is not a
-kill. Only units named in ci_units.txt are run unless --all is given. A
-survivor fails the run unless waivers.tsv gives it a reason.
+kill. A mutant's runs stop at its first killing run. Only units named in
+ci_units.txt are run unless --all is given. A survivor fails the run unless
+waivers.tsv gives it a reason.
 """
 
 import argparse
@@ -13,6 +14,7 @@ import csv
 import shutil
 import subprocess
 import sys
+import threading
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -49,7 +51,7 @@ def run_one(row, build, python, timeout):
     if not apply(row, work / "tree"):
         return row, "line gone"
     cmd = [python, str(work / "tree" / "dv" / "run_tests.py"), "--build", str(work / "build"), "-j", "1",
-           "--timeout", str(timeout), row["test"]]
+           "--timeout", str(timeout), "--first-failure", row["test"]]
     result = subprocess.run(cmd, capture_output=True, text=True)
     (work / "result.log").write_text(result.stdout + result.stderr)
     if "build error" in result.stdout or "exit build error" in result.stdout:
@@ -83,9 +85,25 @@ def main():
     waivers = {row["id"]: row["reason"] for row in load("waivers.tsv")}
     build = Path(args.build).resolve()
 
+    # the first mutant of each test builds alone, and the others wait for it and then find every
+    # file their own line leaves alone in the compiler cache
+    firsts = {}
+    for row in rows:
+        firsts.setdefault(row["test"], row["id"])
+    built = {test: threading.Event() for test in firsts}
+    rows.sort(key=lambda row: row["id"] != firsts[row["test"]])
+
+    def one(row):
+        if row["id"] != firsts[row["test"]]:
+            built[row["test"]].wait()
+        try:
+            return run_one(row, build, sys.executable, args.timeout)
+        finally:
+            built[row["test"]].set()
+
     outcome = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, build, sys.executable, args.timeout) for row in rows]
+        futures = [pool.submit(one, row) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, verdict = future.result()
             note = f"  waived: {waivers[row['id']]}" if row["id"] in waivers else ""
