@@ -11,7 +11,9 @@ text, its reason, is printed; name it, or give --extended, to run it.
 Folders whose sources.f are the same text in the same parent folder share
 one build, and every run is scheduled on its own, in a folder of its own.
 With --first-failure no run starts after one has failed other than by a
-time-out, which is all the mutant runner needs to know.
+time-out, which is all the mutant runner needs to know. With
+--relative-sources the generated C++ names no absolute path, so copies of the
+tree at other places share the compiler cache for every unchanged file.
 """
 
 import argparse
@@ -89,6 +91,7 @@ def read_known():
 
 
 BUILT = {}
+RELATIVE_SOURCES = False
 BUILD_LOCKS = {}
 BUILD_LOCKS_GUARD = threading.Lock()
 
@@ -122,10 +125,9 @@ def build(name, folder, build_root, extra):
             shutil.copy2(first_out / "sim", out / "sim")
             log.write_text(f"sim copied from {first_out}\n")
             return prepare(folder, out, log), log
-        # a relative path keeps the generated C++ free of the tree's location, so a mutant's copy
-        # hits the compiler cache for every file its changed line leaves alone
+        sources = folder / "sources.f"
         cmd = ["verilator", *VERILATOR_FLAGS, *extra,
-               "-F", os.path.relpath(folder / "sources.f", out),
+               "-F", os.path.relpath(sources, out) if RELATIVE_SOURCES else str(sources),
                "--Mdir", "obj", "-o", "../sim"]
         start = time.time()
         with open(log, "w") as handle:
@@ -177,7 +179,11 @@ def main():
     parser.add_argument("--extended", action="store_true")
     parser.add_argument("--first-failure", action="store_true",
                         help="start no further run once a run fails other than by a time-out")
+    parser.add_argument("--relative-sources", action="store_true",
+                        help="give Verilator the source list by a path relative to the build folder")
     args = parser.parse_args()
+    global RELATIVE_SOURCES
+    RELATIVE_SOURCES = args.relative_sources
 
     tests, skipped = discover(args.tests, args.extended)
     for name, reason in skipped.items():

@@ -51,7 +51,8 @@ def run_one(row, build, python, timeout):
     if not apply(row, work / "tree"):
         return row, "line gone"
     cmd = [python, str(work / "tree" / "dv" / "run_tests.py"), "--build", str(work / "build"), "-j", "1",
-           "--timeout", str(timeout), "--first-failure", row["test"]]
+           "--timeout", str(timeout), "--first-failure", "--relative-sources",
+           row["test"]]
     result = subprocess.run(cmd, capture_output=True, text=True)
     (work / "result.log").write_text(result.stdout + result.stderr)
     if "build error" in result.stdout or "exit build error" in result.stdout:
