@@ -10,6 +10,10 @@ file named `extended` is left out of a run that names no test, and the file's
 text, its reason, is printed; name it, or give --extended, to run it.
 Folders whose sources.f are the same text in the same parent folder share
 one build, and every run is scheduled on its own, in a folder of its own.
+With --first-failure no run starts after one has failed other than by a
+time-out, which is all the mutant runner needs to know. With
+--relative-sources the generated C++ names no absolute path, so copies of the
+tree at other places share the compiler cache for every unchanged file.
 """
 
 import argparse
@@ -87,6 +91,7 @@ def read_known():
 
 
 BUILT = {}
+RELATIVE_SOURCES = False
 BUILD_LOCKS = {}
 BUILD_LOCKS_GUARD = threading.Lock()
 
@@ -120,12 +125,16 @@ def build(name, folder, build_root, extra):
             shutil.copy2(first_out / "sim", out / "sim")
             log.write_text(f"sim copied from {first_out}\n")
             return prepare(folder, out, log), log
-        cmd = ["verilator", *VERILATOR_FLAGS, *extra, "-F", str(folder / "sources.f"),
-               "--Mdir", str(out / "obj"), "-o", "../sim"]
+        sources = folder / "sources.f"
+        cmd = ["verilator", *VERILATOR_FLAGS, *extra,
+               "-F", os.path.relpath(sources, out) if RELATIVE_SOURCES else str(sources),
+               "--Mdir", "obj", "-o", "../sim"]
+        start = time.time()
         with open(log, "w") as handle:
             result = subprocess.run(cmd, cwd=out, stdout=handle, stderr=subprocess.STDOUT)
         ok = result.returncode == 0
         BUILT[key] = (ok, out)
+        print(f"BUILD  {name:50} {time.time() - start:7.1f} s", flush=True)
     return ok and prepare(folder, out, log), log
 
 
@@ -168,7 +177,13 @@ def main():
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--list", action="store_true")
     parser.add_argument("--extended", action="store_true")
+    parser.add_argument("--first-failure", action="store_true",
+                        help="start no further run once a run fails other than by a time-out")
+    parser.add_argument("--relative-sources", action="store_true",
+                        help="give Verilator the source list by a path relative to the build folder")
     args = parser.parse_args()
+    global RELATIVE_SOURCES
+    RELATIVE_SOURCES = args.relative_sources
 
     tests, skipped = discover(args.tests, args.extended)
     for name, reason in skipped.items():
@@ -181,10 +196,13 @@ def main():
         print("no test selected")
         return 1
 
+    started = time.time()
     build_root = Path(args.build).resolve()
     extra = [f"+define+{d}" for d in args.define]
     known = read_known()
     results = []
+    failure_seen = threading.Event()
+    not_run = []
 
     def one(item):
         name, folder = item
@@ -192,6 +210,8 @@ def main():
         return name, folder, ok, log
 
     def one_run(name, run_name, plusargs):
+        if failure_seen.is_set():
+            return name, run_name
         passed, code, seconds, log = run(name, build_root / name, run_name, plusargs, args.timeout)
         return name, run_name, passed, code, seconds, log
 
@@ -204,6 +224,8 @@ def main():
             verdict = "KNOWN" if listed else "FAIL"
         print(f"{verdict:6} {key:50} {seconds:7.1f} s  exit {code}  {log}", flush=True)
         results.append((passed, listed))
+        if args.first_failure and verdict == "FAIL" and code != "timeout":
+            failure_seen.set()
 
     # one folder of each shared build is built first, and the others follow once it is done,
     # so no worker waits on another's build
@@ -230,6 +252,8 @@ def main():
                         continue
                     for run_name, plusargs in read_runs(folder):
                         pending.add(pool.submit(one_run, name, run_name, plusargs))
+                elif len(outcome) == 2:
+                    not_run.append("/".join(outcome))
                 else:
                     report(*outcome)
 
@@ -238,6 +262,9 @@ def main():
     known_failed = sum(1 for p, k in results if not p and k)
     print(f"known issues: {known_failed} listed runs failed")
     print(f"tests: {passed} passed, {failed} failed, {len(skipped)} skipped")
+    if not_run:
+        print(f"not run after the first failure: {len(not_run)} runs")
+    print(f"time: {time.time() - started:.0f} s with {args.jobs} jobs")
     return 0 if failed == 0 else 1
 
 
