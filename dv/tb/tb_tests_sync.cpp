@@ -179,16 +179,32 @@ void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std:
   env.check(raised == (missed != 0), missed ? "SYNC_MISSED not raised" : "SYNC_MISSED raised with every word found");
 }
 
-// refresh jobs into the FFT: every found channel word but a burst's first, counted over found words
+constexpr int kSyncLanes = 4;  // ok_pkg::SYNC_LANES
+
+// slot offset J of the framer chapter: a word w takes effect at data symbol m + J, J from the mode alone
+int refresh_delay(const BurstMode &mode) {
+  int n = mode.n();
+  int length = static_cast<int>(mode.sync_chips.size());
+  int period = std::max(1, mode.sync_period);
+  int ready = 182 + (1024 / kSyncLanes + 41) / 4 + length / 4 + ((mode.two_ant ? 2 : 1) * n) / 4;
+  int j = 2;
+  while (j * (n + mode.guard) + ((j - 1) / period) * length < ready) j++;
+  return j;
+}
+
+// refresh jobs into the FFT: every found channel word but a burst's first, counted over found words,
+// and only when the word's slot m + J is a data symbol, since the framer drops the CIR set otherwise
 void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs) {
   for (size_t b = 0; b < modes.size(); b++) {
     std::vector<int> expected;
     int found = 0;
     int period = std::max(1, configs[b].sync_refresh);
+    int delay = refresh_delay(modes[b]);
     for (int w = 0; w < modes[b].sync_words(); w++) {
       if (configs[b].sync_quality >= 0xFF00 || w == modes[b].sync_blank_word) continue;
       found++;
-      if ((found - 1) % period == 0 && found > 1) expected.push_back(w);
+      int slot = (w + 1) * modes[b].sync_period - 1 + delay;
+      if ((found - 1) % period == 0 && found > 1 && slot <= modes[b].nsym - 1) expected.push_back(w);
     }
     std::vector<int> seen;
     for (const auto &event : env.sync_events) {
@@ -349,16 +365,6 @@ BurstMode sync_mode(Env &env, const std::map<int, SyncWord> &words, Bench &bench
   return mode;
 }
 
-// the refresh of a word applies from data symbol m + J, J from the mode alone
-int refresh_delay(const BurstMode &mode) {
-  int n = mode.n();
-  int length = static_cast<int>(mode.sync_chips.size());
-  int period = std::max(1, mode.sync_period);
-  int ready = 256 + length / 4 + ((mode.two_ant ? 2 : 1) * n) / 4;
-  int j = 2;
-  while (j * (n + mode.guard) + ((j - 1) / period) * length < ready) j++;
-  return j;
-}
 
 // sync words end to end: runs, word misses, resets and aborts in a sync job, commits in a burst
 int test_sync(Env &env) {
@@ -806,8 +812,8 @@ int test_sync_evm(Env &env) {
   check_sync_counts(env, modes, configs, count);
   check_refresh_jobs(env, modes, configs);
 
-  // symbols whose estimate has had its first refresh, unless given
-  int first = static_cast<int>(env.plusarg("evm_from", 2 * mode.sync_period + 1));
+  // symbols whose estimate has had its first refresh, that of word 1 at its slot 2K - 1 + J, unless given
+  int first = static_cast<int>(env.plusarg("evm_from", 2 * mode.sync_period - 1 + refresh_delay(mode)));
   Evm refreshed;
   Evm lts_only;
   for (int b = 0; b < count; b++) add_evm(env, bench, b, first, b % 2 == 0 ? refreshed : lts_only);
