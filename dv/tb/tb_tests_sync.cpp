@@ -266,17 +266,24 @@ void check_word_shifts(Env &env, const std::vector<BurstMode> &modes, const std:
   }
   env.check(port.shifts.size() == expected.size(), "words decided " + std::to_string(port.shifts.size()) +
                                                        ", sent " + std::to_string(expected.size()));
+  // every burst carries its own delay from word late_from on, so each burst may move once
   double delay = modes[0].sync_delay;
-  int moves = 0;
+  int most = 0;
   bool allowed = true;
-  for (int shift : port.shifts) {
-    if (shift == 0 || shift == kMissedWord) continue;
-    moves++;
-    allowed = allowed && std::abs(shift) >= 2 &&
-              (shift == static_cast<int>(std::floor(delay)) || shift == static_cast<int>(std::ceil(delay)));
+  size_t next = 0;
+  for (const BurstMode &mode : modes) {
+    int moves = 0;
+    for (int w = 0; w < mode.sync_words() && next < port.shifts.size(); w++, next++) {
+      int shift = port.shifts[next];
+      if (shift == 0 || shift == kMissedWord) continue;
+      moves++;
+      allowed = allowed && std::abs(shift) >= 2 &&
+                (shift == static_cast<int>(std::floor(delay)) || shift == static_cast<int>(std::ceil(delay)));
+    }
+    most = std::max(most, moves);
   }
-  env.check(moves <= 1 && allowed, "windows moved more than once, or by other than a whole sample next to the " +
-                                       std::to_string(delay) + "-sample delay");
+  env.check(most <= 1 && allowed, "windows moved more than once in a burst, or by other than a whole sample next "
+                                  "to the " + std::to_string(delay) + "-sample delay");
 }
 
 // where the sync path of the block stood in a given cycle
@@ -705,19 +712,23 @@ int test_sync(Env &env) {
     // every data symbol, and those whose estimate a refresh has just changed
     uint64_t target = 2 * 4 * static_cast<uint64_t>(mode.n() + mode.guard);
     const LatencyStats &latency = env.scoreboard.latency;
-    // symbols m + 2 to m + J of a refreshed word, which wait for its result or follow its refresh job
+    // the slot m + J of a refreshed word, whose data job follows the refresh job, and only for a word
+    // whose slot is a data symbol, as a later slot gets no refresh
     uint64_t after_refresh = 0;
     uint64_t later = 0;
     int period = std::max(1, mode.sync_period);
     int delay = refresh_delay(mode);
+    int refreshed = 0;
+    for (int word = 1; word < mode.sync_words(); word++) {
+      int slot = (word + 1) * period - 1 + delay;
+      if (word % std::max(1, setup.refresh) == 0 && slot <= mode.nsym - 1) refreshed++;
+    }
     for (const auto &entry : latency.symbols) {
       int m = entry.symbol;
       if (m > 0) later = std::max(later, entry.cycles);
       for (int word = 1; word < mode.sync_words(); word++) {
-        int after = (word + 1) * period - 1;
-        if (word % std::max(1, setup.refresh) == 0 && m >= after + 2 && m <= after + delay) {
-          after_refresh = std::max(after_refresh, entry.cycles);
-        }
+        int slot = (word + 1) * period - 1 + delay;
+        if (word % std::max(1, setup.refresh) == 0 && m == slot) after_refresh = std::max(after_refresh, entry.cycles);
       }
     }
     if (env.has_plusarg("trace")) {
@@ -732,10 +743,10 @@ int test_sync(Env &env) {
     env.measures.push_back("sync_latency_symbol0_cycles_" + tag + " " + std::to_string(latency.max_symbol0));
     env.measures.push_back("sync_latency_later_cycles_" + tag + " " + std::to_string(latency.max_later));
     env.measures.push_back("sync_latency_after_refresh_cycles_" + tag + " " + std::to_string(after_refresh));
-    std::printf("latency: symbol 0 %llu, later symbols %llu, symbols %d to %d after a refresh %llu cycles\n",
-                static_cast<unsigned long long>(latency.max_symbol0), static_cast<unsigned long long>(later), 2, delay,
-                static_cast<unsigned long long>(after_refresh));
-    env.check(latency.count > 0 && after_refresh > 0, "no latency measured after a refresh");
+    std::printf("latency: symbol 0 %llu, later symbols %llu, slot m + %d of %d refreshed words %llu cycles\n",
+                static_cast<unsigned long long>(latency.max_symbol0), static_cast<unsigned long long>(later), delay,
+                refreshed, static_cast<unsigned long long>(after_refresh));
+    env.check(latency.count > 0 && refreshed > 0 && after_refresh > 0, "no latency measured after a refresh");
     env.check(later <= target, "latency of the symbols after symbol 0 " + std::to_string(later) + " cycles over the " +
                                    std::to_string(target) + "-cycle target");
     env.check(latency.max_symbol0 <= target, "latency of data symbol 0 " + std::to_string(latency.max_symbol0) +
