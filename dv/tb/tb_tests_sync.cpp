@@ -639,8 +639,9 @@ int test_sync(Env &env) {
   auto &results = env.scoreboard.results;
   double ber_limit = env.plusarg_double("ber", ber_limit_for(mode.constellation));
   if (mode.sync_jump != 0 && mode.sync_jump_word >= 0) {
-    // symbols after a moved word up to m + J are read before the word corrects them, and one cut short
-    // loses its tail, while a move inside the dead zone is never corrected and left to the back-off
+    // a real move is corrected from the slot m + J on, so symbols m + 1 to m + J - 1 are read with it
+    // (framer chapter, Sync words) and one cut short loses its tail, while a move inside the dead zone
+    // is never corrected and left to the back-off
     int before = (mode.sync_jump_word + 1) * mode.sync_period - 1;
     int corrected = applied_shift(mode.sync_jump) != 0 ? before + refresh_delay(mode) : before + 1;
     long bits = 0;
@@ -655,8 +656,11 @@ int test_sync(Env &env) {
     }
     double ber = bits ? static_cast<double>(wrong) / bits : 1.0;
     char text[200];
-    std::snprintf(text, sizeof(text), "bit error rate %.3g over %ld bits, symbols %d to %d%s left out", ber, bits,
-                  before + 1, corrected - 1, mode.sync_jump < 0 ? " and the one cut short" : "");
+    std::string span = corrected > before + 1
+                           ? "symbols " + std::to_string(before + 1) + " to " + std::to_string(corrected - 1)
+                           : std::string("no symbol after the word");
+    std::snprintf(text, sizeof(text), "bit error rate %.3g over %ld bits, %s%s left out", ber, bits, span.c_str(),
+                  mode.sync_jump < 0 ? " and the one cut short" : "");
     std::printf("%s\n", text);
     env.check(ber <= ber_limit, text);
     ber_limit = 1.0;
