@@ -219,6 +219,51 @@ void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std
   }
 }
 
+// a refresh job runs after data job m + J - 1, which starts only once its window is complete, and
+// ahead of data job m + J in the FFT, so before the first equalized subcarrier of symbol m + J
+void check_refresh_slots(Env &env, const Bench &bench, const std::vector<BurstMode> &modes,
+                         const std::vector<RxConfig> &configs) {
+  // windows can sit a few samples off the layout after a jump or a fractional delay
+  constexpr long kMargin = 4;
+  const auto &strobes = env.source.strobe_cycle;
+  int checked = 0;
+  for (const auto &event : env.sync_events) {
+    if (event.kind != 4) continue;
+    size_t b = 0;
+    while (b < modes.size() && static_cast<int>(b & 0xFF) != event.burst_id) b++;
+    if (b >= modes.size() || b >= bench.bursts.size()) continue;
+    const BurstMode &mode = modes[b];
+    int slot = (event.word + 1) * mode.sync_period - 1 + refresh_delay(mode);
+    std::string name = "burst " + std::to_string(b) + " word " + std::to_string(event.word) + " refresh job (slot " +
+                       std::to_string(slot) + ")";
+    const Burst &burst = bench.bursts[b].burst;
+    if (slot < 1 || slot >= static_cast<int>(burst.symbol_end.size())) {
+      env.check(false, name + " for a slot past the last data symbol");
+      continue;
+    }
+    long window_end = static_cast<long>(bench.bursts[b].start) + burst.symbol_end[slot - 1] - configs[b].backoff - kMargin;
+    if (window_end >= 0 && static_cast<size_t>(window_end) < strobes.size()) {
+      env.check(event.cycle > strobes[window_end], name + " at cycle " + std::to_string(event.cycle) +
+                                                       ", before the window of symbol " + std::to_string(slot - 1) +
+                                                       " was complete");
+    }
+    uint64_t slot_out = 0;
+    for (const auto &beat : env.symbol_beats) {
+      if (beat.burst_id == event.burst_id && beat.symbol == slot) {
+        slot_out = beat.cycle;
+        break;
+      }
+    }
+    if (slot_out) {
+      env.check(event.cycle < slot_out, name + " at cycle " + std::to_string(event.cycle) +
+                                            ", after symbol " + std::to_string(slot) + " left at " +
+                                            std::to_string(slot_out));
+    }
+    checked++;
+  }
+  std::printf("refresh jobs checked against their slots: %d\n", checked);
+}
+
 // SYNC_LAST of every decided word in order, kMissedWord for a missed one
 constexpr int kMissedWord = 1000;
 
@@ -669,6 +714,7 @@ int test_sync(Env &env) {
     bench.check_all_received(ber_limit);
     check_sync_counts(env, modes, configs, count);
     check_refresh_jobs(env, modes, configs);
+    check_refresh_slots(env, bench, modes, configs);
     bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, modes[count - 1].nsym, event.empty() ? 0 : 1);
     if (!event.empty() && results.size() >= 2) {
       env.check(results[0].constellation == mode.constellation && results[0].symbols == mode.nsym,
@@ -826,6 +872,7 @@ int test_sync_evm(Env &env) {
   std::vector<BurstMode> modes(count, mode);
   check_sync_counts(env, modes, configs, count);
   check_refresh_jobs(env, modes, configs);
+  check_refresh_slots(env, bench, modes, configs);
 
   // symbols whose estimate has had its first refresh, that of word 1 at its slot 2K - 1 + J, unless given
   int first = static_cast<int>(env.plusarg("evm_from", 2 * mode.sync_period - 1 + refresh_delay(mode)));
