@@ -179,16 +179,32 @@ void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std:
   env.check(raised == (missed != 0), missed ? "SYNC_MISSED not raised" : "SYNC_MISSED raised with every word found");
 }
 
-// refresh jobs into the FFT: every found channel word but a burst's first, counted over found words
+constexpr int kSyncLanes = 4;  // ok_pkg::SYNC_LANES
+
+// slot offset J of the framer chapter: a word w takes effect at data symbol m + J, J from the mode alone
+int refresh_delay(const BurstMode &mode) {
+  int n = mode.n();
+  int length = static_cast<int>(mode.sync_chips.size());
+  int period = std::max(1, mode.sync_period);
+  int ready = 182 + (1024 / kSyncLanes + 41) / 4 + length / 4 + ((mode.two_ant ? 2 : 1) * n) / 4;
+  int j = 2;
+  while (j * (n + mode.guard) + ((j - 1) / period) * length < ready) j++;
+  return j;
+}
+
+// refresh jobs into the FFT: every found channel word but a burst's first, counted over found words,
+// and only when the word's slot m + J is a data symbol, since the framer drops the CIR set otherwise
 void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs) {
   for (size_t b = 0; b < modes.size(); b++) {
     std::vector<int> expected;
     int found = 0;
     int period = std::max(1, configs[b].sync_refresh);
+    int delay = refresh_delay(modes[b]);
     for (int w = 0; w < modes[b].sync_words(); w++) {
       if (configs[b].sync_quality >= 0xFF00 || w == modes[b].sync_blank_word) continue;
       found++;
-      if ((found - 1) % period == 0 && found > 1) expected.push_back(w);
+      int slot = (w + 1) * modes[b].sync_period - 1 + delay;
+      if ((found - 1) % period == 0 && found > 1 && slot <= modes[b].nsym - 1) expected.push_back(w);
     }
     std::vector<int> seen;
     for (const auto &event : env.sync_events) {
@@ -201,6 +217,51 @@ void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std
     env.check(seen == expected, text);
     std::printf("burst %zu: %zu refresh jobs\n", b, seen.size());
   }
+}
+
+// a refresh job runs after data job m + J - 1, which starts only once its window is complete, and
+// ahead of data job m + J in the FFT, so before the first equalized subcarrier of symbol m + J
+void check_refresh_slots(Env &env, const Bench &bench, const std::vector<BurstMode> &modes,
+                         const std::vector<RxConfig> &configs) {
+  // windows can sit a few samples off the layout after a jump or a fractional delay
+  constexpr long kMargin = 4;
+  const auto &strobes = env.source.strobe_cycle;
+  int checked = 0;
+  for (const auto &event : env.sync_events) {
+    if (event.kind != 4) continue;
+    size_t b = 0;
+    while (b < modes.size() && static_cast<int>(b & 0xFF) != event.burst_id) b++;
+    if (b >= modes.size() || b >= bench.bursts.size()) continue;
+    const BurstMode &mode = modes[b];
+    int slot = (event.word + 1) * mode.sync_period - 1 + refresh_delay(mode);
+    std::string name = "burst " + std::to_string(b) + " word " + std::to_string(event.word) + " refresh job (slot " +
+                       std::to_string(slot) + ")";
+    const Burst &burst = bench.bursts[b].burst;
+    if (slot < 1 || slot >= static_cast<int>(burst.symbol_end.size())) {
+      env.check(false, name + " for a slot past the last data symbol");
+      continue;
+    }
+    long window_end = static_cast<long>(bench.bursts[b].start) + burst.symbol_end[slot - 1] - configs[b].backoff - kMargin;
+    if (window_end >= 0 && static_cast<size_t>(window_end) < strobes.size()) {
+      env.check(event.cycle > strobes[window_end], name + " at cycle " + std::to_string(event.cycle) +
+                                                       ", before the window of symbol " + std::to_string(slot - 1) +
+                                                       " was complete");
+    }
+    uint64_t slot_out = 0;
+    for (const auto &beat : env.symbol_beats) {
+      if (beat.burst_id == event.burst_id && beat.symbol == slot) {
+        slot_out = beat.cycle;
+        break;
+      }
+    }
+    if (slot_out) {
+      env.check(event.cycle < slot_out, name + " at cycle " + std::to_string(event.cycle) +
+                                            ", after symbol " + std::to_string(slot) + " left at " +
+                                            std::to_string(slot_out));
+    }
+    checked++;
+  }
+  std::printf("refresh jobs checked against their slots: %d\n", checked);
 }
 
 // SYNC_LAST of every decided word in order, kMissedWord for a missed one
@@ -250,17 +311,24 @@ void check_word_shifts(Env &env, const std::vector<BurstMode> &modes, const std:
   }
   env.check(port.shifts.size() == expected.size(), "words decided " + std::to_string(port.shifts.size()) +
                                                        ", sent " + std::to_string(expected.size()));
+  // every burst carries its own delay from word late_from on, so each burst may move once
   double delay = modes[0].sync_delay;
-  int moves = 0;
+  int most = 0;
   bool allowed = true;
-  for (int shift : port.shifts) {
-    if (shift == 0 || shift == kMissedWord) continue;
-    moves++;
-    allowed = allowed && std::abs(shift) >= 2 &&
-              (shift == static_cast<int>(std::floor(delay)) || shift == static_cast<int>(std::ceil(delay)));
+  size_t next = 0;
+  for (const BurstMode &mode : modes) {
+    int moves = 0;
+    for (int w = 0; w < mode.sync_words() && next < port.shifts.size(); w++, next++) {
+      int shift = port.shifts[next];
+      if (shift == 0 || shift == kMissedWord) continue;
+      moves++;
+      allowed = allowed && std::abs(shift) >= 2 &&
+                (shift == static_cast<int>(std::floor(delay)) || shift == static_cast<int>(std::ceil(delay)));
+    }
+    most = std::max(most, moves);
   }
-  env.check(moves <= 1 && allowed, "windows moved more than once, or by other than a whole sample next to the " +
-                                       std::to_string(delay) + "-sample delay");
+  env.check(most <= 1 && allowed, "windows moved more than once in a burst, or by other than a whole sample next "
+                                  "to the " + std::to_string(delay) + "-sample delay");
 }
 
 // where the sync path of the block stood in a given cycle
@@ -349,16 +417,6 @@ BurstMode sync_mode(Env &env, const std::map<int, SyncWord> &words, Bench &bench
   return mode;
 }
 
-// the refresh of a word applies from data symbol m + J, J from the mode alone
-int refresh_delay(const BurstMode &mode) {
-  int n = mode.n();
-  int length = static_cast<int>(mode.sync_chips.size());
-  int period = std::max(1, mode.sync_period);
-  int ready = 256 + length / 4 + ((mode.two_ant ? 2 : 1) * n) / 4;
-  int j = 2;
-  while (j * (n + mode.guard) + ((j - 1) / period) * length < ready) j++;
-  return j;
-}
 
 // sync words end to end: runs, word misses, resets and aborts in a sync job, commits in a burst
 int test_sync(Env &env) {
@@ -626,8 +684,9 @@ int test_sync(Env &env) {
   auto &results = env.scoreboard.results;
   double ber_limit = env.plusarg_double("ber", ber_limit_for(mode.constellation));
   if (mode.sync_jump != 0 && mode.sync_jump_word >= 0) {
-    // symbols after a moved word up to m + J are read before the word corrects them, and one cut short
-    // loses its tail, while a move inside the dead zone is never corrected and left to the back-off
+    // a real move is corrected from the slot m + J on, so symbols m + 1 to m + J - 1 are read with it
+    // (framer chapter, Sync words) and one cut short loses its tail, while a move inside the dead zone
+    // is never corrected and left to the back-off
     int before = (mode.sync_jump_word + 1) * mode.sync_period - 1;
     int corrected = applied_shift(mode.sync_jump) != 0 ? before + refresh_delay(mode) : before + 1;
     long bits = 0;
@@ -642,8 +701,11 @@ int test_sync(Env &env) {
     }
     double ber = bits ? static_cast<double>(wrong) / bits : 1.0;
     char text[200];
-    std::snprintf(text, sizeof(text), "bit error rate %.3g over %ld bits, symbols %d to %d%s left out", ber, bits,
-                  before + 1, corrected - 1, mode.sync_jump < 0 ? " and the one cut short" : "");
+    std::string span = corrected > before + 1
+                           ? "symbols " + std::to_string(before + 1) + " to " + std::to_string(corrected - 1)
+                           : std::string("no symbol after the word");
+    std::snprintf(text, sizeof(text), "bit error rate %.3g over %ld bits, %s%s left out", ber, bits, span.c_str(),
+                  mode.sync_jump < 0 ? " and the one cut short" : "");
     std::printf("%s\n", text);
     env.check(ber <= ber_limit, text);
     ber_limit = 1.0;
@@ -652,6 +714,7 @@ int test_sync(Env &env) {
     bench.check_all_received(ber_limit);
     check_sync_counts(env, modes, configs, count);
     check_refresh_jobs(env, modes, configs);
+    check_refresh_slots(env, bench, modes, configs);
     bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, modes[count - 1].nsym, event.empty() ? 0 : 1);
     if (!event.empty() && results.size() >= 2) {
       env.check(results[0].constellation == mode.constellation && results[0].symbols == mode.nsym,
@@ -699,19 +762,23 @@ int test_sync(Env &env) {
     // every data symbol, and those whose estimate a refresh has just changed
     uint64_t target = 2 * 4 * static_cast<uint64_t>(mode.n() + mode.guard);
     const LatencyStats &latency = env.scoreboard.latency;
-    // symbols m + 2 to m + J of a refreshed word, which wait for its result or follow its refresh job
+    // the slot m + J of a refreshed word, whose data job follows the refresh job, and only for a word
+    // whose slot is a data symbol, as a later slot gets no refresh
     uint64_t after_refresh = 0;
     uint64_t later = 0;
     int period = std::max(1, mode.sync_period);
     int delay = refresh_delay(mode);
+    int refreshed = 0;
+    for (int word = 1; word < mode.sync_words(); word++) {
+      int slot = (word + 1) * period - 1 + delay;
+      if (word % std::max(1, setup.refresh) == 0 && slot <= mode.nsym - 1) refreshed++;
+    }
     for (const auto &entry : latency.symbols) {
       int m = entry.symbol;
       if (m > 0) later = std::max(later, entry.cycles);
       for (int word = 1; word < mode.sync_words(); word++) {
-        int after = (word + 1) * period - 1;
-        if (word % std::max(1, setup.refresh) == 0 && m >= after + 2 && m <= after + delay) {
-          after_refresh = std::max(after_refresh, entry.cycles);
-        }
+        int slot = (word + 1) * period - 1 + delay;
+        if (word % std::max(1, setup.refresh) == 0 && m == slot) after_refresh = std::max(after_refresh, entry.cycles);
       }
     }
     if (env.has_plusarg("trace")) {
@@ -726,10 +793,10 @@ int test_sync(Env &env) {
     env.measures.push_back("sync_latency_symbol0_cycles_" + tag + " " + std::to_string(latency.max_symbol0));
     env.measures.push_back("sync_latency_later_cycles_" + tag + " " + std::to_string(latency.max_later));
     env.measures.push_back("sync_latency_after_refresh_cycles_" + tag + " " + std::to_string(after_refresh));
-    std::printf("latency: symbol 0 %llu, later symbols %llu, symbols %d to %d after a refresh %llu cycles\n",
-                static_cast<unsigned long long>(latency.max_symbol0), static_cast<unsigned long long>(later), 2, delay,
-                static_cast<unsigned long long>(after_refresh));
-    env.check(latency.count > 0 && after_refresh > 0, "no latency measured after a refresh");
+    std::printf("latency: symbol 0 %llu, later symbols %llu, slot m + %d of %d refreshed words %llu cycles\n",
+                static_cast<unsigned long long>(latency.max_symbol0), static_cast<unsigned long long>(later), delay,
+                refreshed, static_cast<unsigned long long>(after_refresh));
+    env.check(latency.count > 0 && refreshed > 0 && after_refresh > 0, "no latency measured after a refresh");
     env.check(later <= target, "latency of the symbols after symbol 0 " + std::to_string(later) + " cycles over the " +
                                    std::to_string(target) + "-cycle target");
     env.check(latency.max_symbol0 <= target, "latency of data symbol 0 " + std::to_string(latency.max_symbol0) +
@@ -805,9 +872,10 @@ int test_sync_evm(Env &env) {
   std::vector<BurstMode> modes(count, mode);
   check_sync_counts(env, modes, configs, count);
   check_refresh_jobs(env, modes, configs);
+  check_refresh_slots(env, bench, modes, configs);
 
-  // symbols whose estimate has had its first refresh, unless given
-  int first = static_cast<int>(env.plusarg("evm_from", 2 * mode.sync_period + 1));
+  // symbols whose estimate has had its first refresh, that of word 1 at its slot 2K - 1 + J, unless given
+  int first = static_cast<int>(env.plusarg("evm_from", 2 * mode.sync_period - 1 + refresh_delay(mode)));
   Evm refreshed;
   Evm lts_only;
   for (int b = 0; b < count; b++) add_evm(env, bench, b, first, b % 2 == 0 ? refreshed : lts_only);
