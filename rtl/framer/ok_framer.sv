@@ -250,7 +250,7 @@ module ok_framer
   // a sync word goes ahead of a waiting search, and both wait for a word's result still owed
   assign sync_cmd_ready  = corr_cmd_ready && !sync_result_owed;
   assign acq_cmd_ready   = corr_cmd_ready && !sync_cmd_valid && !sync_result_owed;
-  assign corr_cmd_valid  = sync_cmd_valid || acq_cmd_valid;
+  assign corr_cmd_valid  = (sync_cmd_valid || acq_cmd_valid) && !sync_result_owed;
   assign corr_cmd_fine   = !sync_cmd_valid && acq_cmd_fine;
   assign corr_cmd_header = sync_cmd_valid ? sync_cmd_header : acq_cmd_header;
   assign corr_cmd_start  = sync_cmd_valid ? sync_cmd_start : acq_cmd_start;
