@@ -776,11 +776,10 @@ module tb_framer;
         fork
           check_sync_job(sync_word_now, sync_index, sync_sample[0], sync_sample[1], sync_poison);
         join_none
-        if (!corr.poison) begin
-          fork
-            respond_sync(sync_word_now, burst_id);
-          join_none
-        end
+        // the timing unit answers a poisoned word too, as not found
+        fork
+          respond_sync(sync_word_now, burst_id, corr.poison || sync_poison.or() != 1'b0);
+        join_none
       end
     end
   end
@@ -829,25 +828,27 @@ module tb_framer;
     end
   endtask
 
-  task automatic respond_sync(int w, burst_id_t id);
+  task automatic respond_sync(int w, burst_id_t id, bit poisoned);
     int ticket;
+    bit refresh;
+    refresh = word_refresh[w] && !poisoned;
     repeat (20 + $urandom % 100) @(posedge clk);
     while (timing_busy) @(posedge clk);
     timing_busy = 1'b1;
     timing.sync_valid <= 1'b1;
     timing.burst_id   <= id;
     timing.sync_word  <= NSYM_W'(w);
-    timing.sync_found <= word_found[w];
-    timing.sync_shift <= 8'(word_shift[w]);
+    timing.sync_found <= word_found[w] && !poisoned;
+    timing.sync_shift <= poisoned ? '0 : 8'(word_shift[w]);
     @(posedge clk);
     timing.sync_valid <= 1'b0;
-    if (word_refresh[w]) begin
+    if (refresh) begin
       ticket = cir_tickets;
       cir_tickets++;
       sets_waiting++;
     end
     timing_busy = 1'b0;
-    if (word_refresh[w]) begin
+    if (refresh) begin
       send_cir(w, id, ticket);
     end
   endtask

@@ -20,11 +20,11 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 
 ## Features
 
-- DC removal, power measurement, AGC with clip fast-attack and a settling flag that holds off detection until the gain has settled, and a 4,096-sample ring buffer per antenna.
+- DC removal, power measurement, AGC with clip fast-attack and a settling flag that holds off detection until the gain has settled (the front-end chapter gives the loop settings for a 10-repeat training), and a 4,096-sample ring buffer per antenna.
 - Delay-and-correlate burst detection with a binary16 normalized metric, minimum power, rise and fall dwell and a fall timeout. Every sample is decided on the bank it started with.
 - Coarse CFO from a binary16 sum of the repeat correlation, limited to the terms clear of the plateau fall whose plateau test also passed D samples later (a burst with no such term is rejected), through a pipelined CORDIC, and fine CFO from the lag-N product over LTS copy 2.
 - LTS timing with a 64-tap adder-only correlator, a peak-quality check and a first-path search in blocks of 32 candidates at a fixed time, the search window placed with a margin before copy 1 and a late first path rejected.
-- Sync words of 31 to 255 chips after every K-th data symbol: the same adder cells form a 64-lag bank, a found word sets the window correction of the second symbol after it from the placement it was measured against, and every R-th found word refreshes the channel estimate through a CIR step with four matrix elements a cycle, an FFT job and averaging by 2^-w, following only the strong taps of the first word.
+- Sync words of 31 to 255 chips after every K-th data symbol: the same adder cells form a 64-lag bank, a found word more than one sample from its place sets the window correction from the placement it was measured against, and every R-th found word refreshes the channel estimate through a CIR step with four matrix elements a cycle, an FFT job and averaging by 2^-w, following only the strong taps of the first word and only changes above a programmed share of its strongest tap. A word's shift and refresh apply from data symbol m + J, the first symbol the word's result can reach in time, so no symbol waits for a refresh.
 - Second-order residual-frequency and timing-drift loops from the pilots, applied from symbol m + 2 through the NCO anchor and sample slips. The common phase comes from pilot sums in eight bands, each turned back by the measured slope.
 - One shared NCO phase anchor per burst for both read engines, derotation with two-stage complex multipliers.
 - One radix-2² FFT engine for every size from 64 to 2,048 with full word growth, three reorder slots and a list-driven readout.
@@ -106,22 +106,20 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | Latency at N = 64, G = 0: 611 cycles for data symbol 0 and 486 for later symbols against 512 (top.latency/g0) | missed target | Three design attempts (a pilot pass and a third reorder slot, the feeder rewrite, then the search window and a 26-cycle LTS result) took it from 745/660 to 611/486. The LTS search result still gates copy 1, copy 2 and symbol 0, which are read back to back. |
 | EVM at N = 2,048: 1.02 dB at D = 64, back-off 0, and 0.91 dB at D = 16, back-off G/2, against 0.5 dB | missed target | The LTS copies go through the FFT derotated by the coarse word only. Derotating them by an early fine estimate was reviewed and not built, because it would cost about 25 cycles of the 21-cycle latency margin at N = 64, G = 8. |
 | A burst is lost at N = 1,024, D = 16, back-off 128 (top.evm/n1024_qam256_30db_backoff128) | data loss | The plateau test kept passing 23 samples past the short training, so the coarse word reads 0.219 spacing with no offset. The float64 receiver keeps the burst with the same word because it derotates the copies by the fine estimate too. |
-| Bursts lost at 10 dB with D = 16: 1 of 30 at N = 512 and 3 of 10 at N = 2,048, with every final frequency word within the target | data loss | At 2,048 points the lost bursts have coarse errors of 0.18 to 0.24 spacing and the copies are derotated by the coarse word only. The N = 512 loss is not traced. |
-| One burst of 30 lost at N = 2,048, D = 64, 10 dB (top.residual_cfo_full/n2048_d64_10db_30, `make test-extended`) | test that passed now fails | It passed before the coarse terms rule. Not traced. |
-| The framer does not read the coarse unit's rejection of a burst with no kept term, so it waits out its 1,024-cycle coarse wait and aborts where the reference model rejects (top.range/pre_echo_below_ratio_n2048, cfo_wrap_outside_n2048) | design differs from the model | Only the end kind and the counters differ; the stream beats are equal. |
-| With the AGC on, the default 10-repeat training loses bursts arriving 7 to 30 dB above the gain's starting point: 2 of 12 detected (top.range_mix/agc_sts10_*) | data loss | The settling gate leaves too little plateau once the gain has settled. Before the gate these bursts were detected with a clipping gain and corrupt data. The front-end chapter states the training the gate needs. |
+| Bursts lost at 10 dB with D = 16: 1 of 30 at N = 512, 3 of 10 and 4 of 30 at N = 2,048, with every final frequency word within the target | data loss | The float64 receiver keeps every one of them on the same samples except burst 3 of top.residual_cfo/n2048_10db, and loses most of them too when its LTS copies are derotated by the coarse word only, as the design's are. |
+| With the AGC loop settings for a long training, a 10-repeat training arriving 7 to 30 dB above the gain's starting point loses most bursts: 2 of 12 detected (top.range_mix/agc_sts10_*) | limit | The settling gate leaves too little plateau once the gain has settled. The front-end chapter's settings for a short training detect every burst of the same cases (top.range_mix/agc_sts10_short_*, model.agc). |
+| A gain that settles near the AGC deadband's edge can step again after the settling flag has cleared, which restarts the rise count (2 of 24 trainings in unit.frontend) | weakness | Hysteresis on the deadband was not built. The short-training rule asks for DC_SHIFT of at least 8. |
+| After a rejection the design re-arms the detector once the end marker has left, about 20 samples after the fall at 4 cycles per sample, where the reference model re-arms at the fall (top.range/pre_echo_below_ratio_n2048) | design differs from the model | The re-arm sample depends on the processing latency. A re-arm in force from a fixed sample after the fall was proposed and not built. |
 | A plateau test that keeps passing on the long training, or a spurious pass that lands on a term's check sample, still lets long-training products into the coarse sum | weakness | Found in the review of the coarse terms rule. The per-term plateau check removes the other cases. |
-| 16-QAM with a 50 ppm clock offset and the loops off: 11 bit errors in 4,608 against the run's bound of 0.002, about 9 (top.single_burst/qam16_sco) | test that passed now fails | It rose from 9 to 11 errors with the coarse terms rule; the coarse error itself fell below 0.0005 spacing, so the run sits on its bound. |
 | Loops at N = 2,048, G = 512, 50 ppm: EVM -22.1 dB against the run's bound of about -24.9 dB (top.loops/sco_*_n2048 and top.loops_full/sco_*_n2048*) | missed target | No symbol turns by half a turn any more. The same seed with the loops off gives -22.0 dB and an ideal float64 sketch -22.85 dB, so the bound's clock-offset term may leave out interference carried into the channel estimate. Not traced. |
 | The pilot tracker's common phase holds up to about 5 samples of window error at 10 dB and is half a turn off from 8 to 16 samples | limit | Stated in the pilot chapter. With the timing loop off a long 2,048-point burst at 50 ppm reaches it near symbol 59. |
 | The pilot slope estimator follows the first and last pilots (0.17 sample RMS at 10 dB, a least-squares line would give about 0.013), and unequal pilot magnitudes within a band bias the common phase | weakness | Found by reasoning and a unit case. |
 | The pilot tracker uses the equalizer's sine and cosine table (``ok_eq_sincos``) | structure | It should move to the library. |
 | EVM with a pre-echo above the first-path ratio at N = 2,048: 1.25 dB at D = 64, 0.52 dB beyond the span, 5.05 dB at D = 16 (top.pre_echo) | missed target | FIRST_PATH lands where the rule puts it. The coarse word misses by 0.008 to 0.037 spacing and the copies are derotated by it alone. |
 | EVM 0.52 to 0.60 dB above the float model at N = 2,048, D = 16 with and without a 2% step, and 0.58 dB over a whole D = 64 burst with a 2% step (top.loops_full, `make test-extended`) | missed target | The D = 16 loss is present with no step. At D = 64 the loss sits in the loop's first hundred symbols. |
-| Sync words with K >= 2: a symbol right after a refresh leaves 1,100 cycles after its last sample at N = 64, G = 0, L = 255 (top.sync/latency_n64_g0_k4_l255) | missed target | The refresh is ordered before data symbol m + 2, which arrives before the word's last tap. Applying the shift and refresh from a later symbol m + J was reviewed and is not built. |
-| A sync word can report a one-sample shift on a static channel, because its first-path rule and the LTS search pick different taps, and a later refresh then mixes two time references (top.sync/cfo_step_k64, bit error rate 0.021) | data corruption | A dead zone and a new tap placement were reviewed and are not built. |
-| The sync refresh follows only taps within an eighth of word 1's strongest and sends a change only once it reaches a sixteenth; the threshold is fixed and fails with chips at the data level or L = 31 | weakness | Stated in the channel estimator chapter. A register for it was requested. |
-| top.sync/evm_n2048_echo100 compares the EVM of two different bursts, which differ by -1.1 to +2.7 dB by themselves, against a 0.2 dB bound | test weakness | Listed as failing (-14.80 against -15.63 dB). A paired comparison on the same burst is needed. |
+| A real move of one sample (or a timing-loop slip) inside the sync-word dead zone puts the path on a tap that word 1's mask did not keep, so the next refresh takes the path out of the store: bit error rates 0.06 to 0.31 at N = 64, K = 1, one tap (top.sync/late_1_k1_one_tap, late_1p5_k1_one_tap, word_early_1_b0_time_loop) | data corruption | Found after the dead zone was built. The word's taps need the store's time reference, or the mask must follow the move. Not built. |
+| The sync word's and the LTS search's first-path rules still lie two samples apart in about one burst of 800 at ratios 80 to 128, and three from 144 up, on static four-tap channels at 35 dB (top.sync/first_paths_static, top.sync_static/first_paths_400_seeds) | limit | Commit rule 15 sets the ratio floor of 80 and the interface chapter states the residue. Such a word moves the windows on a channel that did not move. |
+| The sync refresh follows only taps within an eighth of word 1's strongest and sends a change only once it reaches 2^-c of it; with c = 4 a static channel loses 14.7 to 19.2 dB with 31-chip words and up to 5.2 dB with 255-chip words at the data level (top.sync/k1_l31_16qam, top.sync_static) | limit | c is programmed in AVG_WEIGHT CHANGE, and the channel estimator chapter gives c = 1 for 31-chip words and c = 2 for chips at the data level (top.sync/k1_l31_16qam_change1 passes). |
 | The first sync word's estimation noise stays in the store at full weight, the late sync taps include samples of the next data symbol, and a path weak at word 1 is never followed | weakness | Stated in the channel estimator and timing chapters. |
 | An abort caused by a poisoned sync read can let a data job already issued leave clean, depending on scheduling | weakness | Found by reading the framer. |
 | A clear meeting an event and counter saturation are not tested at the top level | not tested at the top level | The ports cannot align an event to a cycle. unit.regs and the regs/status proof cover them. |
@@ -129,7 +127,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | ``ok_cmul``'s sum stage measures 47 generic gates | timing risk | Generic Yosys mapping. About 25 to 30 gates fit 80 MHz. |
 | Area: about 1.58 million standard cells and 25.1 mm2 with macros over the twelve units (`make synth-unit` on c017dc2); the pilot tracker grew from 0.82 to 1.42 mm2 with the banded common phase | area | This round shared the detector's multipliers (0.64 to 0.55 mm2) and the channel estimator's noise and SNR products, and cut the fine timing unit's two 6,000-load nets, which took its slack before placement from -583 to -2.3 ns but not its cell count. Sharing the timing correlator over four cycles needs the framer to stream its jobs and was not built. Five units were synthesized again (implementation chapter). |
 | The coarse CORDIC configuration misses the chapter's 1.5 LSB angle bound, worst 2.41 LSB (about 6e-5 rad) | limit | The model and the RTL agree bit for bit, and the chapter states the figure. |
-| top.range_extended/rate_1m25_n2048 stops at the 2,000,001-cycle watchdog, and size_pairs_backpressure puts FIRST_PATH one sample before the earliest path, as the reference model does (`make test-extended`) | test fails | Not traced. |
+| top.range_extended/size_pairs_backpressure puts FIRST_PATH one sample before the earliest path, as the reference model does (`make test-extended`) | test fails | Not traced. |
 | unit.framer's testbench compiles to one 12 MB C++ function (its initial block with every task inlined into one coroutine), and its build takes 10 to 17 minutes, which sets the time of `make test` and of the framer mutants | CI time | A clean `.ci/run` took 47 minutes on eight cores, against an aim of 10. The rest of `make test` takes about 6 minutes. Splitting the generated functions does not help; the bench must be restructured. |
 | Coverage is not in CI | check not in CI | The last full run, before this work, gave 96.1% of lines and 97.4% of branches. |
 | `make elab` flattens the design, so it cannot see an undriven net inside one module's interface port | weakness | Found when the ring ports' `wr_index` was fixed. A pass that keeps the hierarchy would see it. |
