@@ -32,6 +32,8 @@ Simulation tests
      - The SVA versions of the formal properties on random stimulus
    * - model.test
      - The reference model alone on noise-free bursts against the transmitted bits
+   * - model.agc
+     - The reference model's front end and detector alone on 252 bursts 15 to 45 dB above a settled gain, with the short-training AGC settings of the front-end chapter: the settling flag must clear and the burst be detected within the chapter's bounds, and every burst must complete
 
 Top-level testbench
 -------------------
@@ -70,6 +72,8 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
      - The sample index deposited after ``rst_n`` a few thousand samples before its wrap, so that the wrap falls in the data symbols or the short training at N = 64 and in LTS copy 1 at N = 2,048, and once with a 200 ppm clock offset and the loops on, so that slips come before and after the wrap (5 slips)
    * - top.sync
      - Sync words (below)
+   * - top.sync_random
+     - Random sync-word modes drawn on the run's seed within the commit rules and the rate rule (N, G, D, back-off, L, K, R, w, CHANGE, first-path ratio, antennas, constellation, loops, one to four taps), three bursts each, every LLR beat and the status compared with the model, SYNC_LAST word by word, the refresh slots m + J from the framer chapter's rule, and every symbol's latency, plus runs aimed at a dead-zone word followed by a real jump, an overrun with a refresh pending and N = 64 with small G
    * - top.latency, top.evm, top.residual_cfo, top.residual_cfo_full, top.acquisition, top.acquisition_full
      - The targets (below)
 
@@ -582,11 +586,11 @@ The test plan's cover points are SVA cover properties in checkers under ``dv/cov
 
 The full ``make coverage`` run has not yet completed, so no suite-wide figure is given here. Its build of the top level alone took more than 15 minutes on a shared machine. A run of three tests (``python3 dv/coverage/run.py -j 2 unit.fifo unit.regs top.single_burst``, 15 min 3 s) measured 77.9% of lines and 90.4% of branches, with one of the ten cover points (done_marker_at_packer) hit, so that run failed the target.
 
-Results of ``python3 dv/coverage/run.py -j 4`` over the whole suite (18 min 25 s): lines 96.1% (1,448 of 1,506), branches 97.4% (1,360 of 1,396), with no exclusions, and 9 of the 10 cover points hit. The point ``detection_rejected`` was never hit, because no top-level test makes the LTS quality check reject a detection, and the ``model.test`` build fails with the coverage flags because it has no RTL. ``make coverage`` is not part of CI yet, because a full run takes about 18 minutes on four jobs.
+Results of ``python3 dv/coverage/run.py -j 4`` over the whole suite (18 min 25 s): lines 96.1% (1,448 of 1,506), branches 97.4% (1,360 of 1,396), with no exclusions, and 9 of the 10 cover points hit. The point ``detection_rejected`` was never hit, because no top-level test makes the LTS quality check reject a detection, and the ``model.test`` build fails with the coverage flags because it has no RTL (``model.agc``, added later, is the same). ``make coverage`` is not part of CI yet, because a full run takes about 18 minutes on four jobs.
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn once by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the units' RTL, 15 by its control-logic rule and 15 others, each with its old text, new text and the unit test that must catch it. A fault is applied to a copy of the tree, never to the product, by ``dv/mutants/run.py``. A mutant is killed when its test fails through a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. ``make mutants`` runs the rows of the units listed in ``dv/mutants/ci_units.txt`` and fails on a survivor that ``dv/mutants/waivers.tsv`` does not explain.
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn once by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the units' RTL, 15 by its control-logic rule and 15 others, each with its old text, new text and the unit test that must catch it. A fault is applied to a copy of the tree, never to the product, by ``dv/mutants/run.py``. A mutant is killed when its test fails through a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. A mutant's runs stop at its first killing run, and a survivor has run every run of its test. ``make mutants`` runs the rows of the units listed in ``dv/mutants/ci_units.txt`` and fails on a survivor that ``dv/mutants/waivers.tsv`` does not explain.
 
 Of the 30 first drawn, 26 were killed on the first run. M09 later left the table when the packer's burst-close register was renamed, and M31 was drawn to replace it. M10 and M31 are killed. M13 survived because the correlator feeder started on its own condition instead of the handshake; the new checker ``ok_framer_feeder_checker`` now kills it. M30 is proved equivalent by eqy (``make mutant-proofs``). M19 and M29 are waived with the reasons given in the waiver file.

@@ -65,7 +65,7 @@ ml-dtypes provides no IEEE binary16 type, so the binary16 reference values come 
 
 ## Measured results
 
-Each figure was measured by the named test under the named make target on 2026-12-20, two antennas unless stated. The `make test` figures come from the tree of this README. The `make test-extended` figures come from an earlier commit of the same day (0469e1f), before the detector, fine timing, pilot tracker and framer changes that came after it. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`, which follows the design's coarse terms rule.
+Each figure was measured by the named test under the named make target on 2026-12-20 and 2026-12-21, two antennas unless stated. The `make test` figures come from the tree of this README. The `make test-extended` figures come from commit 2e692a7, which has the detector, fine timing, pilot tracker and framer changes of 2026-12-20. The extended suite was not re-run after the sync-word slot, the framer's coarse rejection and the correlator hold that followed, which change only bursts with sync words and detections that the coarse unit rejects. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`, which follows the design's coarse terms rule.
 
 | Target (requirements) | Required | Measured | Make target, test |
 |---|---|---|---|
@@ -81,19 +81,19 @@ Each figure was measured by the named test under the named make target on 2026-1
 | Same, back-off G/2 | | D = 16: 0.03, 0.08, 0.20, 0.15 and 0.91 dB at N = 64 to 512 and 2,048, and a burst lost at 1,024. D = 64: 0.01, 0.03, 0.00, 0.10 and 0.04 dB at N = 128 to 2,048 | `make test`, top.evm (two D = 16 runs listed) |
 | Latency, last LLR after the symbol's last sample, no backpressure, N = 64 | two symbol periods, 8(64 + G) cycles | G = 16: 486 cycles for data symbol 0, 447 for later symbols (limit 640). G = 8, 10, 12 and 14: 555, 531, 541 and 510 (limits 576 to 624). G = 0: 611 and 486 (limit 512) | `make test`, top.latency/g16, g8 to g14, g0 (g0 listed) |
 | Same, N = 128 to 2,048, G = 0 and G = N/4 | 8(N + G) cycles | 687 (limit 1,024), 1,182, 2,167, 4,117 and 8,033 cycles at G = 0; 691, 1,176, 2,171, 4,099 and 8,027 at G = N/4 | `make test`, top.latency/n128_g0 to n2048_g512 |
-| Same, with sync words, N = 64, G = 0, L = 255 | 512 cycles | K = 1: 612 for data symbol 0, 437 for later symbols and right after a refresh. K = 4: 1,100 right after a refresh | `make test`, top.sync/latency_n64_g0_k1_l255, latency_n64_g0_k4_l255 (both listed) |
+| Same, with sync words, N = 64, G = 0 | 512 cycles | Later symbols, refreshed ones included: 441 (K = 1, L = 255), 462 (K = 4, L = 255), 482 (K = 4, L = 31), 480 (K = 64). Data symbol 0: 561 to 648, as in top.latency/g0 | `make test`, top.sync/latency_n64_g0_k1_l255 to latency_n64_g0_k64_l31 (listed for symbol 0) |
 
 Loops on and off, 256-QAM at 30 dB, equalized EVM of the RTL against the float64 model on the same bursts without the offset:
 
 | Case | Loops on | Loops off | Make target, test |
 |---|---|---|---|
-| +50 and -50 ppm clock offset, N = 64, 2,000 data symbols | -30.03 and -29.88 dB against -30.33 and -30.14 dB, 8 slips each | +2.96 and +2.99 dB, about 37% of bits wrong | `make test-extended`, top.loops_full/sco_p50_n64, sco_m50_n64 and their loops_off runs |
+| +50 and -50 ppm clock offset, N = 64, 2,000 data symbols | -30.23 and -29.97 dB against -30.33 and -30.14 dB, 8 slips each | +1.73 and +1.76 dB, 33% of bits wrong | `make test-extended`, top.loops_full/sco_p50_n64, sco_m50_n64 and their loops_off runs |
 | Same, 600 data symbols | -29.51 and -28.24 dB against -29.56 and -28.31 dB, 2 slips each | not run | `make test`, top.loops/sco_p50_n64, sco_m50_n64 |
 | +2% and -2% of a spacing left after the long training, N = 64 | -26.41 and -28.18 dB against -26.42 and -28.31 dB | -24.07 and -25.19 dB | `make test`, top.loops/residual_p2pct_n64, residual_m2pct_n64 and their loops_off runs |
-| +2% left after the long training, N = 2,048, D = 64 | -30.64 dB against -31.22 dB over the whole burst, within 0.03 dB from symbol 130 on | -26.51 dB | `make test-extended`, top.loops_full/residual_p2pct_n2048_d64 (listed) and its loops_off run |
+| +2% left after the long training, N = 2,048, D = 64 | -30.61 dB against -31.22 dB over the whole burst, and -30.81 dB against -30.75 dB for the same burst with no step from symbol 130 on | -26.50 dB | `make test-extended`, top.loops_full/residual_p2pct_n2048_d64 (listed) and its loops_off run |
 | +50 and -50 ppm, N = 2,048, G = 512, 20 data symbols | -22.11 and -22.03 dB, 2 slips each, against a bound of about -24.9 dB | not run | `make test`, top.loops/sco_p50_n2048, sco_m50_n2048 (listed) |
 
-Sync words (`make test`, top.sync): on a channel that turns over a 60-symbol burst, refreshes and averaging give -11.14 dB against -5.24 dB with the long training alone (one tap) and -20.52 against -8.38 dB (four taps). A 0.01-spacing carrier step 40 symbols after a word at K = 64 is followed to 0.01014 spacing (one tap). These EVM figures are against the transmitted points, since the float64 receiver has no sync words.
+Sync words (`make test`, top.sync, CHANGE = 4): on a channel that turns over a 60-symbol burst, refreshes and averaging give -10.39 dB against -5.24 dB with the long training alone (one tap, evm_slow_channel) and -20.00 against -8.56 dB (four taps, evm_slow_channel_4taps). On a static channel with two equal paths 100 samples apart at N = 2,048 the same burst gives -14.22 dB with its refreshes and without them (evm_n2048_echo100, bound 0.2 dB). A 0.01-spacing carrier step 40 symbols after a word at K = 64 is followed to 0.01010 spacing (four taps, cfo_step_k64) and 0.01016 (one tap). These EVM figures are against the transmitted points, since the float64 receiver has no sync words.
 
 Implementation (`make synth-unit`, `make place-unit`, slow corner, on the RTL of c017dc2 at the start of this round): the twelve units come to about 1.58 million standard cells, 18.4 mm2 of cells and 25.1 mm2 with the SRAM macros. Three units were placed: the packer and the demapper meet 12.5 ns with 3.63 and 0.81 ns of slack, and the pilot tracker misses by 0.55 ns on a path from its input port. On the final RTL the detector synthesizes to 36,831 cells and 0.55 mm2 (46,258 and 0.64 mm2 before), and the pilot tracker to 128,550 cells and 1.42 mm2 (69,649 and 0.82 mm2 before, the growth coming from the banded common phase). The per-unit table and what was not run are in the implementation chapter. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft).
 
@@ -121,6 +121,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | The sync word's and the LTS search's first-path rules still lie two samples apart in about one burst of 800 at ratios 80 to 128, and three from 144 up, on static four-tap channels at 35 dB (top.sync/first_paths_static, top.sync_static/first_paths_400_seeds) | limit | Commit rule 15 sets the ratio floor of 80 and the interface chapter states the residue. Such a word moves the windows on a channel that did not move. |
 | The sync refresh follows only taps within an eighth of word 1's strongest and sends a change only once it reaches 2^-c of it; with c = 4 a static channel loses 14.7 to 19.2 dB with 31-chip words and up to 5.2 dB with 255-chip words at the data level (top.sync/k1_l31_16qam, top.sync_static) | limit | c is programmed in AVG_WEIGHT CHANGE, and the channel estimator chapter gives c = 1 for 31-chip words and c = 2 for chips at the data level (top.sync/k1_l31_16qam_change1 passes). |
 | The first sync word's estimation noise stays in the store at full weight, the late sync taps include samples of the next data symbol, and a path weak at word 1 is never followed | weakness | Stated in the channel estimator and timing chapters. |
+| `rtl/framer/ok_framer_plan.sv` has 897 lines, past the split the style rules ask for at about 600 lines of logic | structure | The J stepper of the sync-word slot should move into a file of its own. |
 | An abort caused by a poisoned sync read can let a data job already issued leave clean, depending on scheduling | weakness | Found by reading the framer. |
 | A clear meeting an event and counter saturation are not tested at the top level | not tested at the top level | The ports cannot align an event to a cycle. unit.regs and the regs/status proof cover them. |
 | Timing after placement: only the packer, the demapper and the pilot tracker were placed; the pilot tracker misses its unit constraint by 0.55 ns from its ``pilots.pilot_value`` input, and before placement the channel estimator's ``u_sync.row`` to ``u_sync.average`` path has 47 cells and the equalizer's unpack to numerator 35 | timing not closed | Two attempts: a hierarchical whole-design synthesis stopped after 2.5 hours, then unit-by-unit placement (`make place-unit`) of 3 of 12 units. `make synth` and `make pnr` were not run on this RTL. |
@@ -128,10 +129,10 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | Area: about 1.58 million standard cells and 25.1 mm2 with macros over the twelve units (`make synth-unit` on c017dc2); the pilot tracker grew from 0.82 to 1.42 mm2 with the banded common phase | area | This round shared the detector's multipliers (0.64 to 0.55 mm2) and the channel estimator's noise and SNR products, and cut the fine timing unit's two 6,000-load nets, which took its slack before placement from -583 to -2.3 ns but not its cell count. Sharing the timing correlator over four cycles needs the framer to stream its jobs and was not built. Five units were synthesized again (implementation chapter). |
 | The coarse CORDIC configuration misses the chapter's 1.5 LSB angle bound, worst 2.41 LSB (about 6e-5 rad) | limit | The model and the RTL agree bit for bit, and the chapter states the figure. |
 | top.range_extended/size_pairs_backpressure puts FIRST_PATH one sample before the earliest path, as the reference model does (`make test-extended`) | test fails | Not traced. |
-| unit.framer's testbench compiles to one 12 MB C++ function (its initial block with every task inlined into one coroutine), and its build takes 10 to 17 minutes, which sets the time of `make test` and of the framer mutants | CI time | A clean `.ci/run` took 47 minutes on eight cores, against an aim of 10. The rest of `make test` takes about 6 minutes. Splitting the generated functions does not help; the bench must be restructured. |
+| `.ci/run` took 735 s on a clean clone at four jobs on a shared machine (load 7 to 9), against an aim of ten minutes | CI time | `make test` takes most of it (609 s there), limited by the total work of the top-level builds and runs; lint, elab and formal run beside it, and the framer bench, which took up to 57 minutes to compile as one coroutine, now builds in about 80 s. |
 | Coverage is not in CI | check not in CI | The last full run, before this work, gave 96.1% of lines and 97.4% of branches. |
 | `make elab` flattens the design, so it cannot see an undriven net inside one module's interface port | weakness | Found when the ring ports' `wr_index` was fixed. A pass that keeps the hierarchy would see it. |
-| Mutant M29 survives | waived | Equivalent in use, with the reason in `dv/mutants/waivers.tsv`, not proved by a tool. M19 left the table because its line is gone, and M32 was drawn in its place. M22's line was rewritten and M22 was placed on the new rise decision with the same operator. |
+| Mutant M29 survives | waived | Equivalent in use, with the reason in `dv/mutants/waivers.tsv` (re-derived with the block's clean and clip flags), not proved by a tool. M19 left the table because its line is gone, and M32 was drawn in its place. M22's line was rewritten and M22 was placed on the new rise decision with the same operator. |
 | The packer's order proof is bounded at 15 cycles | bounded proof | abc pdr did not converge. |
 | The PILOT_LIST tables (256 x 12 bits per bank) are flip-flops | area | The RAM wrapper keeps arrays of 4,096 bits or less in flip-flops. |
 | Gate-level simulation of the netlist | not run | Icarus cannot read the interface ports of the units, so it needs a flat wrapper. |
