@@ -129,7 +129,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | Area: about 1.58 million standard cells and 25.1 mm2 with macros over the twelve units (`make synth-unit` on c017dc2); the pilot tracker grew from 0.82 to 1.42 mm2 with the banded common phase | area | This round shared the detector's multipliers (0.64 to 0.55 mm2) and the channel estimator's noise and SNR products, and cut the fine timing unit's two 6,000-load nets, which took its slack before placement from -583 to -2.3 ns but not its cell count. Sharing the timing correlator over four cycles needs the framer to stream its jobs and was not built. Five units were synthesized again (implementation chapter). |
 | The coarse CORDIC configuration misses the chapter's 1.5 LSB angle bound, worst 2.41 LSB (about 6e-5 rad) | limit | The model and the RTL agree bit for bit, and the chapter states the figure. |
 | top.range_extended/size_pairs_backpressure puts FIRST_PATH one sample before the earliest path, as the reference model does (`make test-extended`) | test fails | Not traced. |
-| `.ci/run` took 735 s on a clean clone at four jobs on a shared machine (load 7 to 9), against an aim of ten minutes | CI time | `make test` takes most of it (609 s there), limited by the total work of the top-level builds and runs; lint, elab and formal run beside it, and the framer bench, which took up to 57 minutes to compile as one coroutine, now builds in about 80 s. |
+| `.ci/run` took 11.0 minutes (644 s) on a clean clone with an empty HOME and eight jobs, and 735 s at four jobs on a shared machine (load 7 to 9), against an aim of ten minutes | CI time | `make test` takes most of it (609 s there), limited by the total work of the top-level builds and runs; lint, elab and formal run beside it, and the framer bench, which took up to 57 minutes to compile as one coroutine, now builds in about 80 s. |
 | Coverage is not in CI | check not in CI | The last full run, before this work, gave 96.1% of lines and 97.4% of branches. |
 | `make elab` flattens the design, so it cannot see an undriven net inside one module's interface port | weakness | Found when the ring ports' `wr_index` was fixed. A pass that keeps the hierarchy would see it. |
 | Mutant M29 survives | waived | Equivalent in use, with the reason in `dv/mutants/waivers.tsv` (re-derived with the block's clean and clip flags), not proved by a tool. M19 left the table because its line is gone, and M32 was drawn in its place. M22's line was rewritten and M22 was placed on the new rise decision with the same operator. |
