@@ -340,6 +340,14 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - low
      - One more bit in the rounding of the change.
      - unit.chest.sync (full_rate, stall, reset)
+   * - With J above 2 a sync word's result can be owed after the next word's samples have arrived, or after its burst has closed, and the framer started the next correlator job (a word or the next burst's search) while the fine timing unit was still busy: a K = 1, L = 31 burst hung at N = 64, and the timing checker's one-job rule fired.
+     - high
+     - A correlator command is held while the last sync job's result is owed. Found by the random sync test after the slot rule was built.
+     - top.sync_random/abort_refresh_pending_k1_l31, top.sync/latency_n64_g0_k1_l31, unit.framer (sync_fault and sync_abort_held, whose timing model now answers a poisoned word as not found)
+   * - A real move of one sample, or a timing-loop slip carried into a word's placement, lies inside the dead zone, so the word's taps show the path one tap away from where word 1's mask kept it, and the next refresh takes the path out of the store (bit error rates 0.06 to 0.31, N = 64, K = 1, one tap).
+     - high
+     - Not built. The taps need the store's time reference (the placement without the slips), and the mask must let a path move by a tap. Found by the follow-up sync runs after the dead zone was built.
+     - top.sync/late_1_k1_one_tap, late_1p5_k1_one_tap, word_early_1_b0_time_loop (listed)
    * - A burst with no kept coarse term waited out the framer's 1,024-cycle coarse wait and was aborted where the reference model rejects it.
      - medium
      - The framer takes a coarse rejection with the burst's id as a rejection and ignores a stale id. A rejection in the same cycle as the fall, the timeout or the last cycle of the wait rejects the burst once.
