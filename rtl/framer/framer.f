@@ -8,5 +8,7 @@ ok_framer_corr_feeder.sv
 ok_framer_acq.sv
 ok_framer_sync.sv
 ok_framer_correction.sv
+ok_framer_slot.sv
+ok_framer_plan_end.sv
 ok_framer_plan.sv
 ok_framer.sv

@@ -47,9 +47,9 @@ bind ok_framer ok_framer_checker u_ok_framer_checker (
     .reject(status.reject),
     .overrun(status.overrun),
     .timing_valid(status.timing_valid),
-    .slot_busy(u_plan.slot_busy),
-    .slot_reached(u_plan.slot_reached),
-    .slot(u_plan.slot),
+    .slot_busy(u_plan.u_slot.slot_busy),
+    .slot_reached(u_plan.u_slot.slot_reached),
+    .slot(u_plan.u_slot.slot),
     .wait_word(u_plan.wait_word),
     .word_count(u_plan.word_count)
 );

@@ -64,13 +64,7 @@ module ok_framer_plan
 );
 
   localparam int UPDATE_DEPTH = 4;
-  localparam int REACH_W = 16;
-  localparam int SLOT_W = 3;
-  localparam int SLOT_MIN = 2;
   localparam int REFERENCE_W = 3;
-
-  // correlation start, product and set, less the refresh job and the quarter of the word, in samples
-  localparam int SLOT_BASE = 182 + (1024 / SYNC_LANES + 41) / 4;
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -146,8 +140,6 @@ module ok_framer_plan
   logic word_due;
   logic [NSYM_W-1:0] word_count;
   logic [NSYM_W-1:0] wait_word;
-  logic [NSYM_W:0] wait_base;
-  logic [NSYM_W:0] wait_symbol;
   logic words_open;
   logic slot_due;
   logic more_words;
@@ -161,9 +153,6 @@ module ok_framer_plan
   logic report_valid;
   logic report_found;
   logic signed [7:0] report_shift;
-  logic found_any;
-  logic [REFRESH_W-1:0] refresh_count;
-  logic [REFRESH_W-1:0] refresh_last;
   logic refresh_due;
   logic word_match;
   logic set_match;
@@ -485,53 +474,31 @@ module ok_framer_plan
   // sync words: a word follows every K-th data symbol but the last
   assign word_due = sync_due && !last_symbol;
 
-  // the slot J of the burst, stepped up from 2 at the hand-over
-  logic [SLOT_W-1:0] slot;
-  logic slot_busy;
-  logic slot_reached;
-  logic [REACH_W-1:0] slot_reach;
-  logic [REACH_W-1:0] slot_need;
-  logic [SYNC_PERIOD_W-1:0] slot_phase;
-  logic [REACH_W-1:0] slot_size;
-  logic [REACH_W-1:0] slot_step;
-  logic slot_sync;
+  // the slot J and the words awaited in order
+  ok_framer_slot u_slot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .handoff(handoff),
+      .outcome(outcome),
+      .acq_mode(acq_mode),
+      .mode(mode),
+      .idle(plan_state == P_IDLE),
+      .symbol(symbol),
+      .data_finish(run_finish && kind == KIND_DATA),
+      .last_symbol(last_symbol),
+      .word_due(word_due),
+      .word_match(word_match),
+      .result_found(result_found),
+      .word_count(word_count),
+      .wait_word(wait_word),
+      .needed_word(needed_word),
+      .finished(finished),
+      .words_open(words_open),
+      .more_words(more_words),
+      .slot_due(slot_due),
+      .refresh_due(refresh_due)
+  );
 
-  assign slot_sync = acq_mode.sync_len != '0 && acq_mode.sync_period != '0;
-  assign slot_size = REACH_W'(length_of(acq_mode.log2n));
-  assign slot_reached = slot_reach >= slot_need;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      slot_busy <= 1'b0;
-    end else if (handoff) begin
-      slot_busy <= outcome == OUTCOME_GO && slot_sync;
-    end else if (slot_busy && slot_reached) begin
-      slot_busy <= 1'b0;
-    end
-  end
-
-  // floor((j - 1) / K) steps up by one after every j that is a multiple of K
-  always_ff @(posedge clk) begin
-    if (handoff) begin
-      slot <= SLOT_W'(SLOT_MIN);
-      slot_step <= slot_size + REACH_W'(acq_mode.guard);
-      slot_phase <= acq_mode.sync_period <= SYNC_PERIOD_W'(SLOT_MIN) ? '0 : SYNC_PERIOD_W'(SLOT_MIN);
-      slot_reach <= ((slot_size + REACH_W'(acq_mode.guard)) << 1) +
-          (acq_mode.sync_period == SYNC_PERIOD_W'(1) ? REACH_W'(acq_mode.sync_len) : '0);
-      slot_need <= REACH_W'(SLOT_BASE) + REACH_W'(acq_mode.sync_len >> 2) +
-          ((slot_size << acq_mode.two_ant) >> 2);
-    end else if (slot_busy && !slot_reached) begin
-      slot <= slot + 1'b1;
-      slot_phase <= slot_phase == mode.sync_period - 1'b1 ? '0 : slot_phase + 1'b1;
-      slot_reach <= slot_reach + slot_step + (slot_phase == '0 ? REACH_W'(mode.sync_len) : '0);
-    end
-  end
-
-  // words wait in order: word w decides data symbol m_w + J and is awaited after data job m_w + J - 1
-  assign wait_symbol = wait_base + (NSYM_W + 1)'(slot);
-  assign words_open = wait_word != word_count;
-  assign slot_due = words_open && wait_symbol == {1'b0, symbol} + 1'b1;
-  assign more_words = wait_word + 1'b1 != word_count;
   assign word_match = plan_state == P_WORD && result_valid && result_word == wait_word;
   assign result_pop = plan_state == P_WORD && result_valid && !aborting;
   assign set_match = set_valid && set_burst == burst && set_word == needed_word;
@@ -543,35 +510,6 @@ module ok_framer_plan
       (aborting && !(plan_state == P_RUN && kind == KIND_REFRESH)));
   assign set_release = (plan_state == P_REFRESH && set_valid && !set_match) ||
       (run_finish && kind == KIND_REFRESH) || set_drop;
-  assign refresh_last = mode.refresh_period == '0 ? '0 : mode.refresh_period - 1'b1;
-  assign refresh_due = result_found && found_any && refresh_count == refresh_last;
-
-  always_ff @(posedge clk) begin
-    if (plan_state == P_IDLE) begin
-      word_count <= '0;
-      wait_word <= '0;
-      wait_base <= (NSYM_W + 1)'(acq_mode.sync_period) - 1'b1;
-      found_any <= 1'b0;
-      refresh_count <= '0;
-      finished <= 1'b0;
-    end else begin
-      if (run_finish && kind == KIND_DATA) begin
-        finished <= last_symbol;
-        if (word_due) begin
-          word_count <= word_count + 1'b1;
-        end
-      end
-      if (word_match) begin
-        needed_word <= wait_word;
-        wait_word   <= wait_word + 1'b1;
-        wait_base   <= wait_base + (NSYM_W + 1)'(mode.sync_period);
-      end
-      if (word_match && result_found) begin
-        found_any <= 1'b1;
-        refresh_count <= !found_any || refresh_count == refresh_last ? '0 : refresh_count + 1'b1;
-      end
-    end
-  end
 
   // timing corrections of the windows: loop slips and sync words
   assign correction_apply = plan_state == P_UPDATE && !aborting && (!needs_update || update_match);
@@ -782,58 +720,22 @@ module ok_framer_plan
 
   assign backoff_unused = |mode.backoff;
 
-  // plan end, walked one data symbol per cycle after the hand-over
-  logic plan_go;
-  logic [1:0] walk_hold;
-  logic [NSYM_W-1:0] walk_left;
-  logic [SYNC_PERIOD_W-1:0] walk_group;
-  logic walk_sync;
-  index_t walk_end;
-
-  assign walk_sync = mode.sync_len != '0 && mode.sync_period != '0 &&
-      walk_group == mode.sync_period - 1'b1 && walk_left != NSYM_W'(1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      plan_go   <= 1'b0;
-      walk_hold <= '0;
-      walk_left <= '0;
-    end else if (handoff) begin
-      plan_go   <= outcome == OUTCOME_GO;
-      walk_hold <= 2'd3;
-      walk_left <= acq_mode.nsym;
-    end else if (walk_hold != '0) begin
-      walk_hold <= walk_hold - 1'b1;
-    end else if (walk_left != '0) begin
-      walk_left <= walk_left - 1'b1;
-    end
-  end
-
-  // the hold covers the two register stages of the symbol steps
-  always_ff @(posedge clk) begin
-    if (handoff) begin
-      walk_group <= '0;
-      walk_end   <= first_path + (length_of(acq_mode.log2n) << 1);
-    end else if (walk_hold == '0 && walk_left != '0) begin
-      walk_group <= walk_sync ? '0 : walk_group + 1'b1;
-      walk_end   <= walk_sync ? walk_end + sync_step : walk_end + symbol_step;
-    end
-  end
-
-  // corrections move the end once they are decided
-  always_ff @(posedge clk) begin
-    plan_end <= walk_end + expected_correction;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      plan_end_known <= 1'b0;
-    end else if (plan_state == P_IDLE) begin
-      plan_end_known <= 1'b0;
-    end else begin
-      plan_end_known <= plan_go && walk_hold == '0 && walk_left == '0;
-    end
-  end
+  // plan end
+  ok_framer_plan_end u_plan_end (
+      .clk(clk),
+      .rst_n(rst_n),
+      .handoff(handoff),
+      .outcome(outcome),
+      .acq_mode(acq_mode),
+      .mode(mode),
+      .first_path(first_path),
+      .symbol_step(symbol_step),
+      .sync_step(sync_step),
+      .expected_correction(expected_correction),
+      .idle(plan_state == P_IDLE),
+      .plan_end(plan_end),
+      .plan_end_known(plan_end_known)
+  );
 
   // re-arm at plan end even with jobs still queued, or once a rejected or aborted burst is closed
   assign close_ready = !fine_busy && !sync_running;
