@@ -121,7 +121,6 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | The sync word's and the LTS search's first-path rules still lie two samples apart in about one burst of 800 at ratios 80 to 128, and three from 144 up, on static four-tap channels at 35 dB (top.sync/first_paths_static, top.sync_static/first_paths_400_seeds) | limit | Commit rule 15 sets the ratio floor of 80 and the interface chapter states the residue. Such a word moves the windows on a channel that did not move. |
 | The sync refresh follows only taps within an eighth of word 1's strongest and sends a change only once it reaches 2^-c of it; with c = 4 a static channel loses 14.7 to 19.2 dB with 31-chip words and up to 5.2 dB with 255-chip words at the data level (top.sync/k1_l31_16qam, top.sync_static) | limit | c is programmed in AVG_WEIGHT CHANGE, and the channel estimator chapter gives c = 1 for 31-chip words and c = 2 for chips at the data level (top.sync/k1_l31_16qam_change1 passes). |
 | The first sync word's estimation noise stays in the store at full weight, the late sync taps include samples of the next data symbol, and a path weak at word 1 is never followed | weakness | Stated in the channel estimator and timing chapters. |
-| `rtl/framer/ok_framer_plan.sv` has 897 lines, past the split the style rules ask for at about 600 lines of logic | structure | The J stepper of the sync-word slot should move into a file of its own. |
 | An abort caused by a poisoned sync read can let a data job already issued leave clean, depending on scheduling | weakness | Found by reading the framer. |
 | A clear meeting an event and counter saturation are not tested at the top level | not tested at the top level | The ports cannot align an event to a cycle. unit.regs and the regs/status proof cover them. |
 | Timing after placement: only the packer, the demapper and the pilot tracker were placed; the pilot tracker misses its unit constraint by 0.55 ns from its ``pilots.pilot_value`` input, and before placement the channel estimator's ``u_sync.row`` to ``u_sync.average`` path has 47 cells and the equalizer's unpack to numerator 35 | timing not closed | Two attempts: a hierarchical whole-design synthesis stopped after 2.5 hours, then unit-by-unit placement (`make place-unit`) of 3 of 12 units. `make synth` and `make pnr` were not run on this RTL. |
