@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "tb_bench.h"
+#include "tb_sync.h"
 #ifdef TB_MODEL
 #include "../model/ok_model_units.h"
 #endif
@@ -17,13 +18,7 @@ namespace tb {
 
 namespace {
 
-constexpr int kLags = 32;
 constexpr int kSyncMinPathRatio = 80;  // FIRST_PATH RATIO floor of commit rule 15
-
-struct SyncWord {
-  std::vector<int> chips;
-  std::vector<double> inverse;  // kLags x kLags, row-major
-};
 
 // chips and inverse autocorrelations written by prepare.py
 std::map<int, SyncWord> read_sync_words(Env &env) {
@@ -43,42 +38,13 @@ std::map<int, SyncWord> read_sync_words(Env &env) {
     } else if (kind == "inverse") {
       double value;
       while (fields >> value) words[length].inverse.push_back(value);
-      env.check(words[length].inverse.size() == kLags * kLags, "sync_words.txt: inverse size");
+      env.check(words[length].inverse.size() == kSyncLags * kSyncLags, "sync_words.txt: inverse size");
     } else if (!kind.empty()) {
       env.check(false, "sync_words.txt: unparsed line " + kind);
     }
   }
   env.check(!words.empty(), "sync_words.txt missing, prepare.py did not run");
   return words;
-}
-
-// aperiodic autocorrelation of the chips against the NumPy inverse, as a guard on the file
-void check_inverse(Env &env, const SyncWord &word) {
-  int length = static_cast<int>(word.chips.size());
-  double worst = 0.0;
-  for (int r = 0; r < kLags; r++) {
-    for (int c = 0; c < kLags; c++) {
-      double sum = 0.0;
-      for (int j = 0; j < kLags; j++) {
-        int lag = std::abs(r - j);
-        double rho = 0.0;
-        for (int k = 0; k + lag < length; k++) rho += word.chips[k] * word.chips[k + lag];
-        sum += rho * word.inverse[kLags * j + c];
-      }
-      worst = std::max(worst, std::fabs(sum - (r == c ? 1.0 : 0.0)));
-    }
-  }
-  env.check(worst < 1e-9, "sync word inverse does not invert the autocorrelation of its chips");
-}
-
-// the CIR is wanted in FFT input units for a unit LTS entry, and the LTS sample scale is
-// 1 / sqrt(used bins) on an unscaled inverse DFT, so M = N scale / amplitude times the inverse
-std::vector<uint16_t> sync_matrix(const SyncWord &word, const BurstMode &mode) {
-  double used = static_cast<double>(mode.layout.data_bins.size() + mode.layout.pilot_bins.size());
-  double factor = mode.n() / std::sqrt(used) / mode.chip_amplitude;
-  std::vector<uint16_t> matrix(kLags * kLags);
-  for (int i = 0; i < kLags * kLags; i++) matrix[i] = to_half(word.inverse[i] * factor);
-  return matrix;
 }
 
 struct SyncSetup {
@@ -179,46 +145,6 @@ void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std:
   env.check(raised == (missed != 0), missed ? "SYNC_MISSED not raised" : "SYNC_MISSED raised with every word found");
 }
 
-constexpr int kSyncLanes = 4;  // ok_pkg::SYNC_LANES
-
-// slot offset J of the framer chapter: a word w takes effect at data symbol m + J, J from the mode alone
-int refresh_delay(const BurstMode &mode) {
-  int n = mode.n();
-  int length = static_cast<int>(mode.sync_chips.size());
-  int period = std::max(1, mode.sync_period);
-  int ready = 182 + (1024 / kSyncLanes + 41) / 4 + length / 4 + ((mode.two_ant ? 2 : 1) * n) / 4;
-  int j = 2;
-  while (j * (n + mode.guard) + ((j - 1) / period) * length < ready) j++;
-  return j;
-}
-
-// refresh jobs into the FFT: every found channel word but a burst's first, counted over found words,
-// and only when the word's slot m + J is a data symbol, since the framer drops the CIR set otherwise
-void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs) {
-  for (size_t b = 0; b < modes.size(); b++) {
-    std::vector<int> expected;
-    int found = 0;
-    int period = std::max(1, configs[b].sync_refresh);
-    int delay = refresh_delay(modes[b]);
-    for (int w = 0; w < modes[b].sync_words(); w++) {
-      if (configs[b].sync_quality >= 0xFF00 || w == modes[b].sync_blank_word) continue;
-      found++;
-      int slot = (w + 1) * modes[b].sync_period - 1 + delay;
-      if ((found - 1) % period == 0 && found > 1 && slot <= modes[b].nsym - 1) expected.push_back(w);
-    }
-    std::vector<int> seen;
-    for (const auto &event : env.sync_events) {
-      if (event.kind == 4 && event.burst_id == static_cast<int>(b & 0xFF)) seen.push_back(event.word);
-    }
-    std::string text = "burst " + std::to_string(b) + " refresh jobs for words";
-    for (int w : seen) text += " " + std::to_string(w);
-    text += ", expected";
-    for (int w : expected) text += " " + std::to_string(w);
-    env.check(seen == expected, text);
-    std::printf("burst %zu: %zu refresh jobs\n", b, seen.size());
-  }
-}
-
 // a refresh job runs after data job m + J - 1, which starts only once its window is complete, and
 // ahead of data job m + J in the FFT, so before the first equalized subcarrier of symbol m + J
 void check_refresh_slots(Env &env, const Bench &bench, const std::vector<BurstMode> &modes,
@@ -233,7 +159,7 @@ void check_refresh_slots(Env &env, const Bench &bench, const std::vector<BurstMo
     while (b < modes.size() && static_cast<int>(b & 0xFF) != event.burst_id) b++;
     if (b >= modes.size() || b >= bench.bursts.size()) continue;
     const BurstMode &mode = modes[b];
-    int slot = (event.word + 1) * mode.sync_period - 1 + refresh_delay(mode);
+    int slot = (event.word + 1) * mode.sync_period - 1 + refresh_offset(mode);
     std::string name = "burst " + std::to_string(b) + " word " + std::to_string(event.word) + " refresh job (slot " +
                        std::to_string(slot) + ")";
     const Burst &burst = bench.bursts[b].burst;
@@ -688,7 +614,7 @@ int test_sync(Env &env) {
     // (framer chapter, Sync words) and one cut short loses its tail, while a move inside the dead zone
     // is never corrected and left to the back-off
     int before = (mode.sync_jump_word + 1) * mode.sync_period - 1;
-    int corrected = applied_shift(mode.sync_jump) != 0 ? before + refresh_delay(mode) : before + 1;
+    int corrected = applied_shift(mode.sync_jump) != 0 ? before + refresh_offset(mode) : before + 1;
     long bits = 0;
     long wrong = 0;
     for (const auto &result : results) {
@@ -767,7 +693,7 @@ int test_sync(Env &env) {
     uint64_t after_refresh = 0;
     uint64_t later = 0;
     int period = std::max(1, mode.sync_period);
-    int delay = refresh_delay(mode);
+    int delay = refresh_offset(mode);
     int refreshed = 0;
     for (int word = 1; word < mode.sync_words(); word++) {
       int slot = (word + 1) * period - 1 + delay;
@@ -875,7 +801,7 @@ int test_sync_evm(Env &env) {
   check_refresh_slots(env, bench, modes, configs);
 
   // symbols whose estimate has had its first refresh, that of word 1 at its slot 2K - 1 + J, unless given
-  int first = static_cast<int>(env.plusarg("evm_from", 2 * mode.sync_period - 1 + refresh_delay(mode)));
+  int first = static_cast<int>(env.plusarg("evm_from", 2 * mode.sync_period - 1 + refresh_offset(mode)));
   Evm refreshed;
   Evm lts_only;
   for (int b = 0; b < count; b++) add_evm(env, bench, b, first, b % 2 == 0 ? refreshed : lts_only);

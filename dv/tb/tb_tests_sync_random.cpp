@@ -8,60 +8,41 @@
 #include <vector>
 
 #include "tb_bench.h"
+#include "tb_sync.h"
 
 namespace tb {
 
 namespace {
 
-constexpr int kLags = 32;
 constexpr int kWordDraws = 16;
 constexpr long kBurstBudget = 30000;  // samples of one burst, to keep a run within seconds
 
-struct Word {
-  std::vector<int> chips;
-  std::vector<double> inverse;  // kLags x kLags, row-major
-};
-
-// Toeplitz matrix of the aperiodic autocorrelation at lags 0 to 31
-std::vector<double> autocorrelation(const std::vector<int> &chips) {
-  int length = static_cast<int>(chips.size());
-  std::vector<double> rho(kLags, 0.0);
-  for (int lag = 0; lag < kLags; lag++) {
-    for (int k = 0; k + lag < length; k++) rho[lag] += chips[k] * chips[k + lag];
-  }
-  std::vector<double> matrix(kLags * kLags);
-  for (int r = 0; r < kLags; r++) {
-    for (int c = 0; c < kLags; c++) matrix[kLags * r + c] = rho[std::abs(r - c)];
-  }
-  return matrix;
-}
-
 // Gauss-Jordan with partial pivoting
 bool invert(std::vector<double> matrix, std::vector<double> &inverse) {
-  inverse.assign(kLags * kLags, 0.0);
-  for (int i = 0; i < kLags; i++) inverse[kLags * i + i] = 1.0;
-  for (int col = 0; col < kLags; col++) {
+  inverse.assign(kSyncLags * kSyncLags, 0.0);
+  for (int i = 0; i < kSyncLags; i++) inverse[kSyncLags * i + i] = 1.0;
+  for (int col = 0; col < kSyncLags; col++) {
     int pivot = col;
-    for (int r = col + 1; r < kLags; r++) {
-      if (std::fabs(matrix[kLags * r + col]) > std::fabs(matrix[kLags * pivot + col])) pivot = r;
+    for (int r = col + 1; r < kSyncLags; r++) {
+      if (std::fabs(matrix[kSyncLags * r + col]) > std::fabs(matrix[kSyncLags * pivot + col])) pivot = r;
     }
-    if (std::fabs(matrix[kLags * pivot + col]) < 1e-9) return false;
-    for (int c = 0; c < kLags; c++) {
-      std::swap(matrix[kLags * col + c], matrix[kLags * pivot + c]);
-      std::swap(inverse[kLags * col + c], inverse[kLags * pivot + c]);
+    if (std::fabs(matrix[kSyncLags * pivot + col]) < 1e-9) return false;
+    for (int c = 0; c < kSyncLags; c++) {
+      std::swap(matrix[kSyncLags * col + c], matrix[kSyncLags * pivot + c]);
+      std::swap(inverse[kSyncLags * col + c], inverse[kSyncLags * pivot + c]);
     }
-    double scale = 1.0 / matrix[kLags * col + col];
-    for (int c = 0; c < kLags; c++) {
-      matrix[kLags * col + c] *= scale;
-      inverse[kLags * col + c] *= scale;
+    double scale = 1.0 / matrix[kSyncLags * col + col];
+    for (int c = 0; c < kSyncLags; c++) {
+      matrix[kSyncLags * col + c] *= scale;
+      inverse[kSyncLags * col + c] *= scale;
     }
-    for (int r = 0; r < kLags; r++) {
+    for (int r = 0; r < kSyncLags; r++) {
       if (r == col) continue;
-      double factor = matrix[kLags * r + col];
+      double factor = matrix[kSyncLags * r + col];
       if (factor == 0.0) continue;
-      for (int c = 0; c < kLags; c++) {
-        matrix[kLags * r + c] -= factor * matrix[kLags * col + c];
-        inverse[kLags * r + c] -= factor * inverse[kLags * col + c];
+      for (int c = 0; c < kSyncLags; c++) {
+        matrix[kSyncLags * r + c] -= factor * matrix[kSyncLags * col + c];
+        inverse[kSyncLags * r + c] -= factor * inverse[kSyncLags * col + c];
       }
     }
   }
@@ -69,15 +50,15 @@ bool invert(std::vector<double> matrix, std::vector<double> &inverse) {
 }
 
 // the draw with the lowest noise gain (trace of the inverse) of a few, as short words can be ill-conditioned
-Word draw_word(Env &env, int length, Rng &rng) {
-  Word best;
+SyncWord draw_word(Env &env, int length, Rng &rng) {
+  SyncWord best;
   double best_gain = 0.0;
   for (int d = 0; d < kWordDraws; d++) {
-    Word word;
+    SyncWord word;
     word.chips = random_chips(length, rng);
-    if (!invert(autocorrelation(word.chips), word.inverse)) continue;
+    if (!invert(sync_autocorrelation(word.chips), word.inverse)) continue;
     double gain = 0.0;
-    for (int i = 0; i < kLags; i++) gain += word.inverse[kLags * i + i];
+    for (int i = 0; i < kSyncLags; i++) gain += word.inverse[kSyncLags * i + i];
     if (best.chips.empty() || gain < best_gain) {
       best = word;
       best_gain = gain;
@@ -85,37 +66,8 @@ Word draw_word(Env &env, int length, Rng &rng) {
   }
   env.check(!best.chips.empty(), "no invertible sync word of " + std::to_string(length) + " chips");
   if (best.chips.empty()) return best;
-  std::vector<double> matrix = autocorrelation(best.chips);
-  double worst = 0.0;
-  for (int r = 0; r < kLags; r++) {
-    for (int c = 0; c < kLags; c++) {
-      double sum = 0.0;
-      for (int j = 0; j < kLags; j++) sum += matrix[kLags * r + j] * best.inverse[kLags * j + c];
-      worst = std::max(worst, std::fabs(sum - (r == c ? 1.0 : 0.0)));
-    }
-  }
-  env.check(worst < 1e-9, "sync word inverse off by " + std::to_string(worst));
+  check_inverse(env, best);
   return best;
-}
-
-// the CIR in FFT input units for a unit LTS entry: N scale / amplitude times the inverse,
-// with the LTS sample scale 1 / sqrt(used bins) of an unscaled inverse DFT
-std::vector<uint16_t> word_matrix(const Word &word, const BurstMode &mode) {
-  double used = static_cast<double>(mode.layout.data_bins.size() + mode.layout.pilot_bins.size());
-  double factor = mode.n() / std::sqrt(used) / mode.chip_amplitude;
-  std::vector<uint16_t> matrix(kLags * kLags);
-  for (int i = 0; i < kLags * kLags; i++) matrix[i] = to_half(word.inverse[i] * factor);
-  return matrix;
-}
-
-// first data symbol after word w that a refresh reaches, as m_w + J: J is the smallest j >= 2 with
-// j (N + G) + floor((j - 1) / K) L >= T_R, T_R = 256 + floor(L / 4) + 2^a N / 4
-int refresh_offset(int n, int guard, int length, int period, bool two_ant) {
-  long reach = 256 + length / 4 + (two_ant ? 2L : 1L) * n / 4;
-  for (int j = 2;; j++) {
-    long arrival = static_cast<long>(j) * (n + guard) + static_cast<long>((j - 1) / period) * length;
-    if (arrival >= reach) return j;
-  }
 }
 
 struct Draw {
@@ -179,9 +131,9 @@ Draw draw_mode(Env &env, Rng &rng, Rng &layout_rng) {
   draw.snr = env.plusarg_double("snr", 25.0 + rng.below(11));
   draw.bursts = pick(env, "bursts", 2 + rng.below(2));
 
-  Word word = draw_word(env, length, rng);
+  SyncWord word = draw_word(env, length, rng);
   mode.sync_chips = word.chips;
-  rx.sync_matrix = word_matrix(word, mode);
+  rx.sync_matrix = sync_matrix(word, mode);
   draw.refresh_j = refresh_offset(n, mode.guard, length, mode.sync_period, mode.two_ant);
   return draw;
 }
@@ -300,29 +252,6 @@ void print_mode(Env &env, const Draw &draw) {
   long input = 4L * (static_cast<long>(mode.sync_period) * (mode.n() + mode.guard) + mode.sync_chips.size());
   std::printf("rate rule: %ld FFT cycles per group against %ld cycles of input\n", fft, input);
   env.check(fft <= input, "the drawn mode breaks the rate rule of sync-word mode");
-}
-
-// refresh jobs into the FFT: every found channel word but the first, when symbol m_w + J is in the burst
-void check_refresh_jobs(Env &env, const std::vector<PlacedBurst> &bursts, const RxConfig &rx, int refresh_j) {
-  for (size_t b = 0; b < bursts.size(); b++) {
-    const BurstMode &mode = bursts[b].burst.mode;
-    std::vector<int> expected;
-    int period = std::max(1, rx.sync_refresh);
-    for (int w = 0; w < mode.sync_words(); w++) {
-      int found = w + 1;
-      int last_symbol = (w + 1) * mode.sync_period - 1;
-      if (found > 1 && (found - 1) % period == 0 && last_symbol + refresh_j <= mode.nsym - 1) expected.push_back(w);
-    }
-    std::vector<int> seen;
-    for (const auto &event : env.sync_events) {
-      if (event.kind == 4 && event.burst_id == static_cast<int>(b & 0xFF)) seen.push_back(event.word);
-    }
-    std::string text = "burst " + std::to_string(b) + " refresh jobs for words";
-    for (int w : seen) text += " " + std::to_string(w);
-    text += ", expected";
-    for (int w : expected) text += " " + std::to_string(w);
-    env.check(seen == expected, text);
-  }
 }
 
 // legal sync-word modes drawn from the seed, bursts back to back, every beat and status against the model
@@ -511,7 +440,9 @@ int test_sync_random(Env &env) {
   }
   env.measures.push_back("sync_random_first_path_disagreements " + std::to_string(disagreements));
   if (found_count == static_cast<uint32_t>(words * draw.bursts)) {
-    check_refresh_jobs(env, bench.bursts, draw.rx, draw.refresh_j);
+    std::vector<BurstMode> modes;
+    for (const auto &placed : bench.bursts) modes.push_back(placed.burst.mode);
+    check_refresh_jobs(env, modes, std::vector<RxConfig>(modes.size(), draw.rx));
   } else {
     std::printf("shift and refresh-job checks left out: %u of %d words missed\n", missed_count, words * draw.bursts);
   }

@@ -10,6 +10,7 @@ tb_tests_range.cpp
 tb_tests_regs.cpp
 tb_tests_loops.cpp
 tb_tests_sync.cpp
+tb_sync.cpp
 tb_env.cpp
 tb_signal.cpp
 tb_record.cpp

@@ -1,0 +1,25 @@
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "tb_env.h"
+
+namespace tb {
+
+constexpr int kSyncLags = 32;
+
+struct SyncWord {
+  std::vector<int> chips;
+  std::vector<double> inverse;  // kSyncLags x kSyncLags, row-major
+};
+
+std::vector<double> sync_autocorrelation(const std::vector<int> &chips);
+void check_inverse(Env &env, const SyncWord &word);
+std::vector<uint16_t> sync_matrix(const SyncWord &word, const BurstMode &mode);
+
+int refresh_offset(int n, int guard, int length, int period, bool two_ant);
+int refresh_offset(const BurstMode &mode);
+void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs);
+
+}  // namespace tb
