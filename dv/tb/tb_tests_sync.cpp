@@ -18,7 +18,6 @@ namespace tb {
 
 namespace {
 
-constexpr int kSyncMinPathRatio = 80;  // FIRST_PATH RATIO floor of commit rule 15
 
 // chips and inverse autocorrelations written by prepare.py
 std::map<int, SyncWord> read_sync_words(Env &env) {
@@ -440,8 +439,8 @@ int test_sync(Env &env) {
     RxConfig limit = bench.rx;
     uint32_t expected_rule = OK_RX_RULE_SYNC_PATH_RATIO;
     if (rule == "ratio") {
-      refused.first_path_ratio_u8 = kSyncMinPathRatio - 1;
-      limit.first_path_ratio_u8 = kSyncMinPathRatio;
+      refused.first_path_ratio_u8 = static_cast<int>(OK_RX_SYNC_MIN_PATH_RATIO) - 1;
+      limit.first_path_ratio_u8 = static_cast<int>(OK_RX_SYNC_MIN_PATH_RATIO);
     } else {
       expected_rule = OK_RX_RULE_SYNC_BACKOFF;
       refused.backoff = 0;
@@ -953,7 +952,7 @@ int test_sync_paths(Env &env) {
                            std::to_string(entry.largest));
     env.check(entry.words > 0, "no word found at ratio " + std::to_string(ratio));
     // commit rule 15 lets words run at this ratio, so the dead zone must cover what it leaves
-    if (ratio >= kSyncMinPathRatio) {
+    if (ratio >= static_cast<int>(OK_RX_SYNC_MIN_PATH_RATIO)) {
       env.check(entry.largest <= 1, "first paths " + std::to_string(entry.largest) + " samples apart at ratio " +
                                         std::to_string(ratio) + ", outside the dead zone");
     }
