@@ -46,7 +46,7 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 
 ## Use
 
-The test command is `make lint test elab formal mutants`, which `.ci/run` calls after installing what it needs. The tools are Verilator 5.052, slang, Verible, Yosys with read_slang, Python 3 with NumPy and ml-dtypes, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
+The test command is `make lint test elab formal mutants`. `.ci/run` installs what it needs and runs these targets in two make calls, lint, elab and formal on two jobs beside test and mutants. The tools are Verilator 5.052, slang, Verible, Yosys with read_slang, Python 3 with NumPy and ml-dtypes, ccache for the Verilator builds, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
 
 | Target | What it does |
 |---|---|
