@@ -65,7 +65,7 @@ ml-dtypes provides no IEEE binary16 type, so the binary16 reference values come 
 
 ## Measured results
 
-Each figure was measured by the named test under the named make target on 2026-12-20 and 2026-12-21, two antennas unless stated. The `make test` figures come from the tree of this README. The `make test-extended` figures come from commit 2e692a7, which has the detector, fine timing, pilot tracker and framer changes of 2026-12-20. The extended suite was not re-run after the sync-word slot, the framer's coarse rejection and the correlator hold that followed, which change only bursts with sync words and detections that the coarse unit rejects. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`, which follows the design's coarse terms rule.
+Each figure was measured by the named test under the named make target on 2026-12-20 and 2026-12-21, two antennas unless stated. The `make test` figures come from the tree of this README. The `make test-extended` figures come from commit 2157a3a, whose RTL differs from this README's tree only by the split of the framer plan into three files, which a Yosys equivalence run outside the repository found equal output for output; its test code differs by the shared sync-word helpers. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`, which follows the design's coarse terms rule.
 
 | Target (requirements) | Required | Measured | Make target, test |
 |---|---|---|---|
@@ -119,7 +119,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | EVM 0.52 to 0.60 dB above the float model at N = 2,048, D = 16 with and without a 2% step, and 0.58 dB over a whole D = 64 burst with a 2% step (top.loops_full, `make test-extended`) | missed target | The D = 16 loss is present with no step. At D = 64 the loss sits in the loop's first hundred symbols. |
 | A real move of one sample (or a timing-loop slip) inside the sync-word dead zone puts the path on a tap that word 1's mask did not keep, so the next refresh takes the path out of the store: bit error rates 0.06 to 0.31 at N = 64, K = 1, one tap (top.sync/late_1_k1_one_tap, late_1p5_k1_one_tap, word_early_1_b0_time_loop) | data corruption | Found after the dead zone was built. The word's taps need the store's time reference, or the mask must follow the move. Not built. |
 | The sync word's and the LTS search's first-path rules still lie two samples apart in about one burst of 800 at ratios 80 to 128, and three from 144 up, on static four-tap channels at 35 dB (top.sync/first_paths_static, top.sync_static/first_paths_400_seeds) | limit | Commit rule 15 sets the ratio floor of 80 and the interface chapter states the residue. Such a word moves the windows on a channel that did not move. |
-| The sync refresh follows only taps within an eighth of word 1's strongest and sends a change only once it reaches 2^-c of it; with c = 4 a static channel loses 14.7 to 19.2 dB with 31-chip words and up to 5.2 dB with 255-chip words at the data level (top.sync/k1_l31_16qam, top.sync_static) | limit | c is programmed in AVG_WEIGHT CHANGE, and the channel estimator chapter gives c = 1 for 31-chip words and c = 2 for chips at the data level (top.sync/k1_l31_16qam_change1 passes). |
+| The sync refresh follows only taps within an eighth of word 1's strongest and sends a change only once it reaches 2^-c of it; with c = 4 a static channel loses 14.1 to 19.0 dB with 31-chip words and 1.3 to 5.5 dB with 255-chip words at the data level (top.sync/k1_l31_16qam, and top.sync_static under `make test-extended`) | limit | c is programmed in AVG_WEIGHT CHANGE, and the channel estimator chapter gives c = 1 for 31-chip words and c = 2 for chips at the data level (top.sync/k1_l31_16qam_change1 passes). |
 | The first sync word's estimation noise stays in the store at full weight, the late sync taps include samples of the next data symbol, and a path weak at word 1 is never followed | weakness | Stated in the channel estimator and timing chapters. |
 | An abort caused by a poisoned sync read can let a data job already issued leave clean, depending on scheduling | weakness | Found by reading the framer. |
 | A clear meeting an event and counter saturation are not tested at the top level | not tested at the top level | The ports cannot align an event to a cycle. unit.regs and the regs/status proof cover them. |
