@@ -37,7 +37,7 @@ test:
 
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	ELAB_DIR=$(BUILD)/elab TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 
 clean:
 	rm -rf $(BUILD)

@@ -471,6 +471,11 @@ The latency target is met at every size except N = 64, G = 0. The run top.latenc
 
 Detection was 100% of 40 bursts (top.acquisition/detect_6db) and of 400 bursts (top.acquisition_full/detect_6db_400) at 6 dB, with no false detection in 100,000 and in 1,000,000 noise samples.
 
+Elaboration check
+-----------------
+
+``make elab`` reads the synthesis build twice with Yosys's slang front end. The first pass keeps the hierarchy, so every unit and every interface port of a unit stays a module of its own, and the second flattens the design. Both passes fail on a latch, a combinational loop, an undriven or multiply driven net (``check -assert``). The first pass also fails on a module output or net that slang ties to x because nothing drives it. A modport member that a unit leaves undriven is only found there, because the flat pass drops a net that no other unit reads.
+
 Formal proofs
 -------------
 
