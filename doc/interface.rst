@@ -229,27 +229,27 @@ Global registers
    * - 0x01C
      - DC_CFG
      - RW
-     - 0x0
+     - 0x00000080
      - [0] DC_ENABLE, [7:4] DC_SHIFT
    * - 0x020
      - AGC_CFG
      - RW
-     - 0x0
-     - [0] AGC_ENABLE, [7:4] POWER_LOG2, [11:8] DEADBAND, [15:12] STEP_MAX, [27:16] SETTLE
+     - 0x200CF340
+     - [0] AGC_ENABLE, [7:4] POWER_LOG2, [11:8] DEADBAND, [15:12] STEP_MAX, [27:16] SETTLE, [31:28] HYSTERESIS
    * - 0x024
      - AGC_TARGET
      - RW
-     - 0x0
+     - 0x0000691B
      - [15:0] TARGET, mean power in 1/512 dB above 1 LSB squared
    * - 0x028
      - AGC_GAIN
      - RW
-     - 0x0
+     - 0x007F0000
      - [6:0] GAIN_INIT, [14:8] GAIN_MIN, [22:16] GAIN_MAX
    * - 0x02C
      - CLIP_CFG
      - RW
-     - 0x0
+     - 0x0F0C07D0
      - [10:0] CLIP_LEVEL, [19:16] CLIP_COUNT, [27:24] CLIP_STEP
    * - 0x030
      - IRQ_MASKED
@@ -426,7 +426,7 @@ A slip or a sync word reported in the cycle of a hand-over is counted in the new
 Bank registers
 ~~~~~~~~~~~~~~
 
-Offsets are from the bank's base (0x08000 or 0x10000). Every bank register resets to zero. Writes follow the bank rules below.
+Offsets are from the bank's base (0x08000 or 0x10000). Every bank register resets to zero except AVG_WEIGHT, which resets to 0x33 (w = 3, CHANGE = 3), the channel estimator's setting for 255-chip words at the data level. Writes follow the bank rules below.
 
 .. list-table::
    :header-rows: 1
@@ -503,7 +503,7 @@ Offsets are from the bank's base (0x08000 or 0x10000). Every bank register reset
    * - 0x040
      - AVG_WEIGHT
      - RW
-     - [2:0] w, sync-word averaging weight 2^-w, [7:4] CHANGE, sync-word change threshold 2^-c of the strongest tap, 0 sending every change (channel estimator chapter, Sync words)
+     - [2:0] w, sync-word averaging weight 2^-w after a warm-up of 2^w channel words, [7:4] CHANGE, sync-word change threshold 2^-c of the strongest averaged tap, 0 sending every change (channel estimator chapter, Sync words)
    * - 0x044
      - LLR_SCALE
      - RW

@@ -201,6 +201,7 @@ package ok_pkg;
     logic [3:0] power_log2;
     logic [15:0] agc_target;
     logic [3:0] agc_deadband;
+    logic [3:0] agc_hysteresis;
     logic [3:0] agc_step_max;
     logic [11:0] agc_settle;
     logic [GAIN_W-1:0] gain_init;

@@ -234,11 +234,11 @@ module ok_regs
     if (!rst_n) begin
       ctrl <= '0;
       irq_enable <= '0;
-      dc_cfg <= '0;
-      agc_cfg <= '0;
-      agc_target <= '0;
-      agc_gain <= '0;
-      clip_cfg <= '0;
+      dc_cfg <= DC_CFG_RESET;
+      agc_cfg <= AGC_CFG_RESET;
+      agc_target <= AGC_TARGET_RESET;
+      agc_gain <= AGC_GAIN_RESET;
+      clip_cfg <= CLIP_CFG_RESET;
     end else if (global_write) begin
       case (word_q)
         G_CTRL: ctrl <= lane_write(ctrl, pwdata, pstrb, CTRL_MASK);
@@ -316,6 +316,7 @@ module ok_regs
           power_log2: agc_cfg[7:4],
           agc_target: agc_target[15:0],
           agc_deadband: agc_cfg[11:8],
+          agc_hysteresis: agc_cfg[31:28],
           agc_step_max: agc_cfg[15:12],
           agc_settle: agc_cfg[27:16],
           gain_init: agc_gain[6:0],

@@ -59,7 +59,7 @@ module ok_regs_bank
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int w = 0; w < BANK_WORDS; w++) begin
-        words[w] <= '0;
+        words[w] <= w == int'(B_AVG_WEIGHT) ? AVG_WEIGHT_RESET : '0;
       end
     end else if (reg_write) begin
       for (int w = 0; w < BANK_WORDS; w++) begin

@@ -67,10 +67,20 @@ package ok_regs_pkg;
   localparam int unsigned CTRL_COUNTER_CLEAR = 1;
   localparam logic [31:0] IRQ_ENABLE_MASK = 32'h0000_00FF;
   localparam logic [31:0] DC_CFG_MASK = 32'h0000_00F1;
-  localparam logic [31:0] AGC_CFG_MASK = 32'h0FFF_FFF1;
+  localparam logic [31:0] AGC_CFG_MASK = 32'hFFFF_FFF1;
   localparam logic [31:0] AGC_TARGET_MASK = 32'h0000_FFFF;
   localparam logic [31:0] AGC_GAIN_MASK = 32'h007F_7F7F;
   localparam logic [31:0] CLIP_CFG_MASK = 32'h0F0F_07FF;
+
+  // front-end reset values
+  localparam logic [31:0] DC_CFG_RESET = 32'h0000_0080;
+  localparam logic [31:0] AGC_CFG_RESET = 32'h200C_F340;
+  localparam logic [31:0] AGC_TARGET_RESET = 32'h0000_691B;
+  localparam logic [31:0] AGC_GAIN_RESET = 32'h007F_0000;
+  localparam logic [31:0] CLIP_CFG_RESET = 32'h0F0C_07D0;
+
+  // bank register reset values other than zero
+  localparam logic [31:0] AVG_WEIGHT_RESET = 32'h0000_0033;
 
   // bank register word indices
   localparam logic [WORD_INDEX_W-1:0] B_MODE = 6'd0;

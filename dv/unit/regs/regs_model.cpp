@@ -23,7 +23,12 @@ bool stageable(int state) {
 Model::Model() { reset(); }
 
 void Model::reset() {
-  ctrl = irq_enable = dc_cfg = agc_cfg = agc_target = agc_gain = clip_cfg = 0;
+  ctrl = irq_enable = 0;
+  dc_cfg = OK_RX_DC_CFG_RESET;
+  agc_cfg = OK_RX_AGC_CFG_RESET;
+  agc_target = OK_RX_AGC_TARGET_RESET;
+  agc_gain = OK_RX_AGC_GAIN_RESET;
+  clip_cfg = OK_RX_CLIP_CFG_RESET;
   cfg_error = irq_status = 0;
   detect_count = reject_count = done_count = abort_count = 0;
   input_error_count = clip_events = 0;
@@ -34,6 +39,7 @@ void Model::reset() {
   power[0] = power[1] = 0;
   gain = 0;
   std::memset(bank_reg, 0, sizeof(bank_reg));
+  for (int b = 0; b < kBanks; b++) bank_reg[b][OK_RX_BANK_AVG_WEIGHT / 4] = OK_RX_BANK_AVG_WEIGHT_RESET;
   for (int b = 0; b < kBanks; b++) {
     repeat_recip[b] = lts_used_recip[b] = 0;
     table[b][kLts].assign(OK_RX_BANK_LTS_VALUES_ENTRIES, -1);
@@ -115,7 +121,8 @@ uint32_t Model::global_rw_mask(uint32_t offset) {
       return OK_RX_DC_CFG_DC_ENABLE_MASK | OK_RX_DC_CFG_DC_SHIFT_MASK;
     case OK_RX_AGC_CFG:
       return OK_RX_AGC_CFG_AGC_ENABLE_MASK | OK_RX_AGC_CFG_POWER_LOG2_MASK |
-             OK_RX_AGC_CFG_DEADBAND_MASK | OK_RX_AGC_CFG_STEP_MAX_MASK | OK_RX_AGC_CFG_SETTLE_MASK;
+             OK_RX_AGC_CFG_DEADBAND_MASK | OK_RX_AGC_CFG_STEP_MAX_MASK | OK_RX_AGC_CFG_SETTLE_MASK |
+             OK_RX_AGC_CFG_HYSTERESIS_MASK;
     case OK_RX_AGC_TARGET:
       return OK_RX_AGC_TARGET_TARGET_MASK;
     case OK_RX_AGC_GAIN:

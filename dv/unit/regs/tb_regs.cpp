@@ -736,9 +736,7 @@ void test_reset(Bench &bench) {
   // first cycle after reset: setup phase right away
   bench.expect_eq(bench.read_ok(OK_RX_ID), OK_RX_ID_RESET, "ID in the first cycle after reset");
   const uint32_t zero_regs[] = {OK_RX_CTRL,        OK_RX_COMMIT,       OK_RX_CFG_ERROR,
-                                OK_RX_IRQ_STATUS,  OK_RX_IRQ_ENABLE,   OK_RX_DC_CFG,
-                                OK_RX_AGC_CFG,     OK_RX_AGC_TARGET,   OK_RX_AGC_GAIN,
-                                OK_RX_CLIP_CFG,    OK_RX_DETECT_COUNT, OK_RX_REJECT_COUNT,
+                                OK_RX_IRQ_STATUS,  OK_RX_IRQ_ENABLE,   OK_RX_DETECT_COUNT, OK_RX_REJECT_COUNT,
                                 OK_RX_DONE_COUNT,  OK_RX_ABORT_COUNT,  OK_RX_INPUT_ERROR_COUNT,
                                 OK_RX_CLIP_EVENTS, OK_RX_COARSE_CFO,   OK_RX_FINE_CFO,
                                 OK_RX_FIRST_PATH,  OK_RX_SNR,          OK_RX_NOISE_VAR,
@@ -748,11 +746,18 @@ void test_reset(Bench &bench) {
                                 OK_RX_SYNC_LAST,   OK_RX_SLIP_LATE_COUNT, OK_RX_SLIP_EARLY_COUNT,
                                 OK_RX_SYNC_FOUND_COUNT, OK_RX_SYNC_MISSED_COUNT};
   for (uint32_t addr : zero_regs) bench.expect_eq(bench.read_ok(addr), 0, "reset value");
+  const uint32_t front_end_regs[][2] = {{OK_RX_DC_CFG, OK_RX_DC_CFG_RESET},
+                                        {OK_RX_AGC_CFG, OK_RX_AGC_CFG_RESET},
+                                        {OK_RX_AGC_TARGET, OK_RX_AGC_TARGET_RESET},
+                                        {OK_RX_AGC_GAIN, OK_RX_AGC_GAIN_RESET},
+                                        {OK_RX_CLIP_CFG, OK_RX_CLIP_CFG_RESET}};
+  for (const auto &reg : front_end_regs) bench.expect_eq(bench.read_ok(reg[0]), reg[1], "front-end reset value");
   bench.expect_eq(bench.read_ok(OK_RX_BANK_STATUS), OK_RX_BANK_STATUS_RESET, "BANK_STATUS reset");
   for (int b = 0; b < 2; b++) {
     for (uint32_t offset = 0; offset < 0xC0; offset += 4) {
       if (Model::bank_reg_mapped(offset))
-        bench.expect_eq(bench.read_ok(bank_addr(b, offset)), OK_RX_BANK_REG_RESET,
+        bench.expect_eq(bench.read_ok(bank_addr(b, offset)),
+                        offset == OK_RX_BANK_AVG_WEIGHT ? OK_RX_BANK_AVG_WEIGHT_RESET : OK_RX_BANK_REG_RESET,
                         "bank register reset value");
     }
   }

@@ -210,7 +210,13 @@ module tb_regs_top
     g = cfg.global_cfg;
     global_words[0] = {24'd0, g.dc_shift, 3'd0, g.dc_enable};
     global_words[1] = {
-      4'd0, g.agc_settle, g.agc_step_max, g.agc_deadband, g.power_log2, 3'd0, g.agc_enable
+      g.agc_hysteresis,
+      g.agc_settle,
+      g.agc_step_max,
+      g.agc_deadband,
+      g.power_log2,
+      3'd0,
+      g.agc_enable
     };
     global_words[2] = 32'(g.agc_target);
     global_words[3] = {9'd0, g.gain_max, 1'b0, g.gain_min, 1'b0, g.gain_init};
