@@ -70,9 +70,9 @@ def timing_figures(path):
     if not path.exists():
         return None
     text = path.read_text()
-    lists = {"path": [], "internal": []}
+    lists = {"path": [], "internal": [], "hold": []}
     for label, slack, depth, buffers, start, end in re.findall(
-        r"^(path|internal) (\S+) (\d+) (\d+) (\S+) (\S+)$", text, re.M
+        r"^(path|internal|hold) (\S+) (\d+) (\d+) (\S+) (\S+)$", text, re.M
     ):
         lists[label].append(
             {"slack_ns": float(slack), "depth": int(depth), "buffers": int(buffers), "from": start, "to": end}
@@ -80,12 +80,15 @@ def timing_figures(path):
     tns = re.search(r"^tns max (\S+)$", text, re.M)
     if not lists["path"] or not lists["internal"] or not tns:
         raise SystemExit(f"summary.py: {path}: no path, internal path or tns line")
+    if re.search(r"^stage placement$", text, re.M) and not lists["hold"]:
+        raise SystemExit(f"summary.py: {path}: no hold path after placement")
     return {
         "worst_slack_ns": lists["path"][0]["slack_ns"],
         "internal_slack_ns": lists["internal"][0]["slack_ns"],
         "tns_ns": float(tns.group(1)),
         "paths": lists["path"],
         "internal_paths": lists["internal"],
+        "hold_paths": lists["hold"],
     }
 
 
@@ -112,6 +115,11 @@ def print_timing(label, timing):
         print(f"    from         {worst['from']}")
         print(f"    to           {worst['to']}")
         print(f"    depth        {worst['depth']} cells, {worst['buffers']} of them buffers or inverters")
+    if timing["hold_paths"]:
+        worst = timing["hold_paths"][0]
+        print(f"hold, fast corner, ideal clock, {worst['slack_ns']:.3f} ns")
+        print(f"    from         {worst['from']}")
+        print(f"    to           {worst['to']}")
 
 
 def main():

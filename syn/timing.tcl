@@ -64,6 +64,12 @@ list_paths $report path [find_timing_paths -path_delay max -corner slow -sort_by
 list_paths $report internal [find_timing_paths -path_delay max -corner slow -sort_by_slack \
   -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -group_path_count 20 -endpoint_path_count 1]
+# hold with the ideal clock of a placed unit, whose clock tree is not built yet
+if {$stage == "placement"} {
+  puts $report "corner fast"
+  list_paths $report hold [find_timing_paths -path_delay min -corner fast -sort_by_slack \
+    -group_path_count 10 -endpoint_path_count 1]
+}
 close $report
 report_tns -digits 3 >> $::env(TIMING_REPORT)
 
