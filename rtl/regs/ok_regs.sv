@@ -211,10 +211,12 @@ module ok_regs
   assign pslverr = rst_n && in_transfer && error_q;
   assign done = in_transfer && psel && penable && pready;
   assign write_done = done && write_q && !error_q;
-  assign table_en = in_transfer && psel && penable && access_q == ACCESS_TABLE && !error_q
-      && wait_q == '0;
-  assign table_merge = in_transfer && psel && penable && access_q == ACCESS_TABLE && !error_q
-      && write_q && table_q == TABLE_LTS && wait_q == 2'(TABLE_READ_WAIT);
+
+  // the access phase always follows the setup phase, so the table strobes leave psel and penable
+  // out and the late APB inputs reach no RAM address or table read multiplexer
+  assign table_en = in_transfer && access_q == ACCESS_TABLE && !error_q && wait_q == '0;
+  assign table_merge = in_transfer && access_q == ACCESS_TABLE && !error_q && write_q
+      && table_q == TABLE_LTS && wait_q == 2'(TABLE_READ_WAIT);
 
   always_comb begin
     prdata = '0;
