@@ -626,7 +626,7 @@ A write to a bank that is COMMITTED, ACTIVE or DRAINING, or that is being commit
    * - 16
      - BACKOFF >= 1 when L is not zero and TIME_LOOP_EN is clear
 
-Rules 15 and 16 follow from the dead zone of the sync-word shift (fine timing chapter, Sync words). A word whose first path lies less than two samples from its nominal place corrects nothing, because the word's first-path rule and the long training's can pick neighbouring taps of the same channel. A lower ratio lets them disagree by more than that, and without the timing loop a window that is one sample early must still read inside the guard. The lowest ratio of rule 15 (the package constant ``SYNC_MIN_PATH_RATIO``) was set from the reference model's two first-path searches on static four-tap channels at N = 64, G = 16, L = 255 and 35 dB (seeds 600 to 999, 1,600 words). No ratio keeps the two within one sample for every word. At ratios from 80 to 128, 2 to 4 of the 1,600 words lay two samples from the long training's first path, and from 144 on up to 44 words lay up to three samples from it. Such a word moves the data windows by its shift although the channel has not moved.
+Rules 15 and 16 follow from the dead zone of the sync-word shift (fine timing chapter, First path and shift). A word whose first path lies less than two samples from its nominal place corrects nothing, because the word's first-path rule and the long training's can pick neighbouring taps of the same channel. A word whose first path its peak does not confirm against the search's peak corrects nothing either. Without the timing loop a window that is one sample early must still read inside the guard. The bounds of rule 15 (the package constants ``SYNC_MIN_PATH_RATIO`` and ``SYNC_MAX_PATH_RATIO``) come from the reference model's two first-path searches on static four-tap channels at N = 64, G = 16, L = 255 and 35 dB (seeds 600 to 999, 1,600 words per ratio, test top.sync_static, run first_paths_400_seeds). With the peak confirmation no word moved the windows at ratios from 64 to 144. At 160, 176 and 192, 1, 3 and 5 words of the 1,600 were confirmed with a shift of -2, because the search's first path lay two samples after the earliest path and the word found that path, and below 64 3 to 5 words moved the windows.
 
 The rate rule of sync-word mode is not checked at commit. Per group of K data symbols and one sync word the FFT needs 2NK cycles plus 2N for a refresh, against 4(K(N + G) + L) cycles of input at 20 MSps. A mode that breaks it overruns the ring buffer and aborts its bursts with an error, and never corrupts the output.
 

@@ -153,7 +153,7 @@ A COMMIT write that is not refused starts the commit engine at the end of its co
    * - 28
      - The result is applied at the end of the cycle, and COMMIT_BUSY clears
 
-The rules of the commit table in :doc:`../interface` are evaluated independently with N = 2^LOG2N formed exactly, so a LOG2N outside 6 to 11 sets bit 0 and the other rules are still evaluated with that N. G <= N / 4 is evaluated as 4G <= N. Rule 15 compares RATIO with the package constant ``SYNC_MIN_PATH_RATIO``. If any rule is broken, the commit is refused. CFG_ERROR is then loaded with the broken rules in bits [16:0] and the bank in bit 31, COMMIT_REFUSED is set, and the bank becomes STAGED, also when it was FREE. An accepted commit leaves CFG_ERROR unchanged, loads REPEAT_RECIP and LTS_USED_RECIP of the bank, and makes the bank COMMITTED, or ACTIVE in the same cycle when the activation condition below holds. A refused commit leaves both reciprocals unchanged.
+The rules of the commit table in :doc:`../interface` are evaluated independently with N = 2^LOG2N formed exactly, so a LOG2N outside 6 to 11 sets bit 0 and the other rules are still evaluated with that N. G <= N / 4 is evaluated as 4G <= N. Rule 15 compares RATIO with the package constants ``SYNC_MIN_PATH_RATIO`` and ``SYNC_MAX_PATH_RATIO``. If any rule is broken, the commit is refused. CFG_ERROR is then loaded with the broken rules in bits [16:0] and the bank in bit 31, COMMIT_REFUSED is set, and the bank becomes STAGED, also when it was FREE. An accepted commit leaves CFG_ERROR unchanged, loads REPEAT_RECIP and LTS_USED_RECIP of the bank, and makes the bank COMMITTED, or ACTIVE in the same cycle when the activation condition below holds. A refused commit leaves both reciprocals unchanged.
 
 Reciprocals
 ~~~~~~~~~~~

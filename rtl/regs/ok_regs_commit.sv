@@ -99,7 +99,8 @@ module ok_regs_commit
     broken[12] = mode.avg_weight > AVG_WEIGHT_W'(AVG_WEIGHT_MAX);
     broken[13] = mode.lts_used == '0 || SIZE_W'(mode.lts_used) > size;
     broken[14] = mode.rise_dwell == '0 || mode.fall_dwell == '0 || mode.fall_timeout == '0;
-    broken[15] = sync_on && mode.first_path_ratio < 8'(SYNC_MIN_PATH_RATIO);
+    broken[15] = sync_on && (mode.first_path_ratio < 8'(SYNC_MIN_PATH_RATIO) ||
+        mode.first_path_ratio > 8'(SYNC_MAX_PATH_RATIO));
     broken[16] = sync_on && !mode.time_loop_en && mode.backoff == '0;
   end
 

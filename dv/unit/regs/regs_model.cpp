@@ -417,7 +417,9 @@ uint32_t Model::rules(int bank) const {
   if (!(w <= 5)) broken |= OK_RX_RULE_AVG_WEIGHT;
   if (!(lts_used >= 1 && lts_used <= n)) broken |= OK_RX_RULE_LTS_USED;
   if (!(rise >= 1 && fall >= 1 && timeout >= 1)) broken |= OK_RX_RULE_DWELL;
-  if (!(l == 0 || ratio >= OK_RX_SYNC_MIN_PATH_RATIO)) broken |= OK_RX_RULE_SYNC_PATH_RATIO;
+  if (!(l == 0 || (ratio >= OK_RX_SYNC_MIN_PATH_RATIO && ratio <= OK_RX_SYNC_MAX_PATH_RATIO))) {
+    broken |= OK_RX_RULE_SYNC_PATH_RATIO;
+  }
   if (!(l == 0 || time_loop || backoff >= 1)) broken |= OK_RX_RULE_SYNC_BACKOFF;
   return broken;
 }

@@ -976,12 +976,21 @@ void test_commit_rules(Bench &bench) {
          c.path_ratio = 0;
        },
        OK_RX_RULE_SYNC_PATH_RATIO},
+      {"path ratio one above the maximum",
+       [](Config &c) {
+         c.sync_len = 127;
+         c.sync_period = 2;
+         c.refresh = 1;
+         c.backoff = 1;
+         c.path_ratio = OK_RX_SYNC_MAX_PATH_RATIO + 1;
+       },
+       OK_RX_RULE_SYNC_PATH_RATIO},
       {"sync backoff 0",
        [](Config &c) {
          c.sync_len = 31;
          c.sync_period = 1;
          c.refresh = 1;
-         c.path_ratio = 255;
+         c.path_ratio = OK_RX_SYNC_MAX_PATH_RATIO;
        },
        OK_RX_RULE_SYNC_BACKOFF},
       {"sync backoff 0 and ratio one below the minimum",
@@ -1031,13 +1040,13 @@ void test_commit_rules(Bench &bench) {
          c.backoff = 1;
        },
        0},
-      {"sync backoff 0 with time loop",
+      {"sync backoff 0 with time loop and the ratio at the maximum",
        [](Config &c) {
          c.sync_len = 255;
          c.sync_period = 1;
          c.refresh = 1;
          c.time_loop = true;
-         c.path_ratio = 255;
+         c.path_ratio = OK_RX_SYNC_MAX_PATH_RATIO;
        },
        0},
       {"no sync words",
