@@ -56,6 +56,7 @@ module ok_frontend_agc
   logic signed [DIFF_W:0] rounded_diff;
   logic signed [STEP_W-1:0] step_db;
   logic [STEP_W-1:0] step_magnitude;
+  logic [STEP_W-1:0] deadband;
   logic signed [GAIN_SUM_W-1:0] step;
   logic signed [GAIN_SUM_W-1:0] wanted;
   logic [GAIN_W-1:0] proposal;
@@ -149,10 +150,15 @@ module ok_frontend_agc
 
   assign step_magnitude = step_db < 0 ? -step_db : step_db;
 
+  // A settled loop holds its gain over a wider band, so a level near the inner edge that moves with
+  // the noise does not step again and restart the detector's rise count.
+  assign deadband = unsettled ? STEP_W'(settings.agc_deadband)
+                              : STEP_W'(settings.agc_deadband) + STEP_W'(settings.agc_hysteresis);
+
   always_comb begin
     if (decide_clip) begin
       step = -GAIN_SUM_W'(settings.clip_step);
-    end else if (!decide_clean || step_magnitude <= STEP_W'(settings.agc_deadband)) begin
+    end else if (!decide_clean || step_magnitude <= deadband) begin
       step = '0;
     end else if (step_magnitude > STEP_W'(settings.agc_step_max)) begin
       step = step_db < 0 ? -GAIN_SUM_W'(settings.agc_step_max) : GAIN_SUM_W'(settings.agc_step_max);

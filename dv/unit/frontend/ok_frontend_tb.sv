@@ -120,6 +120,11 @@ module ok_frontend_tb;
   localparam int TRAINING_LENGTH = 160;
   localparam int TRAINING_CLEAR_BOUND = 7 * 16 + 2;
   localparam int TRAINING_TARGET = 26907;
+  localparam int EDGE_TARGET_DB = 60;
+  int edge_changes_plain;
+  int edge_changes_wide;
+  int step_changes_plain;
+  int step_changes_wide;
   global_t saved_global;
   real mean_re;
   real mean_im;
@@ -151,10 +156,13 @@ module ok_frontend_tb;
     int d;
     int step;
     int wanted;
+    int band;
+    band = unsettled ? int'(cfg.global_cfg.agc_deadband)
+        : int'(cfg.global_cfg.agc_deadband) + int'(cfg.global_cfg.agc_hysteresis);
     loudest = model_power[0] > model_power[1] ? model_power[0] : model_power[1];
     d = int'($floor((real'(cfg.global_cfg.agc_target) - loudest + 256.0) / 512.0));
     if (stage2_clip) step = -int'(cfg.global_cfg.clip_step);
-    else if (!stage2_clean || (d < 0 ? -d : d) <= cfg.global_cfg.agc_deadband) step = 0;
+    else if (!stage2_clean || (d < 0 ? -d : d) <= band) step = 0;
     else if ((d < 0 ? -d : d) > cfg.global_cfg.agc_step_max)
       step = d < 0 ? -int'(cfg.global_cfg.agc_step_max) : int'(cfg.global_cfg.agc_step_max);
     else step = d;
@@ -652,6 +660,53 @@ module ok_frontend_tb;
     while (next_index < target) @(negedge clk);
   endtask
 
+  // a tone whose level sits on the deadband's edge, then moves well past it
+  task automatic deadband_edge(int hysteresis, output int edge_changes, output int step_changes);
+    int changes_before;
+    bit set_again;
+    settle_inputs();
+    cfg.global_cfg.dc_enable = 1'b0;
+    cfg.global_cfg.agc_enable = 1'b0;
+    cfg.global_cfg.power_log2 = 4'd4;
+    cfg.global_cfg.agc_settle = 12'd12;
+    cfg.global_cfg.agc_deadband = 4'd3;
+    cfg.global_cfg.agc_hysteresis = 4'(hysteresis);
+    cfg.global_cfg.agc_step_max = 4'd6;
+    cfg.global_cfg.clip_count = 4'd0;
+    cfg.global_cfg.agc_target = 16'(EDGE_TARGET_DB * 512);
+    cfg.global_cfg.gain_init = 7'(GAIN_REF);
+    dc_offset_re = 0.0;
+    dc_offset_im = 0.0;
+    amplitude = 10.0 ** ((EDGE_TARGET_DB - 3.25) / 20.0);
+    run_samples(100);
+    settle_inputs();
+    cfg.global_cfg.agc_enable = 1'b1;
+    run_samples(200);
+    if (unsettled || model_gain != GAIN_REF)
+      fail($sformatf("edge case settled at gain %0d, settling %0b", model_gain, unsettled));
+
+    // 3.25 and 3.75 dB below the target, three blocks each
+    changes_before = gain_changes;
+    set_again = 1'b0;
+    for (int block = 0; block < 32; block++) begin
+      amplitude = 10.0 ** ((EDGE_TARGET_DB - (block % 6 < 3 ? 3.25 : 3.75)) / 20.0);
+      for (int k = 0; k < 16; k++) begin
+        run_samples(1);
+        if (unsettled) set_again = 1'b1;
+      end
+    end
+    edge_changes = gain_changes - changes_before;
+    if (hysteresis > 0 && set_again) fail("settling set again on the deadband's edge");
+
+    // 6.5 dB below the target leaves the wider band too
+    changes_before = gain_changes;
+    amplitude = 10.0 ** ((EDGE_TARGET_DB - 6.5) / 20.0);
+    run_samples(200);
+    step_changes = gain_changes - changes_before;
+    $display("deadband edge, hysteresis %0d: %0d gain changes on the edge, %0d after the move",
+             hysteresis, edge_changes, step_changes);
+  endtask
+
   bit ports_enabled = 1'b0;
 
   initial begin
@@ -758,6 +813,7 @@ module ok_frontend_tb;
     cfg.global_cfg.agc_settle = 12'd12;
     cfg.global_cfg.agc_step_max = 4'd15;
     cfg.global_cfg.agc_deadband = 4'd3;
+    cfg.global_cfg.agc_hysteresis = 4'd2;
     cfg.global_cfg.clip_step = 4'd15;
     cfg.global_cfg.clip_count = 4'd12;
     cfg.global_cfg.clip_level = 11'd2000;
@@ -818,12 +874,25 @@ module ok_frontend_tb;
              clear_at,
              TRAINING_CLEAR_BOUND
              ));
+      if (settled_twice) fail($sformatf("training %0d dB up: settling set again", jump));
       if (clear_at > training_clear_max) training_clear_max = clear_at;
       run_samples(1500);
     end
     settle_inputs();
     training_source = 1'b0;
     rf_delay_on = 1'b0;
+    cfg.global_cfg = saved_global;
+    run_samples(2000);
+
+    // deadband hysteresis, without it the edge case must step
+    $display("phase: AGC deadband edge");
+    saved_global = cfg.global_cfg;
+    deadband_edge(0, edge_changes_plain, step_changes_plain);
+    deadband_edge(2, edge_changes_wide, step_changes_wide);
+    if (edge_changes_plain == 0) fail("the deadband edge case never stepped without hysteresis");
+    if (edge_changes_wide != 0) fail("gain stepped on the deadband's edge with hysteresis 2");
+    if (step_changes_wide == 0) fail("no step for a level 6.5 dB off with hysteresis 2");
+    settle_inputs();
     cfg.global_cfg = saved_global;
     run_samples(2000);
 
