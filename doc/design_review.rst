@@ -242,8 +242,8 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - top.range_mix/agc_clip, unit.frontend, unit.detect
    * - With the AGC on, the default 10-repeat training leaves too little plateau after the gain settles for bursts arriving 20 to 30 dB above the gain's starting point.
      - major
-     - The front-end chapter states the training length the gate needs. Not otherwise fixed, and listed in the README.
-     - top.range_mix/agc_sts10_7db to agc_sts10_30db (listed)
+     - The reset values of the DC, AGC and clip registers are loop settings that settle within a 10-repeat training of D = 16, and the front-end chapter gives the training length the gate needs for other settings.
+     - top.range_mix/agc_sts10_7db to agc_sts10_30db (reset values), unit.frontend (training phase)
    * - AGC_ENABLE switched off and on while settled let a rise complete on a gain that had just jumped to its initial value.
      - minor
      - Settling stays set while AGC_ENABLE is low.
@@ -358,12 +358,12 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - top.range/pre_echo_below_ratio_n2048 (listed)
    * - With the loop settings for a long training, a 10-repeat training of D = 16 arriving 7 to 30 dB above the starting gain lost 10 of 12 bursts to the settling gate.
      - major
-     - The front-end chapter gives the AGC settings for a short training (block of D samples, SETTLE 12, STEP_MAX 15, CLIP_STEP 15, CLIP_COUNT 12, DEADBAND 3, DC_SHIFT of at least 8).
-     - model.agc, unit.frontend (training phase), top.range_mix/agc_sts10_short_*, agc_sts24_short_12db
+     - The settings for a short training (block of D samples, SETTLE 12, STEP_MAX 15, CLIP_STEP 15, CLIP_COUNT 12, DEADBAND 3, HYSTERESIS 2, DC_SHIFT 8) are the reset values.
+     - model.agc, unit.frontend (training phase), top.range_mix/agc_sts10_*, agc_sts24_short_12db
    * - A gain that settles near the deadband's edge can step again after the settling flag has cleared, which restarts the rise count.
      - minor
-     - Not built. Hysteresis on the deadband would be needed; the short-training rule asks for DC_SHIFT of at least 8.
-     - model.agc/short_training_dc8; unit.frontend prints the case without checking it
+     - Once the settling flag has cleared, the deadband widens by HYSTERESIS (2 dB at reset), so the gain steps only for a level more than DEADBAND + HYSTERESIS off the target.
+     - unit.frontend (deadband edge case with HYSTERESIS 0 and 2, and no second settling in the training phase)
    * - LTS copies derotated by an early fine estimate from the first 32-sample chunk: at N = 64 data symbol 0 would start about 25 cycles later, and G = 8 has 21 cycles of margin today.
      - major
      - Not built. The latency at G = 8 to 14 was measured first, as the review asked, and the change would break G = 8. A 16-sample chunk is not measured.

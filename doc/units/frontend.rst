@@ -113,14 +113,16 @@ At the step of a sample:
 
 A block is clean when the settle count was zero before the step of every one of its samples. It is clipped when ``CLIP_COUNT`` is not zero and the number of clipped samples in it, counted to at most 15, is at least ``CLIP_COUNT``. A sample is clipped when, on either counted antenna, the raw input I or Q (before DC removal) is at or above ``CLIP_LEVEL`` or at or below -``CLIP_LEVEL``. Each clipped sample also pulses ``status.clip``.
 
-The proposal for the block in stage 2 is formed from the current gain g:
+The proposal for the block in stage 2 is formed from the current gain g and the settling flag before the step:
 
 .. code-block:: text
 
    level = max(L0, L1)
    d     = floor((AGC_TARGET - level + 256) / 512)      integer dB
+   band  = DEADBAND                        if the settling flag is set
+         = DEADBAND + HYSTERESIS           if it is clear
    step  = -CLIP_STEP                      if the block is clipped
-         = 0                               else if not clean, or |d| <= DEADBAND
+         = 0                               else if not clean, or |d| <= band
          = sign(d) * STEP_MAX              else if |d| > STEP_MAX
          = d                               otherwise
    g'    = g + step, then GAIN_MAX if above it, then GAIN_MIN if below it
@@ -129,21 +131,23 @@ A positive step raises the gain. The fast attack on clipping applies during sett
 
 The freeze also stops the fast attack, so a freeze must start from a settled gain. The front end therefore drives ``acq.settling``, and the detector counts no rise on a sample that came with it high. The flag is set by reset, in every cycle with ``AGC_ENABLE`` low and at every step that changes the gain. A step that keeps the gain sets it to the inverse of the decided block's ``clean`` flag, so it clears only when a block whose samples all came after the settle count ran out has been decided without a change. A clipped block at ``GAIN_MIN`` keeps the gain, and so does a weak block at ``GAIN_MAX``. The output is low while ``AGC_ENABLE`` is low. A frozen sample makes no step, so the flag keeps its value through a burst. The live beat of a sample and its AGC step come in the same cycle, so the flag seen with the beat is the value before that sample's step.
 
-A burst is detected only when its short training outlasts the settling. With blocks of B samples, a settle count S, c clip-attack steps and m further steps until the level is within the deadband, the flag clears about c B + m (S + 2B) + B + 2 samples after the burst starts. The detection then needs the rise dwell on top, and the coarse estimate about D + F samples of plateau after the detection (F the fall dwell), besides the 2D samples the metric needs after the last gain change. With the ``agc_clip`` settings (B = 16, S = 24, steps of 6 dB) a burst 13 dB above a settled loop clears the flag about 113 samples after its start, so a training of 10 repeats of D = 16 is short for it.
+The loop settles to within DEADBAND of the target and then holds its gain until the level is more than DEADBAND + HYSTERESIS off. Without the wider band a level that settles near the edge of the deadband steps again a few blocks after the flag has cleared, because the block power moves with the noise and, with ``DC_ENABLE`` set, with the DC estimate. The flag is then set again and the detector's rise count starts over. A clipped block still attacks at once, whatever the band.
+
+A burst is detected only when its short training outlasts the settling. With blocks of B samples, a settle count S, c clip-attack steps and m further steps until the level is within the deadband, the flag clears about c B + m (S + 2B) + B + 2 samples after the burst starts. The detection then needs the rise dwell on top, and the coarse estimate about D + F samples of plateau after the detection (F the fall dwell), besides the 2D samples the metric needs after the last gain change. With B = 16, S = 24 and steps of at most 6 dB, a burst 13 dB above a settled loop clears the flag about 113 samples after its start, which leaves too little of a 10-repeat training of D = 16. The reset values below are chosen so that such a training is long enough.
 
 After reset the gain is ``GAIN_INIT``, the settle count is ``SETTLE``, both stages are empty, ``clean`` is set and the block count is zero. Because the front end is held in reset by the soft reset, ``gain_index`` also returns to ``GAIN_INIT`` then.
 
-Settings for a short training
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Reset values
+~~~~~~~~~~~~
 
-A training of 10 repeats of D = 16 is long enough when the loop takes large steps on short blocks and the settle count only just covers the delay of the gain path. The delay runs from the step to the first sample converted at the new gain. It is 2 samples in the front end plus the settling time of the RF gain stages (8 samples in the testbench's RF model), so about 10 samples at 20 MSps. The settings below assume a delay of at most 10 samples. The other AGC and DC fields keep their values.
+The reset values of DC_CFG, AGC_CFG, AGC_TARGET, AGC_GAIN and CLIP_CFG make a loop that settles within a training of 10 repeats of D = 16. The loop takes large steps on short blocks, and the settle count only just covers the delay of the gain path. The delay runs from the step to the first sample converted at the new gain. It is 2 samples in the front end plus the settling time of the RF gain stages (8 samples in the testbench's RF model), so about 10 samples at 20 MSps. The values assume a delay of at most 10 samples. ``AGC_ENABLE`` and ``DC_ENABLE`` are low after reset. Software sets ``GAIN_INIT`` and the gain range for its RF before it sets ``AGC_ENABLE``, and keeps the other fields.
 
 .. list-table::
    :header-rows: 1
    :widths: 16 12 72
 
    * - Field
-     - Value
+     - Reset
      - Reason
    * - POWER_LOG2
      - 4
@@ -157,21 +161,40 @@ A training of 10 repeats of D = 16 is long enough when the loop takes large step
    * - CLIP_COUNT
      - 12
      - More than the delay. The block after an attack still starts at the old gain, and it attacks again only when the new gain clips too.
+   * - CLIP_LEVEL
+     - 2,000
+     - Close to full scale (2,047), so only samples at or next to the rails count.
    * - STEP_MAX
      - 15
      - One step after the attacks reaches the deadband.
    * - DEADBAND
      - 3
      - The power of a 16-sample block of noise rarely moves by more than 3 dB, so the loop keeps still between bursts.
+   * - HYSTERESIS
+     - 2
+     - A settled loop steps only for a level more than 5 dB off the target.
+   * - AGC_TARGET
+     - 0x691B
+     - 52.55 dB, a mean power of 300 LSB RMS in each of I and Q, which leaves 16.7 dB to full scale for the peaks of the burst.
+   * - GAIN_INIT, GAIN_MIN, GAIN_MAX
+     - 0, 0, 127
+     - The whole index range, starting from the lowest gain.
    * - DC_SHIFT
-     - 8 or more
-     - Only with ``DC_ENABLE`` set. A faster DC estimate follows the clipped samples of the attacks and moves the block power afterwards (see below).
+     - 8
+     - Used only with ``DC_ENABLE`` set. A faster DC estimate follows the clipped samples of the attacks and moves the block power afterwards, and with ``DC_SHIFT`` at 4 or 6 the ``model.agc`` sweep below detected bursts as late as sample 145.
 
-An attack is followed by the next decision one block later. A step, and an attack that a step follows, are followed two blocks later, because the block after a change is never clean. The flag therefore clears about (c + 2m + 2) B + 2 samples after the burst starts at the latest, where one block is added for a burst that starts too late in a block to clip it. A burst up to 40 dB above the level that the loop had settled on normally takes at most three attacks and one step, so the flag clears by sample 7B + 2 = 114 of the training. The flag clears 2B samples after the last step, about 22 samples after the new gain reaches the input, so the first 10 or so samples of the rise dwell still have the old gain in the 2D window of the metric. A few of them can fail the plateau test and restart the rise count. A detection by sample 136 still leaves the D + F = 24 samples that the coarse estimate needs. A longer training only adds plateau after the detection, so the same settings serve it too.
+An attack is followed by the next decision one block later. A step, and an attack that a step follows, are followed two blocks later, because the block after a change is never clean. The flag therefore clears about (c + 2m + 2) B + 2 samples after the burst starts at the latest, where one block is added for a burst that starts too late in a block to clip it. A burst up to 40 dB above the level that the loop had settled on normally takes at most three attacks and one step, so the flag clears by sample 7B + 2 = 114 of the training. The flag clears 2B samples after the last step, about 22 samples after the new gain reaches the input, so the first 10 or so samples of the rise dwell still have the old gain in the 2D window of the metric. A few of them can fail the plateau test and restart the rise count. A detection by sample 136 still leaves the D + F = 24 samples that the coarse estimate needs. A longer training only adds plateau after the detection, so the same values serve it too.
 
-A level that settles close to the edge of the deadband can still step a few blocks after the flag has cleared, because the block power moves with the noise and, with ``DC_ENABLE`` set, with the DC estimate. The flag is then set again and the rise count starts over. ``unit.frontend`` (``DC_SHIFT`` 8) saw this in 2 of its 24 trainings, in both cases after the flag had first cleared within the bound. With ``DC_SHIFT`` at 4 or 6 the ``model.agc`` sweep below detected bursts as late as sample 145, which is why the table asks for 8 or more.
+Verification
+~~~~~~~~~~~~
 
-``model.agc`` runs the reference model through the testbench's burst generator and RF model on 252 bursts, 15 to 45 dB above a loop settled on noise, with a threshold of 0.3, a rise dwell of 16 and the settings above. It checks that the flag clears by sample 114 and that every burst is detected by sample 136 and completes. Its run ``short_training`` has 10 repeats, ``long_training`` 24, and ``short_training_dc8`` 10 with ``DC_ENABLE`` set and ``DC_SHIFT`` 8. In all three the latest clearing came at sample 114 and the latest detection at sample 129. ``unit.frontend`` checks the flag's bound on 8 trainings per run, each 15 to 40 dB above a loop settled on noise, with an RF delay of 8 samples on the gain. ``top.range_mix`` runs the four ``agc_sts10`` cases with these settings as ``agc_sts10_short_7db``, ``_13db``, ``_20db`` and ``_30db``, and ``agc_sts24_short_12db`` runs them on the 24-repeat training of ``agc_clip``. The ``agc_sts10`` runs keep the settings of ``agc_clip``, which are too slow for them.
+The rules that the tests check are the flag's clearing by sample 7B + 2 = 114 of a 10-repeat training and a detection by sample 136, for bursts 15 to 40 dB above a loop settled on noise, and no second settling within the training once the flag has cleared.
+
+``unit.frontend`` checks the flag's bound and the absence of a second settling on 8 trainings per run, each 15 to 40 dB above a loop settled on noise, with the reset values and an RF delay of 8 samples on the gain. Without hysteresis it saw a second settling in 2 of its 24 trainings. Its deadband case settles a tone 3.25 dB below the target and then moves it between 3.25 and 3.75 dB below, three blocks at a time, with HYSTERESIS 0 and 2. The gain must step on the edge with 0 and must not with 2, and a move to 6.5 dB below must step with 2.
+
+``model.agc`` runs the reference model through the testbench's burst generator and RF model on 252 bursts, 15 to 45 dB above a loop settled on noise, with a threshold of 0.3, a rise dwell of 16 and the reset values with HYSTERESIS 0. Its run ``short_training`` has 10 repeats, ``long_training`` 24, and ``short_training_dc8`` 10 with ``DC_ENABLE`` set. In all three the latest clearing came at sample 114 and the latest detection at sample 129.
+
+``top.range_mix`` runs the ``agc_sts10`` cases (bursts 7, 13, 20 and 30 dB above the gain's starting point, with clipping during settling) with ``AGC_ENABLE`` set, ``GAIN_INIT`` and the gain range written, and every other DC, AGC and clip field at its reset value. Every burst must be detected and received.
 
 Ring buffer
 -----------
