@@ -75,12 +75,12 @@ The two binary16 parts are brought to one fixed-point scale for the CORDIC. For 
 
 .. code-block:: text
 
-   X = (-1)^sign(Sre) * floor(M(Sre) * 2^4 / 2^(Emax - E(Sre)))
-   Y = (-1)^sign(Sim) * floor(M(Sim) * 2^4 / 2^(Emax - E(Sim)))
+   X = (-1)^sign(Sre) * floor(M(Sre) * 2^8 / 2^(Emax - E(Sre)))
+   Y = (-1)^sign(Sim) * floor(M(Sim) * 2^8 / 2^(Emax - E(Sim)))
 
-X and Y are 16-bit signed values. An infinite part is treated as an exponent field of 31 with its fraction bits. The shifts take one cycle and the signs are applied in the next.
+X and Y are 20-bit signed values, and the larger of them has a magnitude of at least 2^18 unless both parts are zero or subnormal. An infinite part is treated as an exponent field of 31 with its fraction bits. The shifts take one cycle and the signs are applied in the next.
 
-``ok_cordic``, built with ``ANGLE_W`` = 18 and 18 iterations and the library's default guard bits, returns the angle A of X + jY as an 18-bit signed fraction of a turn (A / 2^18 turns, in [-1/2, 1/2)). The frequency word is
+``ok_cordic``, built with ``IN_W`` = 20, ``ANGLE_W`` = 18 and 18 iterations and the library's default guard bits, returns the angle A of X + jY as an 18-bit signed fraction of a turn (A / 2^18 turns, in [-1/2, 1/2)). The frequency word is
 
 .. code-block:: text
 
@@ -91,7 +91,7 @@ where ``repeat_recip`` = round(2^24 / D) is formed by the register file at commi
 Accuracy
 --------
 
-The arithmetic is not the limit. The binary16 sums keep 11 significant bits over at most 64 terms, the CORDIC input 15 bits and the angle 2^-18 turn, all well below the angle error of half a subcarrier spacing (2 pi D / (2N) radians) that the fine estimate can still correct. The limits are the noise of the terms kept and the samples of the short training that the rule of Terms leaves out. With few repeats, a short D and a large N, the noise alone can take the word past half a spacing at low SNR.
+The arithmetic is not the limit. The binary16 sums keep 11 significant bits over at most 64 terms. The alignment truncates only a part smaller than 2^-7 of the larger one, which moves the angle by less than 2^-18 radian, and the CORDIC adds at most 1.5 LSB of 2^-18 turn. All three are well below the angle error of half a subcarrier spacing (2 pi D / (2N) radians) that the fine estimate can still correct. The limits are the noise of the terms kept and the samples of the short training that the rule of Terms leaves out. With few repeats, a short D and a large N, the noise alone can take the word past half a spacing at low SNR.
 
 A kept term can still read long-training samples in two cases. A spurious pass that falls exactly on a term's check sample keeps that term, and a plateau test that keeps passing on the long training (at a low threshold and with some channels) passes the checks of the terms just after the training as well. A burst whose detection comes so late that no term is kept is rejected rather than estimated from contaminated terms.
 

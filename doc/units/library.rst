@@ -431,7 +431,7 @@ The magnitude is not compensated. It equals about K x sqrt(x^2 + y^2), where K i
 Accuracy
 ~~~~~~~~
 
-The angle error comes from the residual rotation after N steps, the rounding of the table and the output, and the truncation in the x and y datapath. The last term grows as the input shrinks and as ANGLE_W grows against IN_W, so callers should scale their vectors towards full scale. For inputs of magnitude 2^(IN_W-4) or more the angle is within 1.5 LSB of the double-precision atan2, rounded to the same LSB, in the configurations of the unit test where ANGLE_W is at most IN_W. The magnitude is within 2 + N x 2^-G LSB of K x sqrt(x^2 + y^2) for the same inputs. Below that magnitude the angle error grows roughly as 1 / sqrt(x^2 + y^2). The coarse frequency estimator's configuration (16/18/18/4/4) has an angle LSB four times finer than its input resolution, and its bound is 4 LSB. The worst errors of the unit test's run are in the table.
+The angle error comes from the residual rotation after N steps, the rounding of the table and the output, and the truncation in the x and y datapath. The last term grows as the input shrinks and as ANGLE_W grows against IN_W, so callers should scale their vectors towards full scale. For inputs of magnitude 2^(IN_W-4) or more the angle is within 1.5 LSB of the double-precision atan2, rounded to the same LSB, in the configurations of the unit test where ANGLE_W is at most IN_W. The magnitude is within 2 + N x 2^-G LSB of K x sqrt(x^2 + y^2) for the same inputs. Below that magnitude the angle error grows roughly as 1 / sqrt(x^2 + y^2). A configuration whose angle LSB is finer than its input resolution misses the bound (16/18/18/4/4 reached 2.41 LSB), so the coarse frequency estimator aligns its sum to 20 bits. The worst errors of the unit test's run are in the table.
 
 .. list-table:: Worst angle errors in unit.cordic (IN_W/ANGLE_W/N/G/H)
    :header-rows: 1
@@ -443,29 +443,29 @@ The angle error comes from the residual rotation after N steps, the rounding of 
      - Magnitude 2^(IN_W-8) to 2^(IN_W-4)
    * - 16/16/16/4/4
      - 1.5 LSB
-     - 1.27 LSB
-     - 10.2 LSB
+     - 1.13 LSB
+     - 8.60 LSB
    * - 36/24/24/4/4
      - 1.5 LSB
      - 1.00 LSB
-     - 0.91 LSB
+     - 0.99 LSB
    * - 18/12/12/2/3
      - 1.5 LSB
-     - 1.15 LSB
-     - 1.19 LSB
-   * - 16/18/18/4/4 (coarse frequency)
-     - 4 LSB
-     - 2.41 LSB
-     - 36.4 LSB
+     - 1.16 LSB
+     - 1.29 LSB
+   * - 20/18/18/4/4 (coarse frequency)
+     - 1.5 LSB
+     - 0.98 LSB
+     - 2.86 LSB
    * - 30/16/16/4/4 (pilot tracker)
      - 1.5 LSB
-     - 0.94 LSB
-     - 0.96 LSB
+     - 0.91 LSB
+     - 0.95 LSB
 
 Timing
 ~~~~~~
 
-Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 26 gates in the coarse frequency configuration, 25 in the fine frequency one (18/16/16/4/4) and 27 in the pilot one. With plain adders the deepest stages had 47, 52 and 75 gates.
+Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 24 gates in the coarse frequency configuration (20/18/18/4/4), 25 in the fine frequency one (18/16/16/4/4) and 27 in the pilot one. With plain adders the deepest stages had 47, 52 and 75 gates.
 
 Segmented adder
 ---------------
