@@ -26,7 +26,7 @@ module ok_cfo_coarse
   localparam int EXP_W = 8;
   localparam int FP16_EXP_W = 5;
   localparam int FP16_FRAC_W = 10;
-  localparam int ALIGN_W = 16;
+  localparam int ALIGN_W = 20;
   localparam int ALIGN_GUARD = ALIGN_W - FP16_FRAC_W - 2;
   localparam int ANGLE_W = 18;
   localparam int CORDIC_ITERATIONS = 18;

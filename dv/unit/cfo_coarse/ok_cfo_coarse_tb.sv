@@ -3,7 +3,8 @@ module ok_cfo_coarse_tb;
 
   localparam longint WATCHDOG = 5_000_000;
   localparam int ANGLE_W = 18;
-  localparam real ANGLE_TOLERANCE = 2.0;
+  // the CORDIC's 1.5 LSB and the rounding of the frequency word, at most 1/64 LSB
+  localparam real ANGLE_TOLERANCE = 1.52;
   localparam int LATENCY = 69;
   localparam int MIN_ESTIMATES = 41;
   localparam int MIN_REJECTIONS = 4;

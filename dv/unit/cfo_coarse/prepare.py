@@ -19,7 +19,7 @@ def align(bits, top):
     exponent = (bits >> 10) & 31
     significand = (bits & 1023) | (1024 if exponent else 0)
     exponent = exponent or 1
-    value = (significand << 4) >> (top - exponent)
+    value = (significand << 8) >> (top - exponent)
     return -value if bits >> 15 else value
 
 

@@ -2,7 +2,7 @@
 yosys -import
 
 set configurations {
-  {-G IN_W=16 -G ANGLE_W=18 -G ITERATIONS=18}
+  {-G IN_W=20 -G ANGLE_W=18 -G ITERATIONS=18}
   {-G IN_W=18 -G ANGLE_W=16 -G ITERATIONS=16}
   {-G IN_W=30 -G ANGLE_W=16 -G ITERATIONS=16}
 }

@@ -48,12 +48,11 @@ module tb_cordic;
 
   // the coarse frequency and pilot configurations
   tb_cordic_case #(
-      .IN_W(16),
+      .IN_W(20),
       .ANGLE_W(18),
       .ITERATIONS(18),
-      .SWEEP(65536),
-      .RANDOM(40000),
-      .ANGLE_BOUND(4.0)
+      .SWEEP(262144),
+      .RANDOM(40000)
   ) u_coarse (
       .clk  (clk),
       .rst_n(rst_n),
