@@ -93,7 +93,51 @@ Accuracy
 
 The arithmetic is not the limit. The binary16 sums keep 11 significant bits over at most 64 terms. The alignment truncates only a part smaller than 2^-7 of the larger one, which moves the angle by less than 2^-18 radian, and the CORDIC adds at most 1.5 LSB of 2^-18 turn. All three are well below the angle error of half a subcarrier spacing (2 pi D / (2N) radians) that the fine estimate can still correct. The limits are the noise of the terms kept and the samples of the short training that the rule of Terms leaves out. With few repeats, a short D and a large N, the noise alone can take the word past half a spacing at low SNR.
 
-A kept term can still read long-training samples in two cases. A spurious pass that falls exactly on a term's check sample keeps that term, and a plateau test that keeps passing on the long training (at a low threshold and with some channels) passes the checks of the terms just after the training as well. A burst whose detection comes so late that no term is kept is rejected rather than estimated from contaminated terms.
+A kept term can still read long-training samples in two cases. A spurious pass that falls exactly on a term's check sample keeps that term, and a plateau test that keeps passing on the long training (at a low threshold and with some channels) passes the checks of the terms just after the training as well. The first case needs a check sample inside the fall dwell, so it arises only when F is larger than about D / 2. A burst whose detection comes so late that no term is kept is rejected rather than estimated from contaminated terms.
+
+Once the LTS copies are derotated by the coarse plus fine estimate, a coarse error within half a subcarrier spacing is removed by the fine estimate, so a leaked term costs a burst only when it takes the word past half a spacing. ``dv/pymodel/coarse_leak.py`` measures this in double precision on two-antenna bursts of 10 repeats with a flat fading channel, offsets up to 0.45 of the unambiguous range, a threshold of 0.3, a rise dwell of 16 and F = 8. It forces a pass on the check of the first term past the short training (with F = 1.5 D, so that the check lies before the fall), or passes the plateau test for 2D samples into the long training, and compares both with the rule alone. The table gives the share of estimates that end more than 0.05 of a spacing off after the fine estimate, which in every case were whole-spacing aliases (2,000 bursts per case at 10 dB, 1,000 at 30 dB).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 14 14
+
+   * - N / D
+     - Rule, 10 dB
+     - Spurious pass, 10 dB
+     - Long training passes, 10 dB
+     - Rule, 30 dB
+     - Spurious pass, 30 dB
+     - Long training passes, 30 dB
+   * - 64 / 16
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 512 / 16
+     - 0.5%
+     - 0.5%
+     - 0.7%
+     - 0
+     - 0
+     - 0
+   * - 2,048 / 16
+     - 8.7%
+     - 25.7%
+     - 23.9%
+     - 0
+     - 13.9%
+     - 11.0%
+   * - 2,048 / 64
+     - 0.3%
+     - 0
+     - 0.1%
+     - 0
+     - 0
+     - 0
+
+Leaked terms are therefore harmless after the fine estimate up to N / D = 32, where the RMS error after it stays at the rule's figure (0.0058 and 0.0682 of a spacing at N = 64 and 512 at 10 dB, aliases included). At N / D = 128 they are not. Closing that case needs a test of each term that does not rest on the plateau test, such as the length of the short training or a phase check against the running sum, and neither is built. Until the copies are derotated by the fine estimate, every leaked term adds its error to the copies as well.
 
 Output
 ------
