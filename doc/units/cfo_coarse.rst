@@ -137,7 +137,7 @@ Once the LTS copies are derotated by the coarse plus fine estimate, a coarse err
      - 0
      - 0
 
-Leaked terms are therefore harmless after the fine estimate up to N / D = 32, where the RMS error after it stays at the rule's figure (0.0058 and 0.0682 of a spacing at N = 64 and 512 at 10 dB, aliases included). At N / D = 128 they are not. Closing that case needs a test of each term that does not rest on the plateau test, such as the length of the short training or a phase check against the running sum, and neither is built. Until the copies are derotated by the fine estimate, every leaked term adds its error to the copies as well.
+Leaked terms are therefore harmless after the fine estimate up to N / D = 32, where the RMS error after it stays near the rule's figure (0.0058 and 0.0682 of a spacing at N = 64 and 512 at 10 dB, aliases included). At N / D = 128 they are not. Closing that case needs a test of each term that does not rest on the plateau test, such as the length of the short training or a phase check against the running sum, and neither is built. Until the copies are derotated by the fine estimate, every leaked term adds its error to the copies as well.
 
 Output
 ------
