@@ -61,7 +61,7 @@ coverage:
 	$(PYTHON) dv/coverage/run.py -j $(JOBS)
 
 mutant-proofs:
-	$(PYTHON) dv/mutants/prove.py M30
+	$(PYTHON) dv/mutants/prove.py M29 M30
 
 # implementation in the IHP SG13G2 reference flow, outside CI
 SYN_WORK := $(abspath $(BUILD))/syn

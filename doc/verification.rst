@@ -598,4 +598,4 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn once by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the units' RTL, 15 by its control-logic rule and 15 others, each with its old text, new text and the unit test that must catch it. A fault is applied to a copy of the tree, never to the product, by ``dv/mutants/run.py``. A mutant is killed when its test fails through a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. A mutant's runs stop at its first killing run, and a survivor has run every run of its test. ``make mutants`` runs the rows of the units listed in ``dv/mutants/ci_units.txt`` and fails on a survivor that ``dv/mutants/waivers.tsv`` does not explain.
 
-Of the 30 first drawn, 26 were killed on the first run. M09 later left the table when the packer's burst-close register was renamed, and M31 was drawn to replace it. M10 and M31 are killed. M13 survived because the correlator feeder started on its own condition instead of the handshake; the new checker ``ok_framer_feeder_checker`` now kills it. M30 is proved equivalent by eqy (``make mutant-proofs``). M19 and M29 are waived with the reasons given in the waiver file.
+Of the 30 first drawn, 26 were killed on the first run. M09 later left the table when the packer's burst-close register was renamed, and M31 was drawn to replace it. M10 and M31 are killed. M13 survived because the correlator feeder started on its own condition instead of the handshake; the new checker ``ok_framer_feeder_checker`` now kills it. M30 is proved equivalent by eqy and M29 by a SymbiYosys miter under the input rule that accepted pairs are at least 4 cycles apart (``make mutant-proofs``). M19 is waived with the reason given in the waiver file.
