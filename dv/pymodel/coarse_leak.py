@@ -1,11 +1,6 @@
 #!/usr/bin/env python3
-"""Coarse frequency error with long-training products let into the coarse sum, and what is left
-after the fine estimate over the second LTS copy. Prints one line per size, repeat length and case.
-
-Cases: the coarse terms rule as built (rule), a spurious plateau pass on the check sample of the
-first term that reads past the short training (spurious, with a fall dwell of 1.5 D so that the
-check can lie before the fall), and a plateau test that keeps passing for 2D samples into the
-long training (lts_pass). Timing is taken as ideal, so only the frequency path is measured.
+"""Coarse frequency error with long-training products in the coarse sum, before and after the fine
+estimate over the second LTS copy. Timing is taken as ideal, so only the frequency path is measured.
 """
 
 import argparse
@@ -68,6 +63,8 @@ def one_burst(rng, n, d, case, args):
     if detection is None:
         return None
     end = sts_end - first
+    # a pass on the check of the first term past the short training, which needs the check to lie
+    # before the fall
     if case == "spurious":
         natural = first_run(passed, detection, False, fall)
         k = (end - detection) // d + 1
@@ -75,6 +72,7 @@ def one_burst(rng, n, d, case, args):
         if natural is None or check > natural:
             return "unreached"
         passed[check] = True
+    # the plateau test keeps passing for 2D samples into the long training
     if case == "lts_pass":
         passed[end:end + 2 * d + 1] = True
     fall_at = first_run(passed, detection, False, fall)
