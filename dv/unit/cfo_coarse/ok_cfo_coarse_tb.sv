@@ -118,6 +118,7 @@ module ok_cfo_coarse_tb;
       real angle;
       real cfo;
       longint base;
+      longint word;
       longint re;
       longint im;
       int pass;
@@ -126,7 +127,7 @@ module ok_cfo_coarse_tb;
       real error_lsb;
       void'($fscanf(
           file,
-          "%d %d %d %d %d %s %d %d %d %f %f %d %d %d",
+          "%d %d %d %d %d %s %d %d %d %f %f %d %d %d %d",
           repeat_len,
           recip,
           dwell,
@@ -140,7 +141,8 @@ module ok_cfo_coarse_tb;
           cfo,
           clean,
           kept,
-          base
+          base,
+          word
       ));
       cfg.mode[bank].repeat_len = 10'(repeat_len);
       cfg.mode[bank].repeat_recip = RECIP_W'(recip);
@@ -234,6 +236,8 @@ module ok_cfo_coarse_tb;
              seen_cycle[0] - fall_cycle,
              LATENCY
              ));
+      if (seen_freq[0] != word)
+        fail($sformatf("burst %0d freq %0d, chapter's word %0d", burst, seen_freq[0], word));
       // against the model's binary16 sum, within the CORDIC's angle error, modulo one turn
       expected  = angle * (2.0 ** ANGLE_W) * recip / 1024.0;
       error_lsb = (seen_freq[0] - expected) / (recip / 1024.0);

@@ -1,5 +1,6 @@
 """Writes the coarse CFO test's bursts, with the estimate a model of the chapter predicts."""
 
+import math
 import sys
 
 import numpy as np
@@ -23,9 +24,26 @@ def align(bits, top):
     return -value if bits >> 15 else value
 
 
-def model_angle(terms, first):
-    """Angle in turns of the binary16 sum, after the alignment of the chapter. The block exponent
-    comes from term 0, kept or not."""
+def cordic_angle(x, y, in_w=20, angle_w=18, iterations=18, xy_guard=4, angle_guard=4):
+    """Vectoring CORDIC of the library chapter, its step table formed here from atan."""
+    z_w = angle_w + angle_guard
+    x, y, z = x << xy_guard, y << xy_guard, 0
+    if x < 0:
+        x, y, z = -x, -y, 1 << (z_w - 1)
+    for i in range(iterations):
+        table = round(math.atan(2.0 ** -i) / (2 * math.pi) * 2.0 ** 48)
+        step = (table + (1 << (47 - z_w))) >> (48 - z_w)
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + step
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - step
+        z &= (1 << z_w) - 1
+    angle = ((z + (1 << (angle_guard - 1))) & ((1 << z_w) - 1)) >> angle_guard
+    return angle - (1 << angle_w) if angle >> (angle_w - 1) else angle
+
+
+def model_sum(terms, first):
+    """Binary16 parts of the sum, with the block exponent of term 0, kept or not."""
     largest = max(abs(first[0]), abs(first[1]))
     x = 0 if largest == 0 else 6 - (largest.bit_length() - 1)
     s_re = np.float16(0.0)
@@ -38,7 +56,20 @@ def model_angle(terms, first):
     e_re = ((bits_re >> 10) & 31) or 1
     e_im = ((bits_im >> 10) & 31) or 1
     top = max(e_re, e_im)
-    return np.arctan2(align(bits_im, top), align(bits_re, top)) / (2 * np.pi)
+    return align(bits_re, top), align(bits_im, top)
+
+
+def model_angle(terms, first):
+    """Angle in turns of the aligned sum."""
+    x, y = model_sum(terms, first)
+    return np.arctan2(y, x) / (2 * np.pi)
+
+
+def model_word(terms, first, recip):
+    """Frequency word of the chapter, bit for bit."""
+    x, y = model_sum(terms, first)
+    angle = 0 if x == 0 and y == 0 else cordic_angle(x, y)
+    return (angle * recip + 512) >> 10
 
 
 def included(repeat, dwell, fall_age, passed):
@@ -190,9 +221,10 @@ for number, (repeat, dwell, share, snr, repeats, end, end_age, spacing, label, f
     clean = int(end == "fall" and bool(kept) and detect + kept[-1] * repeat <= training - 1
                 and snr >= 20)
     recip = int(np.floor(2 ** 24 / repeat + 0.5))
+    word = model_word([term[k] for k in kept], term[0], recip) if end == "fall" and kept else 0
     bank = number % 2
     lines.append(f"{repeat} {recip} {dwell} {bank} {number % 256} {end} {detect} {last} {spacing} "
-                 f"{angle:.12f} {cfo:.12f} {clean} {len(kept)} {index}")
+                 f"{angle:.12f} {cfo:.12f} {clean} {len(kept)} {index} {word}")
     for k in range(detect - 3, last + 4):
         lines.append(f"{int(corr_re[k])} {int(corr_im[k])} {int(passed(k - detect))}")
     index = (index + length) % (1 << 32)
