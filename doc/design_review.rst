@@ -363,7 +363,7 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
    * - A gain that settles near the deadband's edge can step again after the settling flag has cleared, which restarts the rise count.
      - minor
      - Once the settling flag has cleared, the deadband widens by HYSTERESIS (2 dB at reset), so the gain steps only for a level more than DEADBAND + HYSTERESIS off the target.
-     - unit.frontend (deadband edge case with HYSTERESIS 0 and 2, and no second settling in the training phase)
+     - unit.frontend (deadband edge case with HYSTERESIS 0 and 2, and no second settling in the training phase), model.agc (deadband_edge, short_training_hysteresis, short_training_dc8_hysteresis)
    * - LTS copies derotated by an early fine estimate from the first 32-sample chunk: at N = 64 data symbol 0 would start about 25 cycles later, and G = 8 has 21 cycles of margin today.
      - major
      - Not built. The latency at G = 8 to 14 was measured first, as the review asked, and the change would break G = 8. A 16-sample chunk is not measured.
