@@ -182,47 +182,6 @@ double float_evm(Env &env, const Bench &clean) {
   return model_db;
 }
 
-// first path by the rule of the fine timing chapter, on a double-precision correlation of the received samples
-// with the sign reference, candidates counted from the first sample of LTS copy 1
-int rule_first_path(const Bench &bench, const PlacedBurst &placed, int first, int last, double *margin) {
-  const BurstMode &mode = placed.burst.mode;
-  std::vector<cd> lts = lts_time(mode.layout);
-  std::vector<cd> reference(64);
-  for (int k = 0; k < 64; k++) {
-    const cd &v = lts[k % lts.size()];
-    reference[k] = cd(v.real() < 0 ? -1.0 : 1.0, v.imag() < 0 ? -1.0 : 1.0);
-  }
-  std::vector<double> magnitude;
-  for (int t = first; t <= last; t++) {
-    double sum = 0.0;
-    for (int a = 0; a < (mode.two_ant ? 2 : 1); a++) {
-      cd acc;
-      size_t base = placed.start + placed.burst.lts_start + t;
-      for (int k = 0; k < 64; k++) acc += bench.stream->at(a, base + k) * std::conj(reference[k]);
-      sum += std::norm(acc);
-    }
-    magnitude.push_back(sum);
-  }
-  int peak = 0;
-  for (int i = 1; i < static_cast<int>(magnitude.size()); i++) {
-    if (magnitude[i] > magnitude[peak]) peak = i;
-  }
-  double ratio = bench.rx.first_path_ratio_u8 / 256.0;
-  int found = peak;
-  for (int i = std::max(0, peak - bench.rx.first_path_span); i < peak; i++) {
-    if (magnitude[i] >= ratio * magnitude[peak]) {
-      found = i;
-      break;
-    }
-  }
-  // distance of the closest candidate in the span from the threshold, as a share of the peak
-  *margin = 1.0;
-  for (int i = std::max(0, peak - bench.rx.first_path_span); i < peak; i++) {
-    *margin = std::min(*margin, std::fabs(magnitude[i] / magnitude[peak] - ratio));
-  }
-  return found + first;
-}
-
 // samples from the LTS of a burst to the end of its last data symbol, where timing drift builds up
 long drift_span(const Burst &burst) { return burst.symbol_end.back() - burst.lts_start + 1; }
 

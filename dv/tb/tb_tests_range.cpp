@@ -220,8 +220,20 @@ int test_range(Env &env) {
       env.run(40);
       if (env.source.position() + 8 < next_start) {
         compare_burst_status(env, "after burst " + std::to_string(b - 1));
-        int channel = std::min(bench.spec.taps, bench.bursts[b - 1].burst.mode.guard + 1);
-        bench.check_first_path(b - 1, 0, channel - 1);
+        // a correlation sidelobe before the earliest path can pass the ratio, so the rule decides
+        const PlacedBurst &placed = bench.bursts[b - 1];
+        int channel = std::min(bench.spec.taps, placed.burst.mode.guard + 1);
+        double margin = 0.0;
+        int rule = rule_first_path(bench, placed, -bench.rx.first_path_span - 2, channel + 8, &margin);
+        uint32_t first_path = bench.read(OK_RX_FIRST_PATH);
+        long offset = static_cast<int32_t>(first_path - static_cast<uint32_t>(placed.start + placed.burst.lts_start));
+        char text[200];
+        std::snprintf(text, sizeof(text),
+                      "burst %d: FIRST_PATH %u, %ld samples after the earliest path, rule on the correlation %d "
+                      "(closest candidate %.3f of the peak from the ratio)",
+                      b - 1, first_path, offset, rule, margin);
+        std::printf("%s\n", text);
+        env.check(offset == rule, text);
         status_checked++;
       }
     }
