@@ -58,7 +58,7 @@ formal:
 	$(PYTHON) dv/formal/run.py -j $(JOBS)
 
 coverage:
-	$(PYTHON) dv/coverage/run.py -j $(JOBS)
+	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage -j $(JOBS) $(TESTS)
 
 mutant-proofs:
 	$(PYTHON) dv/mutants/prove.py M30

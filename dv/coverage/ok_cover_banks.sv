@@ -7,10 +7,13 @@ module ok_cover_banks
     input bank_state_e [1:0] state_next
 );
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    bank_drained_to_free :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        state[b] == BANK_DRAINING && state_next[b] == BANK_FREE);
-  end
+  // one label a bank, because the coverage data merges the instances of a generate loop
+  bank0_drained_to_free :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state[0] == BANK_DRAINING && state_next[0] == BANK_FREE);
+
+  bank1_drained_to_free :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state[1] == BANK_DRAINING && state_next[1] == BANK_FREE);
 
 endmodule

@@ -29,3 +29,30 @@ bind ok_packer ok_cover_packer u_ok_cover_packer (
     .symbol_open(symbol_open),
     .close_out(close_out)
 );
+
+bind ok_ofdm_rx ok_cover_top u_ok_cover_top (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ant0_i(ant0_i),
+    .ant0_q(ant0_q),
+    .ant0_valid(ant0_valid),
+    .ant1_i(ant1_i),
+    .ant1_q(ant1_q),
+    .ant1_valid(ant1_valid),
+    .gain_index(gain_index),
+    .gain_freeze(gain_freeze),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast(m_axis_tlast),
+    .m_axis_tuser(m_axis_tuser)
+);

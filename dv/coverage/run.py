@@ -2,6 +2,9 @@
 """Run the test suite with Verilator line, branch and user coverage and report
 the coverage of rtl/ against the target, and which cover points were hit.
 
+The runs are those of make test, and the target also fails when a run fails
+that known_issues.txt does not list, so CI runs this in place of make test.
+Tests whose sources name no RTL (the model's own tests) run without coverage.
 Exclusions come only from exclusions.txt beside this script, one a line:
 a path under the repository, optionally :LINE or :FIRST-LAST, then the reason.
 """
@@ -68,11 +71,27 @@ def parse(merged):
         except ValueError:
             relative = file.as_posix()
         kind = keys.get("t", "")
-        hierarchy = keys.get("h", "") if kind == "user" else ""
+        hierarchy = keys.get("h", "") if kind in ("user", "covergroup") else ""
         point = (relative, int(keys.get("l", 0)), keys.get("n", ""), kind, keys.get("o", ""),
                  hierarchy)
         points[point] += int(match.group(2))
     return points
+
+
+def test_folder(name):
+    return ROOT / "dv" / name.replace(".", "/")
+
+
+def expanded_sources(folder):
+    sources = (folder / "sources.f").read_text()
+    for line in sources.splitlines():
+        if line.startswith("-F ") and (folder / line[3:].strip()).exists():
+            sources += (folder / line[3:].strip()).read_text()
+    return sources
+
+
+def has_rtl(folder):
+    return "rtl/" in expanded_sources(folder)
 
 
 def in_scope(path):
@@ -100,24 +119,25 @@ def main():
     tests_failed = 0
     if not args.report_only:
         runner = load_runner()
-        runner.VERILATOR_FLAGS.extend(["--coverage-line", "--coverage-user"])
         plain_build = runner.build
         plain_run = runner.run
 
         # the runner shares one build among folders with the same sources.f; the dump is added
         # where the test bench has a C++ main of the whole block or the register file
         def build(name, folder, root, extra):
-            sources = (folder / "sources.f").read_text()
-            for line in sources.splitlines():
-                if line.startswith("-F ") and (folder / line[3:].strip()).exists():
-                    sources += (folder / line[3:].strip()).read_text()
+            if not has_rtl(folder):
+                return plain_build(name, folder, root, extra)
+            sources = expanded_sources(folder)
             # the checkers are found by module name, so they are read after the packages
-            added = ["-y", str(HERE), "+libext+.sv", str(HERE / "ok_cover_bind.sv")]
+            added = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000", "-y", str(HERE), "+libext+.sv",
+                     str(HERE / "ok_cover_bind.sv")]
             if "--exe" in sources and ("ok_ofdm_rx" in sources or "regs.f" in sources):
                 added += [str(HERE / "ok_coverage_dump_bind.sv"), str(HERE / "ok_coverage_dump.cpp")]
             return plain_build(name, folder, root, [*extra, *added])
 
         def run(name, out, run_name, plusargs, timeout):
+            if not has_rtl(test_folder(name)):
+                return plain_run(name, out, run_name, plusargs, timeout)
             data = out / f"coverage_{run_name}.dat"
             dump = runner.run_folder(out, run_name) / "coverage_dump.dat"
             data.unlink(missing_ok=True)
@@ -137,7 +157,7 @@ def main():
     # every run must have left its data
     missing = []
     for log in sorted(build_root.glob("*/*.log")):
-        if log.name == "build.log":
+        if log.name == "build.log" or not has_rtl(test_folder(log.parent.name)):
             continue
         if not (log.parent / f"coverage_{log.stem}.dat").exists():
             missing.append(f"{log.parent.name}/{log.stem}")
@@ -152,6 +172,7 @@ def main():
 
     # line and branch coverage per unit
     table = collections.defaultdict(lambda: collections.Counter())
+    uncovered = collections.defaultdict(list)
     skipped = 0
     for (path, line, _, kind, _, _), count in points.items():
         if kind not in ("line", "branch") or not in_scope(path):
@@ -163,6 +184,17 @@ def main():
         for key in (unit, "total"):
             table[key][kind] += 1
             table[key][kind + "_hit"] += count > 0
+        if not count:
+            uncovered[path].append((line, kind))
+
+    # the points never reached, for the exclusion decisions
+    with open(build_root / "uncovered.txt", "w") as handle:
+        for path in sorted(uncovered):
+            rows = sorted(set(uncovered[path]))
+            lines = sum(1 for _, kind in rows if kind == "line")
+            branches = sum(1 for _, kind in rows if kind == "branch")
+            where = " ".join(f"{line}{'b' if kind == 'branch' else ''}" for line, kind in rows)
+            handle.write(f"{path} lines {lines} branches {branches}: {where}\n")
 
     def percent(counter, kind):
         return 100.0 * counter[kind + "_hit"] / counter[kind] if counter[kind] else 0.0
@@ -174,19 +206,19 @@ def main():
               f" {counter['branch_hit']:6}/{counter['branch']:<6} {percent(counter, 'branch'):5.1f}%")
     print(f"excluded points: {skipped} ({len(entries)} exclusions)")
 
-    # cover points of the test plan
-    covers = sorted((hierarchy, comment, count) for (path, _, _, kind, comment, hierarchy), count
-                    in points.items() if kind == "user" and path.startswith(COVER_PREFIX))
+    # cover points of the test plan: cover properties by label, covergroup bins by group,
+    # coverpoint or cross, and bin
     named = collections.defaultdict(int)
-    for hierarchy, comment, count in covers:
-        label = comment
-        bank = re.search(r"g_bank(?:\[|__BRA__)(\d+)", hierarchy)
-        if bank:
-            label += f"[{bank.group(1)}]"
-        named[label] += count
+    for (path, _, _, kind, comment, hierarchy), count in points.items():
+        if not path.startswith(COVER_PREFIX):
+            continue
+        if kind == "user":
+            named[comment] += count
+        elif kind == "covergroup":
+            named[hierarchy] += count
     print()
     for label, count in sorted(named.items()):
-        print(f"{'HIT ' if count else 'MISS'} {label:28} {count}")
+        print(f"{'HIT ' if count else 'MISS'} {label:44} {count}")
     unhit = [label for label, count in named.items() if not count]
 
     total = table["total"]
@@ -200,7 +232,8 @@ def main():
     print(f"coverage: lines {percent(total, 'line'):.1f}%, branches {percent(total, 'branch'):.1f}%"
           f" (target {TARGET:.0f}%), cover points {len(named) - len(unhit)} of {len(named)} hit,"
           f" test runs failed: {'yes' if tests_failed else 'no'}")
-    ok = line_ok and branch_ok and not unhit and named and not missing
+    print(f"points never reached: {build_root / 'uncovered.txt'}")
+    ok = line_ok and branch_ok and not unhit and named and not missing and not tests_failed
     print("coverage: PASS" if ok else "coverage: FAIL")
     return 0 if ok else 1
 
