@@ -32,12 +32,12 @@ bool coarse_frequency(const std::vector<Cint> &taken, const std::vector<bool> &c
   auto field = [](uint16_t v) { return std::max<int>((v >> 10) & 0x1F, 1); };
   auto significand = [](uint16_t v) { return (((v >> 10) & 0x1F) ? 1024 : 0) + (v & 0x3FF); };
   int top = std::max(field(sum_re), field(sum_im));
-  int64_t x = (int64_t(significand(sum_re)) * 16) >> (top - field(sum_re));
-  int64_t y = (int64_t(significand(sum_im)) * 16) >> (top - field(sum_im));
+  int64_t x = (int64_t(significand(sum_re)) * 256) >> (top - field(sum_re));
+  int64_t y = (int64_t(significand(sum_im)) * 256) >> (top - field(sum_im));
   if (sum_re & 0x8000) x = -x;
   if (sum_im & 0x8000) y = -y;
 
-  Polar polar = cordic(x, y, 16, 18, 18);
+  Polar polar = cordic(x, y, 20, 18, 18);
   int64_t freq = floor_shift(polar.angle * int64_t(repeat_recip) + 512, 10);
   word = static_cast<int32_t>(freq);
   return true;

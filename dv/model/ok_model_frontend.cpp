@@ -93,6 +93,7 @@ void State::agc_step(bool clipped, bool frozen) {
   bool enable = regs.agc_cfg & OK_RX_AGC_CFG_AGC_ENABLE_MASK;
   int settle = (regs.agc_cfg & OK_RX_AGC_CFG_SETTLE_MASK) >> OK_RX_AGC_CFG_SETTLE_SHIFT;
   int deadband = (regs.agc_cfg & OK_RX_AGC_CFG_DEADBAND_MASK) >> OK_RX_AGC_CFG_DEADBAND_SHIFT;
+  int hysteresis = (regs.agc_cfg & OK_RX_AGC_CFG_HYSTERESIS_MASK) >> OK_RX_AGC_CFG_HYSTERESIS_SHIFT;
   int step_max = (regs.agc_cfg & OK_RX_AGC_CFG_STEP_MAX_MASK) >> OK_RX_AGC_CFG_STEP_MAX_SHIFT;
   int target = (regs.agc_target & OK_RX_AGC_TARGET_TARGET_MASK) >> OK_RX_AGC_TARGET_TARGET_SHIFT;
   int init = (regs.agc_gain & OK_RX_AGC_GAIN_GAIN_INIT_MASK) >> OK_RX_AGC_GAIN_GAIN_INIT_SHIFT;
@@ -106,10 +107,12 @@ void State::agc_step(bool clipped, bool frozen) {
   if (fe.stage2_valid && enable && !frozen) {
     int level = static_cast<int>(std::max(regs.power[0], regs.power[1]));
     int d = static_cast<int>(std::floor((target - level + 256) / 512.0));
+    // a settled loop holds until the level leaves the wider band
+    int band = fe.unsettled ? deadband : deadband + hysteresis;
     int step = 0;
     if (fe.stage2_clip) {
       step = -clip_step;
-    } else if (fe.stage2_clean && std::abs(d) > deadband) {
+    } else if (fe.stage2_clean && std::abs(d) > band) {
       step = std::abs(d) > step_max ? (d < 0 ? -step_max : step_max) : d;
     }
     int wanted = std::max(std::min(fe.gain + step, high), low);

@@ -138,7 +138,7 @@ void State::write(uint32_t addr, uint32_t data) {
         regs.dc_cfg = data & 0xF1;
         break;
       case OK_RX_AGC_CFG:
-        regs.agc_cfg = data & 0x0FFFFFF1;
+        regs.agc_cfg = data & 0xFFFFFFF1;
         break;
       case OK_RX_AGC_TARGET:
         regs.agc_target = data & 0xFFFF;

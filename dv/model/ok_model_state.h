@@ -3,6 +3,7 @@
 #include <array>
 #include <deque>
 
+#include "../../sw/ok_ofdm_rx_regs.h"
 #include "ok_model.h"
 #include "ok_model_units.h"
 
@@ -33,11 +34,11 @@ struct Registers {
   uint32_t cfg_error = 0;
   uint32_t irq_status = 0;
   uint32_t irq_enable = 0;
-  uint32_t dc_cfg = 0;
-  uint32_t agc_cfg = 0;
-  uint32_t agc_target = 0;
-  uint32_t agc_gain = 0;
-  uint32_t clip_cfg = 0;
+  uint32_t dc_cfg = OK_RX_DC_CFG_RESET;
+  uint32_t agc_cfg = OK_RX_AGC_CFG_RESET;
+  uint32_t agc_target = OK_RX_AGC_TARGET_RESET;
+  uint32_t agc_gain = OK_RX_AGC_GAIN_RESET;
+  uint32_t clip_cfg = OK_RX_CLIP_CFG_RESET;
   uint32_t detect_count = 0;
   uint32_t reject_count = 0;
   uint32_t done_count = 0;

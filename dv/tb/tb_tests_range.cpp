@@ -325,31 +325,40 @@ int test_agc_clip(Env &env) {
   bench.build(repeat_traffic(mode, count, 1500, 2000, bench.rng));
   bench.start(mode);
 
-  // the loop aims the mean power at 300 LSB RMS, about 49.5 dB
-  int target = static_cast<int>(std::lround(512.0 * 10.0 * std::log10(2.0 * 300.0 * 300.0)));
+  // +reset_values writes only the enable and the gain range and keeps the reset values of the other DC, AGC
+  // and clip fields. Without it the loop aims the mean power at 300 LSB RMS, about 49.5 dB.
   int gain_max = static_cast<int>(env.plusarg("gain_max", 70));
-  env.check(env.apb.write(OK_RX_AGC_TARGET, OK_RX_FIELD_PUT(OK_RX_AGC_TARGET_TARGET, target)), "AGC_TARGET write");
   env.check(env.apb.write(OK_RX_AGC_GAIN, OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_INIT, RfAdc::kUnityIndex) |
                                              OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MIN, 0) |
                                              OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MAX, gain_max)),
             "AGC_GAIN write");
-  // loop settings, by default those of a long training
-  uint32_t clip_count = static_cast<uint32_t>(env.plusarg("clip_count", 2));
-  uint32_t clip_step = static_cast<uint32_t>(env.plusarg("clip_step", 8));
-  uint32_t power_log2 = static_cast<uint32_t>(env.plusarg("power_log2", 4));
-  uint32_t deadband = static_cast<uint32_t>(env.plusarg("deadband", 1));
-  uint32_t step_max = static_cast<uint32_t>(env.plusarg("step_max", 6));
-  uint32_t settle = static_cast<uint32_t>(env.plusarg("settle", 24));
-  env.check(env.apb.write(OK_RX_CLIP_CFG, OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_LEVEL, 2000) |
-                                             OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_COUNT, clip_count) |
-                                             OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_STEP, clip_step)),
-            "CLIP_CFG write");
-  env.check(env.apb.write(OK_RX_AGC_CFG, OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_POWER_LOG2, power_log2) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_DEADBAND, deadband) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_STEP_MAX, step_max) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_SETTLE, settle)),
-            "AGC_CFG write");
+  if (env.has_plusarg("reset_values")) {
+    env.check(env.apb.write(OK_RX_DC_CFG, OK_RX_DC_CFG_RESET), "DC_CFG write");
+    env.check(env.apb.write(OK_RX_CLIP_CFG, OK_RX_CLIP_CFG_RESET), "CLIP_CFG write");
+    env.check(env.apb.write(OK_RX_AGC_CFG, OK_RX_AGC_CFG_RESET | OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1)),
+              "AGC_CFG write");
+    env.check(env.apb.read(OK_RX_AGC_TARGET) == OK_RX_AGC_TARGET_RESET, "AGC_TARGET not at its reset value");
+  } else {
+    int target = static_cast<int>(std::lround(512.0 * 10.0 * std::log10(2.0 * 300.0 * 300.0)));
+    env.check(env.apb.write(OK_RX_AGC_TARGET, OK_RX_FIELD_PUT(OK_RX_AGC_TARGET_TARGET, target)), "AGC_TARGET write");
+    // loop settings, by default those of a long training
+    uint32_t clip_count = static_cast<uint32_t>(env.plusarg("clip_count", 2));
+    uint32_t clip_step = static_cast<uint32_t>(env.plusarg("clip_step", 8));
+    uint32_t power_log2 = static_cast<uint32_t>(env.plusarg("power_log2", 4));
+    uint32_t deadband = static_cast<uint32_t>(env.plusarg("deadband", 1));
+    uint32_t step_max = static_cast<uint32_t>(env.plusarg("step_max", 6));
+    uint32_t settle = static_cast<uint32_t>(env.plusarg("settle", 24));
+    env.check(env.apb.write(OK_RX_CLIP_CFG, OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_LEVEL, 2000) |
+                                               OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_COUNT, clip_count) |
+                                               OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_STEP, clip_step)),
+              "CLIP_CFG write");
+    env.check(env.apb.write(OK_RX_AGC_CFG, OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1) |
+                                              OK_RX_FIELD_PUT(OK_RX_AGC_CFG_POWER_LOG2, power_log2) |
+                                              OK_RX_FIELD_PUT(OK_RX_AGC_CFG_DEADBAND, deadband) |
+                                              OK_RX_FIELD_PUT(OK_RX_AGC_CFG_STEP_MAX, step_max) |
+                                              OK_RX_FIELD_PUT(OK_RX_AGC_CFG_SETTLE, settle)),
+              "AGC_CFG write");
+  }
 
   // clips between each burst's start and its detection
   long clips_settling = 0;

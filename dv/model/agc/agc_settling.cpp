@@ -34,9 +34,10 @@ struct Result {
   int failures = 0;
   int latest_clear = -1;
   int latest_detection = -1;
+  int second_settlings = 0;
 };
 
-void program(okm::State &state, const tb::BurstMode &mode, int dc_shift) {
+void program(okm::State &state, const tb::BurstMode &mode, int dc_shift, int hysteresis) {
   const tb::Layout &layout = mode.layout;
   uint32_t base = OK_RX_BANK_BASE(0);
   auto write = [&](uint32_t addr, uint32_t data) { state.write(addr, data); };
@@ -84,21 +85,16 @@ void program(okm::State &state, const tb::BurstMode &mode, int dc_shift) {
     write(OK_RX_DC_CFG, OK_RX_FIELD_PUT(OK_RX_DC_CFG_DC_ENABLE, 1) | OK_RX_FIELD_PUT(OK_RX_DC_CFG_DC_SHIFT, dc_shift));
   }
 
-  // loop aimed at 300 LSB RMS, as in top.range_mix/agc_clip
-  int target = static_cast<int>(std::lround(512.0 * 10.0 * std::log10(2.0 * 300.0 * 300.0)));
-  write(OK_RX_AGC_TARGET, target);
+  // reset values but for the enable, the gain range and HYSTERESIS
   write(OK_RX_AGC_GAIN, OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_INIT, tb::RfAdc::kUnityIndex) |
                             OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MAX, kGainMax));
-  write(OK_RX_CLIP_CFG, OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_LEVEL, 2000) |
-                            OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_COUNT, 12) |
-                            OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_STEP, 15));
-  write(OK_RX_AGC_CFG, OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1) | OK_RX_FIELD_PUT(OK_RX_AGC_CFG_POWER_LOG2, 4) |
-                           OK_RX_FIELD_PUT(OK_RX_AGC_CFG_DEADBAND, 3) | OK_RX_FIELD_PUT(OK_RX_AGC_CFG_STEP_MAX, 15) |
-                           OK_RX_FIELD_PUT(OK_RX_AGC_CFG_SETTLE, 12));
+  write(OK_RX_AGC_CFG, (OK_RX_AGC_CFG_RESET & ~OK_RX_AGC_CFG_HYSTERESIS_MASK) |
+                           OK_RX_FIELD_PUT(OK_RX_AGC_CFG_HYSTERESIS, hysteresis) |
+                           OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1));
 }
 
 // bursts above a noise floor that the loop has settled on, so each arrives snr dB above the target
-void run(int sts, int dc_shift, double snr, double excess, uint64_t seed, Result &result) {
+void run(int sts, int dc_shift, int hysteresis, double snr, double excess, uint64_t seed, Result &result) {
   tb::Rng rng("agc_settling", seed);
   tb::ChannelSpec spec;
   spec.snr_db = snr;
@@ -124,7 +120,7 @@ void run(int sts, int dc_shift, double snr, double excess, uint64_t seed, Result
   stream.add_noise(rng);
 
   okm::State state;
-  program(state, mode, dc_shift);
+  program(state, mode, dc_shift, hysteresis);
 
   // the port shows a step's gain before the strobe two samples on, as at 4 cycles a sample
   tb::RfAdc rf;
@@ -132,6 +128,7 @@ void run(int sts, int dc_shift, double snr, double excess, uint64_t seed, Result
   int seen_gain = port_gain;
   std::vector<int> clear(kBursts, -1);
   std::vector<int> detection(kBursts, -1);
+  std::vector<int> settled_again(kBursts, -1);
   bool settling = true;
   uint32_t detections = 0;
   int stray = 0;
@@ -152,6 +149,11 @@ void run(int sts, int dc_shift, double snr, double excess, uint64_t seed, Result
     if (burst >= 0 && settling && !now_settling && clear[burst] < 0) {
       clear[burst] = static_cast<int>(s + 1 - starts[burst]);
     }
+    if (burst >= 0 && !settling && now_settling && clear[burst] >= 0 && detection[burst] < 0 &&
+        settled_again[burst] < 0) {
+      settled_again[burst] = static_cast<int>(s + 1 - starts[burst]);
+      result.second_settlings++;
+    }
     settling = now_settling;
     if (state.regs.detect_count != detections) {
       detections = state.regs.detect_count;
@@ -168,6 +170,8 @@ void run(int sts, int dc_shift, double snr, double excess, uint64_t seed, Result
   bool ok = stray == 0 && state.regs.done_count == kBursts && state.regs.abort_count == 0;
   for (int b = 0; b < kBursts; b++) {
     ok &= clear[b] >= 0 && clear[b] <= kClearBound && detection[b] >= 0 && detection[b] <= detection_bound;
+    // the wider band keeps a settled loop still until the detection
+    if (hysteresis > 0) ok &= settled_again[b] < 0;
     result.latest_clear = std::max(result.latest_clear, clear[b]);
     result.latest_detection = std::max(result.latest_detection, detection[b]);
   }
@@ -175,9 +179,45 @@ void run(int sts, int dc_shift, double snr, double excess, uint64_t seed, Result
   if (!ok) {
     result.failures++;
     std::printf("FAIL sts %d snr %.0f excess %.0f seed %llu:", sts, snr, excess, static_cast<unsigned long long>(seed));
-    for (int b = 0; b < kBursts; b++) std::printf(" burst %d clear %d detection %d,", b, clear[b], detection[b]);
+    for (int b = 0; b < kBursts; b++) {
+      std::printf(" burst %d clear %d detection %d settled again %d,", b, clear[b], detection[b], settled_again[b]);
+    }
     std::printf(" stray %d DONE_COUNT %u ABORT_COUNT %u\n", stray, state.regs.done_count, state.regs.abort_count);
   }
+}
+
+// a level that settles within the deadband and then sits on its edge, as in unit.frontend's deadband case
+bool deadband_edge(int hysteresis) {
+  okm::State state;
+  // the input does not follow the gain here, so every step on the edge raises it once more
+  state.write(OK_RX_AGC_GAIN, OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_INIT, 20) |
+                                  OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MAX, 127));
+  state.write(OK_RX_AGC_CFG, (OK_RX_AGC_CFG_RESET & ~OK_RX_AGC_CFG_HYSTERESIS_MASK) |
+                                 OK_RX_FIELD_PUT(OK_RX_AGC_CFG_HYSTERESIS, hysteresis) |
+                                 OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1));
+  double target = OK_RX_AGC_TARGET_RESET / 512.0;
+
+  // a constant input below the target by the given dB, one block at a time, with the DC removal off
+  auto blocks = [&](double below, int count) {
+    int amplitude = static_cast<int>(std::lround(std::sqrt(std::pow(10.0, (target - below) / 10.0))));
+    int first = state.frontend.gain;
+    for (int s = 0; s < count * kBlock; s++) state.accept(amplitude, 0, 0, 0);
+    return state.frontend.gain != first;
+  };
+
+  // settle, then three blocks at a time on the edge, then well outside the wider band
+  bool settled_still = !blocks(3.25, 12) || !blocks(3.25, 12);
+  bool cleared = !state.frontend.unsettled;
+  bool edge_step = false;
+  for (int round = 0; round < 4; round++) {
+    edge_step |= blocks(3.75, 3);
+    edge_step |= blocks(3.25, 3);
+  }
+  bool far_step = blocks(6.5, 4);
+  bool ok = settled_still && cleared && (hysteresis == 0 ? edge_step : !edge_step) && far_step;
+  std::printf("deadband edge, HYSTERESIS %d: settled %d, flag clear %d, step on the edge %d, step 6.5 dB off %d: %s\n",
+              hysteresis, settled_still, cleared, edge_step, far_step, ok ? "as specified" : "wrong");
+  return ok;
 }
 
 }  // namespace
@@ -185,20 +225,30 @@ void run(int sts, int dc_shift, double snr, double excess, uint64_t seed, Result
 int main(int argc, char **argv) {
   int sts = 10;
   int dc_shift = -1;
+  int hysteresis = 0;
   for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], "+hysteresis=", 12) == 0) hysteresis = std::atoi(argv[i] + 12);
     if (std::strncmp(argv[i], "+sts=", 5) == 0) sts = std::atoi(argv[i] + 5);
     if (std::strncmp(argv[i], "+dc_shift=", 10) == 0) dc_shift = std::atoi(argv[i] + 10);
+  }
+  if (std::strcmp(argv[argc - 1], "+deadband_edge") == 0) {
+    bool ok = deadband_edge(0) && deadband_edge(2);
+    std::printf("%s\n", ok ? "PASS" : "FAIL");
+    return ok ? 0 : 1;
   }
   Result result;
   for (int snr = 15; snr <= 45; snr += 5) {
     for (int excess : {7, 13, 20, 30}) {
-      for (uint64_t seed = 1; seed <= 3; seed++) run(sts, dc_shift, snr, excess, 100 * seed + excess, result);
+      for (uint64_t seed = 1; seed <= 3; seed++) run(sts, dc_shift, hysteresis, snr, excess, 100 * seed + excess, result);
     }
   }
-  std::printf("%d bursts of %d repeats, latest settling clear at sample %d (bound %d), latest detection %d\n",
-              result.bursts, sts, result.latest_clear, kClearBound, result.latest_detection);
+  std::printf("%d bursts of %d repeats, HYSTERESIS %d, latest settling clear at sample %d (bound %d), latest detection "
+              "%d, second settlings before the detection %d\n",
+              result.bursts, sts, hysteresis, result.latest_clear, kClearBound, result.latest_detection,
+              result.second_settlings);
   std::printf("MEASURE agc_short_settings_latest_clear %d\n", result.latest_clear);
   std::printf("MEASURE agc_short_settings_latest_detection %d\n", result.latest_detection);
+  std::printf("MEASURE agc_second_settlings %d\n", result.second_settlings);
   std::printf("%s\n", result.failures == 0 ? "PASS" : "FAIL");
   return result.failures == 0 ? 0 : 1;
 }
