@@ -109,6 +109,12 @@ module ok_cover_top
 
   assign burst_report = read_done && region == 2'd0 && offset == 15'h074 && detected
       && (!reported_valid || prdata[7:0] != reported_id);
+
+  // the testbench checks aborts through ABORT_INFO, which changes only at an abort
+  logic [31:0] abort_info_last;
+  logic abort_report;
+
+  assign abort_report = read_done && region == 2'd0 && offset == 15'h078 && prdata != abort_info_last;
   assign end_kind = prdata[9:8];
   assign burst = committed[prdata[10]];
 
@@ -117,12 +123,14 @@ module ok_cover_top
       detected <= 1'b0;
       reported_valid <= 1'b0;
       reported_id <= '0;
+      abort_info_last <= '0;
     end else begin
       if (gain_freeze) detected <= 1'b1;
       if (burst_report) begin
         reported_valid <= 1'b1;
         reported_id <= prdata[7:0];
       end
+      if (abort_report) abort_info_last <= prdata;
     end
   end
 
@@ -187,7 +195,9 @@ module ok_cover_top
   endgroup
 
   covergroup burst_ends;
-    end_kind: coverpoint end_kind {bins done = {0}; bins aborted = {1}; bins rejected = {2};}
+    end_kind: coverpoint abort_report ? 2'd1 : end_kind {
+      bins done = {0}; bins aborted = {1}; bins rejected = {2};
+    }
   endgroup
 
   // interrupt sources as software reads them
@@ -217,7 +227,7 @@ module ok_cover_top
   always @(posedge clk) begin
     if (rst_n && done) modes.sample();
     if (rst_n && done && words) sync_settings.sample();
-    if (rst_n && burst_report) ends.sample();
+    if (rst_n && (burst_report || abort_report)) ends.sample();
     if (rst_n && read_done && region == 2'd0 && offset == 15'h014) irq_reads.sample();
     if (rst_n && m_axis_tvalid && m_axis_tready && m_axis_tlast && m_axis_tuser[27])
       last_symbols.sample();

@@ -29,6 +29,9 @@ class Bench {
     spec.cfo = env.plusarg_double("cfo", 0.0);
     spec.sco_ppm = env.plusarg_double("sco", 0.0);
     rx.backoff = static_cast<int>(env.plusarg("backoff", 0));
+    // about [1 2 3 2 1] / 9, with c0 + 2 (c1 + c2 + c3) = 256
+    rx.smooth = env.has_plusarg("smooth");
+    rx.smooth_coef = static_cast<uint32_t>(env.plusarg("smooth_coef", 0x001D3856));
   }
 
   BurstMode base_mode() {

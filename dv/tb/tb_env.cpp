@@ -598,7 +598,8 @@ void Env::program_bank(int bank, const BurstMode &mode, const RxConfig &rx) {
       OK_RX_FIELD_PUT(OK_RX_BANK_MODE_LOG2N, layout.log2n) | OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TWO_ANT, mode.two_ant) |
           OK_RX_FIELD_PUT(OK_RX_BANK_MODE_CONSTELLATION, mode.constellation) |
           OK_RX_FIELD_PUT(OK_RX_BANK_MODE_FREQ_LOOP_EN, rx.freq_loop) |
-          OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TIME_LOOP_EN, rx.time_loop),
+          OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TIME_LOOP_EN, rx.time_loop) |
+          OK_RX_FIELD_PUT(OK_RX_BANK_MODE_SMOOTH_EN, rx.smooth),
       "MODE");
   put(OK_RX_BANK_GUARD, OK_RX_FIELD_PUT(OK_RX_BANK_GUARD_G, mode.guard), "GUARD");
   put(OK_RX_BANK_REPEAT, OK_RX_FIELD_PUT(OK_RX_BANK_REPEAT_D, mode.repeat), "REPEAT");
@@ -623,7 +624,7 @@ void Env::program_bank(int bank, const BurstMode &mode, const RxConfig &rx) {
       OK_RX_FIELD_PUT(OK_RX_BANK_FIRST_PATH_RATIO, rx.first_path_ratio_u8) |
           OK_RX_FIELD_PUT(OK_RX_BANK_FIRST_PATH_SPAN, rx.first_path_span),
       "FIRST_PATH");
-  put(OK_RX_BANK_SMOOTH_COEF, 0, "SMOOTH_COEF");
+  put(OK_RX_BANK_SMOOTH_COEF, rx.smooth_coef, "SMOOTH_COEF");
   put(OK_RX_BANK_AVG_WEIGHT,
       OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_W, rx.avg_weight) |
           OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_CHANGE, rx.sync_change_shift),

@@ -34,6 +34,8 @@ struct RxConfig : RxSettings {
   bool freq_loop = false;
   bool time_loop = false;
   uint32_t loop_gain = 0;
+  bool smooth = false;
+  uint32_t smooth_coef = 0;  // C0 to C3, U0.8 each
 };
 
 class Env;

@@ -559,12 +559,62 @@ bool wait_until_left(Env &env, const Bench &bench, int index, size_t gap) {
   return left();
 }
 
+// APB transfers that the register map refuses, with bursts in flight
+int test_apb_refusals(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 35.0;
+  BurstMode mode = bench.base_mode();
+  bench.build(repeat_traffic(mode, 2, 600, 800, bench.rng));
+  bench.start(mode);
+
+  // bank 1 committed during burst 0
+  env.run_until_position(bench.bursts[0].start + bench.bursts[0].burst.lts_start);
+  env.check(env.top->gain_freeze == 1, "burst 0 not detected before the commit");
+  env.program_bank(1, mode, bench.rx);
+  env.commit(1);
+  uint32_t base = OK_RX_BANK1_BASE;
+  env.check(!env.apb.write(base + OK_RX_BANK_DATA_LIST_ENTRY(0), 5), "table write to a committed bank accepted");
+  env.check(!env.apb.write(OK_RX_COMMIT, 1), "COMMIT of a committed bank accepted");
+  bool error = false;
+  env.apb.read(base + OK_RX_BANK_DATA_LIST_ENTRY(0), &error);
+  env.check(error, "table read of a committed bank accepted");
+
+  // addresses outside the map
+  for (uint32_t addr : {0x0B0u, 0x7FFCu, 0x18000u, 0x1FFFCu}) {
+    char text[80];
+    std::snprintf(text, sizeof(text), "unmapped address 0x%05x", addr);
+    uint32_t value = env.apb.read(addr, &error);
+    env.check(error && value == 0, std::string(text) + ": read not refused or not zero");
+    env.check(!env.apb.write(addr, 0xFFFFFFFFu), std::string(text) + ": write accepted");
+  }
+
+  bench.drain(8000);
+  bench.check_all_received(1e-3);
+  compare_burst_status(env, "after the bursts");
+
+  // a table write without all four strobes, to the bank left FREE
+  uint32_t status = bench.read(OK_RX_BANK_STATUS);
+  int bank = field(status, OK_RX_BANK_STATUS_BANK0_FREE_MASK, OK_RX_BANK_STATUS_BANK0_FREE_SHIFT) ? 0 : 1;
+  env.check(field(status, OK_RX_BANK_STATUS_FREE_MASK(bank), OK_RX_BANK_STATUS_FREE_SHIFT(bank)) == 1,
+            "no bank FREE after the bursts");
+  uint32_t entry = OK_RX_BANK_BASE(bank) + OK_RX_BANK_DATA_LIST_ENTRY(1);
+  for (uint32_t strobes : {0x1u, 0x3u, 0x7u, 0xEu}) {
+    env.check(!env.apb.write(entry, 0x7FFu, strobes), "table write with strobes " + std::to_string(strobes) + " accepted");
+  }
+  status = bench.read(OK_RX_BANK_STATUS);
+  env.check(field(status, OK_RX_BANK_STATUS_STATE_MASK(bank), OK_RX_BANK_STATUS_STATE_SHIFT(bank)) ==
+                OK_RX_BANK_STATE_FREE,
+            "a refused table write staged bank " + std::to_string(bank));
+  return 0;
+}
+
 void add_range_tests(std::map<std::string, std::function<int(Env &)>> &tests) {
   tests["range"] = test_range;
   tests["mode_change_size"] = test_mode_change_size;
   tests["agc_clip"] = test_agc_clip;
   tests["cfo_wrap"] = test_cfo_wrap;
   tests["pre_echo"] = test_pre_echo;
+  tests["apb_refusals"] = test_apb_refusals;
 }
 
 }  // namespace tb
