@@ -220,8 +220,20 @@ int test_range(Env &env) {
       env.run(40);
       if (env.source.position() + 8 < next_start) {
         compare_burst_status(env, "after burst " + std::to_string(b - 1));
-        int channel = std::min(bench.spec.taps, bench.bursts[b - 1].burst.mode.guard + 1);
-        bench.check_first_path(b - 1, 0, channel - 1);
+        // a correlation sidelobe before the earliest path can pass the ratio, so the rule decides
+        const PlacedBurst &placed = bench.bursts[b - 1];
+        int channel = std::min(bench.spec.taps, placed.burst.mode.guard + 1);
+        double margin = 0.0;
+        int rule = rule_first_path(bench, placed, -bench.rx.first_path_span - 2, channel + 8, &margin);
+        uint32_t first_path = bench.read(OK_RX_FIRST_PATH);
+        long offset = static_cast<int32_t>(first_path - static_cast<uint32_t>(placed.start + placed.burst.lts_start));
+        char text[200];
+        std::snprintf(text, sizeof(text),
+                      "burst %d: FIRST_PATH %u, %ld samples after the earliest path, rule on the correlation %d "
+                      "(closest candidate %.3f of the peak from the ratio)",
+                      b - 1, first_path, offset, rule, margin);
+        std::printf("%s\n", text);
+        env.check(offset == rule, text);
         status_checked++;
       }
     }
@@ -313,31 +325,40 @@ int test_agc_clip(Env &env) {
   bench.build(repeat_traffic(mode, count, 1500, 2000, bench.rng));
   bench.start(mode);
 
-  // the loop aims the mean power at 300 LSB RMS, about 49.5 dB
-  int target = static_cast<int>(std::lround(512.0 * 10.0 * std::log10(2.0 * 300.0 * 300.0)));
+  // +reset_values writes only the enable and the gain range and keeps the reset values of the other DC, AGC
+  // and clip fields. Without it the loop aims the mean power at 300 LSB RMS, about 49.5 dB.
   int gain_max = static_cast<int>(env.plusarg("gain_max", 70));
-  env.check(env.apb.write(OK_RX_AGC_TARGET, OK_RX_FIELD_PUT(OK_RX_AGC_TARGET_TARGET, target)), "AGC_TARGET write");
   env.check(env.apb.write(OK_RX_AGC_GAIN, OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_INIT, RfAdc::kUnityIndex) |
                                              OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MIN, 0) |
                                              OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MAX, gain_max)),
             "AGC_GAIN write");
-  // loop settings, by default those of a long training
-  uint32_t clip_count = static_cast<uint32_t>(env.plusarg("clip_count", 2));
-  uint32_t clip_step = static_cast<uint32_t>(env.plusarg("clip_step", 8));
-  uint32_t power_log2 = static_cast<uint32_t>(env.plusarg("power_log2", 4));
-  uint32_t deadband = static_cast<uint32_t>(env.plusarg("deadband", 1));
-  uint32_t step_max = static_cast<uint32_t>(env.plusarg("step_max", 6));
-  uint32_t settle = static_cast<uint32_t>(env.plusarg("settle", 24));
-  env.check(env.apb.write(OK_RX_CLIP_CFG, OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_LEVEL, 2000) |
-                                             OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_COUNT, clip_count) |
-                                             OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_STEP, clip_step)),
-            "CLIP_CFG write");
-  env.check(env.apb.write(OK_RX_AGC_CFG, OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_POWER_LOG2, power_log2) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_DEADBAND, deadband) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_STEP_MAX, step_max) |
-                                            OK_RX_FIELD_PUT(OK_RX_AGC_CFG_SETTLE, settle)),
-            "AGC_CFG write");
+  if (env.has_plusarg("reset_values")) {
+    env.check(env.apb.write(OK_RX_DC_CFG, OK_RX_DC_CFG_RESET), "DC_CFG write");
+    env.check(env.apb.write(OK_RX_CLIP_CFG, OK_RX_CLIP_CFG_RESET), "CLIP_CFG write");
+    env.check(env.apb.write(OK_RX_AGC_CFG, OK_RX_AGC_CFG_RESET | OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1)),
+              "AGC_CFG write");
+    env.check(env.apb.read(OK_RX_AGC_TARGET) == OK_RX_AGC_TARGET_RESET, "AGC_TARGET not at its reset value");
+  } else {
+    int target = static_cast<int>(std::lround(512.0 * 10.0 * std::log10(2.0 * 300.0 * 300.0)));
+    env.check(env.apb.write(OK_RX_AGC_TARGET, OK_RX_FIELD_PUT(OK_RX_AGC_TARGET_TARGET, target)), "AGC_TARGET write");
+    // loop settings, by default those of a long training
+    uint32_t clip_count = static_cast<uint32_t>(env.plusarg("clip_count", 2));
+    uint32_t clip_step = static_cast<uint32_t>(env.plusarg("clip_step", 8));
+    uint32_t power_log2 = static_cast<uint32_t>(env.plusarg("power_log2", 4));
+    uint32_t deadband = static_cast<uint32_t>(env.plusarg("deadband", 1));
+    uint32_t step_max = static_cast<uint32_t>(env.plusarg("step_max", 6));
+    uint32_t settle = static_cast<uint32_t>(env.plusarg("settle", 24));
+    env.check(env.apb.write(OK_RX_CLIP_CFG, OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_LEVEL, 2000) |
+                                               OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_COUNT, clip_count) |
+                                               OK_RX_FIELD_PUT(OK_RX_CLIP_CFG_CLIP_STEP, clip_step)),
+              "CLIP_CFG write");
+    env.check(env.apb.write(OK_RX_AGC_CFG, OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1) |
+                                              OK_RX_FIELD_PUT(OK_RX_AGC_CFG_POWER_LOG2, power_log2) |
+                                              OK_RX_FIELD_PUT(OK_RX_AGC_CFG_DEADBAND, deadband) |
+                                              OK_RX_FIELD_PUT(OK_RX_AGC_CFG_STEP_MAX, step_max) |
+                                              OK_RX_FIELD_PUT(OK_RX_AGC_CFG_SETTLE, settle)),
+              "AGC_CFG write");
+  }
 
   // clips between each burst's start and its detection
   long clips_settling = 0;
@@ -538,12 +559,62 @@ bool wait_until_left(Env &env, const Bench &bench, int index, size_t gap) {
   return left();
 }
 
+// APB transfers that the register map refuses, with bursts in flight
+int test_apb_refusals(Env &env) {
+  Bench bench(env);
+  bench.spec.snr_db = 35.0;
+  BurstMode mode = bench.base_mode();
+  bench.build(repeat_traffic(mode, 2, 600, 800, bench.rng));
+  bench.start(mode);
+
+  // bank 1 committed during burst 0
+  env.run_until_position(bench.bursts[0].start + bench.bursts[0].burst.lts_start);
+  env.check(env.top->gain_freeze == 1, "burst 0 not detected before the commit");
+  env.program_bank(1, mode, bench.rx);
+  env.commit(1);
+  uint32_t base = OK_RX_BANK1_BASE;
+  env.check(!env.apb.write(base + OK_RX_BANK_DATA_LIST_ENTRY(0), 5), "table write to a committed bank accepted");
+  env.check(!env.apb.write(OK_RX_COMMIT, 1), "COMMIT of a committed bank accepted");
+  bool error = false;
+  env.apb.read(base + OK_RX_BANK_DATA_LIST_ENTRY(0), &error);
+  env.check(error, "table read of a committed bank accepted");
+
+  // addresses outside the map
+  for (uint32_t addr : {0x0B0u, 0x7FFCu, 0x18000u, 0x1FFFCu}) {
+    char text[80];
+    std::snprintf(text, sizeof(text), "unmapped address 0x%05x", addr);
+    uint32_t value = env.apb.read(addr, &error);
+    env.check(error && value == 0, std::string(text) + ": read not refused or not zero");
+    env.check(!env.apb.write(addr, 0xFFFFFFFFu), std::string(text) + ": write accepted");
+  }
+
+  bench.drain(8000);
+  bench.check_all_received(1e-3);
+  compare_burst_status(env, "after the bursts");
+
+  // a table write without all four strobes, to the bank left FREE
+  uint32_t status = bench.read(OK_RX_BANK_STATUS);
+  int bank = field(status, OK_RX_BANK_STATUS_BANK0_FREE_MASK, OK_RX_BANK_STATUS_BANK0_FREE_SHIFT) ? 0 : 1;
+  env.check(field(status, OK_RX_BANK_STATUS_FREE_MASK(bank), OK_RX_BANK_STATUS_FREE_SHIFT(bank)) == 1,
+            "no bank FREE after the bursts");
+  uint32_t entry = OK_RX_BANK_BASE(bank) + OK_RX_BANK_DATA_LIST_ENTRY(1);
+  for (uint32_t strobes : {0x1u, 0x3u, 0x7u, 0xEu}) {
+    env.check(!env.apb.write(entry, 0x7FFu, strobes), "table write with strobes " + std::to_string(strobes) + " accepted");
+  }
+  status = bench.read(OK_RX_BANK_STATUS);
+  env.check(field(status, OK_RX_BANK_STATUS_STATE_MASK(bank), OK_RX_BANK_STATUS_STATE_SHIFT(bank)) ==
+                OK_RX_BANK_STATE_FREE,
+            "a refused table write staged bank " + std::to_string(bank));
+  return 0;
+}
+
 void add_range_tests(std::map<std::string, std::function<int(Env &)>> &tests) {
   tests["range"] = test_range;
   tests["mode_change_size"] = test_mode_change_size;
   tests["agc_clip"] = test_agc_clip;
   tests["cfo_wrap"] = test_cfo_wrap;
   tests["pre_echo"] = test_pre_echo;
+  tests["apb_refusals"] = test_apb_refusals;
 }
 
 }  // namespace tb
