@@ -53,7 +53,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.range
      - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed. Carrier offsets at 0.97 and 1.03 of the coarse limit N / (2D), both signs, at 64 points with D = 16 and 32 and at 2,048 points with D = 16, 64 and 512: COARSE_CFO must read the offset inside the limit, and outside it the alias one full range N / D away, within 5% of the limit. An aliased word can put the first path more than a thousand samples late and the plan end E after the burst, so each burst's status is compared with the model once it must have closed, 2(N + G) + 400 samples after the later of its last sample and E (computed from the model's FIRST_PATH), and the gaps and the tail leave room for that. An early path 3 samples before a stronger one, with 0.65 and 0.35 of its power against a first-path ratio of 0.5, and 40 samples before at 2,048 points: FIRST_PATH must land exactly on the early path when it reaches the ratio and on the strong one otherwise.
    * - top.range_mix
-     - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles
+     - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles, with the register reset values and with other loop settings (agc_*), every kind of APB transfer that the map refuses with bursts in flight (apb_refusals), and smoothing at 64, 512 and 2,048 points with a back-off of 8 (smoothing)
    * - top.range_extended
      - Every ordered pair of FFT sizes (37 bursts) with and without backpressure, 2,048 points at 1.25 MSps, 60 bursts of random modes (``make test-extended``). A range run raises its watchdog to its own length, every sample at the widest spacing plus the first staging and the drain and an eighth more, since two 2,048-point bursts at 1.25 MSps take about 3.2 million cycles
    * - top.back_to_back, top.backpressure, top.overrun
@@ -457,8 +457,8 @@ The latency target is met at every size except N = 64, G = 0. The run top.latenc
      - top.range_mix/tail_same_size, tail_two_sizes
      - Passes, every burst complete and equal to the model
    * - ADC clipping while the AGC settles
-     - top.range_mix/agc_clip
-     - Fails. The detection freezes the gain 12 to 23 dB above the value that puts the burst at the target, so the data symbols clip (BER 0.089).
+     - top.range_mix/agc_sts10_7db to agc_sts10_30db, agc_sts24_reset_values_12db, agc_clip
+     - Passes. With the register reset values and a 10-repeat training every burst 7 to 30 dB above the gain's starting point is detected and received, with 98 to 137 clipped samples before each detection and none after it. The 24-repeat runs pass with the reset values and with the long-training settings of agc_clip.
    * - Carrier offset just inside and outside the coarse limit
      - top.range/cfo_wrap_*
      - The coarse word reads the offset inside and the alias outside at every size and D. Outside the limit most bursts whose first path lands late are now rejected by the search window rule, and one at 2,048 points and D = 64 still completes with its plan ending 492 samples after its last sample, before its status is read. Fails at 2,048 points and D = 16 outside the limit, where two bursts that the model rejects are aborted.
@@ -562,36 +562,141 @@ The packer close proof fails at step 6. A marker reaches the head of the buffer 
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage/run.py``. It builds and runs the whole test suite through ``dv/run_tests.py`` with ``--coverage-line --coverage-user`` added, in ``build/coverage``. Tests that share a ``sources.f`` share one build, as in ``make test``. Testbenches with their own C++ main never write the coverage data, so a small module bound to ``ok_regs`` writes it from a final block. The data of all runs are merged with ``verilator_coverage`` and counted per unit folder under ``rtl/``. Checkers, bind files and testbenches are not counted. Verilator line points count as lines and its branch points (each arm of an ``if`` or ``case``) as branches. The target is 90% of lines and 90% of branches over the whole RTL. A run that leaves no coverage data fails the target.
+``make coverage`` runs every test of ``make test`` once, with Verilator's line, branch and user coverage compiled in, and then checks the merged data. It fails on a failing run as ``make test`` does (runs listed in ``dv/known_issues.txt`` excepted), so CI runs it in place of ``make test`` and the suite runs only once. Builds go to ``build/coverage`` and are shared as in ``make test``. The model's own tests (``model.test`` and ``model.agc``) contain no RTL and run without coverage.
+
+The coverage builds split generated functions at 1,000 statements (``--output-split-cfuncs``). Without the split, the top level's coverage set-up is one function of about 22,500 statements, which gcc had not finished at -O1 after 18 minutes, while the split build of the same test took 226 s.
+
+Testbenches with their own C++ main never write the coverage data, so a small module bound to ``ok_regs`` writes it from a final block. The data of all runs are merged with ``verilator_coverage`` and counted per unit folder under ``rtl/``. Checkers, bind files and testbenches are not counted. Verilator line points count as lines and its branch points (each arm of an ``if`` or ``case``) as branches. The target is 90% of lines and 90% of branches over the whole RTL. A run that leaves no coverage data fails the target. The points never reached are listed per file in ``build/coverage/uncovered.txt``.
 
 Exclusions are read only from ``dv/coverage/exclusions.txt``, one a line, as a path under the repository with an optional line or line range, followed by the reason. A line without a reason fails the target.
 
-The test plan's cover points are SVA cover properties in checkers under ``dv/coverage``, bound by module name into ``ok_regs``, ``ok_regs_state``, ``ok_fft`` and ``ok_packer`` in every test that contains them. A cover point counts as hit if any run hits it. The target fails if any of them is never hit.
+Cover points
+~~~~~~~~~~~~
 
-.. list-table::
+The test plan's cover points are checked at the ports of ``ok_ofdm_rx`` by ``ok_cover_top``, which is bound to the top level in every top-level test, and at a few internal events by checkers bound into ``ok_regs``, ``ok_regs_state``, ``ok_fft`` and ``ok_packer``. Every bin and every cover property must be hit by at least one run, or the target fails.
+
+``ok_cover_top`` keeps a copy of each bank's registers from the APB writes that complete without PSLVERR and takes a snapshot of it at every COMMIT of that bank. It learns how a burst ended from the testbench's reads of LAST_BURST, and counts the burst once, at the first read that shows its BURST_ID, in the mode of the last snapshot of the bank that LAST_BURST names. A bank cannot be staged again before its bursts have closed, so the snapshot is the burst's mode as long as LAST_BURST is read before the bank is committed again, as the testbench does after every burst whose status it checks. A completed burst needs SYMBOLS of at least 1. The testbench checks an aborted burst through ABORT_INFO, so an abort is also counted at every read of ABORT_INFO that differs from the value read before. Tests that never read LAST_BURST add no burst points.
+
+.. list-table:: Covergroups of ``ok_cover_top``
    :header-rows: 1
-   :widths: 30 70
+   :widths: 20 26 54
+
+   * - Group
+     - Sampled at
+     - Bins and crosses
+   * - burst_done_modes
+     - Every completed burst
+     - Size (64 to 2,048) crossed with antennas (one, two), with constellation (BPSK to 256-QAM) and with guard (0, between, N/4). Repeat length (16, between, 512), back-off (0, other), smoothing (off, on), loops (off, frequency only, timing only, both), sync words (off, on)
+   * - burst_done_words
+     - Every completed burst with sync words
+     - Word length (31, between, 255) crossed with K (1, between, 64). R (1, between, 16), w (0 to 5), antennas (one, two) and size (64, 2,048)
+   * - burst_ends
+     - Every burst, and every change of ABORT_INFO
+     - Completed, aborted, rejected
+   * - irq_status_read
+     - Every IRQ_STATUS read
+     - Each of the eight sources read as set
+   * - stream_last_symbol
+     - The last beat of every burst
+     - Each constellation
+
+.. list-table:: Cover properties
+   :header-rows: 1
+   :widths: 34 66
 
    * - Cover point
      - Event
-   * - detection_rejected
-     - ``status.reject``, a detection rejected by the LTS quality check
-   * - overrun_abort
-     - ``status.overrun``, a burst aborted by a ring overrun
+   * - detection_rejected, overrun_abort
+     - ``status.reject`` and ``status.overrun`` in ``ok_regs``
    * - done_marker_at_packer, abort_marker_at_packer, reject_marker_at_packer
      - An end marker of each kind closes its burst at the packer
+   * - commit_refused
+     - A COMMIT that fails the mode rules
+   * - bank0_drained_to_free, bank1_drained_to_free
+     - A DRAINING bank becoming FREE
    * - size_change_drained
      - ``clear`` in ``ok_fft``, the engine cleared after a drain for a new size
    * - soft_reset_mid_symbol, close_out_sent
      - A soft reset with a symbol half sent, and the close-out beat that follows
-   * - commit_refused
-     - A COMMIT that fails the mode rules
-   * - bank_drained_to_free[0], [1]
-     - A DRAINING bank becoming FREE
+   * - refused_bank_write, refused_table_write, refused_table_strobes, refused_table_read, refused_commit, refused_unmapped
+     - PSLVERR on a bank register write, a table write with all strobes, a table write with other strobes, a table read, a COMMIT, and an address outside the map
+   * - commit_in_burst
+     - A COMMIT completing while ``gain_freeze`` is high
+   * - strobes_out_of_step, strobe_too_close
+     - ``ant0_valid`` and ``ant1_valid`` in different cycles, and a strobe less than four cycles after the last
+   * - rate_20msps_in_burst, rate_1m25_in_burst
+     - A strobe four cycles, and 64 cycles or more, after the last one while ``gain_freeze`` is high
+   * - clip_attack_then_detection
+     - A sample at either rail, then a lower ``gain_index``, then a detection, with ``gain_freeze`` low until the detection
+   * - stream_stalled, stream_stalled_long
+     - ``m_axis_tvalid`` high with ``m_axis_tready`` low, for one cycle and for 511 cycles in a row
+   * - irq_pin
+     - ``irq`` high
+   * - hard_reset_in_burst, hard_reset_beat_stalled, hard_reset_apb_access
+     - ``rst_n`` falling while ``gain_freeze`` is high, while a stream beat was stalled in the cycle before, and during an APB access phase
+   * - apb_after_hard_reset, strobe_after_hard_reset
+     - ``psel`` and ``ant0_valid`` in the first cycle after ``rst_n`` rises
+   * - soft_reset_in_burst, soft_reset_beat_stalled, close_out_beat
+     - A write that sets SOFT_RESET while ``gain_freeze`` is high and while a stream beat is stalled, and a beat with ABORTED accepted
+   * - apb_after_soft_reset, strobe_after_soft_reset
+     - ``psel`` and ``ant0_valid`` in the first cycle after the write that clears SOFT_RESET
 
-The full ``make coverage`` run has not yet completed, so no suite-wide figure is given here. Its build of the top level alone took more than 15 minutes on a shared machine. A run of three tests (``python3 dv/coverage/run.py -j 2 unit.fifo unit.regs top.single_burst``, 15 min 3 s) measured 77.9% of lines and 90.4% of branches, with one of the ten cover points (done_marker_at_packer) hit, so that run failed the target.
+Results
+~~~~~~~
 
-Results of ``python3 dv/coverage/run.py -j 4`` over the whole suite (18 min 25 s): lines 96.1% (1,448 of 1,506), branches 97.4% (1,360 of 1,396), with no exclusions, and 9 of the 10 cover points hit. The point ``detection_rejected`` was never hit, because no top-level test makes the LTS quality check reject a detection, and the ``model.test`` build fails with the coverage flags because it has no RTL (``model.agc``, added later, is the same). ``make coverage`` is not part of CI yet, because a full run takes about 18 minutes on four jobs.
+The full run below was made with ``make coverage JOBS=3`` on a machine shared with other builds, on the design before the APB refusal and smoothing runs were added. It passed 338 runs, failed the 33 runs that ``dv/known_issues.txt`` lists and no other, and took 2,192 s. No exclusion is used.
+
+.. list-table:: Line and branch coverage per unit folder
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - cfo_coarse
+     - 50 of 50 (100.0%)
+     - 75 of 76 (98.7%)
+   * - chest
+     - 197 of 211 (93.4%)
+     - 187 of 198 (94.4%)
+   * - common
+     - 75 of 82 (91.5%)
+     - 166 of 172 (96.5%)
+   * - demap
+     - 57 of 72 (79.2%)
+     - 55 of 56 (98.2%)
+   * - detect
+     - 54 of 54 (100.0%)
+     - 94 of 96 (97.9%)
+   * - eq
+     - 76 of 81 (93.8%)
+     - 81 of 84 (96.4%)
+   * - fft
+     - 347 of 348 (99.7%)
+     - 167 of 168 (99.4%)
+   * - framer
+     - 483 of 492 (98.2%)
+     - 385 of 394 (97.7%)
+   * - frontend
+     - 83 of 83 (100.0%)
+     - 123 of 124 (99.2%)
+   * - packer
+     - 9 of 9 (100.0%)
+     - 20 of 20 (100.0%)
+   * - pilot
+     - 49 of 49 (100.0%)
+     - 106 of 106 (100.0%)
+   * - regs
+     - 131 of 131 (100.0%)
+     - 88 of 88 (100.0%)
+   * - timing
+     - 76 of 76 (100.0%)
+     - 148 of 148 (100.0%)
+   * - Total
+     - 1,687 of 1,738 (97.1%)
+     - 1,695 of 1,730 (98.0%)
+
+163 of the 169 cover points were hit. The six missed were the completed burst with smoothing, the aborted burst (read only through ABORT_INFO), and four APB refusals (COMMIT, table write with all strobes and with fewer, unmapped address). The runs top.range_mix/apb_refusals and top.range_mix/smoothing and the ABORT_INFO sampling were added for them, and a run of top.range_mix, top.acquisition and top.overrun with coverage hit all six.
 
 Mutants
 -------
