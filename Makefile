@@ -7,6 +7,7 @@ BUILD ?= build
 PYTHON ?= python3
 JOBS ?= 4
 TESTS ?=
+COVERAGE ?=
 
 SV_FILES := $(shell find rtl dv -name '*.sv' -not -path '*/build/*' 2>/dev/null)
 
@@ -33,7 +34,7 @@ lint-format:
 	verible-verilog-format --inplace --verify $(SV_FILES)
 
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS) $(TESTS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/tests -j $(JOBS) $(if $(COVERAGE),--coverage) $(TESTS)
 
 elab:
 	mkdir -p $(BUILD)/elab
@@ -57,8 +58,9 @@ test-extended:
 formal:
 	$(PYTHON) dv/formal/run.py -j $(JOBS)
 
+# reports on the data of make test COVERAGE=1, or runs the suite with coverage when there is none
 coverage:
-	$(PYTHON) dv/coverage/run.py --build $(BUILD)/coverage -j $(JOBS) $(TESTS)
+	$(PYTHON) dv/coverage/run.py --build $(BUILD)/tests -j $(JOBS) $(TESTS)
 
 mutant-proofs:
 	$(PYTHON) dv/mutants/prove.py M30

@@ -562,11 +562,11 @@ The packer close proof fails at step 6. A marker reaches the head of the buffer 
 Coverage
 --------
 
-``make coverage`` runs every test of ``make test`` once, with Verilator's line, branch and user coverage compiled in, and then checks the merged data. It fails on a failing run as ``make test`` does (runs listed in ``dv/known_issues.txt`` excepted), so CI runs it in place of ``make test`` and the suite runs only once. Builds go to ``build/coverage`` and are shared as in ``make test``. The model's own tests (``model.test`` and ``model.agc``) contain no RTL and run without coverage.
+``make test COVERAGE=1`` builds every test that contains RTL with Verilator's line, branch and user coverage, and every run keeps its data beside its log in ``build/tests``. ``make coverage`` then merges and checks that data. Data missing for a run, or older than its run's log, fails the target. When the folder holds no coverage data at all, ``make coverage`` first runs the suite with coverage itself, and then also fails on a run that fails outside ``dv/known_issues.txt``. CI calls ``make -k test coverage mutants COVERAGE=1``, so the suite runs once. The model's own tests (``model.test`` and ``model.agc``) contain no RTL and run without coverage.
 
 The coverage builds split generated functions at 1,000 statements (``--output-split-cfuncs``). Without the split, the top level's coverage set-up is one function of about 22,500 statements, which gcc had not finished at -O1 after 18 minutes, while the split build of the same test took 226 s.
 
-Testbenches with their own C++ main never write the coverage data, so a small module bound to ``ok_regs`` writes it from a final block. The data of all runs are merged with ``verilator_coverage`` and counted per unit folder under ``rtl/``. Checkers, bind files and testbenches are not counted. Verilator line points count as lines and its branch points (each arm of an ``if`` or ``case``) as branches. The target is 90% of lines and 90% of branches over the whole RTL. A run that leaves no coverage data fails the target. The points never reached are listed per file in ``build/coverage/uncovered.txt``.
+Testbenches with their own C++ main never write the coverage data, so a small module bound to ``ok_regs`` writes it from a final block. The data of all runs are merged with ``verilator_coverage`` and counted per unit folder under ``rtl/``. Checkers, bind files and testbenches are not counted. Verilator line points count as lines and its branch points (each arm of an ``if`` or ``case``) as branches. The target is 90% of lines and 90% of branches over the whole RTL. A run that leaves no coverage data fails the target. The points never reached are listed per file in ``build/tests/uncovered.txt``.
 
 Exclusions are read only from ``dv/coverage/exclusions.txt``, one a line, as a path under the repository with an optional line or line range, followed by the reason. A line without a reason fails the target.
 

@@ -13,11 +13,14 @@ one build, and every run is scheduled on its own, in a folder of its own.
 With --first-failure no run starts after one has failed other than by a
 time-out, which is all the mutant runner needs to know. With
 --relative-sources the generated C++ names no absolute path, so copies of the
-tree at other places share the compiler cache for every unchanged file.
+tree at other places share the compiler cache for every unchanged file. With
+--coverage the RTL tests are built with coverage and every run keeps its data
+beside its log, for make coverage (dv/coverage/run.py).
 """
 
 import argparse
 import concurrent.futures
+import importlib.util
 import os
 import re
 import shutil
@@ -181,7 +184,14 @@ def main():
                         help="start no further run once a run fails other than by a time-out")
     parser.add_argument("--relative-sources", action="store_true",
                         help="give Verilator the source list by a path relative to the build folder")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build the RTL tests with coverage and keep every run's data")
     args = parser.parse_args()
+    if args.coverage:
+        spec = importlib.util.spec_from_file_location("ok_coverage", DV / "coverage" / "run.py")
+        coverage = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(coverage)
+        coverage.install(sys.modules[__name__])
     global RELATIVE_SOURCES
     RELATIVE_SOURCES = args.relative_sources
 

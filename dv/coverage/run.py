@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
-"""Run the test suite with Verilator line, branch and user coverage and report
-the coverage of rtl/ against the target, and which cover points were hit.
-
-The runs are those of make test, and the target also fails when a run fails
-that known_issues.txt does not list, so CI runs this in place of make test.
+"""Report the coverage of rtl/ against the target, and which cover points were
+hit, from the data that make test COVERAGE=1 leaves in the build folder
+(dv/run_tests.py --coverage, which calls install below). With no data there,
+run the test suite with coverage first; the target then also fails when a run
+fails that known_issues.txt does not list. Data older than its run's log fails.
 Tests whose sources name no RTL (the model's own tests) run without coverage.
 Exclusions come only from exclusions.txt beside this script, one a line:
 a path under the repository, optionally :LINE or :FIRST-LAST, then the reason.
@@ -20,12 +20,14 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
 TARGET = 90.0
+STALE_SECONDS = 30
 COVER_PREFIX = "dv/coverage/ok_cover_"
 
 
 def load_runner():
     spec = importlib.util.spec_from_file_location("run_tests", ROOT / "dv" / "run_tests.py")
     module = importlib.util.module_from_spec(spec)
+    sys.modules["run_tests"] = module
     spec.loader.exec_module(module)
     return module
 
@@ -99,14 +101,46 @@ def in_scope(path):
             and not path.endswith("_bind.sv"))
 
 
+def install(runner):
+    """Make the runner build RTL tests with coverage and keep each run's data beside its log."""
+    plain_build = runner.build
+    plain_run = runner.run
+
+    # the runner shares one build among folders with the same sources.f; the dump is added
+    # where the test bench has a C++ main of the whole block or the register file
+    def build(name, folder, root, extra):
+        if not has_rtl(folder):
+            return plain_build(name, folder, root, extra)
+        sources = expanded_sources(folder)
+        # the checkers are found by module name, so they are read after the packages
+        added = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000", "-y", str(HERE),
+                 "+libext+.sv", str(HERE / "ok_cover_bind.sv")]
+        if "--exe" in sources and ("ok_ofdm_rx" in sources or "regs.f" in sources):
+            added += [str(HERE / "ok_coverage_dump_bind.sv"), str(HERE / "ok_coverage_dump.cpp")]
+        return plain_build(name, folder, root, [*extra, *added])
+
+    def run(name, out, run_name, plusargs, timeout):
+        if not has_rtl(test_folder(name)):
+            return plain_run(name, out, run_name, plusargs, timeout)
+        data = out / f"coverage_{run_name}.dat"
+        dump = runner.run_folder(out, run_name) / "coverage_dump.dat"
+        data.unlink(missing_ok=True)
+        dump.unlink(missing_ok=True)
+        result = plain_run(name, out, run_name, [*plusargs, f"+verilator+coverage+file+{data}"], timeout)
+        if dump.exists():
+            dump.rename(data)
+        return result
+
+    runner.build = build
+    runner.run = run
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="*")
-    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--report-only", action="store_true",
-                        help="report from the data of the previous run")
     args = parser.parse_args()
 
     build_root = Path(args.build).resolve()
@@ -117,41 +151,11 @@ def main():
         return 1
 
     tests_failed = 0
-    if not args.report_only:
+    if not any(build_root.glob("*/coverage_*.dat")):
+        print(f"no coverage data in {build_root}, so the suite runs with coverage first")
         runner = load_runner()
-        plain_build = runner.build
-        plain_run = runner.run
-
-        # the runner shares one build among folders with the same sources.f; the dump is added
-        # where the test bench has a C++ main of the whole block or the register file
-        def build(name, folder, root, extra):
-            if not has_rtl(folder):
-                return plain_build(name, folder, root, extra)
-            sources = expanded_sources(folder)
-            # the checkers are found by module name, so they are read after the packages
-            added = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000", "-y", str(HERE), "+libext+.sv",
-                     str(HERE / "ok_cover_bind.sv")]
-            if "--exe" in sources and ("ok_ofdm_rx" in sources or "regs.f" in sources):
-                added += [str(HERE / "ok_coverage_dump_bind.sv"), str(HERE / "ok_coverage_dump.cpp")]
-            return plain_build(name, folder, root, [*extra, *added])
-
-        def run(name, out, run_name, plusargs, timeout):
-            if not has_rtl(test_folder(name)):
-                return plain_run(name, out, run_name, plusargs, timeout)
-            data = out / f"coverage_{run_name}.dat"
-            dump = runner.run_folder(out, run_name) / "coverage_dump.dat"
-            data.unlink(missing_ok=True)
-            dump.unlink(missing_ok=True)
-            result = plain_run(name, out, run_name, [*plusargs, f"+verilator+coverage+file+{data}"],
-                               timeout)
-            if dump.exists():
-                dump.rename(data)
-            return result
-
-        runner.build = build
-        runner.run = run
         sys.argv = ["run_tests.py", "--build", str(build_root), "-j", str(args.jobs),
-                    "--timeout", str(args.timeout), *args.tests]
+                    "--timeout", str(args.timeout), "--coverage", *args.tests]
         tests_failed = runner.main()
 
     # every run must have left its data
@@ -159,7 +163,9 @@ def main():
     for log in sorted(build_root.glob("*/*.log")):
         if log.name == "build.log" or not has_rtl(test_folder(log.parent.name)):
             continue
-        if not (log.parent / f"coverage_{log.stem}.dat").exists():
+        data = log.parent / f"coverage_{log.stem}.dat"
+        # the data is written as the run ends, so data well before the end of its log is stale
+        if not data.exists() or data.stat().st_mtime < log.stat().st_mtime - STALE_SECONDS:
             missing.append(f"{log.parent.name}/{log.stem}")
     files = sorted(build_root.glob("*/coverage_*.dat"))
     if not files:
@@ -226,7 +232,7 @@ def main():
     branch_ok = percent(total, "branch") >= TARGET
     print()
     for run_name in missing:
-        print(f"FAIL no coverage data from {run_name}")
+        print(f"FAIL no coverage data from {run_name}, or data older than its run")
     if not named:
         print("FAIL no cover point data")
     print(f"coverage: lines {percent(total, 'line'):.1f}%, branches {percent(total, 'branch'):.1f}%"
