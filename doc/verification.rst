@@ -33,7 +33,7 @@ Simulation tests
    * - model.test
      - The reference model alone on noise-free bursts against the transmitted bits
    * - model.agc
-     - The reference model's front end and detector alone on 252 bursts 15 to 45 dB above a settled gain, with the short-training AGC settings of the front-end chapter: the settling flag must clear and the burst be detected within the chapter's bounds, and every burst must complete
+     - The reference model's front end and detector alone on 252 bursts 15 to 45 dB above a settled gain, with the register reset values but HYSTERESIS 0: the settling flag must clear and the burst be detected within the front-end chapter's bounds, and every burst must complete. With HYSTERESIS at its reset value of 2 (the runs ending in ``_hysteresis``) the flag must also not be set again before the detection. The run ``deadband_edge`` holds a constant level 3.25 dB below the target and moves it to 3.75 dB below three blocks at a time, where the gain must step with HYSTERESIS 0 and not with 2, and then to 6.5 dB below, where it must step with both
 
 Top-level testbench
 -------------------
