@@ -1,7 +1,7 @@
 Pilot tracker
 =============
 
-The pilot tracker (``ok_pilot``) measures the phase error of each data symbol from its equalized pilots and posts a correction to the equalizer before the symbol's data bins are released. The correction has two terms, a common phase error (cpe) and a phase slope across subcarriers, and the equalizer applies e^(-j 2 pi (cpe / 2^16 + k slope / 2^24)) to the data subcarrier with frequency index k. The slope comes from the angle of the sum of the products of neighbouring pilots. The pilots are also summed in eight frequency bands, each band sum is turned to k = 0 by the slope, and the common phase comes from the angle of the turned sum. Angles come from the library's pipelined CORDIC, and the two divisions of the estimator are made by a sequential divider, since the tracker works once per symbol.
+The pilot tracker (``ok_pilot``) measures the phase error of each data symbol from its equalized pilots and posts a correction to the equalizer before the symbol's data bins are released. The correction has two terms, a common phase error (cpe) and a phase slope across subcarriers, and the equalizer applies e^(-j 2 pi (cpe / 2^16 + k slope / 2^24)) to the data subcarrier with frequency index k. Both come from one least-squares line through the unwrapped phases of all the pilots of the symbol. The slope of the line is the phase slope, and its value at k = 0 is the common phase. Angles come from the library's pipelined CORDIC, and the divisions of the fit are made with reciprocals, since the tracker works once per symbol.
 
 After the post, the same cpe and slope drive two second-order loops. The frequency loop steers the framer's NCO and the timing loop decides the framer's sample slips. The tracker sends one loop update per data symbol, and the framer applies the update of symbol m from data symbol m + 2 on.
 
@@ -76,45 +76,48 @@ The equalizer sends the pilots of a symbol in list order and sends nothing more 
 Estimator
 ---------
 
-For the pilots p = 0 to P - 1 of a symbol in arrival order, with value v_p and frequency index k_p, the tracker forms
+The tracker fits a straight line to the unwrapped pilot phases by least squares. Every pilot of the symbol carries the same weight, so its magnitude never enters the fit, and a boosted or faded pilot moves neither the slope nor the common phase. For the pilots p = 0 to P - 1 of a symbol in arrival order, with value v_p and frequency index k_p, the tracker forms
 
 .. code-block:: text
 
-   A   = sum of v_p                          (25 bits per part, exact)
-   b_p = (k_p + N/2) >> (L - 3)              band of the pilot, 0 to 7
-   u_p = ((k_p + N/2) mod (N/8)) - N/16      offset from the band centre (2b - 7) N/16
-   V_b = sum of v_p over band b              (25 bits per part, exact)
-   U   = sum of u_p
-   c_p = v_p conj(v_(p-1)) for p >= 1, each part floor((exact part + 2^11) / 2^12)
-   C   = sum of c_p                          (30 bits per part, exact)
-   D   = k_(P-1) - k_0
+   a_p = angle of v_p                                   (16 bits, 2^16 per turn)
+   d_p = (a_p - a_(p-1)) mod 2^16, taken as signed      for p >= 1
+   f_0 = 0,  f_p = f_(p-1) + d_p                        unwrapped phase against pilot 0 (24 bits)
+   K   = sum of k_p                                     (20 bits)
+   Q   = sum of k_p^2                                   (29 bits, unsigned)
+   S   = sum of f_p                                     (32 bits)
+   M   = sum of k_p f_p                                 (42 bits)
+   den = P Q - K^2                                      (37 bits, never negative)
+   num = P M - K S                                      (51 bits)
 
-where L = LOG2N of the symbol's header. Every sum is cleared by ``rst_n`` and after every post, so each symbol starts from zero. Angles are taken by ``ok_cordic`` with IN_W = 30, ANGLE_W = 16 and ITERATIONS = 16 (and its default guard bits), as signed 16-bit values with 2^16 per turn. The library chapter gives the exact rules. A zero input gives the angle zero. When P = 1 or D = 0 the symbol has no slope, and slope = 0 and cpe = a_A, the angle of A. A symbol sent with ``pilot_none`` gets cpe = 0 and slope = 0. The sign of every pilot is already removed by the equalizer.
+The angles are taken by ``ok_cordic`` with IN_W = 16, ANGLE_W = 16 and ITERATIONS = 16 (and its default guard bits), as signed 16-bit values with 2^16 per turn, and a zero pilot gives the angle zero. The library chapter gives the exact rules. Every width above holds the largest value with P = 256 and |k_p| <= 1,024, so no sum wraps. The sums are cleared by ``rst_n`` and after every post.
 
-Otherwise, with trunc the division rounded toward zero and a_C the angle of C,
-
-.. code-block:: text
-
-   gain  = trunc((P - 1) 2^24 / D)
-   slope = trunc(a_C gain / 2^16), clamped to -(2^19 - 1) .. 2^19 - 1
-
-The slope is the phase change between neighbouring pilots divided by their mean spacing. Each band sum is then turned back by the slope at its band centre. Bands 4 + i and 3 - i (i = 0 to 3) have opposite centres, so they are turned together:
+The two divisions of the fit use one reciprocal. For an integer x from 1 to 2^37 - 1, let z(x) be the shift that puts x 2^z(x) in [2^36, 2^37), and
 
 .. code-block:: text
 
-   t_i = (slope (2i + 1) 2^(L - 4)) mod 2^24                   turn at the centre (2i + 1) N/16
-   q_i = ((t_i + 2^13) >> 14) mod 2^10                         table phase
-   F_i = V_(4+i) + V_(3-i),  G_i = V_(4+i) - V_(3-i)
-   T_i.re = floor((F_i.re cos(q_i) + G_i.im sin(q_i) + 2^13) / 2^14)
-   T_i.im = floor((F_i.im cos(q_i) - G_i.re sin(q_i) + 2^13) / 2^14)
-   T   = sum of T_i                                            (30 bits per part)
-   cpe = (a_T - trunc(slope U / (2^8 P))) mod 2^16
+   R(x) = floor(2^61 / (x 2^z(x)))                      in [2^24, 2^25]
 
-T_i is V_(4+i) e^(-j 2 pi q_i / 1,024) + V_(3-i) e^(+j 2 pi q_i / 1,024), a_T is the angle of T, and sin(q) and cos(q) are the equalizer's table values, round(2^14 sin(2 pi q / 1,024)) and round(2^14 cos(2 pi q / 1,024)). The last term of the cpe moves the band sums from their band centres to k = 0.
+Then, with >> an arithmetic (flooring) shift,
 
-Because neighbouring pilots are taken in list order, the slope is unambiguous while the phase change between list neighbours stays below half a turn. A pilot list in increasing frequency order gives the widest range.
+.. code-block:: text
 
-A symbol is reliable when P >= 2, D is not zero, and neither T nor C is zero in both parts. The loops take their error terms from reliable symbols only. On any other symbol (every ``pilot_none`` symbol included) both loops are frozen: no loop state changes and the symbol's update carries a zero step and a zero slip. The symbol still gets its post.
+   slope = 0                                                   when den = 0
+   slope = (num R(den)) >> (53 - z(den)), clamped to -(2^19 - 1) .. 2^19 - 1   otherwise
+   m     = S 2^8 - slope K                                     (40 bits)
+   c     = (m R(P)) >> (69 - z(P))
+   cpe   = (a_0 + c) mod 2^16
+
+The slope is num / den scaled from 2^16 to 2^24 per turn, and c is the fitted phase at k = 0 against pilot 0, the mean of f_p less the slope times the mean of k_p. R has a relative error below 2^-24, so before the clamp the slope differs from the exact quotient by less than two LSB. When den = 0, which includes P = 1 and any list whose pilots share one frequency, the slope is zero and c is the mean of f_p. A symbol sent with ``pilot_none`` gets cpe = 0 and slope = 0. The sign of every pilot is already removed by the equalizer.
+
+Because each phase is unwrapped against its list neighbour, the fit is correct while the phase change between list neighbours, signal and noise together, stays below half a turn. A pilot list in increasing frequency order gives the widest range. For list neighbours spaced by s subcarriers the slope must stay below 2^23 / s, which is a window error of N / (2 s) samples. With a noise-only pilot the neighbour difference is random, and an unwrap error shifts every later phase by a whole turn. At 10 dB per pilot this is negligible, but below about 3 dB a long list will often carry one.
+
+A symbol is reliable when den is not zero and at least one of its pilots has a part that is not zero. The loops take their error terms from reliable symbols only. On any other symbol (every ``pilot_none`` symbol included) both loops are frozen: no loop state changes and the symbol's update carries a zero step and a zero slip. The symbol still gets its post.
+
+Implementation
+~~~~~~~~~~~~~~
+
+The pilot beat is registered at the port. One CORDIC takes a pilot a cycle, and the frequency index of each pilot waits in a shift register for its angle. The per-pilot products k_p^2 and k_p f_p have their own multipliers, because a pilot can arrive every cycle. The seven products that are formed once per symbol (P Q, K^2, P M, K S, num R(den), slope K and m R(P)) share one pipelined 51 x 27-bit multiplier, each in its fixed cycle after the last pilot. R(den) and then R(P) come from one restoring division of 2^61 by the normalized value, two quotient bits a cycle, which runs while the last angles are taken.
 
 Loops
 -----
@@ -196,7 +199,7 @@ Slips and the channel estimate
 
 A slip never touches the stored channel estimate, which keeps the phase reference of the long training windows. A data window that lies sigma samples off its layout position sees the channel through an extra phase ramp of -sigma / N turn per subcarrier, -sigma 2^(24 - L) in slope units. That ramp is part of the slope measured on the symbol's own pilots, and the equalizer removes the measured slope from the symbol's data, so the correction follows each new window with no separate slip term. Only the timing loop needs sigma, to measure the drift against the unslipped window. The slope range of -(2^19 - 1) to 2^19 - 1 covers a fractional error of N/32 samples, which is at least two samples at N = 64, so the slope of the error left after slips is always in range.
 
-The cpe has a narrower range. For a window error of d samples, each band sum carries the phase ramp of -d/N turn per subcarrier over the offsets u_p only, which lie within plus or minus N/16. For bands that the pilots fill evenly, the band sums keep their sign up to d = 8 samples, fall to zero at d = 8 and change sign from 8 to 16 samples, so the cpe is then about half a turn off. Their magnitude falls well before that, and at 10 dB the cpe is usable up to a window error of about 5 samples. The slope limit of N/32 samples is the narrower one up to N = 128, and the cpe limit from N = 256 on. The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, which is 1.27 samples at N = 2,048, G = 512 and 50 ppm. With ``time_loop_en`` clear, the window error of a burst grows by r every symbol, and the cpe of a burst at N >= 256 is correct only while that sum stays below about 5 samples.
+The cpe is the fitted line at k = 0, so it has no range of its own. It is correct while the unwrap of the pilot phases holds and the slope is within its clamp, which for evenly spaced pilots is the narrower of N / (2 s) and N/32 samples of window error. The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, which is 1.27 samples at N = 2,048, G = 512 and 50 ppm. With ``time_loop_en`` clear, the window error of a burst grows by r every symbol until it leaves that range.
 
 Recommended gains
 -----------------
@@ -226,16 +229,16 @@ Posts
 Timing
 ------
 
-With the last pilot received in cycle t, the post is made in cycle t + 51 when the slope is computed, in cycle t + 23 when P = 1 or D = 0, and in cycle t + 1 for a ``pilot_none`` beat. The angle of A is taken as soon as the last pilot is summed and that of C as soon as the last product is summed. The divider makes two quotient bits a cycle. The gain division starts with them and ends before the angle of C, because its dividend is below 2^32 and the steps of its eight leading zero bits are left out. The slope follows two cycles after the angle of C. The four band pairs then pass one a cycle through the turn, which takes 8 cycles to the complete T, and the angle of T follows. The second division (slope U) takes 20 cycles and runs during the turn and the angle, so it adds no time. Four quotient bits a cycle would miss 12.5 ns at the slow corner.
+With the last pilot received in cycle t, the post is made in cycle t + 40, whatever the number of pilots, and in cycle t + 2 for a ``pilot_none`` beat. The angle of the last pilot leaves the CORDIC in cycle t + 19, and M is complete in cycle t + 24. The den products and both reciprocals are finished by then. The shared multiplier then forms num, the slope, m and c in turn, each product taking two cycles.
 
 The loop update of a symbol posted in cycle p is sent in cycle p + 7. The equalizer's pilot latency keeps the next symbol's pilots at least 20 cycles behind the post, so the loop work never overlaps them.
 
 Reset
 -----
 
-``rst_n`` clears the sums (A, the band sums, U, C and P) and the loop state, returns the tracker to waiting for pilots, and sets cpe and slope to zero. ``post_valid`` and ``loop_update.valid`` are low while ``rst_n`` is low.
+``rst_n`` clears the sums (P, K, Q, S and M) and the loop state, returns the tracker to waiting for pilots, and sets cpe and slope to zero. ``post_valid`` and ``loop_update.valid`` are low while ``rst_n`` is low.
 
 Checks
 ------
 
-The bound checker ``ok_pilot_checker`` asserts that pilots arrive only while the tracker waits for them and no symbol is pending, that every post answers a symbol whose last pilot was received, that a ``pilot_none`` beat is also the last, that ``post_valid`` is never unknown, that the sums are zero at the first pilot of a symbol, that a quotient is complete when the slope or the cpe takes it, and that every loop update follows a post and carries a slip of -1, 0 or +1.
+The bound checker ``ok_pilot_checker`` asserts that pilots arrive only while the tracker waits for them and no symbol is pending, that every post answers a symbol whose last pilot was received, that a ``pilot_none`` beat is also the last, that ``post_valid`` is never unknown, that the sums are zero at the first pilot of a symbol, that a reciprocal is complete when the shared multiplier takes it, that den is never negative, and that every loop update follows a post and carries a slip of -1, 0 or +1.
