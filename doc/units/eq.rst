@@ -127,28 +127,7 @@ The correction of a symbol is the last (cpe, slope) posted by the tracker before
    a = (cpe 2^8 + k slope) mod 2^24
    t = floor((a + 2^13) / 2^14) mod 2^10
 
-With Q(i) = floor(16,384 sin(2 pi i / 1,024) + 1/2) for i = 0 to 256, q = floor(t / 256) and j = t mod 256, the cosine C and sine S of the angle t / 1,024 turn are
-
-.. list-table::
-   :header-rows: 1
-
-   * - q
-     - C
-     - S
-   * - 0
-     - Q(256 - j)
-     - Q(j)
-   * - 1
-     - -Q(j)
-     - Q(256 - j)
-   * - 2
-     - -Q(256 - j)
-     - -Q(j)
-   * - 3
-     - Q(j)
-     - -Q(256 - j)
-
-and the corrected symbol, x times e^(-j 2 pi t / 1,024), is
+The cosine C and sine S of the angle t / 1,024 turn come from the library table ``ok_sincos`` with PHASE_BITS = 10 and FRAC = 14, which gives round(2^14 cos) and round(2^14 sin) by the quadrant rule of the library chapter. The corrected symbol, x times e^(-j 2 pi t / 1,024), is
 
 .. code-block:: text
 

@@ -1,7 +1,7 @@
 Library
 =======
 
-The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its ``ok_segmented_adder``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their shared rounding stages ``ok_fp16_round_pipe`` and their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
+The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its ``ok_segmented_adder``, the sine and cosine table ``ok_sincos``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their shared rounding stages ``ok_fp16_round_pipe`` and their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
 
 Every clocked module samples on the rising edge of ``clk``. A latency of n cycles means that inputs sampled at one edge (with the enable high, where there is one) appear on the outputs after the n-th such edge, counting the sampling edge as the first.
 
@@ -467,6 +467,61 @@ Timing
 
 Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 26 gates in the coarse frequency configuration, 25 in the fine frequency one (18/16/16/4/4) and 27 in the pilot one. With plain adders the deepest stages had 47, 52 and 75 gates.
 
+Sine and cosine table
+---------------------
+
+``ok_sincos`` returns the cosine and sine of the angle ``phase`` / 2^PHASE_BITS turn, scaled by 2^FRAC, one cycle after the phase is sampled. It has no reset and no enable, and a new phase can be given every cycle. The equalizer uses it for the phase correction of its data subcarriers with PHASE_BITS = 10, OUT_W = 16 and FRAC = 14.
+
+.. list-table:: ``ok_sincos`` parameters and ports
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Name
+     - Default or width
+     - Use
+   * - PHASE_BITS
+     - 10
+     - Phase width. 2^PHASE_BITS is one turn, and PHASE_BITS must be at least 3
+   * - OUT_W
+     - 16
+     - Width of the signed outputs. It must hold 2^FRAC
+   * - FRAC
+     - 14
+     - Fraction bits of the outputs
+   * - clk
+     - 1
+     - Clock
+   * - phase
+     - PHASE_BITS
+     - Angle, unsigned, in units of 2^-PHASE_BITS turn
+   * - cosine, sine
+     - OUT_W, signed
+     - Values for the phase sampled at the previous edge
+
+With H = 2^(PHASE_BITS - 2) phases per quarter turn, Q(i) = floor(2^FRAC sin(2 pi i / (4 H)) + 1/2) for i = 0 to H, q = floor(phase / H) and j = phase mod H, the outputs are
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - q
+     - cosine
+     - sine
+   * - 0
+     - Q(H - j)
+     - Q(j)
+   * - 1
+     - -Q(j)
+     - Q(H - j)
+   * - 2
+     - -Q(H - j)
+     - -Q(j)
+   * - 3
+     - Q(j)
+     - -Q(H - j)
+
+Each output is within half an LSB of the exact value. The quarter wave is held as two constant tables of H entries, Q(j) and Q(H - j), rather than one of H + 1, so that each is indexed by j alone and has a power-of-two length. Both are built at elaboration from ``$sin`` and end up as logic, not flip-flops.
+
 Segmented adder
 ---------------
 
@@ -501,3 +556,5 @@ Each module has a unit test under ``dv/unit``. Expected values come from models 
      - Addition and multiplication of 237,188 operand pairs (special values crossed with each other, all 1,024 exponent pairs with random signs and fractions, near cancellations, random pairs, and 4,000 pairs whose exact sum or product is a rounding tie), every compare outcome of the same pairs without the ties, 18,874 conversions from fixed point at each of IN_W 12, 16, 36 and 37 covering every exponent, and all 65,536 inputs of five conversion formats to fixed point, bit for bit against NumPy float16 and exact rationals. The vector script fails unless each set reaches zero, subnormal, overflowing and tied results (and results that round to zero, where the operator can produce them). Operands are fed with the enable high 75% of the time, with random operands in disabled cycles, and one lane of each kind runs with the enable always high. Every result is checked exactly at its documented latency in enabled cycles, and must hold while the enable is low
    * - unit.cordic
      - The five configurations of the accuracy table. The axes, the half-turn wrap, extremes, every output angle code of a full-circle sweep and random vectors of every magnitude, with random stalls, bit for bit against a C++ model, against atan2 within the stated bound, and with the latency counted in enabled cycles
+   * - unit.sincos
+     - Every phase and 4 x 2^PHASE_BITS random phases of the equalizer configuration (10/16/14) and of 8/12/10, one a cycle, against the quadrant rule computed in NumPy

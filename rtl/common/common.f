@@ -30,3 +30,4 @@ ok_fp16_to_fixed_pipe.sv
 ok_fp16_compare_pipe.sv
 ok_segmented_adder.sv
 ok_cordic.sv
+ok_sincos.sv

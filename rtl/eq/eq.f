@@ -1,5 +1,4 @@
 ok_eq_recip.sv
 ok_eq_unpack.sv
 ok_eq_weight.sv
-ok_eq_sincos.sv
 ok_eq.sv

@@ -552,7 +552,7 @@ module ok_eq
   eq_t equalized20;
   eq_t rotated23;
 
-  ok_eq_sincos #(
+  ok_sincos #(
       .PHASE_BITS(PHASE_BITS),
       .OUT_W(EQ_W),
       .FRAC(ROTATE_FRAC)

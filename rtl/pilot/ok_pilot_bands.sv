@@ -107,7 +107,7 @@ module ok_pilot_bands
   logic signed [TABLE_W-1:0] cosine;
   logic signed [TABLE_W-1:0] sine;
 
-  ok_eq_sincos #(
+  ok_sincos #(
       .PHASE_BITS(TABLE_BITS),
       .OUT_W(TABLE_W),
       .FRAC(TABLE_FRAC)

@@ -3,6 +3,5 @@
 -F ../../../rtl/common/common.f
 -F ../../../rtl/common/common_checkers.f
 -F ../../../rtl/pilot/pilot.f
-../../../rtl/eq/ok_eq_sincos.sv
 -F ../../../rtl/pilot/pilot_checkers.f
 tb_pilot.sv

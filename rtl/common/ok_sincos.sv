@@ -1,4 +1,4 @@
-module ok_eq_sincos #(
+module ok_sincos #(
     parameter int PHASE_BITS = 10,
     parameter int OUT_W = 16,
     parameter int FRAC = 14
