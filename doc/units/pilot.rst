@@ -76,13 +76,15 @@ The equalizer sends the pilots of a symbol in list order and sends nothing more 
 Estimator
 ---------
 
-The tracker fits a straight line to the unwrapped pilot phases by least squares. Every pilot of the symbol carries the same weight, so its magnitude never enters the fit, and a boosted or faded pilot moves neither the slope nor the common phase. For the pilots p = 0 to P - 1 of a symbol in arrival order, with value v_p and frequency index k_p, the tracker forms
+The tracker fits a straight line to the unwrapped pilot phases by least squares. Every pilot of the symbol carries the same weight, so its magnitude never enters the fit, and a boosted or faded pilot moves neither the slope nor the common phase. For the pilots p = 0 to P - 1 of a symbol in arrival order, with value v_p and frequency index k_p, and with >> an arithmetic (flooring) shift, the tracker forms
 
 .. code-block:: text
 
    a_p = angle of v_p                                   (16 bits, 2^16 per turn)
-   d_p = (a_p - a_(p-1)) mod 2^16, taken as signed      for p >= 1
-   f_0 = 0,  f_p = f_(p-1) + d_p                        unwrapped phase against pilot 0 (24 bits)
+   g_0 = 0,  f_0 = 0
+   e_p = (a_p - a_0 - g_(p-1)) mod 2^16, taken as signed       for p >= 1
+   f_p = g_(p-1) + e_p                                  unwrapped phase against pilot 0 (24 bits)
+   g_p = g_(p-1) + e_p - (e_p >> 2)                     unwrap reference (24 bits)
    K   = sum of k_p                                     (20 bits)
    Q   = sum of k_p^2                                   (29 bits, unsigned)
    S   = sum of f_p                                     (32 bits)
@@ -98,7 +100,7 @@ The two divisions of the fit use one reciprocal. For an integer x from 1 to 2^37
 
    R(x) = floor(2^61 / (x 2^z(x)))                      in [2^24, 2^25]
 
-Then, with >> an arithmetic (flooring) shift,
+Then
 
 .. code-block:: text
 
@@ -110,7 +112,7 @@ Then, with >> an arithmetic (flooring) shift,
 
 The slope is num / den scaled from 2^16 to 2^24 per turn, and c is the fitted phase at k = 0 against pilot 0, the mean of f_p less the slope times the mean of k_p. R has a relative error below 2^-24, so before the clamp the slope differs from the exact quotient by less than two LSB. When den = 0, which includes P = 1 and any list whose pilots share one frequency, the slope is zero and c is the mean of f_p. A symbol sent with ``pilot_none`` gets cpe = 0 and slope = 0. The sign of every pilot is already removed by the equalizer.
 
-Because each phase is unwrapped against its list neighbour, the fit is correct while the phase change between list neighbours, signal and noise together, stays below half a turn. A pilot list in increasing frequency order gives the widest range. For list neighbours spaced by s subcarriers the slope must stay below 2^23 / s, which is a window error of N / (2 s) samples. With a noise-only pilot the neighbour difference is random, and an unwrap error shifts every later phase by a whole turn. At 10 dB per pilot this is negligible, but below about 3 dB a long list will often carry one.
+Each phase is unwrapped against the reference g, which follows the unwrapped phases with a gain of 3/4. A pilot whose phase the noise has turned by nearly half a turn then moves the reference by only three quarters of its error, and the next pilot is still unwrapped to the right turn. Unwrapping against the previous pilot alone loses a whole turn whenever a weak pilot is turned that far, and in a list of 128 pilots at 10 dB with some at half the nominal magnitude this is common. The price is range. On a steady phase ramp the reference lags the phases by a third of the step, so the fit is correct while the phase change between list neighbours, signal and noise together, stays below 3/8 turn. A pilot list in increasing frequency order gives the widest range. For list neighbours spaced by s subcarriers the slope must stay below 3 2^21 / s, which is a window error of 3N / (8 s) samples.
 
 A symbol is reliable when den is not zero and at least one of its pilots has a part that is not zero. The loops take their error terms from reliable symbols only. On any other symbol (every ``pilot_none`` symbol included) both loops are frozen: no loop state changes and the symbol's update carries a zero step and a zero slip. The symbol still gets its post.
 
@@ -199,7 +201,7 @@ Slips and the channel estimate
 
 A slip never touches the stored channel estimate, which keeps the phase reference of the long training windows. A data window that lies sigma samples off its layout position sees the channel through an extra phase ramp of -sigma / N turn per subcarrier, -sigma 2^(24 - L) in slope units. That ramp is part of the slope measured on the symbol's own pilots, and the equalizer removes the measured slope from the symbol's data, so the correction follows each new window with no separate slip term. Only the timing loop needs sigma, to measure the drift against the unslipped window. The slope range of -(2^19 - 1) to 2^19 - 1 covers a fractional error of N/32 samples, which is at least two samples at N = 64, so the slope of the error left after slips is always in range.
 
-The cpe is the fitted line at k = 0, so it has no range of its own. It is correct while the unwrap of the pilot phases holds and the slope is within its clamp, which for evenly spaced pilots is the narrower of N / (2 s) and N/32 samples of window error. The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, which is 1.27 samples at N = 2,048, G = 512 and 50 ppm. With ``time_loop_en`` clear, the window error of a burst grows by r every symbol until it leaves that range.
+The cpe is the fitted line at k = 0, so it has no range of its own. It is correct while the unwrap of the pilot phases holds and the slope is within its clamp, which for evenly spaced pilots is the narrower of 3N / (8 s) and N/32 samples of window error. The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, which is 1.27 samples at N = 2,048, G = 512 and 50 ppm. With ``time_loop_en`` clear, the window error of a burst grows by r every symbol until it leaves that range.
 
 Recommended gains
 -----------------

@@ -1,168 +1,184 @@
-"""Pilot tracker vectors with a known common phase and slope.
+"""Pilot tracker vectors and their expected corrections.
 
-The sums, divisions and rounding follow the pilot tracker chapter exactly. The
-angles are taken in floating point, and every angle within ANGLE_TOLERANCE of
-it is accepted, so the expected results are ranges that the CORDIC must land in.
+The expected cpe and slope follow the pilot tracker chapter bit for bit, with the
+pilot angles from the CORDIC rules of the library chapter. A symbol line also
+carries the slope and phase that the pilots were made with, so the testbench can
+measure the error of the design's own output.
 """
 
-import cmath
 import math
 import random
 
-ANGLE_TOLERANCE = 3
+import numpy as np
+
 SLOPE_MAX = (1 << 19) - 1
-TURNED_LATENCY = 51
-FLAT_LATENCY = 23
+POST_LATENCY = 40
+NONE_LATENCY = 2
+SNR_DB = 10.0
+AMPLITUDE = 4096
+
+# atan(2^-i) / (2 pi) x 2^48 from the library chapter, i = 0 to 15
+ATAN48 = [0x200000000000, 0x12e4051d9df3, 0x09fb385b5ee4, 0x051111d41dde, 0x028b0d430e59, 0x0145d7e15904,
+          0x00a2f61e5c28, 0x00517c5511d4, 0x0028be5346d1, 0x00145f2ebb31, 0x000a2f980092, 0x000517cc14a8,
+          0x00028be60ce0, 0x000145f306c1, 0x0000a2f9836b, 0x0000517cc1b7]
 
 
-def sat16(value):
-    return max(-32768, min(32767, value))
+def cordic_angle(x, y, in_w=16, angle_w=16, iterations=16, xy_guard=4, angle_guard=4):
+    if x == 0 and y == 0:
+        return 0
+    z_w = angle_w + angle_guard
+    steps = [(t + (1 << (47 - z_w))) >> (48 - z_w) for t in ATAN48[:iterations]]
+    if x < 0:
+        big_x, big_y, acc = -x << xy_guard, -y << xy_guard, 1 << (z_w - 1)
+    else:
+        big_x, big_y, acc = x << xy_guard, y << xy_guard, 0
+    for i in range(iterations):
+        if big_y >= 0:
+            big_x, big_y, acc = big_x + (big_y >> i), big_y - (big_x >> i), acc + steps[i]
+        else:
+            big_x, big_y, acc = big_x - (big_y >> i), big_y + (big_x >> i), acc - steps[i]
+    angle = ((acc + (1 << (angle_guard - 1))) % (1 << z_w)) >> angle_guard
+    return angle - (1 << angle_w) if angle >= 1 << (angle_w - 1) else angle
 
 
-def trunc_div(a, b):
-    q = abs(a) // abs(b)
-    return q if (a >= 0) == (b >= 0) else -q
+def signed(value, bits):
+    value %= 1 << bits
+    return value - (1 << bits) if value >= 1 << (bits - 1) else value
 
 
-def wrap16(value):
-    return (value + 32768) % 65536 - 32768
+def reciprocal(x):
+    """z(x) and R(x) = floor(2^61 / (x 2^z)) with x 2^z in [2^36, 2^37)."""
+    shift = 36 - (x.bit_length() - 1)
+    return shift, (1 << 61) // (x << shift)
 
 
-def angle(re, im):
-    return math.atan2(im, re) / (2 * math.pi) * 65536 if (re or im) else 0.0
+def fits(value, bits):
+    return -(1 << (bits - 1)) <= value < 1 << (bits - 1)
 
 
-SINE = [math.floor(16384 * math.sin(2 * math.pi * i / 1024) + 0.5) for i in range(1024)]
+def estimate(freqs, values):
+    """(cpe, slope, reliable) of one symbol, as the chapter defines them."""
+    count = len(freqs)
+    angles = [cordic_angle(re, im) for re, im in values]
+    unwrapped = [0]
+    for p in range(1, count):
+        unwrapped.append(unwrapped[-1] + signed(angles[p] - angles[p - 1], 16))
+    k_sum = sum(freqs)
+    k_square = sum(k * k for k in freqs)
+    phase_sum = sum(unwrapped)
+    moment = sum(k * f for k, f in zip(freqs, unwrapped))
+    den = count * k_square - k_sum * k_sum
+    num = count * moment - k_sum * phase_sum
+    assert all(fits(f, 24) for f in unwrapped) and fits(k_sum, 20) and 0 <= k_square < 1 << 29
+    assert fits(phase_sum, 32) and fits(moment, 42) and 0 <= den < 1 << 37 and fits(num, 51)
+    if den == 0:
+        slope = 0
+    else:
+        shift, inverse = reciprocal(den)
+        assert 1 << 24 <= inverse <= 1 << 25
+        slope = max(-SLOPE_MAX, min(SLOPE_MAX, (num * inverse) >> (53 - shift)))
+    centre = (phase_sum << 8) - slope * k_sum
+    assert fits(centre, 40)
+    shift, inverse = reciprocal(count)
+    offset = (centre * inverse) >> (69 - shift)
+    reliable = den != 0 and any(re or im for re, im in values)
+    return signed(angles[0] + offset, 16), slope, reliable
 
 
-def slope_of(a_cross, count, span):
-    gain = trunc_div((count - 1) << 24, span)
-    return max(-SLOPE_MAX, min(SLOPE_MAX, trunc_div(a_cross * gain, 1 << 16)))
+def noisy_pilots(rng, freqs, phase, slope_turns, amplitudes, noise):
+    values = []
+    for k, amplitude in zip(freqs, amplitudes):
+        v = amplitude * AMPLITUDE * np.exp(2j * np.pi * (phase + k * slope_turns))
+        v += complex(rng.gauss(0, noise), rng.gauss(0, noise))
+        values.append((max(-32768, min(32767, round(v.real))), max(-32768, min(32767, round(v.imag)))))
+    return values
 
 
-def turned_sum(freqs, values, log2n, slope):
-    """Pilots summed in eight bands of N/8, each band turned by the slope at its centre.
-
-    Bands 4 + p and 3 - p have opposite centres and are turned together, rounded once.
-    """
-    size = 1 << log2n
-    width = size // 8
-    bands = [[0, 0] for _ in range(8)]
-    for k, (re, im) in zip(freqs, values):
-        band = (k + size // 2) // width
-        bands[band][0] += re
-        bands[band][1] += im
-    t_re = t_im = 0
-    for pair in range(4):
-        upper, lower = bands[4 + pair], bands[3 - pair]
-        turn = (slope * (2 * pair + 1) * size // 16) % (1 << 24)
-        phase = ((turn + (1 << 13)) >> 14) % 1024
-        c = SINE[(phase + 256) % 1024]
-        s = SINE[phase]
-        fold = (upper[0] + lower[0], upper[1] + lower[1])
-        difference = (upper[0] - lower[0], upper[1] - lower[1])
-        t_re += (fold[0] * c + difference[1] * s + (1 << 13)) >> 14
-        t_im += (fold[1] * c - difference[0] * s + (1 << 13)) >> 14
-    return t_re, t_im
+def even_layout(size, per_side):
+    half = size * 13 // 32
+    offsets = [math.floor((j + 0.5) * half / per_side + 0.5) for j in range(per_side)]
+    return sorted([-f for f in offsets] + offsets)
 
 
-def offset_sum(freqs, log2n):
-    size = 1 << log2n
-    width = size // 8
-    return sum((k + size // 2) % width - width // 2 for k in freqs)
-
-
-def estimate(a_turned, slope, count, offsets):
-    return wrap16(a_turned - trunc_div(slope * offsets, 256 * count)), slope
+def float_fit(freqs, values):
+    """Least-squares line through the unwrapped float64 phases, slope in turns per subcarrier."""
+    phases = np.unwrap(np.angle(np.array([complex(re, im) for re, im in values]))) / (2 * np.pi)
+    slope, intercept = np.polyfit(np.array(freqs, dtype=float), phases, 1)
+    return slope, intercept
 
 
 def main():
-    rng = random.Random(99)
+    rng = random.Random(7)
+    symbols = []
+
+    # directed cases: (freqs, log2n, values or None for a clean line, phase, slope in turns)
+    def clean(freqs, log2n, phase, slope_turns, amplitude=1.0):
+        values = noisy_pilots(rng, freqs, phase, slope_turns, [amplitude] * len(freqs), 0.0)
+        symbols.append(("directed", freqs, values, log2n, phase, slope_turns))
+
+    clean([-20, -7, 7, 20], 6, 0.1, 0.5 / 64)
+    clean([-20, -7, 7, 20], 6, -0.3, -1.9 / 64)
+    clean([5], 6, 0.2, 0.0)
+    clean([5, 5], 6, -0.4, 0.0)
+    clean([9, -3, 17, 1, -25], 6, 0.05, 0.2 / 64)
+    clean(list(range(-6, 6)), 7, 0.3, 0.2)
+    clean(list(range(-1024, 1024, 8)), 11, 0.45, 1.3 / 2048)
+    clean(list(range(-1024, -768)), 11, -0.2, 0.0018)
+    clean(list(range(768, 1024)), 11, 0.33, -0.0019)
+    clean(list(range(-128, 128)), 8, 0.25, 0.49 / 1)
+    clean(list(range(-128, 128)), 8, -0.15, 1.0 / 64)
+    clean([-30, 30], 6, 0.0, 0.4999 / 60)
+    clean([-32, -16, 0, 16, 31], 6, 0.2, 0.45 / 16)
+    symbols.append(("directed", [-20, -7, 7, 20], [(0, 0)] * 4, 6, 0.0, 0.0))
+    symbols.append(("directed", [-1024, 1023], [(32767, -32768), (-32768, 32767)], 11, 0.0, 0.0))
+    symbols.append(("none", [], [], 6, 0.0, 0.0))
+    for _ in range(20):
+        log2n = rng.choice([6, 7, 9, 11])
+        size = 1 << log2n
+        count = rng.choice([1, 2, 3, 4, 8, 16, 64, 256]) if size >= 256 else rng.choice([1, 2, 4, 8, 16])
+        freqs = rng.sample(range(-size // 2, size // 2), count)
+        if rng.random() < 0.5:
+            freqs.sort()
+        amplitudes = [rng.uniform(0.3, 1.7) for _ in freqs]
+        values = noisy_pilots(rng, freqs, rng.uniform(-0.5, 0.5), rng.uniform(-1, 1) / (8 * size), amplitudes, 200.0)
+        symbols.append(("directed", freqs, values, log2n, 0.0, 0.0))
+
+    # 10 dB per pilot with unequal magnitudes, on the even layouts at N = 64 and N = 2,048
+    noise = AMPLITUDE / math.sqrt(2 * 10 ** (SNR_DB / 10))
+    for log2n, per_side, count in [(6, 2, 200), (11, 64, 200)]:
+        size = 1 << log2n
+        freqs = even_layout(size, per_side)
+        for _ in range(count):
+            phase = rng.uniform(-0.5, 0.5)
+            slope_turns = rng.uniform(-1.0, 1.0) / size
+            amplitudes = [0.5 if (j // 2) % 2 else 1.5 for j in range(len(freqs))]
+            values = noisy_pilots(rng, freqs, phase, slope_turns, amplitudes, noise)
+            symbols.append((f"snr10_n{size}", freqs, values, log2n, phase, slope_turns))
+
     lines = []
-    cases = [0, 1, 2, 3, 4, 8, 16, 4, 6, 64, 256, 2, 12, 4]
-    # window errors in samples on the default layout (N, d), past the 1.23 samples at which
-    # the plain pilot sum vanishes
-    window_errors = [(2048, 1.0), (2048, 1.27), (2048, -1.6), (2048, 2.0), (64, 1.27), (64, -1.9), (2048, 5.0),
-                     (2048, 7.5), (2048, 8.5), (2048, -12.0)]
-    cases += [None] * len(window_errors)
-    for symbol, count in enumerate(cases):
-        phase = rng.uniform(-0.5, 0.5)
-        if count is None:
-            size, error = window_errors[symbol - len(cases) + len(window_errors)]
-            half = size * 13 // 32
-            side = max(2, size // 32)
-            offsets = [math.floor((j + 0.5) * half / side + 0.5) for j in range(side)]
-            freqs = sorted([-f for f in offsets] + offsets)
-            count = len(freqs)
-            slope_turns = -error / size
+    reference = {}
+    for index, (kind, freqs, values, log2n, phase, slope_turns) in enumerate(symbols):
+        if kind == "none":
+            cpe, slope, latency = 0, 0, NONE_LATENCY
         else:
-            size = rng.choice([64, 128, 512, 2048]) if count <= 32 else rng.choice([512, 2048])
-            slope_turns = rng.uniform(-1, 1) / (4 * size)
-            if symbol == 12:
-                slope_turns = 0.2
-            if count:
-                freqs = sorted(rng.sample(range(-size // 2, size // 2), count))
-            else:
-                freqs = []
-            if symbol == 11:
-                freqs = [5, 5]
-            if symbol == 12:
-                freqs = list(range(-6, 6))
-        log2n = size.bit_length() - 1
-        values = []
-        for k in freqs:
-            amplitude = rng.uniform(0.5, 1.5) * 4096
-            v = amplitude * cmath.exp(2j * math.pi * (phase + k * slope_turns))
-            v += complex(rng.gauss(0, 40), rng.gauss(0, 40))
-            values.append((sat16(round(v.real)), sat16(round(v.imag))))
-        c_re = c_im = 0
-        for p in range(1, len(values)):
-            (xr, xi), (yr, yi) = values[p], values[p - 1]
-            c_re += (xr * yr + xi * yi + 2048) >> 12
-            c_im += (xi * yr - xr * yi + 2048) >> 12
-        span = freqs[-1] - freqs[0] if freqs else 0
-        offsets = offset_sum(freqs, log2n)
-        a_cross = angle(c_re, c_im)
-        results = set()
-        centre = (0, 0)
-        if count >= 2 and span != 0:
-            for dc in range(-ANGLE_TOLERANCE, ANGLE_TOLERANCE + 1):
-                slope = slope_of(wrap16(round(a_cross) + dc), count, span)
-                a_turned = angle(*turned_sum(freqs, values, log2n, slope))
-                for ds in range(-ANGLE_TOLERANCE, ANGLE_TOLERANCE + 1):
-                    results.add(estimate(wrap16(round(a_turned) + ds), slope, count, offsets))
-                if dc == 0:
-                    centre = estimate(wrap16(round(a_turned)), slope, count, offsets)
-        else:
-            # no slope, so the cpe is the angle of the plain sum
-            a_sum = angle(sum(v[0] for v in values), sum(v[1] for v in values))
-            results = {(wrap16(round(a_sum) + ds), 0) for ds in range(-ANGLE_TOLERANCE, ANGLE_TOLERANCE + 1)}
-            centre = (wrap16(round(a_sum)), 0)
-        if count == 0:
-            results = {(0, 0)}
-            centre = (0, 0)
-            latency = 1
-        elif count >= 2 and span != 0:
-            latency = TURNED_LATENCY
-        else:
-            latency = FLAT_LATENCY
-        slopes = [s for _, s in results]
-        cpe_tol = max(abs(wrap16(c - centre[0])) for c, _ in results)
-        slope_tol = max(abs(s - centre[1]) for s in slopes)
-        # the slope must be near the truth while it is in range, the cpe while the window error is at
-        # most 5 samples, and from 10 to 14 samples the cpe is half a turn off, as the chapter states
-        if count >= 2 and span and abs(slope_turns) < 1 / 64:
-            assert abs(centre[1] - slope_turns * (1 << 24)) < 0.02 * (1 << 24) / max(1, span / (count - 1)), symbol
-            window_error = abs(slope_turns) * size
-            flip = 32768 if 10 <= window_error <= 14 else 0
-            if window_error <= 5 or flip:
-                assert abs(wrap16(centre[0] - round(phase * 65536) - flip)) < 1200, (symbol, centre, phase)
-        lines.append(f"symbol {symbol} {count} {int(count == 0)} {centre[0]} {cpe_tol} {centre[1]} {slope_tol} {latency} "
-                     f"{log2n}")
+            cpe, slope, _ = estimate(freqs, values)
+            latency = POST_LATENCY
+        if kind.startswith("snr"):
+            fit_slope, fit_phase = float_fit(freqs, values)
+            reference.setdefault(kind, []).append(((fit_slope - slope_turns) * (1 << log2n),
+                                                   (fit_phase - phase + 0.5) % 1.0 - 0.5))
+        lines.append(f"symbol {index} {kind} {len(freqs)} {int(kind == 'none')} {cpe} {slope} {latency} {log2n} "
+                     f"{phase!r} {slope_turns!r}")
         for k, (re, im) in zip(freqs, values):
             lines.append(f"pilot {k} {re} {im}")
     with open("pilot_vectors.txt", "w") as handle:
         handle.write("\n".join(lines) + "\n")
+    for kind, errors in reference.items():
+        slope_errors = np.array([e[0] for e in errors])
+        phase_errors = np.array([e[1] for e in errors])
+        print(f"float64 fit {kind}: slope RMS {np.sqrt(np.mean(slope_errors ** 2)):.4f} samples, "
+              f"phase mean {np.mean(phase_errors) * 360:.3f} and RMS {np.sqrt(np.mean(phase_errors ** 2)) * 360:.3f} "
+              "degrees")
 
 
 if __name__ == "__main__":
