@@ -15,6 +15,7 @@ SLOPE_MAX = (1 << 19) - 1
 POST_LATENCY = 40
 NONE_LATENCY = 2
 SNR_DB = 10.0
+SNR_SYMBOLS = 200
 AMPLITUDE = 4096
 
 # atan(2^-i) / (2 pi) x 2^48 from the library chapter, i = 0 to 15
@@ -61,15 +62,18 @@ def estimate(freqs, values):
     count = len(freqs)
     angles = [cordic_angle(re, im) for re, im in values]
     unwrapped = [0]
+    reference = 0
     for p in range(1, count):
-        unwrapped.append(unwrapped[-1] + signed(angles[p] - angles[p - 1], 16))
+        error = signed(angles[p] - angles[0] - reference, 16)
+        unwrapped.append(reference + error)
+        reference += error - (error >> 2)
     k_sum = sum(freqs)
     k_square = sum(k * k for k in freqs)
     phase_sum = sum(unwrapped)
     moment = sum(k * f for k, f in zip(freqs, unwrapped))
     den = count * k_square - k_sum * k_sum
     num = count * moment - k_sum * phase_sum
-    assert all(fits(f, 24) for f in unwrapped) and fits(k_sum, 20) and 0 <= k_square < 1 << 29
+    assert all(fits(f, 24) for f in unwrapped) and fits(reference, 24) and fits(k_sum, 20) and 0 <= k_square < 1 << 29
     assert fits(phase_sum, 32) and fits(moment, 42) and 0 <= den < 1 << 37 and fits(num, 51)
     if den == 0:
         slope = 0
@@ -100,10 +104,15 @@ def even_layout(size, per_side):
     return sorted([-f for f in offsets] + offsets)
 
 
-def float_fit(freqs, values):
-    """Least-squares line through the unwrapped float64 phases, slope in turns per subcarrier."""
-    phases = np.unwrap(np.angle(np.array([complex(re, im) for re, im in values]))) / (2 * np.pi)
-    slope, intercept = np.polyfit(np.array(freqs, dtype=float), phases, 1)
+def ideal_fit(freqs, values, phase, slope_turns):
+    """Float64 least-squares line through the pilot phases taken against the true line, which needs no unwrap.
+
+    Returns the errors of the slope in samples and of the phase at k = 0 in turns.
+    """
+    k = np.array(freqs, dtype=float)
+    v = np.array([complex(re, im) for re, im in values])
+    residual = np.angle(v * np.exp(-2j * np.pi * (phase + k * slope_turns))) / (2 * np.pi)
+    slope, intercept = np.polyfit(k, residual, 1)
     return slope, intercept
 
 
@@ -143,17 +152,20 @@ def main():
         values = noisy_pilots(rng, freqs, rng.uniform(-0.5, 0.5), rng.uniform(-1, 1) / (8 * size), amplitudes, 200.0)
         symbols.append(("directed", freqs, values, log2n, 0.0, 0.0))
 
-    # 10 dB per pilot with unequal magnitudes, on the even layouts at N = 64 and N = 2,048
+    # 10 dB per pilot on the even layouts at N = 64 and 2,048, equal magnitudes and magnitudes alternating
+    # in pairs between 0.5 and 1.5
     noise = AMPLITUDE / math.sqrt(2 * 10 ** (SNR_DB / 10))
-    for log2n, per_side, count in [(6, 2, 200), (11, 64, 200)]:
+    for log2n, per_side in [(6, 2), (11, 64)]:
         size = 1 << log2n
         freqs = even_layout(size, per_side)
-        for _ in range(count):
-            phase = rng.uniform(-0.5, 0.5)
-            slope_turns = rng.uniform(-1.0, 1.0) / size
-            amplitudes = [0.5 if (j // 2) % 2 else 1.5 for j in range(len(freqs))]
-            values = noisy_pilots(rng, freqs, phase, slope_turns, amplitudes, noise)
-            symbols.append((f"snr10_n{size}", freqs, values, log2n, phase, slope_turns))
+        for unequal in (False, True):
+            for _ in range(SNR_SYMBOLS):
+                phase = rng.uniform(-0.5, 0.5)
+                slope_turns = rng.uniform(-1.0, 1.0) / size
+                amplitudes = [(0.5 if (j // 2) % 2 else 1.5) if unequal else 1.0 for j in range(len(freqs))]
+                values = noisy_pilots(rng, freqs, phase, slope_turns, amplitudes, noise)
+                symbols.append((f"snr10_n{size}_{'unequal' if unequal else 'equal'}", freqs, values, log2n, phase,
+                                slope_turns))
 
     lines = []
     reference = {}
@@ -164,9 +176,8 @@ def main():
             cpe, slope, _ = estimate(freqs, values)
             latency = POST_LATENCY
         if kind.startswith("snr"):
-            fit_slope, fit_phase = float_fit(freqs, values)
-            reference.setdefault(kind, []).append(((fit_slope - slope_turns) * (1 << log2n),
-                                                   (fit_phase - phase + 0.5) % 1.0 - 0.5))
+            reference.setdefault(kind, []).append(ideal_fit(freqs, values, phase, slope_turns))
+            reference[kind][-1] = (reference[kind][-1][0] * (1 << log2n), reference[kind][-1][1])
         lines.append(f"symbol {index} {kind} {len(freqs)} {int(kind == 'none')} {cpe} {slope} {latency} {log2n} "
                      f"{phase!r} {slope_turns!r}")
         for k, (re, im) in zip(freqs, values):
@@ -175,11 +186,9 @@ def main():
         handle.write("\n".join(lines) + "\n")
     for kind, errors in reference.items():
         slope_errors = np.array([e[0] for e in errors])
-        phase_errors = np.array([e[1] for e in errors])
-        print(f"float64 fit {kind}: slope RMS {np.sqrt(np.mean(slope_errors ** 2)):.4f} samples, "
-              f"phase mean {np.mean(phase_errors) * 360:.3f} and RMS {np.sqrt(np.mean(phase_errors ** 2)) * 360:.3f} "
-              "degrees")
-
+        phase_errors = np.array([e[1] for e in errors]) * 360
+        print(f"float64 line {kind}: slope RMS {np.sqrt(np.mean(slope_errors ** 2)):.4f} samples, "
+              f"phase mean {np.mean(phase_errors):.3f} and RMS {np.sqrt(np.mean(phase_errors ** 2)):.3f} degrees")
 
 if __name__ == "__main__":
     main()

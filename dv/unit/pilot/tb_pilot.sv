@@ -4,18 +4,24 @@ module tb_pilot;
   localparam int WATCHDOG_CYCLES = 200_000;
 
   typedef struct {
-    int   count;
-    logic none;
-    int   cpe;
-    int   cpe_tolerance;
-    int   slope;
-    int   slope_tolerance;
-    int   latency;
-    int   log2n;
-    int   freq[$];
-    int   re[$];
-    int   im[$];
+    string kind;
+    int    count;
+    logic  none;
+    int    cpe;
+    int    slope;
+    int    latency;
+    int    log2n;
+    real   phase;
+    real   slope_turns;
+    int    freq[$];
+    int    re[$];
+    int    im[$];
   } symbol_t;
+
+  // measured error bounds at 10 dB per pilot: slope RMS in samples and cpe mean in degrees
+  localparam real SLOPE_RMS_EQUAL = 0.02;
+  localparam real SLOPE_RMS_UNEQUAL = 0.03;
+  localparam real CPE_BIAS = 0.5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -55,16 +61,17 @@ module tb_pilot;
         int none;
         void'($fscanf(
             file,
-            "%d %d %d %d %d %d %d %d %d",
+            "%d %s %d %d %d %d %d %d %f %f",
             index,
+            s.kind,
             s.count,
             none,
             s.cpe,
-            s.cpe_tolerance,
             s.slope,
-            s.slope_tolerance,
             s.latency,
-            s.log2n
+            s.log2n,
+            s.phase,
+            s.slope_turns
         ));
         s.none = none != 0;
         symbols.push_back(s);
@@ -80,10 +87,6 @@ module tb_pilot;
     end
     $fclose(file);
   endtask
-
-  function automatic int wrap16(int value);
-    return ((value + 32768) % 65536 + 65536) % 65536 - 32768;
-  endfunction
 
   // pilots of one symbol, then wait for its post
   initial begin
@@ -131,7 +134,42 @@ module tb_pilot;
     end
   end
 
-  // posts against the model's ranges and latency
+  // errors of the design's own corrections against the line the pilots were made with
+  real slope_square[string];
+  real cpe_sum[string];
+  real cpe_square[string];
+  int measured[string];
+
+  function automatic real wrap_turn(real value);
+    return value - $floor(value + 0.5);
+  endfunction
+
+  task automatic report();
+    foreach (measured[kind]) begin
+      real slope_rms;
+      real cpe_mean;
+      real cpe_rms;
+      slope_rms = $sqrt(slope_square[kind] / measured[kind]);
+      cpe_mean  = cpe_sum[kind] / measured[kind];
+      cpe_rms   = $sqrt(cpe_square[kind] / measured[kind]);
+      $display(
+          "MEASURE %s symbols %0d slope_rms_samples %.4f cpe_mean_degrees %.3f cpe_rms_degrees %.3f",
+          kind, measured[kind], slope_rms, cpe_mean, cpe_rms);
+      if (kind == "snr10_n2048_equal" && slope_rms > SLOPE_RMS_EQUAL) begin
+        $fatal(1, "FAIL pilot: %s slope RMS %.4f", kind, slope_rms);
+      end
+      if (kind == "snr10_n2048_unequal" && slope_rms > SLOPE_RMS_UNEQUAL) begin
+        $fatal(1, "FAIL pilot: %s slope RMS %.4f", kind, slope_rms);
+      end
+      if ((kind == "snr10_n2048_equal" || kind == "snr10_n2048_unequal") &&
+          (cpe_mean > CPE_BIAS || cpe_mean < -CPE_BIAS)) begin
+        $fatal(1, "FAIL pilot: %s cpe mean %.3f degrees", kind, cpe_mean);
+      end
+    end
+    if (measured.size() != 4) $fatal(1, "FAIL pilot: %0d measured sets", measured.size());
+  endtask
+
+  // posts against the expected values and latency
   always @(posedge clk) begin
     if (rst_n && pilots.post_valid) begin
       symbol_t s;
@@ -139,28 +177,30 @@ module tb_pilot;
       if (checked >= symbols.size()) $fatal(1, "FAIL pilot: extra post");
       s = symbols[checked];
       latency = ($time - last_pilot_time) / 10;
-      if (wrap16(
-              int'(pilots.cpe) - s.cpe
-          ) > s.cpe_tolerance || wrap16(
-              s.cpe - int'(pilots.cpe)
-          ) > s.cpe_tolerance) begin
-        $fatal(1, "FAIL pilot: symbol %0d cpe %0d, want %0d +- %0d", checked, pilots.cpe, s.cpe,
-               s.cpe_tolerance);
-      end
-      if (int'(pilots.slope) > s.slope + s.slope_tolerance ||
-          int'(pilots.slope) < s.slope - s.slope_tolerance) begin
-        $fatal(1, "FAIL pilot: symbol %0d slope %0d, want %0d +- %0d", checked, pilots.slope,
-               s.slope, s.slope_tolerance);
+      if (int'(pilots.cpe) != s.cpe || int'(pilots.slope) != s.slope) begin
+        $fatal(1, "FAIL pilot: symbol %0d cpe %0d slope %0d, want %0d and %0d", checked,
+               pilots.cpe, pilots.slope, s.cpe, s.slope);
       end
       if (latency != s.latency) begin
         $fatal(1, "FAIL pilot: symbol %0d posted after %0d cycles, want %0d", checked, latency,
                s.latency);
+      end
+      if (s.kind.substr(0, 4) == "snr10") begin
+        real slope_error;
+        real cpe_error;
+        slope_error = (real'(pilots.slope) / 16777216.0 - s.slope_turns) * real'(1 << s.log2n);
+        cpe_error   = 360.0 * wrap_turn(real'(pilots.cpe) / 65536.0 - s.phase);
+        slope_square[s.kind] += slope_error * slope_error;
+        cpe_sum[s.kind] += cpe_error;
+        cpe_square[s.kind] += cpe_error * cpe_error;
+        measured[s.kind] += 1;
       end
       checked++;
       if (checked == symbols.size()) begin
         repeat (10) @(posedge clk);
         if (updates != checked)
           $fatal(1, "FAIL pilot: %0d updates for %0d posts", updates, checked);
+        report();
         $display("PASS pilot: %0d symbols", checked);
         $finish;
       end
