@@ -76,7 +76,7 @@ The equalizer sends the pilots of a symbol in list order and sends nothing more 
 Estimator
 ---------
 
-The tracker fits a straight line to the unwrapped pilot phases by least squares. Every pilot of the symbol carries the same weight, so its magnitude never enters the fit, and a boosted or faded pilot moves neither the slope nor the common phase. For the pilots p = 0 to P - 1 of a symbol in arrival order, with value v_p and frequency index k_p, and with >> an arithmetic (flooring) shift, the tracker forms
+The tracker fits a straight line to the unwrapped pilot phases by least squares. Every pilot of the symbol carries the same weight, so its magnitude never enters the fit, and a boosted or faded pilot moves neither the slope nor the common phase. A pilot whose value is zero in both parts carries no phase and is left out. For the remaining pilots p = 0 to P - 1 of a symbol in arrival order, with value v_p and frequency index k_p, and with >> an arithmetic (flooring) shift, the tracker forms
 
 .. code-block:: text
 
@@ -84,7 +84,8 @@ The tracker fits a straight line to the unwrapped pilot phases by least squares.
    g_0 = 0,  f_0 = 0
    e_p = (a_p - a_0 - g_(p-1)) mod 2^16, taken as signed       for p >= 1
    f_p = g_(p-1) + e_p                                  unwrapped phase against pilot 0 (24 bits)
-   g_p = g_(p-1) + e_p - (e_p >> 2)                     unwrap reference (24 bits)
+   g_p = g_(p-1) + e_p - (e_p >> 2)   for L >= 8           unwrap reference (24 bits)
+   g_p = g_(p-1) + e_p                for L <= 7
    K   = sum of k_p                                     (20 bits)
    Q   = sum of k_p^2                                   (29 bits, unsigned)
    S   = sum of f_p                                     (32 bits)
@@ -92,7 +93,7 @@ The tracker fits a straight line to the unwrapped pilot phases by least squares.
    den = P Q - K^2                                      (37 bits, never negative)
    num = P M - K S                                      (51 bits)
 
-The angles are taken by ``ok_cordic`` with IN_W = 16, ANGLE_W = 16 and ITERATIONS = 16 (and its default guard bits), as signed 16-bit values with 2^16 per turn, and a zero pilot gives the angle zero. The library chapter gives the exact rules. Every width above holds the largest value with P = 256 and |k_p| <= 1,024, so no sum wraps. The sums are cleared by ``rst_n`` and after every post.
+L is LOG2N of the symbol's header. The angles are taken by ``ok_cordic`` with IN_W = 16, ANGLE_W = 16 and ITERATIONS = 16 (and its default guard bits), as signed 16-bit values with 2^16 per turn. The library chapter gives the exact rules. Every width above holds the largest value with P = 256 and |k_p| <= 1,024, so no sum wraps. The sums are cleared by ``rst_n`` and after every post.
 
 The two divisions of the fit use one reciprocal. For an integer x from 1 to 2^37 - 1, let z(x) be the shift that puts x 2^z(x) in [2^36, 2^37), and
 
@@ -110,16 +111,16 @@ Then
    c     = (m R(P)) >> (69 - z(P))
    cpe   = (a_0 + c) mod 2^16
 
-The slope is num / den scaled from 2^16 to 2^24 per turn, and c is the fitted phase at k = 0 against pilot 0, the mean of f_p less the slope times the mean of k_p. R has a relative error below 2^-24, so before the clamp the slope differs from the exact quotient by less than two LSB. When den = 0, which includes P = 1 and any list whose pilots share one frequency, the slope is zero and c is the mean of f_p. A symbol sent with ``pilot_none`` gets cpe = 0 and slope = 0. The sign of every pilot is already removed by the equalizer.
+The slope is num / den scaled from 2^16 to 2^24 per turn, and c is the fitted phase at k = 0 against pilot 0, the mean of f_p less the slope times the mean of k_p. R has a relative error below 2^-24, so before the clamp the slope differs from the exact quotient by less than two LSB. When den = 0, which includes P = 1 and any list whose pilots share one frequency, the slope is zero and c is the mean of f_p. A symbol sent with ``pilot_none``, or whose pilots are all zero (P = 0), gets cpe = 0 and slope = 0. The sign of every pilot is already removed by the equalizer.
 
-Each phase is unwrapped against the reference g, which follows the unwrapped phases with a gain of 3/4. A pilot whose phase the noise has turned by nearly half a turn then moves the reference by only three quarters of its error, and the next pilot is still unwrapped to the right turn. Unwrapping against the previous pilot alone loses a whole turn whenever a weak pilot is turned that far, and in a list of 128 pilots at 10 dB with some at half the nominal magnitude this is common. The price is range. On a steady phase ramp the reference lags the phases by a third of the step, so the fit is correct while the phase change between list neighbours, signal and noise together, stays below 3/8 turn. A pilot list in increasing frequency order gives the widest range. For list neighbours spaced by s subcarriers the slope must stay below 3 2^21 / s, which is a window error of 3N / (8 s) samples.
+Each phase is unwrapped against the reference g. From N = 256 on, g follows the unwrapped phases with a gain of 3/4, so a pilot whose phase the noise has turned by nearly half a turn moves the reference by only three quarters of its error, and the next pilot is still unwrapped to the right turn. Unwrapping against the previous pilot alone loses a whole turn whenever a weak pilot is turned that far, which is common in a list of 128 pilots at 10 dB with some at half the nominal magnitude. On a steady phase ramp this reference lags the phases by a third of the step, so the fit holds while the phase change between list neighbours, signal and noise together, stays below 3/8 turn. Up to N = 128 the lists are short, and g is the previous unwrapped phase, which holds up to half a turn. For a largest step of s subcarriers between list neighbours, the window error must stay below N / (2 s) samples up to N = 128 and 3N / (8 s) samples from N = 256 on. Software must load the pilot list in increasing frequency order, because any other order raises s. A run of weak pilots (a faded band at 10 dB) can still let g drift by half a turn inside the run, and every later pilot is then unwrapped a turn off. Such a symbol's post is wrong by up to half a turn, and the reliability rule below keeps it out of the loops.
 
-A symbol is reliable when den is not zero and at least one of its pilots has a part that is not zero. The loops take their error terms from reliable symbols only. On any other symbol (every ``pilot_none`` symbol included) both loops are frozen: no loop state changes and the symbol's update carries a zero step and a zero slip. The symbol still gets its post.
+A symbol is reliable when den is not zero and every unwrap error is below 3/8 turn (|e_p| < 3 2^13). An error that large means the unwrap may have slipped, or the slope is near the end of its range. The loops take their error terms from reliable symbols only. On any other symbol (every ``pilot_none`` symbol included) both loops are frozen: no loop state changes and the symbol's update carries a zero step and a zero slip. The symbol still gets its post.
 
 Implementation
 ~~~~~~~~~~~~~~
 
-The pilot beat is registered at the port. One CORDIC takes a pilot a cycle, and the frequency index of each pilot waits in a shift register for its angle. The per-pilot products k_p^2 and k_p f_p have their own multipliers, because a pilot can arrive every cycle. The seven products that are formed once per symbol (P Q, K^2, P M, K S, num R(den), slope K and m R(P)) share one pipelined 51 x 27-bit multiplier, each in its fixed cycle after the last pilot. R(den) and then R(P) come from one restoring division of 2^61 by the normalized value, two quotient bits a cycle, which runs while the last angles are taken.
+The pilot beat is registered at the port. One CORDIC takes a pilot a cycle, and the frequency index of each pilot waits in a shift register for its angle. The per-pilot products k_p^2 and k_p f_p have their own multipliers, because a pilot can arrive every cycle. The products that are formed once per symbol share one 51 x 27-bit multiplier with three pipeline stages, each in its fixed cycle after the last pilot. R(P) and R(den) come from two restoring divisions of 2^61 by the normalized value, two quotient bits a cycle, which run while the last angles are taken. Because m R(P) = S 2^8 R(P) - slope K R(P) exactly, the products S R(P) and K R(P) are formed before the slope is known, and only slope K R(P) waits for it.
 
 Loops
 -----
@@ -199,9 +200,9 @@ The frequency loop closes through the framer's NCO, so its dynamics do include t
 Slips and the channel estimate
 ------------------------------
 
-A slip never touches the stored channel estimate, which keeps the phase reference of the long training windows. A data window that lies sigma samples off its layout position sees the channel through an extra phase ramp of -sigma / N turn per subcarrier, -sigma 2^(24 - L) in slope units. That ramp is part of the slope measured on the symbol's own pilots, and the equalizer removes the measured slope from the symbol's data, so the correction follows each new window with no separate slip term. Only the timing loop needs sigma, to measure the drift against the unslipped window. The slope range of -(2^19 - 1) to 2^19 - 1 covers a fractional error of N/32 samples, which is at least two samples at N = 64, so the slope of the error left after slips is always in range.
+A slip never touches the stored channel estimate, which keeps the phase reference of the long training windows. A data window that lies sigma samples off its layout position sees the channel through an extra phase ramp of -sigma / N turn per subcarrier, -sigma 2^(24 - L) in slope units. That ramp is part of the slope measured on the symbol's own pilots, and the equalizer removes the measured slope from the symbol's data, so the correction follows each new window with no separate slip term. Only the timing loop needs sigma, to measure the drift against the unslipped window. The slope range of -(2^19 - 1) to 2^19 - 1 covers a window error of N/32 samples, which is two samples at N = 64.
 
-The cpe is the fitted line at k = 0, so it has no range of its own. It is correct while the unwrap of the pilot phases holds and the slope is within its clamp, which for evenly spaced pilots is the narrower of 3N / (8 s) and N/32 samples of window error. The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, which is 1.27 samples at N = 2,048, G = 512 and 50 ppm. With ``time_loop_en`` clear, the window error of a burst grows by r every symbol until it leaves that range.
+The cpe is the fitted line at k = 0, so it has no range of its own. It is correct while the unwrap of the pilot phases holds and the slope is within its clamp, which is the narrower of the unwrap limit above and N/32 samples of window error. At N = 64 with the list -20, -7, 7, 20 the unwrap limit is 2.29 samples, so a window error of two samples is still corrected at the clamp, but its symbol is not reliable (its largest step reaches 7/16 turn). The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, which is 1.27 samples at N = 2,048, G = 512 and 50 ppm. With ``time_loop_en`` clear, the window error of a burst grows by r every symbol until it leaves that range.
 
 Recommended gains
 -----------------
@@ -231,7 +232,7 @@ Posts
 Timing
 ------
 
-With the last pilot received in cycle t, the post is made in cycle t + 40, whatever the number of pilots, and in cycle t + 2 for a ``pilot_none`` beat. The angle of the last pilot leaves the CORDIC in cycle t + 19, and M is complete in cycle t + 24. The den products and both reciprocals are finished by then. The shared multiplier then forms num, the slope, m and c in turn, each product taking two cycles.
+With the last pilot received in cycle t, the post is made in cycle t + 38, whatever the number of pilots, and in cycle t + 2 for a ``pilot_none`` beat. The angle of the last pilot leaves the CORDIC in cycle t + 19, S is complete in cycle t + 22 and M in cycle t + 24. R(P) is ready in cycle t + 17 and R(den) in cycle t + 22. The shared multiplier then forms P M, K S, num R(den) and slope K R(P) in turn, and the cpe follows two cycles after the last of them.
 
 The loop update of a symbol posted in cycle p is sent in cycle p + 7. The equalizer's pilot latency keeps the next symbol's pilots at least 20 cycles behind the post, so the loop work never overlaps them.
 
