@@ -7,7 +7,10 @@ package ok_pkg;
   localparam int unsigned DERO_W = 16;
   localparam int unsigned BIN_W = 18;
   localparam int unsigned EQ_W = 16;
+  // scale of eq_t, named by the chapters and no longer read by any unit
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned EQ_FRAC = 12;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned WEIGHT_W = 16;
   localparam int unsigned LLR_W = 8;
   localparam int unsigned LLR_PER_BEAT = 8;
