@@ -84,7 +84,7 @@ The tracker fits a straight line to the unwrapped pilot phases by least squares.
    g_0 = 0,  f_0 = 0
    e_p = (a_p - a_0 - g_(p-1)) mod 2^16, taken as signed       for p >= 1
    f_p = g_(p-1) + e_p                                  unwrapped phase against pilot 0 (24 bits)
-   g_p = g_(p-1) + e_p - (e_p >> 2)   for L >= 8           unwrap reference (24 bits)
+   g_p = g_(p-1) + (e_p >> 1)         for L >= 8           unwrap reference (24 bits)
    g_p = g_(p-1) + e_p                for L <= 7
    K   = sum of k_p                                     (20 bits)
    Q   = sum of k_p^2                                   (29 bits, unsigned)
@@ -113,7 +113,7 @@ Then
 
 The slope is num / den scaled from 2^16 to 2^24 per turn, and c is the fitted phase at k = 0 against pilot 0, the mean of f_p less the slope times the mean of k_p. R has a relative error below 2^-24, so before the clamp the slope differs from the exact quotient by less than two LSB. When den = 0, which includes P = 1 and any list whose pilots share one frequency, the slope is zero and c is the mean of f_p. A symbol sent with ``pilot_none``, or whose pilots are all zero (P = 0), gets cpe = 0 and slope = 0. The sign of every pilot is already removed by the equalizer.
 
-Each phase is unwrapped against the reference g. From N = 256 on, g follows the unwrapped phases with a gain of 3/4, so a pilot whose phase the noise has turned by nearly half a turn moves the reference by only three quarters of its error, and the next pilot is still unwrapped to the right turn. Unwrapping against the previous pilot alone loses a whole turn whenever a weak pilot is turned that far, which is common in a list of 128 pilots at 10 dB with some at half the nominal magnitude. On a steady phase ramp this reference lags the phases by a third of the step, so the fit holds while the phase change between list neighbours, signal and noise together, stays below 3/8 turn. Up to N = 128 the lists are short, and g is the previous unwrapped phase, which holds up to half a turn. For a largest step of s subcarriers between list neighbours, the window error must stay below N / (2 s) samples up to N = 128 and 3N / (8 s) samples from N = 256 on. Software must load the pilot list in increasing frequency order, because any other order raises s. A run of weak pilots (a faded band at 10 dB) can still let g drift by half a turn inside the run, and every later pilot is then unwrapped a turn off. Such a symbol's post is wrong by up to half a turn, and the reliability rule below keeps it out of the loops.
+Each phase is unwrapped against the reference g. From N = 256 on, g follows the unwrapped phases with a gain of 1/2, so a pilot whose phase the noise has turned by nearly half a turn moves the reference by only half its error, and the next pilot is still unwrapped to the right turn. Unwrapping against the previous pilot alone loses a whole turn whenever a weak pilot is turned that far, which is common in a list of 128 pilots at 10 dB with some at half the nominal magnitude. On a steady phase ramp this reference lags the phases by one step, so the fit holds while the phase change between list neighbours, signal and noise together, stays below 1/4 turn. Up to N = 128 the lists are short, and g is the previous unwrapped phase, which holds up to half a turn. For a largest step of s subcarriers between list neighbours, the window error must stay below N / (2 s) samples up to N = 128 and N / (4 s) samples from N = 256 on (39 samples at N = 2,048 with a step of 13). Software must load the pilot list in increasing frequency order, because any other order raises s. A run of weak pilots (a faded band at 10 dB) can still let g drift by half a turn inside the run, and every later pilot is then unwrapped a turn off. Such a symbol's post is wrong by up to half a turn, and the reliability rule below keeps it out of the loops.
 
 A symbol is reliable when den is not zero and every unwrap error is below 3/8 turn (|e_p| < 3 2^13). An error that large means the unwrap may have slipped, or the slope is near the end of its range. The loops take their error terms from reliable symbols only. On any other symbol (every ``pilot_none`` symbol included) both loops are frozen: no loop state changes and the symbol's update carries a zero step and a zero slip. The symbol still gets its post.
 
