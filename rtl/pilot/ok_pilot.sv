@@ -11,352 +11,339 @@ module ok_pilot
 
   localparam int SLOPE_W = 20;
   localparam int ANGLE_W = 16;
-  localparam int SUM_W = 25;
-  localparam int BANDS = 8;
-  localparam int BAND_W = $clog2(BANDS);
-  localparam int PRODUCT_W = 21;
-  localparam int CROSS_W = 30;
-  localparam int CORDIC_W = 30;
-  localparam int FREQ_SUM_W = 20;
+  localparam int FREQ_W = BIN_IDX_W + 1;
   localparam int COUNT_W = 9;
-  localparam int CMUL_LATENCY = 3;
-  localparam int NUM_W = 40;
-  localparam int QUOTIENT_BITS = 2;
-  localparam int DEN_W = 18;
-  localparam int CORDIC_ITERATIONS = 16;
-  localparam int GAIN_FRAC = 24;
-  localparam int GAIN_SHIFT = 16;
-  localparam int GAIN_PRODUCT_W = ANGLE_W + NUM_W;
-  localparam logic signed [GAIN_PRODUCT_W-1:0] SLOPE_MAX = GAIN_PRODUCT_W'((1 << (SLOPE_W - 1)) - 1);
-  localparam logic signed [GAIN_PRODUCT_W-1:0] GAIN_ROUND = GAIN_PRODUCT_W'((1 << GAIN_SHIFT) - 1);
+  localparam int FREQ_SUM_W = 20;
+  localparam int SQUARE_W = 2 * FREQ_W;
+  localparam int SQUARE_SUM_W = 29;
+  localparam int PHASE_SUM_W = 32;
+  localparam int MOMENT_W = 42;
+  localparam int DEN_W = 37;
+  localparam int NUM_W = 51;
+  localparam int RECIPROCAL_W = 26;
+  localparam int A_W = 51;
+  localparam int B_W = 27;
+  localparam int PRODUCT_W = A_W + B_W;
+  localparam int SHIFT_W = 6;
+  localparam int CENTRE_W = 67;
+  localparam int SLOPE_K_W = FREQ_SUM_W + RECIPROCAL_W;
+  localparam int SLOPE_SHIFT = 53;
+  localparam int CPE_SHIFT = 69;
+  localparam int STEP_W = 6;
+  localparam logic signed [PRODUCT_W-1:0] SLOPE_MAX = PRODUCT_W'((1 << (SLOPE_W - 1)) - 1);
 
-  typedef logic signed [BIN_IDX_W:0] freq_t;
+  // steps after the last pilot, counted from its cycle in the input register
+  localparam logic [STEP_W-1:0] ISSUE_SQUARE = 1;
+  localparam logic [STEP_W-1:0] ISSUE_DEN = 2;
+  localparam logic [STEP_W-1:0] TAKE_SQUARE = 4;
+  localparam logic [STEP_W-1:0] TAKE_DEN = 5;
+  localparam logic [STEP_W-1:0] START_DEN = 7;
+  localparam logic [STEP_W-1:0] ISSUE_SLOPE_K = 16;
+  localparam logic [STEP_W-1:0] TAKE_SLOPE_K = 19;
+  localparam logic [STEP_W-1:0] ISSUE_PHASE = 21;
+  localparam logic [STEP_W-1:0] ISSUE_MOMENT = 23;
+  localparam logic [STEP_W-1:0] ISSUE_CROSS = 24;
+  localparam logic [STEP_W-1:0] TAKE_PHASE = 24;
+  localparam logic [STEP_W-1:0] TAKE_MOMENT = 26;
+  localparam logic [STEP_W-1:0] TAKE_CROSS = 27;
+  localparam logic [STEP_W-1:0] ISSUE_SLOPE = 28;
+  localparam logic [STEP_W-1:0] TAKE_SLOPE = 31;
+  localparam logic [STEP_W-1:0] ISSUE_CENTRE = 32;
+  localparam logic [STEP_W-1:0] TAKE_CENTRE = 35;
+  localparam logic [STEP_W-1:0] TAKE_CPE = 36;
 
-  typedef enum logic [2:0] {
-    COLLECT,
-    DRAIN,
-    ANGLES,
-    SLOPE,
-    SCALE,
-    TURN,
-    PHASE,
-    POST
-  } state_e;
+  // pilot beat, registered at the port
+  logic in_valid;
+  logic in_last;
+  logic in_none;
+  job_header_t in_header;
+  logic signed [FREQ_W-1:0] in_freq;
+  eq_t in_value;
+  logic in_add;
 
-  state_e state;
-  logic [CMUL_LATENCY:0] drain;
-  logic beat;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else begin
+      in_valid <= pilots.pilot_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    in_last   <= pilots.pilot_last;
+    in_none   <= pilots.pilot_none;
+    in_header <= pilots.header;
+    in_freq   <= pilots.pilot_freq;
+    in_value  <= pilots.pilot_value;
+  end
+
+  assign in_add = in_valid && !in_none && (in_value.re != '0 || in_value.im != '0);
+
+  // sequence of one symbol
+  logic running;
+  logic [STEP_W-1:0] step;
+  logic post;
+  logic seen;
   logic first_beat;
-  logic has_previous;
-  eq_t previous;
 
-  logic signed [SUM_W-1:0] sum_re;
-  logic signed [SUM_W-1:0] sum_im;
-  logic signed [CROSS_W-1:0] cross_re;
-  logic signed [CROSS_W-1:0] cross_im;
-  logic signed [FREQ_SUM_W-1:0] offset_sum;
-  logic signed [2*SLOPE_W-1:0] moment;
+  assign first_beat = in_valid && !seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      step <= '0;
+      post <= 1'b0;
+      seen <= 1'b0;
+    end else begin
+      post <= 1'b0;
+      if (in_valid) begin
+        seen <= 1'b1;
+      end
+      if (in_valid && in_last && in_none) begin
+        post <= 1'b1;
+      end else if (in_valid && in_last) begin
+        running <= 1'b1;
+        step <= STEP_W'(1);
+      end else if (running) begin
+        step <= step + 1'b1;
+        if (step == TAKE_CPE) begin
+          running <= 1'b0;
+          post <= 1'b1;
+        end
+      end
+      if (post) begin
+        seen <= 1'b0;
+      end
+    end
+  end
+
+  // sums of the frequency indices
   logic [COUNT_W-1:0] count;
-  freq_t first_freq;
-  freq_t last_freq;
-  burst_id_t burst_id;
-  logic [NSYM_W-1:0] symbol;
+  logic signed [FREQ_SUM_W-1:0] freq_sum;
+  logic square_valid;
+  logic [SQUARE_W-1:0] square;
+  logic [SQUARE_SUM_W-1:0] square_sum;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || post) begin
+      count <= '0;
+      freq_sum <= '0;
+      square_valid <= 1'b0;
+      square_sum <= '0;
+    end else begin
+      square_valid <= in_add;
+      if (in_add) begin
+        count <= count + 1'b1;
+        freq_sum <= freq_sum + FREQ_SUM_W'(in_freq);
+      end
+      if (square_valid) begin
+        square_sum <= square_sum + SQUARE_SUM_W'(square);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    square <= SQUARE_W'(in_freq * in_freq);
+  end
+
+  // phase sums
+  logic signed [ANGLE_W-1:0] first_angle;
+  logic signed [PHASE_SUM_W-1:0] phase_sum;
+  logic signed [MOMENT_W-1:0] moment;
+  logic doubtful;
   logic [LOG2N_W-1:0] symbol_log2n;
+
+  always_ff @(posedge clk) begin
+    if (first_beat) begin
+      symbol_log2n <= in_header.log2n;
+    end
+  end
+
+  ok_pilot_phase #(
+      .FREQ_W(FREQ_W),
+      .ANGLE_W(ANGLE_W),
+      .PHASE_SUM_W(PHASE_SUM_W),
+      .MOMENT_W(MOMENT_W)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(post),
+      .add(in_add),
+      .log2n(first_beat ? in_header.log2n : symbol_log2n),
+      .freq(in_freq),
+      .value(in_value),
+      .first_angle(first_angle),
+      .phase_sum(phase_sum),
+      .moment(moment),
+      .doubtful(doubtful)
+  );
+
+  // normalized count and den, and their reciprocals
+  logic [DEN_W-1:0] count_normal;
+  logic [SHIFT_W-1:0] count_shift;
+  logic [DEN_W-1:0] den;
+  logic [DEN_W-1:0] den_normal;
+  logic [SHIFT_W-1:0] den_shift;
+  logic den_zero;
+  // the fixed schedule takes each reciprocal after it is complete, and the bound checker asserts that
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic count_busy;
+  logic den_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RECIPROCAL_W-1:0] count_recip;
+  logic [RECIPROCAL_W-1:0] den_recip;
+
+  function automatic logic [SHIFT_W-1:0] leading_shift(input logic [DEN_W-1:0] value);
+    leading_shift = '0;
+    for (int i = 0; i < DEN_W; i++) begin
+      if (value[i]) leading_shift = SHIFT_W'(DEN_W - 1 - i);
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (step == ISSUE_SQUARE) begin
+      count_shift  <= leading_shift(DEN_W'(count));
+      count_normal <= DEN_W'(count) << leading_shift(DEN_W'(count));
+    end
+    if (step == START_DEN - 1'b1) begin
+      den_shift  <= leading_shift(den);
+      den_normal <= den << leading_shift(den);
+      den_zero   <= den == '0;
+    end
+  end
+
+  ok_pilot_recip #(
+      .VALUE_W(DEN_W),
+      .RECIPROCAL_W(RECIPROCAL_W)
+  ) u_count_recip (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(running && step == ISSUE_DEN),
+      .value(count_normal),
+      .busy (count_busy),
+      .recip(count_recip)
+  );
+
+  ok_pilot_recip #(
+      .VALUE_W(DEN_W),
+      .RECIPROCAL_W(RECIPROCAL_W)
+  ) u_den_recip (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(running && step == START_DEN),
+      .value(den_normal),
+      .busy (den_busy),
+      .recip(den_recip)
+  );
+
+  // one multiplier for every product of the symbol, each in its own step
+  logic signed [A_W-1:0] operand_a;
+  logic signed [B_W-1:0] operand_b;
+  logic signed [PRODUCT_W-1:0] product;
+  logic signed [PRODUCT_W-1:0] square_product;
+  logic signed [SLOPE_K_W-1:0] slope_k;
+  logic signed [PRODUCT_W-1:0] phase_term;
+  logic signed [PRODUCT_W-1:0] moment_term;
+  logic signed [NUM_W-1:0] num;
+  logic signed [PRODUCT_W-1:0] slope_wide;
+  logic signed [CENTRE_W-1:0] centre;
   logic signed [SLOPE_W-1:0] slope;
   logic signed [ANGLE_W-1:0] cpe;
-  burst_id_t update_burst_id;
-  logic [NSYM_W-1:0] update_symbol;
-
-  assign beat = pilots.pilot_valid && !pilots.pilot_none;
-  assign first_beat = pilots.pilot_valid && !has_previous;
-
-  // products of neighbouring pilots, v(p) conj(v(p-1))
-  logic [CMUL_LATENCY-1:0] product_valid;
-  logic signed [PRODUCT_W-1:0] product_re;
-  logic signed [PRODUCT_W-1:0] product_im;
-
-  ok_cmul #(
-      .A_W(EQ_W),
-      .B_W(EQ_W),
-      .OUT_W(PRODUCT_W),
-      .SHIFT(EQ_FRAC),
-      .CONJ_B(1'b1)
-  ) u_neighbour (
-      .clk (clk),
-      .en  (1'b1),
-      .a_re(pilots.pilot_value.re),
-      .a_im(pilots.pilot_value.im),
-      .b_re(previous.re),
-      .b_im(previous.im),
-      .p_re(product_re),
-      .p_im(product_im)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      product_valid <= '0;
-    end else begin
-      product_valid <= {product_valid[CMUL_LATENCY-2:0], beat && has_previous};
-    end
-  end
-
-  // band of the pilot, the top bits of k + N/2, and its offset from the band centre
-  logic [BIN_IDX_W-1:0] pilot_bin;
-  logic [BIN_IDX_W-1:0] band_shift;
-  logic [BAND_W-1:0] pilot_band;
-  logic [BIN_IDX_W-1:0] band_low_mask;
-  logic signed [BIN_IDX_W:0] pilot_offset;
-
-  assign pilot_bin = BIN_IDX_W'(pilots.pilot_freq) + (BIN_IDX_W'(1) << (pilots.header.log2n - 1'b1));
-  assign band_shift = BIN_IDX_W'(pilots.header.log2n - LOG2N_W'(BAND_W));
-  assign pilot_band = BAND_W'(pilot_bin >> band_shift);
-  assign band_low_mask = (BIN_IDX_W'(1) << band_shift) - 1'b1;
-  assign pilot_offset = (BIN_IDX_W + 1)'(pilot_bin & band_low_mask)
-      - (BIN_IDX_W + 1)'(BIN_IDX_W'(1) << (band_shift - 1'b1));
-
-  // sums over the symbol's pilots
-  always_ff @(posedge clk) begin
-    if (!rst_n || state == POST) begin
-      has_previous <= 1'b0;
-      sum_re <= '0;
-      sum_im <= '0;
-      cross_re <= '0;
-      cross_im <= '0;
-      offset_sum <= '0;
-      count <= '0;
-    end else begin
-      if (beat) begin
-        has_previous <= 1'b1;
-        sum_re <= sum_re + SUM_W'(pilots.pilot_value.re);
-        sum_im <= sum_im + SUM_W'(pilots.pilot_value.im);
-        offset_sum <= offset_sum + FREQ_SUM_W'(pilot_offset);
-        count <= count + 1'b1;
-      end
-      if (product_valid[CMUL_LATENCY-1]) begin
-        cross_re <= cross_re + CROSS_W'(product_re);
-        cross_im <= cross_im + CROSS_W'(product_im);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat) begin
-      previous  <= pilots.pilot_value;
-      last_freq <= pilots.pilot_freq;
-      if (!has_previous) begin
-        first_freq <= pilots.pilot_freq;
-      end
-    end
-    if (pilots.pilot_valid && pilots.pilot_last) begin
-      burst_id <= pilots.header.burst_id;
-      symbol <= pilots.header.symbol;
-      symbol_log2n <= pilots.header.log2n;
-    end
-  end
-
-  // band sums, turned to k = 0 by the slope once it is known
-  logic turn_start;
-  logic turn_done;
-  logic signed [CORDIC_W-1:0] turned_re;
-  logic signed [CORDIC_W-1:0] turned_im;
-
-  assign turn_start = state == SCALE;
-
-  ok_pilot_bands #(
-      .BANDS(BANDS),
-      .SUM_W(SUM_W),
-      .TURNED_W(CORDIC_W),
-      .SLOPE_W(SLOPE_W)
-  ) u_bands (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(state == POST),
-      .add(beat),
-      .band(pilot_band),
-      .value(pilots.pilot_value),
-      .start(turn_start),
-      .slope(slope),
-      .log2n(symbol_log2n),
-      .done(turn_done),
-      .turned_re(turned_re),
-      .turned_im(turned_im)
-  );
-
-  // angles of the pilot sum, the neighbour sum and the turned sum
-  logic cordic_in_valid;
-  logic signed [CORDIC_W-1:0] cordic_x;
-  logic signed [CORDIC_W-1:0] cordic_y;
-  logic cordic_out_valid;
-  logic signed [ANGLE_W-1:0] cordic_angle;
-  // the angles alone are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CORDIC_W:0] cordic_mag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic feed_sum;
-  logic feed_cross;
-  logic feed_turned;
-  logic have_sum_angle;
-  logic signed [ANGLE_W-1:0] sum_angle;
-
-  assign feed_sum = state == DRAIN && drain == (CMUL_LATENCY + 1)'(CMUL_LATENCY);
-  assign feed_cross = state == DRAIN && drain == '0;
-  assign feed_turned = state == TURN && turn_done;
-  assign cordic_in_valid = feed_sum || feed_cross || feed_turned;
+  logic signed [ANGLE_W-1:0] offset;
 
   always_comb begin
-    if (feed_sum) begin
-      cordic_x = CORDIC_W'(sum_re);
-      cordic_y = CORDIC_W'(sum_im);
-    end else if (feed_cross) begin
-      cordic_x = CORDIC_W'(cross_re);
-      cordic_y = CORDIC_W'(cross_im);
-    end else begin
-      cordic_x = turned_re;
-      cordic_y = turned_im;
-    end
+    operand_a = '0;
+    operand_b = '0;
+    case (step)
+      ISSUE_SQUARE: begin
+        operand_a = A_W'(freq_sum);
+        operand_b = B_W'(freq_sum);
+      end
+      ISSUE_DEN: begin
+        operand_a = A_W'($signed({1'b0, square_sum}));
+        operand_b = B_W'($signed({1'b0, count}));
+      end
+      ISSUE_SLOPE_K: begin
+        operand_a = A_W'(freq_sum);
+        operand_b = B_W'($signed({1'b0, count_recip}));
+      end
+      ISSUE_PHASE: begin
+        operand_a = A_W'(phase_sum);
+        operand_b = B_W'($signed({1'b0, count_recip}));
+      end
+      ISSUE_MOMENT: begin
+        operand_a = A_W'(moment);
+        operand_b = B_W'($signed({1'b0, count}));
+      end
+      ISSUE_CROSS: begin
+        operand_a = A_W'(phase_sum);
+        operand_b = B_W'(freq_sum);
+      end
+      ISSUE_SLOPE: begin
+        operand_a = A_W'(num);
+        operand_b = B_W'($signed({1'b0, den_recip}));
+      end
+      ISSUE_CENTRE: begin
+        operand_a = A_W'(slope_k);
+        operand_b = B_W'(slope);
+      end
+      default: begin
+      end
+    endcase
   end
 
-  ok_cordic #(
-      .IN_W(CORDIC_W),
-      .ANGLE_W(ANGLE_W),
-      .ITERATIONS(CORDIC_ITERATIONS)
-  ) u_cordic (
+  ok_pilot_product #(
+      .A_W(A_W),
+      .B_W(B_W)
+  ) u_product (
       .clk(clk),
-      .rst_n(rst_n),
-      .en(1'b1),
-      .in_valid(cordic_in_valid),
-      .x(cordic_x),
-      .y(cordic_y),
-      .out_valid(cordic_out_valid),
-      .angle(cordic_angle),
-      .mag(cordic_mag)
+      .a(operand_a),
+      .b(operand_b),
+      .product(product)
   );
 
-  // gain = trunc((P - 1) 2^24 / D), slope = trunc(a_C gain / 2^16), cpe = a_T - trunc(slope U / (2^8 P))
-  logic divide_start;
-  logic divide_narrow;
-  logic signed [NUM_W-1:0] dividend;
-  logic signed [DEN_W-1:0] divisor;
-  // the quotient is always ready when it is used, and the bound checker asserts that
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic divide_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [NUM_W-1:0] quotient;
-  freq_t span;
-  logic sloped;
-  logic signed [GAIN_PRODUCT_W-1:0] gain_product;
-  logic signed [GAIN_PRODUCT_W-1:0] slope_wide;
+  // slope = clamp((num R(den)) >> (53 - z)), cpe = a_0 + ((S 2^8 R(P) - slope K R(P)) >> (69 - z(P)))
+  assign slope_wide = product >>> (SLOPE_SHIFT - int'(den_shift));
+  assign offset = ANGLE_W'(centre >>> (CPE_SHIFT - int'(count_shift)));
 
-  assign span = last_freq - first_freq;
-  assign sloped = count >= COUNT_W'(2) && span != '0;
-  assign slope_wide = (gain_product + (gain_product < 0 ? GAIN_ROUND : GAIN_PRODUCT_W'(0))) >>> GAIN_SHIFT;
-  assign moment = slope * offset_sum;
-
-  ok_pilot_divide #(
-      .NUM_W(NUM_W),
-      .DEN_W(DEN_W),
-      .BITS (QUOTIENT_BITS)
-  ) u_divide (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start(divide_start),
-      .narrow(divide_narrow),
-      .dividend(dividend),
-      .divisor(divisor),
-      .busy(divide_busy),
-      .quotient(quotient)
-  );
+  always_ff @(posedge clk) begin
+    case (step)
+      TAKE_SQUARE: square_product <= product;
+      TAKE_DEN: den <= DEN_W'(product - square_product);
+      TAKE_SLOPE_K: slope_k <= SLOPE_K_W'(product);
+      TAKE_PHASE: phase_term <= product;
+      TAKE_MOMENT: moment_term <= product;
+      TAKE_CROSS: num <= NUM_W'(moment_term - product);
+      TAKE_CENTRE: centre <= CENTRE_W'(phase_term <<< 8) - CENTRE_W'(product);
+      default: begin
+      end
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= COLLECT;
-      drain <= '0;
-      have_sum_angle <= 1'b0;
-      divide_start <= 1'b0;
       slope <= '0;
-      cpe <= '0;
-    end else begin
-      divide_start <= 1'b0;
-      case (state)
-        COLLECT: begin
-          if (pilots.pilot_valid && pilots.pilot_last) begin
-            if (pilots.pilot_none) begin
-              slope <= '0;
-              cpe   <= '0;
-              state <= POST;
-            end else begin
-              drain <= (CMUL_LATENCY + 1)'(CMUL_LATENCY);
-              state <= DRAIN;
-            end
-          end
-        end
-        // the slope gain depends on P and D alone, so it is divided out while the angles are taken
-        DRAIN: begin
-          drain <= drain - 1'b1;
-          have_sum_angle <= 1'b0;
-          if (drain == (CMUL_LATENCY + 1)'(CMUL_LATENCY) && sloped) begin
-            dividend <= NUM_W'(count - 1'b1) <<< GAIN_FRAC;
-            divisor <= DEN_W'(span);
-            divide_narrow <= 1'b1;
-            divide_start <= 1'b1;
-          end
-          if (drain == '0) begin
-            state <= ANGLES;
-          end
-        end
-        ANGLES: begin
-          if (cordic_out_valid) begin
-            have_sum_angle <= 1'b1;
-            if (!have_sum_angle) begin
-              sum_angle <= cordic_angle;
-            end else if (sloped) begin
-              gain_product <= GAIN_PRODUCT_W'(cordic_angle) * GAIN_PRODUCT_W'(quotient);
-              state <= SLOPE;
-            end else begin
-              slope <= '0;
-              cpe   <= sum_angle;
-              state <= POST;
-            end
-          end
-        end
-        SLOPE: begin
-          if (slope_wide > SLOPE_MAX) begin
-            slope <= SLOPE_W'(SLOPE_MAX);
-          end else if (slope_wide < -SLOPE_MAX) begin
-            slope <= SLOPE_W'(-SLOPE_MAX);
-          end else begin
-            slope <= SLOPE_W'(slope_wide);
-          end
-          state <= SCALE;
-        end
-        // the moment division ends before the angle of the turned sum
-        SCALE: begin
-          dividend <= NUM_W'(moment);
-          divisor <= DEN_W'({count, 8'b0});
-          divide_narrow <= 1'b0;
-          divide_start <= 1'b1;
-          state <= TURN;
-        end
-        TURN: begin
-          if (turn_done) begin
-            state <= PHASE;
-          end
-        end
-        PHASE: begin
-          if (cordic_out_valid) begin
-            cpe   <= cordic_angle - ANGLE_W'(quotient);
-            state <= POST;
-          end
-        end
-        default: begin
-          state <= COLLECT;
-        end
-      endcase
+      cpe   <= '0;
+    end else if (in_valid && in_last && in_none) begin
+      slope <= '0;
+      cpe   <= '0;
+    end else if (running && step == TAKE_SLOPE) begin
+      if (den_zero) begin
+        slope <= '0;
+      end else if (slope_wide > SLOPE_MAX) begin
+        slope <= SLOPE_W'(SLOPE_MAX);
+      end else if (slope_wide < -SLOPE_MAX) begin
+        slope <= SLOPE_W'(-SLOPE_MAX);
+      end else begin
+        slope <= SLOPE_W'(slope_wide);
+      end
+    end else if (running && step == TAKE_CPE) begin
+      cpe <= count == '0 ? '0 : first_angle + offset;
     end
   end
 
   // correction to the equalizer
-  assign pilots.post_valid = state == POST;
+  assign pilots.post_valid = post;
   assign pilots.cpe = cpe;
   assign pilots.slope = slope;
 
@@ -370,13 +357,17 @@ module ok_pilot
   logic [3:0] time_ki_shift;
   logic [LOG2N_W-1:0] log2n;
   logic reliable;
+  burst_id_t burst_id;
+  logic [NSYM_W-1:0] symbol;
+  burst_id_t update_burst_id;
+  logic [NSYM_W-1:0] update_symbol;
 
-  assign clear = first_beat && pilots.header.symbol == '0;
+  assign clear = first_beat && in_header.symbol == '0;
 
   // the job type and the flags of a pilot's header carry nothing for the loops
   /* verilator lint_off UNUSEDSIGNAL */
   job_header_t unused_header;
-  assign unused_header = pilots.header;
+  assign unused_header = in_header;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
@@ -389,18 +380,24 @@ module ok_pilot
       time_ki_shift <= '0;
       log2n <= '0;
     end else if (clear) begin
-      freq_enable <= cfg.mode[pilots.header.bank].freq_loop_en;
-      time_enable <= cfg.mode[pilots.header.bank].time_loop_en;
-      freq_kp_shift <= cfg.mode[pilots.header.bank].freq_kp_shift;
-      freq_ki_shift <= cfg.mode[pilots.header.bank].freq_ki_shift;
-      time_kp_shift <= cfg.mode[pilots.header.bank].time_kp_shift;
-      time_ki_shift <= cfg.mode[pilots.header.bank].time_ki_shift;
-      log2n <= pilots.header.log2n;
+      freq_enable <= cfg.mode[in_header.bank].freq_loop_en;
+      time_enable <= cfg.mode[in_header.bank].time_loop_en;
+      freq_kp_shift <= cfg.mode[in_header.bank].freq_kp_shift;
+      freq_ki_shift <= cfg.mode[in_header.bank].freq_ki_shift;
+      time_kp_shift <= cfg.mode[in_header.bank].time_kp_shift;
+      time_ki_shift <= cfg.mode[in_header.bank].time_ki_shift;
+      log2n <= in_header.log2n;
     end
   end
 
-  assign reliable = count >= COUNT_W'(2) && span != '0 && (turned_re != '0 || turned_im != '0)
-      && (cross_re != '0 || cross_im != '0);
+  always_ff @(posedge clk) begin
+    if (in_valid && in_last) begin
+      burst_id <= in_header.burst_id;
+      symbol   <= in_header.symbol;
+    end
+  end
+
+  assign reliable = !den_zero && !doubtful && count != '0;
 
   // loop update to the framer
   logic signed [PHASE_W-1:0] loop_freq;
@@ -419,7 +416,7 @@ module ok_pilot
       .time_kp_shift(time_kp_shift),
       .time_ki_shift(time_ki_shift),
       .log2n(log2n),
-      .start(state == POST),
+      .start(post),
       .reliable(reliable),
       .cpe(cpe),
       .slope(slope),
@@ -430,7 +427,7 @@ module ok_pilot
   );
 
   always_ff @(posedge clk) begin
-    if (pilots.post_valid) begin
+    if (post) begin
       update_burst_id <= burst_id;
       update_symbol   <= symbol;
     end

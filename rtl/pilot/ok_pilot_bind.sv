@@ -5,12 +5,14 @@ bind ok_pilot ok_pilot_checker u_ok_pilot_checker (
     .pilot_last(pilots.pilot_last),
     .pilot_none(pilots.pilot_none),
     .post_valid(pilots.post_valid),
-    .collecting(state == COLLECT),
+    .collecting(!running),
     .update_valid(loop_update.valid),
     .first_pilot(first_beat),
-    .sums_clear(count == '0 && offset_sum == '0 && sum_re == '0 && sum_im == '0 && cross_re == '0
-        && cross_im == '0),
-    .quotient_taken(cordic_out_valid && (state == PHASE || state == ANGLES && have_sum_angle && sloped)),
-    .divide_busy(divide_busy || divide_start),
+    .sums_clear(count == '0 && freq_sum == '0 && square_sum == '0 && u_phase.phase_sum == '0
+        && u_phase.moment == '0 && u_phase.reference == '0),
+    .recip_taken(running && (step == ISSUE_SLOPE_K || step == ISSUE_PHASE || step == ISSUE_SLOPE)),
+    .recip_busy(step == ISSUE_SLOPE ? den_busy : count_busy),
+    .den_taken(running && step == TAKE_DEN),
+    .den_negative(product < square_product),
     .update_slip(loop_update.slip)
 );

@@ -13,8 +13,10 @@ module ok_pilot_checker
     input logic update_valid,
     input logic first_pilot,
     input logic sums_clear,
-    input logic quotient_taken,
-    input logic divide_busy,
+    input logic recip_taken,
+    input logic recip_busy,
+    input logic den_taken,
+    input logic den_negative,
     input logic signed [1:0] update_slip
 );
 
@@ -59,9 +61,12 @@ module ok_pilot_checker
   sums_clear_at_first_pilot :
   assert property (@(posedge clk) disable iff (!rst_n) first_pilot |-> sums_clear);
 
-  // the slope and the cpe take their quotients without waiting for them
-  quotient_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) quotient_taken |-> !divide_busy);
+  // the fixed schedule takes each reciprocal after it is complete
+  recip_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) recip_taken |-> !recip_busy);
+
+  den_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) den_taken |-> !den_negative);
 
   slip_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> update_slip != -2'sd2);

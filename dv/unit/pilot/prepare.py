@@ -12,7 +12,7 @@ import random
 import numpy as np
 
 SLOPE_MAX = (1 << 19) - 1
-POST_LATENCY = 40
+POST_LATENCY = 38
 NONE_LATENCY = 2
 SNR_DB = 10.0
 SNR_SYMBOLS = 200
@@ -57,23 +57,30 @@ def fits(value, bits):
     return -(1 << (bits - 1)) <= value < 1 << (bits - 1)
 
 
-def estimate(freqs, values):
+def estimate(freqs, values, log2n):
     """(cpe, slope, reliable) of one symbol, as the chapter defines them."""
+    kept = [(k, v) for k, v in zip(freqs, values) if v != (0, 0)]
+    if not kept:
+        return 0, 0, False
+    freqs = [k for k, _ in kept]
     count = len(freqs)
-    angles = [cordic_angle(re, im) for re, im in values]
+    angles = [cordic_angle(re, im) for _, (re, im) in kept]
     unwrapped = [0]
     reference = 0
+    doubtful = False
     for p in range(1, count):
         error = signed(angles[p] - angles[0] - reference, 16)
+        doubtful |= abs(error) >= 3 << 13
         unwrapped.append(reference + error)
-        reference += error - (error >> 2)
+        reference += error >> 1 if log2n >= 8 else error
     k_sum = sum(freqs)
     k_square = sum(k * k for k in freqs)
     phase_sum = sum(unwrapped)
     moment = sum(k * f for k, f in zip(freqs, unwrapped))
     den = count * k_square - k_sum * k_sum
     num = count * moment - k_sum * phase_sum
-    assert all(fits(f, 24) for f in unwrapped) and fits(reference, 24) and fits(k_sum, 20) and 0 <= k_square < 1 << 29
+    assert all(fits(f, 24) for f in unwrapped) and fits(reference, 24)
+    assert fits(k_sum, 20) and 0 <= k_square < 1 << 29
     assert fits(phase_sum, 32) and fits(moment, 42) and 0 <= den < 1 << 37 and fits(num, 51)
     if den == 0:
         slope = 0
@@ -85,8 +92,7 @@ def estimate(freqs, values):
     assert fits(centre, 40)
     shift, inverse = reciprocal(count)
     offset = (centre * inverse) >> (69 - shift)
-    reliable = den != 0 and any(re or im for re, im in values)
-    return signed(angles[0] + offset, 16), slope, reliable
+    return signed(angles[0] + offset, 16), slope, den != 0 and not doubtful
 
 
 def noisy_pilots(rng, freqs, phase, slope_turns, amplitudes, noise):
@@ -139,6 +145,8 @@ def main():
     clean([-30, 30], 6, 0.0, 0.4999 / 60)
     clean([-32, -16, 0, 16, 31], 6, 0.2, 0.45 / 16)
     symbols.append(("directed", [-20, -7, 7, 20], [(0, 0)] * 4, 6, 0.0, 0.0))
+    symbols.append(("directed", [-20, -7, 7, 20], [(3000, 1000), (0, 0), (2000, 2500), (-100, 4000)], 6, 0.0, 0.0))
+    symbols.append(("directed", [-20, -7, 7, 20], [(0, 0), (0, 0), (2000, 2500), (0, 0)], 6, 0.0, 0.0))
     symbols.append(("directed", [-1024, 1023], [(32767, -32768), (-32768, 32767)], 11, 0.0, 0.0))
     symbols.append(("none", [], [], 6, 0.0, 0.0))
     for _ in range(20):
@@ -173,7 +181,7 @@ def main():
         if kind == "none":
             cpe, slope, latency = 0, 0, NONE_LATENCY
         else:
-            cpe, slope, _ = estimate(freqs, values)
+            cpe, slope, _ = estimate(freqs, values, log2n)
             latency = POST_LATENCY
         if kind.startswith("snr"):
             reference.setdefault(kind, []).append(ideal_fit(freqs, values, phase, slope_turns))
