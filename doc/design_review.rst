@@ -372,3 +372,19 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - minor
      - Not built with the change above. A compare of the two estimates and an abort would be needed.
      - None
+   * - Pilot tracker least-squares fit, N = 2,048, 128 pilots at 10 dB with a band of 32 list neighbours at magnitude 0.3: with an unwrap reference of gain 3/4 the reference drifted by half a turn inside the band in 13 to 17% of symbols, which then had a slope error above 0.2 samples and a cpe off by up to half a turn, and counted as reliable.
+     - medium
+     - From N = 256 on the reference takes half of each unwrap error, and a symbol with an unwrap error of 3/8 turn or more is not reliable, so the loops freeze on it. The post of such a symbol can still be wrong, as the pilot chapter states.
+     - unit.pilot (unequal sets at 10 dB). No unit case has a faded band or checks the reliability of a slipped symbol.
+   * - N = 64, pilots -20, -7, 7, 20: with the gain of 3/4 a window error of two samples gave a slope 1.92 samples wrong and lost the cpe, where the clamp used to correct it.
+     - medium
+     - Up to N = 128 the reference is the previous unwrapped phase, which holds up to 2.29 samples for this list. A two-sample error is corrected at the clamp and its symbol is kept out of the loops.
+     - unit.pilot (directed symbols at 0.5 and 1.9 samples)
+   * - Pilot list 7, 20, -20, -7 at N = 64: the largest neighbour step of 40 subcarriers limits the window error to 0.6 samples, and nothing checks the order.
+     - low
+     - The pilot chapter requires software to load the list in increasing frequency order. No commit rule checks it.
+     - unit.pilot (directed unordered list, bit for bit)
+   * - A pilot equalized to zero in both parts entered the fit with the angle zero: one of four pilots on a channel with a cpe of 1/4 turn moved the cpe by about 1/16 turn.
+     - low
+     - A zero pilot is left out of every sum and of the unwrap reference.
+     - unit.pilot (directed symbols with one and three zero pilots)

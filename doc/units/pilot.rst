@@ -122,6 +122,43 @@ Implementation
 
 The pilot beat is registered at the port. One CORDIC takes a pilot a cycle, and the frequency index of each pilot waits in a shift register for its angle. The per-pilot products k_p^2 and k_p f_p have their own multipliers, because a pilot can arrive every cycle. The products that are formed once per symbol share one 51 x 27-bit multiplier with three pipeline stages, each in its fixed cycle after the last pilot. R(P) and R(den) come from two restoring divisions of 2^61 by the normalized value, two quotient bits a cycle, which run while the last angles are taken. Because m R(P) = S 2^8 R(P) - slope K R(P) exactly, the products S R(P) and K R(P) are formed before the slope is known, and only slope K R(P) waits for it.
 
+Accuracy
+--------
+
+unit.pilot (``make test TESTS=unit.pilot``) checks every post bit for bit against the rules above, computed in Python with the CORDIC rules of the library chapter, and measures the errors of the design's own slope and cpe against the line the pilots were made with. Four sets of 200 symbols are sent at 10 dB per pilot (complex noise of a tenth of a unit pilot's power), with the phase drawn over a whole turn and the window error up to one sample either way. N = 64 uses the four pilots -20, -7, 7 and 20, and N = 2,048 uses 128 pilots from -826 to 826 in steps of 13. In the unequal sets the pilots alternate in pairs between magnitudes 1.5 and 0.5. The float64 column is a least-squares line through the same pilots' phases taken against the true line, which needs no unwrap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Set
+     - Slope RMS (samples)
+     - Float64 slope RMS
+     - cpe mean (degrees)
+     - cpe RMS (degrees)
+   * - N = 2,048, equal
+     - 0.0137
+     - 0.0137
+     - -0.046
+     - 1.160
+   * - N = 2,048, unequal
+     - 0.0227
+     - 0.0228
+     - 0.196
+     - 1.901
+   * - N = 64, equal
+     - 0.0771
+     - 0.0771
+     - 0.132
+     - 6.418
+   * - N = 64, unequal
+     - 0.2069
+     - 0.1285
+     - -0.569
+     - 16.788
+
+The test fails if, at N = 2,048, the slope RMS exceeds 0.02 samples with equal magnitudes or 0.03 with unequal ones, or the mean cpe error exceeds 0.5 degree. At N = 64 the pilots of magnitude 0.5 are at 4 dB, and the unwrap against the previous pilot of the four-pilot list slips in a few symbols, which is the excess over the float64 line.
+
 Loops
 -----
 
