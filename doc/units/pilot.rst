@@ -125,39 +125,50 @@ The pilot beat is registered at the port. One CORDIC takes a pilot a cycle, and 
 Accuracy
 --------
 
-unit.pilot (``make test TESTS=unit.pilot``) checks every post bit for bit against the rules above, computed in Python with the CORDIC rules of the library chapter, and measures the errors of the design's own slope and cpe against the line the pilots were made with. Four sets of 200 symbols are sent at 10 dB per pilot (complex noise of a tenth of a unit pilot's power), with the phase drawn over a whole turn and the window error up to one sample either way. N = 64 uses the four pilots -20, -7, 7 and 20, and N = 2,048 uses 128 pilots from -826 to 826 in steps of 13. In the unequal sets the pilots alternate in pairs between magnitudes 1.5 and 0.5. The float64 column is a least-squares line through the same pilots' phases taken against the true line, which needs no unwrap.
+unit.pilot (``make test TESTS=unit.pilot``) checks every post and the reliability of every symbol bit for bit against the rules above, computed in Python with the CORDIC rules of the library chapter, and measures the errors of the design's own slope and cpe against the line the pilots were made with. Sets of 200 symbols are sent at 10 dB per pilot (complex noise of a tenth of a unit pilot's power), with the phase drawn over a whole turn and the window error up to one sample either way. N = 64 uses the four pilots -20, -7, 7 and 20, and N = 2,048 uses 128 pilots from -826 to 826 in steps of 13. In the unequal sets the pilots alternate in pairs between magnitudes 1.5 and 0.5. The faded set has 100 symbols at N = 2,048 with list neighbours 48 to 79 at magnitude 0.3. The float64 column is a least-squares line through the same pilots' phases taken against the true line, which needs no unwrap.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 24 15 15 15 15 16
 
    * - Set
      - Slope RMS (samples)
      - Float64 slope RMS
      - cpe mean (degrees)
      - cpe RMS (degrees)
+     - Not reliable
    * - N = 2,048, equal
      - 0.0137
      - 0.0137
      - -0.046
      - 1.160
+     - 0 of 200
    * - N = 2,048, unequal
      - 0.0227
      - 0.0228
      - 0.196
      - 1.901
+     - 32 of 200
+   * - N = 2,048, faded band
+     - 0.3175
+     - not computed
+     - 1.281
+     - 28.287
+     - 66 of 100
    * - N = 64, equal
      - 0.0771
      - 0.0771
      - 0.132
      - 6.418
+     - 1 of 200
    * - N = 64, unequal
      - 0.2069
      - 0.1285
      - -0.569
      - 16.788
+     - 6 of 200
 
-The test fails if, at N = 2,048, the slope RMS exceeds 0.02 samples with equal magnitudes or 0.03 with unequal ones, or the mean cpe error exceeds 0.5 degree. At N = 64 the pilots of magnitude 0.5 are at 4 dB, and the unwrap against the previous pilot of the four-pilot list slips in a few symbols, which is the excess over the float64 line.
+The test fails if, at N = 2,048, the slope RMS exceeds 0.02 samples with equal magnitudes or 0.03 with unequal ones, or the mean cpe error of those two sets exceeds 0.5 degree. At N = 64 the pilots of magnitude 0.5 are at 4 dB, and the unwrap against the previous pilot of the four-pilot list slips in a few symbols, which is the excess over the float64 line. In the faded set 3 symbols slipped by a turn, and all of them were found not reliable. The same rule freezes the loops on many symbols whose weak pilots carry one large unwrap error without a slip.
 
 Loops
 -----

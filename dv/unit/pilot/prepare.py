@@ -175,19 +175,28 @@ def main():
                 symbols.append((f"snr10_n{size}_{'unequal' if unequal else 'equal'}", freqs, values, log2n, phase,
                                 slope_turns))
 
+    # a faded band of 32 list neighbours at magnitude 0.3, where the unwrap can slip
+    freqs = even_layout(2048, 64)
+    for _ in range(SNR_SYMBOLS // 2):
+        phase = rng.uniform(-0.5, 0.5)
+        slope_turns = rng.uniform(-1.0, 1.0) / 2048
+        amplitudes = [0.3 if 48 <= j < 80 else 1.0 for j in range(len(freqs))]
+        values = noisy_pilots(rng, freqs, phase, slope_turns, amplitudes, noise)
+        symbols.append(("fade_n2048", freqs, values, 11, phase, slope_turns))
+
     lines = []
     reference = {}
     for index, (kind, freqs, values, log2n, phase, slope_turns) in enumerate(symbols):
         if kind == "none":
-            cpe, slope, latency = 0, 0, NONE_LATENCY
+            cpe, slope, reliable, latency = 0, 0, False, NONE_LATENCY
         else:
-            cpe, slope, _ = estimate(freqs, values, log2n)
+            cpe, slope, reliable = estimate(freqs, values, log2n)
             latency = POST_LATENCY
-        if kind.startswith("snr"):
+        if kind.startswith("snr") or kind.startswith("fade"):
             reference.setdefault(kind, []).append(ideal_fit(freqs, values, phase, slope_turns))
             reference[kind][-1] = (reference[kind][-1][0] * (1 << log2n), reference[kind][-1][1])
-        lines.append(f"symbol {index} {kind} {len(freqs)} {int(kind == 'none')} {cpe} {slope} {latency} {log2n} "
-                     f"{phase!r} {slope_turns!r}")
+        lines.append(f"symbol {index} {kind} {len(freqs)} {int(kind == 'none')} {cpe} {slope} {int(reliable)} {latency} "
+                     f"{log2n} {phase!r} {slope_turns!r}")
         for k, (re, im) in zip(freqs, values):
             lines.append(f"pilot {k} {re} {im}")
     with open("pilot_vectors.txt", "w") as handle:

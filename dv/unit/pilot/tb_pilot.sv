@@ -9,6 +9,7 @@ module tb_pilot;
     logic  none;
     int    cpe;
     int    slope;
+    logic  reliable;
     int    latency;
     int    log2n;
     real   phase;
@@ -59,21 +60,24 @@ module tb_pilot;
         symbol_t s;
         int index;
         int none;
+        int reliable;
         void'($fscanf(
             file,
-            "%d %s %d %d %d %d %d %d %f %f",
+            "%d %s %d %d %d %d %d %d %d %f %f",
             index,
             s.kind,
             s.count,
             none,
             s.cpe,
             s.slope,
+            reliable,
             s.latency,
             s.log2n,
             s.phase,
             s.slope_turns
         ));
         s.none = none != 0;
+        s.reliable = reliable != 0;
         symbols.push_back(s);
       end else begin
         int k;
@@ -166,7 +170,7 @@ module tb_pilot;
         $fatal(1, "FAIL pilot: %s cpe mean %.3f degrees", kind, cpe_mean);
       end
     end
-    if (measured.size() != 4) $fatal(1, "FAIL pilot: %0d measured sets", measured.size());
+    if (measured.size() != 5) $fatal(1, "FAIL pilot: %0d measured sets", measured.size());
   endtask
 
   // posts against the expected values and latency
@@ -181,11 +185,16 @@ module tb_pilot;
         $fatal(1, "FAIL pilot: symbol %0d cpe %0d slope %0d, want %0d and %0d", checked,
                pilots.cpe, pilots.slope, s.cpe, s.slope);
       end
+      // the reliability goes to the loops only, so it is read inside the tracker
+      if (dut.reliable !== s.reliable) begin
+        $fatal(1, "FAIL pilot: symbol %0d reliable %0d, want %0d", checked, dut.reliable,
+               s.reliable);
+      end
       if (latency != s.latency) begin
         $fatal(1, "FAIL pilot: symbol %0d posted after %0d cycles, want %0d", checked, latency,
                s.latency);
       end
-      if (s.kind.substr(0, 4) == "snr10") begin
+      if (s.kind.substr(0, 4) == "snr10" || s.kind.substr(0, 3) == "fade") begin
         real slope_error;
         real cpe_error;
         slope_error = (real'(pilots.slope) / 16777216.0 - s.slope_turns) * real'(1 << s.log2n);
