@@ -375,7 +375,7 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
    * - Pilot tracker least-squares fit, N = 2,048, 128 pilots at 10 dB with a band of 32 list neighbours at magnitude 0.3: with an unwrap reference of gain 3/4 the reference drifted by half a turn inside the band in 13 to 17% of symbols, which then had a slope error above 0.2 samples and a cpe off by up to half a turn, and counted as reliable.
      - medium
      - From N = 256 on the reference takes half of each unwrap error, and a symbol with an unwrap error of 3/8 turn or more is not reliable, so the loops freeze on it. The post of such a symbol can still be wrong, as the pilot chapter states.
-     - unit.pilot (unequal sets at 10 dB). No unit case has a faded band or checks the reliability of a slipped symbol.
+     - unit.pilot (unequal and faded sets at 10 dB, reliability of every symbol checked)
    * - N = 64, pilots -20, -7, 7, 20: with the gain of 3/4 a window error of two samples gave a slope 1.92 samples wrong and lost the cpe, where the clamp used to correct it.
      - medium
      - Up to N = 128 the reference is the previous unwrapped phase, which holds up to 2.29 samples for this list. A two-sample error is corrected at the clamp and its symbol is kept out of the loops.

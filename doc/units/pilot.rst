@@ -151,7 +151,7 @@ unit.pilot (``make test TESTS=unit.pilot``) checks every post and the reliabilit
      - 32 of 200
    * - N = 2,048, faded band
      - 0.3175
-     - not computed
+     - 0.0162
      - 1.281
      - 28.287
      - 66 of 100
@@ -168,7 +168,7 @@ unit.pilot (``make test TESTS=unit.pilot``) checks every post and the reliabilit
      - 16.788
      - 6 of 200
 
-The test fails if, at N = 2,048, the slope RMS exceeds 0.02 samples with equal magnitudes or 0.03 with unequal ones, or the mean cpe error of those two sets exceeds 0.5 degree. At N = 64 the pilots of magnitude 0.5 are at 4 dB, and the unwrap against the previous pilot of the four-pilot list slips in a few symbols, which is the excess over the float64 line. In the faded set 3 symbols slipped by a turn, and all of them were found not reliable. The same rule freezes the loops on many symbols whose weak pilots carry one large unwrap error without a slip.
+The test fails if, at N = 2,048, the slope RMS exceeds 0.02 samples with equal magnitudes or 0.03 with unequal ones, or the mean cpe error of those two sets exceeds 0.5 degree. At N = 64 the pilots of magnitude 0.5 are at 4 dB, and the unwrap against the previous pilot of the four-pilot list slips in a few symbols, which is the excess over the float64 line. In the faded set 3 symbols slipped by a turn, which is the whole excess over the float64 line, and all of them were found not reliable. The same rule freezes the loops on many symbols whose weak pilots carry one large unwrap error without a slip.
 
 Loops
 -----
