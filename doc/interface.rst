@@ -622,7 +622,7 @@ A write to a bank that is COMMITTED, ACTIVE or DRAINING, or that is being commit
    * - 14
      - RISE >= 1, FALL >= 1 and DET_TIMEOUT >= 1
    * - 15
-     - RATIO of FIRST_PATH >= 80 when L is not zero
+     - 80 <= RATIO of FIRST_PATH <= 144 when L is not zero
    * - 16
      - BACKOFF >= 1 when L is not zero and TIME_LOOP_EN is clear
 

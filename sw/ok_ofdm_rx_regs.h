@@ -90,9 +90,10 @@
 #define OK_RX_RULE_AVG_WEIGHT 0x00001000u
 #define OK_RX_RULE_LTS_USED 0x00002000u
 #define OK_RX_RULE_DWELL 0x00004000u /* RISE, FALL and DET_TIMEOUT at least 1 */
-#define OK_RX_RULE_SYNC_PATH_RATIO 0x00008000u /* FIRST_PATH RATIO at least OK_RX_SYNC_MIN_PATH_RATIO with sync words */
+#define OK_RX_RULE_SYNC_PATH_RATIO 0x00008000u /* FIRST_PATH RATIO from OK_RX_SYNC_MIN_PATH_RATIO to OK_RX_SYNC_MAX_PATH_RATIO with sync words */
 #define OK_RX_RULE_SYNC_BACKOFF 0x00010000u /* BACKOFF at least 1 with sync words and no timing loop */
 #define OK_RX_SYNC_MIN_PATH_RATIO 80u
+#define OK_RX_SYNC_MAX_PATH_RATIO 144u
 
 /* raw status, write one to clear, an event in the clearing cycle wins */
 #define OK_RX_IRQ_STATUS 0x014u

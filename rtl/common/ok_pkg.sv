@@ -47,6 +47,7 @@ package ok_pkg;
   localparam int unsigned SYNC_LANES = 4;
   localparam int unsigned SYNC_WORDS = SYNC_MATRIX_SIZE / SYNC_LANES;
   localparam int unsigned SYNC_MIN_PATH_RATIO = 80;
+  localparam int unsigned SYNC_MAX_PATH_RATIO = 144;
   localparam int unsigned SYNC_DEAD_ZONE = 2;
   localparam int unsigned SYNC_PRE_TAPS = 2;
   localparam int unsigned SMOOTH_TAPS = 4;
