@@ -426,7 +426,7 @@ A slip or a sync word reported in the cycle of a hand-over is counted in the new
 Bank registers
 ~~~~~~~~~~~~~~
 
-Offsets are from the bank's base (0x08000 or 0x10000). Every bank register resets to zero except AVG_WEIGHT, which resets to 0x33 (w = 3, CHANGE = 3), the channel estimator's setting for 255-chip words at the data level. Writes follow the bank rules below.
+Offsets are from the bank's base (0x08000 or 0x10000). Every bank register resets to zero except AVG_WEIGHT, which resets to 0x23 (w = 3, CHANGE = 2), the channel estimator's setting for 255-chip words at the data level. Writes follow the bank rules below.
 
 .. list-table::
    :header-rows: 1

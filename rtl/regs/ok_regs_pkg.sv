@@ -80,7 +80,7 @@ package ok_regs_pkg;
   localparam logic [31:0] CLIP_CFG_RESET = 32'h0F0C_07D0;
 
   // bank register reset values other than zero
-  localparam logic [31:0] AVG_WEIGHT_RESET = 32'h0000_0033;
+  localparam logic [31:0] AVG_WEIGHT_RESET = 32'h0000_0023;
 
   // bank register word indices
   localparam logic [WORD_INDEX_W-1:0] B_MODE = 6'd0;
