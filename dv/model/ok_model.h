@@ -3,6 +3,7 @@
 #include <complex>
 #include <cstdint>
 #include <memory>
+#include <utility>
 #include <vector>
 
 namespace okm {
@@ -30,6 +31,12 @@ class Receiver {
 
   // index of the next accepted pair, given before the first pair after a reset and a multiple of 4
   void preset_sample_index(uint32_t index);
+  // the sync job of word `word` (counted from 0 in the burst) of burst burst_id reads an overwritten sample
+  void poison_sync_word(uint8_t burst_id, int word);
+  // tap changes sent on cir with a nonzero value since construction, a measure of what reached the store
+  long sync_changes_sent() const;
+  // burst id and word of every refresh job the plan has taken so far, in order
+  std::vector<std::pair<int, int>> sync_refresh_jobs() const;
   bool pop_beat(Beat &beat);
   bool pop_symbol(std::vector<std::complex<double>> &equalized);
 

@@ -3,6 +3,7 @@
 #include <array>
 #include <deque>
 
+#include "../../sw/ok_ofdm_rx_regs.h"
 #include "ok_model.h"
 #include "ok_model_units.h"
 
@@ -25,6 +26,7 @@ struct BankStore {
   std::vector<uint16_t> sync_matrix = std::vector<uint16_t>(1024, 0);
   int state = kFree;
   int open = 0;
+  BankStore() { regs[OK_RX_BANK_AVG_WEIGHT / 4] = OK_RX_BANK_AVG_WEIGHT_RESET; }
   Mode decode() const;
 };
 
@@ -131,6 +133,7 @@ struct BurstPlan {
   std::vector<bool> checks;
   int32_t coarse = 0;
   uint32_t first_path = 0;
+  int search_distance = 0;
   bool fine_done = false;
   int32_t fine = 0;
   int next_job = 0;
@@ -171,6 +174,8 @@ struct State {
   Equalizer eq;
   std::deque<Beat> beats;
   std::deque<std::vector<std::complex<double>>> symbols;
+  std::vector<std::pair<uint8_t, int>> poisoned_words;  // sync words read from an overwritten ring position
+  std::vector<std::pair<int, int>> refresh_jobs;        // burst id and word of every refresh job planned
 
   // register file
   void write(uint32_t addr, uint32_t data);

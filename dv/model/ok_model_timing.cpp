@@ -65,7 +65,7 @@ SearchResult lts_search(const std::vector<Cint> samples[2], uint32_t c0, const M
   return result;
 }
 
-SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode) {
+SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode, int distance, bool poisoned) {
   int length = mode.sync_len;
   if (static_cast<int>(samples[0].size()) != length + 63) unsupported("sync job length");
 
@@ -103,7 +103,7 @@ SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode) {
   SyncResult result;
   uint64_t mean = sum >> 6;
   uint64_t quality = mode.sync_quality & 0xFFFF;
-  result.found = peak != 0 && 256 * peak >= quality * mean;
+  result.found = !poisoned && peak != 0 && 256 * peak >= quality * mean;
   result.peak_lag = peak_lag;
   result.peak_magnitude = peak;
   if (!result.found) return result;
@@ -116,11 +116,16 @@ SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode) {
       break;
     }
   }
-  // a shift under two samples is reported as none, and the taps start two lags before the
-  // reported shift
+  // a word counts only when its peak puts the search's first path within one sample of the word's, a
+  // shift under two samples is reported as none, and the taps start two lags before the first path
   result.first = first;
+  result.confirmed = std::abs(peak_lag - distance - first) <= 1;
+  if (!result.confirmed) {
+    result.found = false;
+    return result;
+  }
   result.shift = std::abs(first - 16) >= kSyncDeadZone ? first - 16 : 0;
-  int start = 16 + result.shift - kSyncPreTaps;
+  int start = first - kSyncPreTaps;
   for (int a = 0; a < 2; a++) {
     for (int t = 0; t < 32; t++) {
       int lag = start + t;

@@ -81,6 +81,19 @@ def coarse_terms(plateau, passed, mode):
     return plateau[ages]
 
 
+def unwrap_tracked(angles, log2n):
+    """Phases against the first, each unwrapped to the turn nearest a reference that follows them with a
+    gain of 1/2 from N = 256 on and is the previous phase below."""
+    gain = 0.5 if log2n >= 8 else 1.0
+    unwrapped = np.zeros(len(angles))
+    reference = 0.0
+    for p in range(1, len(angles)):
+        error = np.angle(np.exp(1j * (angles[p] - angles[0] - reference)))
+        unwrapped[p] = reference + error
+        reference += gain * error
+    return unwrapped + angles[0]
+
+
 def receive(rx, mode, search_start, search_stop):
     """Return the equalized data subcarriers of one burst, shape (nsym, ndata)."""
     n, g, d = mode.n, mode.guard, mode.repeat
@@ -134,16 +147,19 @@ def receive(rx, mode, search_start, search_stop):
             begin += (m // mode.sync_period) * mode.sync_len
         y = np.fft.fft(rotated[:, begin:begin + n], axis=1)
 
-        # common phase and slope from the equalized pilots, neighbours in list order
-        pb = mode.pilot_bins
-        pilots = combine(h, y, pb) * mode.pilot_values
+        # common phase and slope from a least-squares line through the pilot phases, weighted equally,
+        # each unwrapped against a reference, with pilots of zero value left out
+        pilots = combine(h, y, mode.pilot_bins) * mode.pilot_values
+        carried = pilots != 0
+        pilots = pilots[carried]
+        pb = mode.pilot_bins[carried]
         cpe = slope = 0.0
         if len(pb):
-            cpe = np.angle(np.sum(pilots))
-        if len(pb) >= 2 and mode.freq(pb[-1]) != mode.freq(pb[0]):
-            neighbours = np.sum(pilots[1:] * np.conj(pilots[:-1]))
-            slope = np.angle(neighbours) * (len(pb) - 1) / (mode.freq(pb[-1]) - mode.freq(pb[0]))
-            cpe -= slope * np.mean(mode.freq(pb))
+            phases = unwrap_tracked(np.angle(pilots), mode.log2n)
+            k = mode.freq(pb)
+            cpe = np.mean(phases)
+            if np.ptp(k) != 0:
+                slope, cpe = np.polyfit(k, phases, 1)
 
         db = mode.data_bins
         out.append(combine(h, y, db) * np.exp(-1j * (cpe + slope * mode.freq(db))))
