@@ -240,10 +240,10 @@ module ok_pilot
   logic signed [A_W-1:0] operand_a;
   logic signed [B_W-1:0] operand_b;
   logic signed [PRODUCT_W-1:0] product;
-  logic signed [PRODUCT_W-1:0] square_product;
+  logic signed [DEN_W:0] square_product;
   logic signed [SLOPE_K_W-1:0] slope_k;
   logic signed [PRODUCT_W-1:0] phase_term;
-  logic signed [PRODUCT_W-1:0] moment_term;
+  logic signed [NUM_W:0] moment_term;
   logic signed [NUM_W-1:0] num;
   logic signed [PRODUCT_W-1:0] slope_wide;
   logic signed [CENTRE_W-1:0] centre;
@@ -306,15 +306,36 @@ module ok_pilot
   assign slope_wide = product >>> (SLOPE_SHIFT - int'(den_shift));
   assign offset = ANGLE_W'(centre >>> (CPE_SHIFT - int'(count_shift)));
 
+  // den, num and the centre each take the product of their step from a held product
+  logic signed [CENTRE_W-1:0] minuend;
+  logic signed [CENTRE_W-1:0] difference;
+
+  always_comb begin
+    case (step)
+      TAKE_DEN: minuend = CENTRE_W'(product);
+      TAKE_CROSS: minuend = CENTRE_W'(moment_term);
+      default: minuend = CENTRE_W'(phase_term <<< 8);
+    endcase
+  end
+
+  ok_segmented_adder #(
+      .WIDTH(CENTRE_W)
+  ) u_difference (
+      .a(minuend),
+      .b(~(step == TAKE_DEN ? CENTRE_W'(square_product) : CENTRE_W'(product))),
+      .carry_in(1'b1),
+      .sum(difference)
+  );
+
   always_ff @(posedge clk) begin
     case (step)
-      TAKE_SQUARE: square_product <= product;
-      TAKE_DEN: den <= DEN_W'(product - square_product);
+      TAKE_SQUARE: square_product <= (DEN_W + 1)'(product);
+      TAKE_DEN: den <= DEN_W'(difference);
       TAKE_SLOPE_K: slope_k <= SLOPE_K_W'(product);
       TAKE_PHASE: phase_term <= product;
-      TAKE_MOMENT: moment_term <= product;
-      TAKE_CROSS: num <= NUM_W'(moment_term - product);
-      TAKE_CENTRE: centre <= CENTRE_W'(phase_term <<< 8) - CENTRE_W'(product);
+      TAKE_MOMENT: moment_term <= (NUM_W + 1)'(product);
+      TAKE_CROSS: num <= NUM_W'(difference);
+      TAKE_CENTRE: centre <= difference;
       default: begin
       end
     endcase

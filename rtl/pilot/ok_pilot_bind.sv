@@ -13,6 +13,6 @@ bind ok_pilot ok_pilot_checker u_ok_pilot_checker (
     .recip_taken(running && (step == ISSUE_SLOPE_K || step == ISSUE_PHASE || step == ISSUE_SLOPE)),
     .recip_busy(step == ISSUE_SLOPE ? den_busy : count_busy),
     .den_taken(running && step == TAKE_DEN),
-    .den_negative(product < square_product),
+    .den_negative(difference[DEN_W]),
     .update_slip(loop_update.slip)
 );

@@ -130,13 +130,43 @@ module ok_pilot_phase
   logic sum_valid;
   logic signed [FREQ_W+HALF_W:0] term_low;
   logic signed [TERM_W-HALF_W-1:0] term_high;
+  logic signed [TERM_W-1:0] term_next;
   logic signed [TERM_W-1:0] term;
+  logic signed [PHASE_SUM_W-1:0] phase_sum_next;
+  logic signed [MOMENT_W-1:0] moment_next;
 
   always_ff @(posedge clk) begin
     term_low <= unwrapped_freq * $signed({1'b0, unwrapped[HALF_W-1:0]});
     term_high <= unwrapped_freq * $signed(unwrapped[UNWRAP_W-1:HALF_W]);
-    term <= TERM_W'(term_low) + (TERM_W'(term_high) <<< HALF_W);
+    term <= term_next;
   end
+
+  ok_segmented_adder #(
+      .WIDTH(TERM_W)
+  ) u_term (
+      .a(TERM_W'(term_low)),
+      .b(TERM_W'(term_high) <<< HALF_W),
+      .carry_in(1'b0),
+      .sum(term_next)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(PHASE_SUM_W)
+  ) u_phase_sum (
+      .a(phase_sum),
+      .b(PHASE_SUM_W'(unwrapped)),
+      .carry_in(1'b0),
+      .sum(phase_sum_next)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(MOMENT_W)
+  ) u_moment (
+      .a(moment),
+      .b(MOMENT_W'(term)),
+      .carry_in(1'b0),
+      .sum(moment_next)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -148,10 +178,10 @@ module ok_pilot_phase
       term_valid <= unwrapped_valid;
       sum_valid  <= term_valid;
       if (unwrapped_valid) begin
-        phase_sum <= phase_sum + PHASE_SUM_W'(unwrapped);
+        phase_sum <= phase_sum_next;
       end
       if (sum_valid) begin
-        moment <= moment + MOMENT_W'(term);
+        moment <= moment_next;
       end
     end
   end

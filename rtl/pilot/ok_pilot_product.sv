@@ -27,8 +27,19 @@ module ok_pilot_product #(
     high <= a_held * $signed(b_held[B_W-1:LOW_W]);
   end
 
+  logic signed [A_W+B_W-1:0] sum;
+
+  ok_segmented_adder #(
+      .WIDTH(A_W + B_W)
+  ) u_sum (
+      .a((A_W + B_W)'(low)),
+      .b((A_W + B_W)'(high) <<< LOW_W),
+      .carry_in(1'b0),
+      .sum(sum)
+  );
+
   always_ff @(posedge clk) begin
-    product <= (A_W + B_W)'(low) + ((A_W + B_W)'(high) <<< LOW_W);
+    product <= sum;
   end
 
 endmodule
