@@ -34,18 +34,19 @@ module ok_pilot
 
   // steps after the last pilot, counted from its cycle in the input register
   localparam logic [STEP_W-1:0] ISSUE_SQUARE = 1;
-  localparam logic [STEP_W-1:0] ISSUE_DEN = 2;
+  localparam logic [STEP_W-1:0] START_COUNT = 2;
+  localparam logic [STEP_W-1:0] ISSUE_DEN = 4;
   localparam logic [STEP_W-1:0] TAKE_SQUARE = 4;
-  localparam logic [STEP_W-1:0] TAKE_DEN = 5;
-  localparam logic [STEP_W-1:0] START_DEN = 7;
+  localparam logic [STEP_W-1:0] TAKE_DEN = 7;
+  localparam logic [STEP_W-1:0] START_DEN = 9;
   localparam logic [STEP_W-1:0] ISSUE_SLOPE_K = 16;
   localparam logic [STEP_W-1:0] TAKE_SLOPE_K = 19;
   localparam logic [STEP_W-1:0] ISSUE_PHASE = 21;
-  localparam logic [STEP_W-1:0] ISSUE_MOMENT = 23;
-  localparam logic [STEP_W-1:0] ISSUE_CROSS = 24;
+  localparam logic [STEP_W-1:0] ISSUE_CROSS = 22;
+  localparam logic [STEP_W-1:0] ISSUE_MOMENT = 24;
   localparam logic [STEP_W-1:0] TAKE_PHASE = 24;
-  localparam logic [STEP_W-1:0] TAKE_MOMENT = 26;
-  localparam logic [STEP_W-1:0] TAKE_CROSS = 27;
+  localparam logic [STEP_W-1:0] TAKE_CROSS = 25;
+  localparam logic [STEP_W-1:0] TAKE_MOMENT = 27;
   localparam logic [STEP_W-1:0] ISSUE_SLOPE = 28;
   localparam logic [STEP_W-1:0] TAKE_SLOPE = 31;
   localparam logic [STEP_W-1:0] ISSUE_CENTRE = 32;
@@ -118,32 +119,60 @@ module ok_pilot
   end
 
   // sums of the frequency indices
+  localparam int SQUARE_LATENCY = 3;
+
   logic [COUNT_W-1:0] count;
   logic signed [FREQ_SUM_W-1:0] freq_sum;
-  logic square_valid;
-  logic [SQUARE_W-1:0] square;
+  logic signed [FREQ_SUM_W-1:0] freq_sum_next;
+  logic [SQUARE_LATENCY-1:0] square_valid;
+  logic signed [SQUARE_W-1:0] square;
   logic [SQUARE_SUM_W-1:0] square_sum;
+  logic [SQUARE_SUM_W-1:0] square_sum_next;
+
+  ok_pilot_product #(
+      .A_W(FREQ_W),
+      .B_W(FREQ_W)
+  ) u_square (
+      .clk(clk),
+      .a(in_freq),
+      .b(in_freq),
+      .product(square)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(FREQ_SUM_W)
+  ) u_freq_sum (
+      .a(freq_sum),
+      .b(FREQ_SUM_W'(in_freq)),
+      .carry_in(1'b0),
+      .sum(freq_sum_next)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(SQUARE_SUM_W)
+  ) u_square_sum (
+      .a(square_sum),
+      .b(SQUARE_SUM_W'(square)),
+      .carry_in(1'b0),
+      .sum(square_sum_next)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || post) begin
       count <= '0;
       freq_sum <= '0;
-      square_valid <= 1'b0;
+      square_valid <= '0;
       square_sum <= '0;
     end else begin
-      square_valid <= in_add;
+      square_valid <= {square_valid[SQUARE_LATENCY-2:0], in_add};
       if (in_add) begin
         count <= count + 1'b1;
-        freq_sum <= freq_sum + FREQ_SUM_W'(in_freq);
+        freq_sum <= freq_sum_next;
       end
-      if (square_valid) begin
-        square_sum <= square_sum + SQUARE_SUM_W'(square);
+      if (square_valid[SQUARE_LATENCY-1]) begin
+        square_sum <= square_sum_next;
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    square <= SQUARE_W'(in_freq * in_freq);
   end
 
   // phase sums
@@ -218,7 +247,7 @@ module ok_pilot
   ) u_count_recip (
       .clk  (clk),
       .rst_n(rst_n),
-      .start(running && step == ISSUE_DEN),
+      .start(running && step == START_COUNT),
       .value(count_normal),
       .busy (count_busy),
       .recip(count_recip)
@@ -243,7 +272,7 @@ module ok_pilot
   logic signed [DEN_W:0] square_product;
   logic signed [SLOPE_K_W-1:0] slope_k;
   logic signed [PRODUCT_W-1:0] phase_term;
-  logic signed [NUM_W:0] moment_term;
+  logic signed [NUM_W:0] cross_term;
   logic signed [NUM_W-1:0] num;
   logic signed [PRODUCT_W-1:0] slope_wide;
   logic signed [CENTRE_W-1:0] centre;
@@ -313,7 +342,7 @@ module ok_pilot
   always_comb begin
     case (step)
       TAKE_DEN: minuend = CENTRE_W'(product);
-      TAKE_CROSS: minuend = CENTRE_W'(moment_term);
+      TAKE_MOMENT: minuend = CENTRE_W'(product);
       default: minuend = CENTRE_W'(phase_term <<< 8);
     endcase
   end
@@ -322,7 +351,8 @@ module ok_pilot
       .WIDTH(CENTRE_W)
   ) u_difference (
       .a(minuend),
-      .b(~(step == TAKE_DEN ? CENTRE_W'(square_product) : CENTRE_W'(product))),
+      .b(~(step == TAKE_DEN ? CENTRE_W'(square_product) :
+           step == TAKE_MOMENT ? CENTRE_W'(cross_term) : CENTRE_W'(product))),
       .carry_in(1'b1),
       .sum(difference)
   );
@@ -333,8 +363,8 @@ module ok_pilot
       TAKE_DEN: den <= DEN_W'(difference);
       TAKE_SLOPE_K: slope_k <= SLOPE_K_W'(product);
       TAKE_PHASE: phase_term <= product;
-      TAKE_MOMENT: moment_term <= (NUM_W + 1)'(product);
-      TAKE_CROSS: num <= NUM_W'(difference);
+      TAKE_CROSS: cross_term <= (NUM_W + 1)'(product);
+      TAKE_MOMENT: num <= NUM_W'(difference);
       TAKE_CENTRE: centre <= difference;
       default: begin
       end

@@ -22,7 +22,6 @@ module ok_pilot_phase
 
   localparam int CORDIC_ITERATIONS = 16;
   localparam int CORDIC_LATENCY = CORDIC_ITERATIONS + 2;
-  localparam int HALF_W = UNWRAP_W / 2;
   localparam int TERM_W = FREQ_W + UNWRAP_W;
   localparam int SMALL_LOG2N = 7;
   localparam logic signed [ANGLE_W-1:0] DOUBT = ANGLE_W'(3 << (ANGLE_W - 3));
@@ -125,29 +124,22 @@ module ok_pilot_phase
     end
   end
 
-  // phase sum, and the moment sum through a product split in halves of the phase
-  logic term_valid;
-  logic sum_valid;
-  logic signed [FREQ_W+HALF_W:0] term_low;
-  logic signed [TERM_W-HALF_W-1:0] term_high;
-  logic signed [TERM_W-1:0] term_next;
+  // phase sum, and the moment sum of the products k f
+  localparam int TERM_LATENCY = 3;
+
+  logic [TERM_LATENCY-1:0] term_valid;
   logic signed [TERM_W-1:0] term;
   logic signed [PHASE_SUM_W-1:0] phase_sum_next;
   logic signed [MOMENT_W-1:0] moment_next;
 
-  always_ff @(posedge clk) begin
-    term_low <= unwrapped_freq * $signed({1'b0, unwrapped[HALF_W-1:0]});
-    term_high <= unwrapped_freq * $signed(unwrapped[UNWRAP_W-1:HALF_W]);
-    term <= term_next;
-  end
-
-  ok_segmented_adder #(
-      .WIDTH(TERM_W)
+  ok_pilot_product #(
+      .A_W(UNWRAP_W),
+      .B_W(FREQ_W)
   ) u_term (
-      .a(TERM_W'(term_low)),
-      .b(TERM_W'(term_high) <<< HALF_W),
-      .carry_in(1'b0),
-      .sum(term_next)
+      .clk(clk),
+      .a(unwrapped),
+      .b(unwrapped_freq),
+      .product(term)
   );
 
   ok_segmented_adder #(
@@ -170,17 +162,15 @@ module ok_pilot_phase
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      term_valid <= 1'b0;
-      sum_valid <= 1'b0;
+      term_valid <= '0;
       phase_sum <= '0;
       moment <= '0;
     end else begin
-      term_valid <= unwrapped_valid;
-      sum_valid  <= term_valid;
+      term_valid <= {term_valid[TERM_LATENCY-2:0], unwrapped_valid};
       if (unwrapped_valid) begin
         phase_sum <= phase_sum_next;
       end
-      if (sum_valid) begin
+      if (term_valid[TERM_LATENCY-1]) begin
         moment <= moment_next;
       end
     end
