@@ -120,7 +120,7 @@ A symbol is reliable when den is not zero and every unwrap error is below 3/8 tu
 Implementation
 ~~~~~~~~~~~~~~
 
-The pilot beat is registered at the port. One CORDIC takes a pilot a cycle, and the frequency index of each pilot waits in a shift register for its angle. The per-pilot products k_p^2 and k_p f_p have their own multipliers, because a pilot can arrive every cycle. The products that are formed once per symbol share one 51 x 27-bit multiplier with three pipeline stages, each in its fixed cycle after the last pilot. R(P) and R(den) come from two restoring divisions of 2^61 by the normalized value, two quotient bits a cycle, which run while the last angles are taken. Because m R(P) = S 2^8 R(P) - slope K R(P) exactly, the products S R(P) and K R(P) are formed before the slope is known, and only slope K R(P) waits for it.
+The pilot beat is registered at the port. One CORDIC takes a pilot a cycle, and the frequency index of each pilot waits in a shift register for its angle. The per-pilot products k_p^2 and k_p f_p have their own multipliers, because a pilot can arrive every cycle. The products that are formed once per symbol share one 51 x 27-bit multiplier, each in its fixed cycle after the last pilot. Every multiplier of the unit has three stages: the operands are registered, their partial-product rows are reduced by rows of full adders to two words, and the two words are added on ``ok_segmented_adder``. The wide sums also use ``ok_segmented_adder``. R(P) and R(den) come from two radix-4 restoring divisions of 2^61 by the normalized value, which form the three trial differences side by side and run while the last angles are taken. Because m R(P) = S 2^8 R(P) - slope K R(P) exactly, the products S R(P) and K R(P) are formed before the slope is known, and only slope K R(P) waits for it.
 
 Accuracy
 --------
@@ -280,7 +280,7 @@ Posts
 Timing
 ------
 
-With the last pilot received in cycle t, the post is made in cycle t + 38, whatever the number of pilots, and in cycle t + 2 for a ``pilot_none`` beat. The angle of the last pilot leaves the CORDIC in cycle t + 19, S is complete in cycle t + 22 and M in cycle t + 24. R(P) is ready in cycle t + 17 and R(den) in cycle t + 22. The shared multiplier then forms P M, K S, num R(den) and slope K R(P) in turn, and the cpe follows two cycles after the last of them.
+With the last pilot received in cycle t, the post is made in cycle t + 38, whatever the number of pilots, and in cycle t + 2 for a ``pilot_none`` beat. The angle of the last pilot leaves the CORDIC in cycle t + 19, S is complete in cycle t + 22 and M in cycle t + 25. R(P) is ready in cycle t + 17 and R(den) in cycle t + 24. The shared multiplier then forms P M, K S, num R(den) and slope K R(P) in turn, and the cpe follows two cycles after the last of them.
 
 The loop update of a symbol posted in cycle p is sent in cycle p + 7. The equalizer's pilot latency keeps the next symbol's pilots at least 20 cycles behind the post, so the loop work never overlaps them.
 
