@@ -280,7 +280,7 @@ Posts
 Timing
 ------
 
-With the last pilot received in cycle t, the post is made in cycle t + 38, whatever the number of pilots, and in cycle t + 2 for a ``pilot_none`` beat. The angle of the last pilot leaves the CORDIC in cycle t + 19, S is complete in cycle t + 22 and M in cycle t + 25. R(P) is ready in cycle t + 17 and R(den) in cycle t + 24. The shared multiplier then forms P M, K S, num R(den) and slope K R(P) in turn, and the cpe follows two cycles after the last of them.
+With the last pilot received in cycle t, the post is made in cycle t + 38, whatever the number of pilots, and in cycle t + 2 for a ``pilot_none`` beat. The angle of the last pilot leaves the CORDIC in cycle t + 19, S is complete in cycle t + 22 and M in cycle t + 25. R(P) is ready in cycle t + 17 and R(den) in cycle t + 24. The shared multiplier then forms K S, P M, num R(den) and slope K R(P) in turn, and the cpe follows two cycles after the last of them.
 
 The loop update of a symbol posted in cycle p is sent in cycle p + 7. The equalizer's pilot latency keeps the next symbol's pilots at least 20 cycles behind the post, so the loop work never overlaps them.
 
