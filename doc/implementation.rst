@@ -388,6 +388,27 @@ Five units were synthesized again by ``make synth-unit`` on the RTL of this manu
 
 The detector shares its multipliers over the four cycles of a sample and is smaller. The pilot tracker nearly doubled with the banded common phase, and its worst path before placement runs from ``pilots.header`` into the band sums through 84 cells, 48 of them buffers. The fine timing unit's cell count did not fall in synthesis, but its worst slack before placement went from -583 ns to -2.3 ns, because the two control nets of about 6,000 loads are gone. The coarse unit grew with the per-term plateau check and the register file with the lane-written sync matrices.
 
+The pilot tracker was rebuilt around the least-squares fit of its chapter after the figures above were taken. Its input is registered at the port, so ``pilots.pilot_value`` no longer feeds a multiplier, and the band sums, the neighbour products and the sequential divider are gone. The unit alone was synthesized to generic gates in Yosys 0.69 (``read_slang`` of ``rtl/common/common.f`` and the files of ``rtl/pilot/pilot.f``, ``synth -top ok_pilot -flatten``, ``stat``, then ``dffunmap`` and ``ltp -noff``), before the change and on the RTL that follows it.
+
+.. list-table:: ``ok_pilot`` in generic gates
+   :header-rows: 1
+   :widths: 28 18 18 36
+
+   * - RTL
+     - Cells
+     - Flip-flops
+     - Longest path (gates)
+   * - Banded sums (start of this round)
+     - 50,979
+     - 3,548
+     - 107, ``u_divide.bits`` to ``gain_product``
+   * - Least-squares fit
+     - 34,501
+     - 3,349
+     - 101, ``time_kp_shift`` to ``u_loop.delay``
+
+The unit shares one 51 x 27-bit multiplier among the eight products that it forms once per symbol, and the two reciprocals run on their own small units. The longest path after the change lies in the loop filters, which did not change. The multipliers reduce their rows with full adders and add the last two words in a stage of their own, and the wide sums use ``ok_segmented_adder``. Alone, the shared multiplier measures 32 gates in its deepest stage and the reciprocal unit 27.
+
 Latency
 -------
 
