@@ -441,7 +441,7 @@ The angle error comes from the residual rotation after N steps, the rounding of 
      - Bound
      - Magnitude 2^(IN_W-4) or more
      - Magnitude 2^(IN_W-8) to 2^(IN_W-4)
-   * - 16/16/16/4/4
+   * - 16/16/16/4/4 (pilot tracker)
      - 1.5 LSB
      - 1.27 LSB
      - 10.2 LSB
@@ -457,7 +457,7 @@ The angle error comes from the residual rotation after N steps, the rounding of 
      - 4 LSB
      - 2.41 LSB
      - 36.4 LSB
-   * - 30/16/16/4/4 (pilot tracker)
+   * - 30/16/16/4/4
      - 1.5 LSB
      - 0.94 LSB
      - 0.96 LSB
@@ -465,7 +465,7 @@ The angle error comes from the residual rotation after N steps, the rounding of 
 Timing
 ~~~~~~
 
-Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 26 gates in the coarse frequency configuration, 25 in the fine frequency one (18/16/16/4/4) and 27 in the pilot one. With plain adders the deepest stages had 47, 52 and 75 gates.
+Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 26 gates in the coarse frequency configuration, 25 in the fine frequency one (18/16/16/4/4) and 27 in the 30/16/16/4/4 one. With plain adders the deepest stages had 47, 52 and 75 gates.
 
 Sine and cosine table
 ---------------------
