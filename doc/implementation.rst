@@ -407,6 +407,8 @@ The pilot tracker was rebuilt around the least-squares fit of its chapter after 
      - 3,349
      - 101, ``time_kp_shift`` to ``u_loop.delay``
 
+``make synth-unit UNIT=ok_pilot`` on the same RTL gives 82,082 cells and 0.90 mm2 of standard cells (128,550 and 1.42 mm2 in the table above), 3,423 flip-flops and no multiplier cell, since the multipliers are written as rows of full adders. Its worst slack before placement at the slow corner is +2.68 ns (-2.63 ns before), on a path of 54 cells, 29 of them buffers or inverters, from ``log2n`` into the frequency loop's ``u_loop.integral``, and no path from an input port is among the 20 worst. The unit was not placed on this RTL.
+
 The unit shares one 51 x 27-bit multiplier among the eight products that it forms once per symbol, and the two reciprocals run on their own small units. The longest path after the change lies in the loop filters, which did not change. The multipliers reduce their rows with full adders and add the last two words in a stage of their own, and the wide sums use ``ok_segmented_adder``. Alone, the shared multiplier measures 32 gates in its deepest stage and the reciprocal unit 27.
 
 Latency
