@@ -76,7 +76,7 @@ The equalizer sends the pilots of a symbol in list order and sends nothing more 
 Estimator
 ---------
 
-The tracker fits a straight line to the unwrapped pilot phases by least squares. Every pilot of the symbol carries the same weight, so its magnitude never enters the fit, and a boosted or faded pilot moves neither the slope nor the common phase. A pilot whose value is zero in both parts carries no phase and is left out. For the remaining pilots p = 0 to P - 1 of a symbol in arrival order, with value v_p and frequency index k_p, and with >> an arithmetic (flooring) shift, the tracker forms
+The tracker fits a straight line to the unwrapped pilot phases by least squares. Every pilot of the symbol carries the same weight and its magnitude never enters the fit, so unequal magnitudes bias neither the slope nor the common phase. A weak pilot still brings its full phase noise, and the spread this causes is given under Accuracy. A pilot whose value is zero in both parts carries no phase and is left out. For the remaining pilots p = 0 to P - 1 of a symbol in arrival order, with value v_p and frequency index k_p, and with >> an arithmetic (flooring) shift, the tracker forms
 
 .. code-block:: text
 
@@ -95,7 +95,7 @@ The tracker fits a straight line to the unwrapped pilot phases by least squares.
 
 L is LOG2N of the symbol's header. The angles are taken by ``ok_cordic`` with IN_W = 16, ANGLE_W = 16 and ITERATIONS = 16 (and its default guard bits), as signed 16-bit values with 2^16 per turn. The library chapter gives the exact rules. Every width above holds the largest value with P = 256 and |k_p| <= 1,024, so no sum wraps. The sums are cleared by ``rst_n`` and after every post.
 
-The two divisions of the fit use one reciprocal. For an integer x from 1 to 2^37 - 1, let z(x) be the shift that puts x 2^z(x) in [2^36, 2^37), and
+The two divisions of the fit use the reciprocal R. For an integer x from 1 to 2^37 - 1, let z(x) be the shift that puts x 2^z(x) in [2^36, 2^37), and
 
 .. code-block:: text
 
