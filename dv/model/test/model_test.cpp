@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -125,7 +126,7 @@ int bits_of(int constellation) { return constellation == 0 ? 1 : 2 * constellati
 // chip to the end of data symbol m + j against the correlation, product, set and refresh time, four lanes
 int word_slot(const Setup &setup) {
   int n = 1 << setup.log2n;
-  int needed = 256 + setup.sync_len / 4 + (setup.two_ant ? n / 2 : n / 4);
+  int needed = 257 + setup.sync_len / 4 + (setup.two_ant ? n / 2 : n / 4);
   int reach = 2 * (n + setup.guard) + (setup.sync_period == 1 ? setup.sync_len : 0);
   int j = 2;
   while (reach < needed) {
@@ -528,6 +529,283 @@ Result run_burst(const Setup &setup) {
 
 // term 0 at a quarter turn, the others real but for a large term j at minus a quarter turn, D = 16 and
 // F = 8: term j enters the sum exactly when jD + F + D <= the age of the fall and its check passed
+// pilots on a line of phase and slope, with unequal magnitudes and noise of the given SNR per pilot
+std::vector<okm::Pilot> line_pilots(Random &random, const std::vector<int> &freqs, double phase, double slope,
+                                    double snr_db, bool unequal, double lowest = 0.3) {
+  auto uniform = [&]() { return static_cast<double>(random.next() >> 11) * std::ldexp(1.0, -53); };
+  auto normal = [&]() { return std::sqrt(-2.0 * std::log(1.0 - uniform())) * std::cos(2.0 * kPi * uniform()); };
+  double sigma = std::sqrt(0.5 * std::pow(10.0, -snr_db / 10.0));
+  std::vector<okm::Pilot> pilots;
+  for (int k : freqs) {
+    double magnitude = unequal ? lowest + (1.5 - lowest) * uniform() : 1.0;
+    cd value = std::polar(magnitude, 2.0 * kPi * (phase + slope * k));
+    if (snr_db < 100.0) value += cd(sigma * normal(), sigma * normal());
+    okm::Pilot pilot;
+    pilot.freq = k;
+    pilot.value.re = std::lround(std::clamp(value.real() * 4096.0, -32768.0, 32767.0));
+    pilot.value.im = std::lround(std::clamp(value.imag() * 4096.0, -32768.0, 32767.0));
+    pilots.push_back(pilot);
+  }
+  return pilots;
+}
+
+// the least-squares line of the pilot chapter in long double on the same CORDIC angles and unwrap
+// reference: slope in 2^24 per turn before any clamp, cpe in 2^16 per turn at the slope the tracker gave,
+// and whether the symbol is reliable
+bool exact_line(const std::vector<okm::Pilot> &pilots, int log2n, int32_t given_slope, long double &slope,
+                long double &cpe) {
+  long double n = 0;
+  long double k_sum = 0, k_square = 0, f_sum = 0, kf_sum = 0;
+  int64_t first = 0, reference = 0;
+  bool steady = true;
+  for (const okm::Pilot &pilot : pilots) {
+    if (pilot.value.re == 0 && pilot.value.im == 0) continue;
+    int64_t angle = okm::cordic(pilot.value.re, pilot.value.im, 16, 16, 16).angle;
+    int64_t unwrapped = 0;
+    if (n == 0) {
+      first = angle;
+    } else {
+      int64_t error = ((angle - first - reference + 32768) & 0xFFFF) - 32768;
+      unwrapped = reference + error;
+      reference += log2n >= 8 ? static_cast<int64_t>(std::floor(error / 2.0)) : error;
+      steady = steady && std::abs(error) < 3 * 8192;
+    }
+    n += 1;
+    k_sum += pilot.freq;
+    k_square += static_cast<long double>(pilot.freq) * pilot.freq;
+    f_sum += unwrapped;
+    kf_sum += static_cast<long double>(pilot.freq) * unwrapped;
+  }
+  if (n == 0) {
+    slope = cpe = 0;
+    return false;
+  }
+  long double den = n * k_square - k_sum * k_sum;
+  slope = den == 0 ? 0.0L : 256.0L * (n * kf_sum - k_sum * f_sum) / den;
+  cpe = first + f_sum / n - given_slope * k_sum / (256.0L * n);
+  return den != 0 && steady;
+}
+
+long double turn_difference(long double a, long double b, long double turn) {
+  long double d = std::fmod(a - b, turn);
+  if (d > turn / 2) d -= turn;
+  if (d < -turn / 2) d += turn;
+  return d;
+}
+
+// the tracker's fit against the exact line, the bias of unequal magnitudes, the degenerate lists,
+// and the slope error at 10 dB per pilot with 128 pilots at N = 2,048, of magnitude 1 and from 0.5 to 1.5
+bool check_pilot_fit() {
+  Random random(77);
+  bool ok = true;
+  long double worst_slope = 0, worst_cpe = 0;
+  long tried = 0;
+  auto uniform = [&]() { return static_cast<double>(random.next() >> 11) * std::ldexp(1.0, -53); };
+  const int sizes[4] = {4, 16, 128, 256};
+  for (int size : sizes) {
+    for (int log2n = 6; log2n <= 11; log2n++) {
+      int n = 1 << log2n;
+      if (size > n / 2) continue;
+      std::vector<int> freqs;
+      for (int p = 0; p < size; p++) freqs.push_back(-n / 2 + (p * n) / size + (p >= size / 2 ? 1 : 0));
+      if (size == 4 && log2n == 6) freqs = {-20, -7, 7, 20};
+      for (int trial = 0; trial < 40; trial++) {
+        double reach = (log2n >= 8 ? 0.15 : 0.3) / (static_cast<double>(n) / size);
+        double slope = (2.0 * uniform() - 1.0) * reach;
+        double phase = uniform();
+        std::vector<okm::Pilot> pilots = line_pilots(random, freqs, phase, slope, trial % 2 ? 10.0 : 200.0, trial % 4 >= 2);
+        if (trial % 8 == 5) pilots[pilots.size() / 2].value = okm::Cint{};
+        okm::Correction got = okm::track_pilots(pilots, log2n);
+        long double exact_slope, exact_cpe;
+        bool reliable = exact_line(pilots, log2n, got.slope, exact_slope, exact_cpe);
+        long double limit = (1 << 19) - 1;
+        long double clamped = std::max(-limit, std::min(limit, exact_slope));
+        worst_slope = std::max(worst_slope, std::fabs(got.slope - clamped));
+        worst_cpe = std::max(worst_cpe, std::fabs(turn_difference(got.cpe, exact_cpe, 65536.0L)));
+        ok &= got.reliable == reliable;
+        tried++;
+      }
+    }
+  }
+  bool exact = worst_slope < 2.0L && worst_cpe < 2.0L && ok;
+  std::printf("%s pilot_fit: %ld lists of 4 to 256 pilots, some with a zero pilot, slope within %.2Lf and cpe within "
+              "%.2Lf LSB of the exact line (limits 2 and 2), reliability as the chapter gives it\n",
+              exact ? "ok  " : "ERROR", tried, worst_slope, worst_cpe);
+
+  // the same line with equal and with unequal magnitudes, no noise
+  long double bias_slope = 0, bias_cpe = 0;
+  std::vector<int> freqs;
+  for (int p = 0; p < 128; p++) freqs.push_back(-1024 + 16 * p + (p >= 64 ? 1 : 0));
+  for (int trial = 0; trial < 40; trial++) {
+    double slope = (2.0 * uniform() - 1.0) * 0.02;
+    double phase = uniform();
+    Random first(1000 + trial), second(1000 + trial);
+    okm::Correction equal = okm::track_pilots(line_pilots(first, freqs, phase, slope, 200.0, false), 11);
+    okm::Correction unequal = okm::track_pilots(line_pilots(second, freqs, phase, slope, 200.0, true), 11);
+    bias_slope = std::max(bias_slope, static_cast<long double>(std::abs(equal.slope - unequal.slope)));
+    bias_cpe = std::max(bias_cpe, std::fabs(turn_difference(equal.cpe, unequal.cpe, 65536.0L)));
+  }
+  bool unbiased = bias_slope <= 4 && bias_cpe <= 4;
+  std::printf("%s pilot_fit: magnitudes 0.3 to 1.5 move the slope by at most %.0Lf and the cpe by at most %.0Lf LSB "
+              "(limits 4 and 4)\n",
+              unbiased ? "ok  " : "ERROR", bias_slope, bias_cpe);
+
+  // one pilot, one shared frequency, zero pilots: no slope and an unreliable symbol where den is 0
+  std::vector<okm::Pilot> one = line_pilots(random, {9}, 0.1, 0.0, 200.0, false);
+  std::vector<okm::Pilot> shared = line_pilots(random, {5, 5, 5}, 0.2, 0.0, 200.0, false);
+  std::vector<okm::Pilot> zeros = line_pilots(random, {-3, 3}, 0.0, 0.0, 200.0, false);
+  for (auto &pilot : zeros) pilot.value = okm::Cint{};
+  okm::Correction c_one = okm::track_pilots(one, 6);
+  okm::Correction c_shared = okm::track_pilots(shared, 6);
+  okm::Correction c_zeros = okm::track_pilots(zeros, 6);
+  okm::Correction c_none = okm::track_pilots({}, 6);
+  int64_t angle_one = okm::cordic(one[0].value.re, one[0].value.im, 16, 16, 16).angle;
+  bool degenerate = c_one.slope == 0 && !c_one.reliable && ((c_one.cpe - angle_one) & 0xFFFF) == 0 &&
+                    c_shared.slope == 0 && !c_shared.reliable && !c_zeros.reliable && c_zeros.cpe == 0 &&
+                    c_none.cpe == 0 && c_none.slope == 0 && !c_none.reliable;
+  std::printf("%s pilot_fit: one pilot, a shared frequency, zero pilots and no pilots\n", degenerate ? "ok  " : "ERROR");
+
+  // slope error in samples at 10 dB per pilot, N = 2,048, 128 evenly spaced pilots of magnitude 1 and of
+  // magnitudes from 0.5 to 1.5 (SNR given at magnitude 1)
+  bool accurate = true;
+  for (bool unequal : {false, true}) {
+    double square = 0;
+    double mean = 0;
+    const int symbols = 2000;
+    for (int trial = 0; trial < symbols; trial++) {
+      double delay = 2.0 * uniform() - 1.0;
+      double slope = -delay / 2048.0;
+      okm::Correction got = okm::track_pilots(line_pilots(random, freqs, uniform(), slope, 10.0, unequal, 0.5), 11);
+      double error = (std::ldexp(static_cast<double>(got.slope), -24) - slope) * 2048.0;
+      square += error * error;
+      mean += error;
+    }
+    double rms = std::sqrt(square / symbols);
+    const char *tag = unequal ? "unequal" : "equal";
+    std::printf("MEASURE pilot_slope_rms_samples_10db_n2048_p128_%s %.4f mean %.4f\n", tag, rms, mean / symbols);
+    std::printf("%s pilot_fit: slope error %.4f sample RMS at 10 dB per pilot, 128 pilots of %s magnitudes at "
+                "N = 2,048 (limit 0.02)\n",
+                rms < 0.02 ? "ok  " : "ERROR", rms, tag);
+    accurate &= rms < 0.02;
+  }
+  return exact && unbiased && degenerate && accurate;
+}
+
+// a word's samples over the 64 lags of its job, with paths at the given lags and gains
+std::vector<okm::Cint> word_samples(const std::vector<int> &chips, const std::vector<std::pair<int, double>> &paths) {
+  std::vector<okm::Cint> samples(chips.size() + 63);
+  for (const auto &path : paths) {
+    for (size_t k = 0; k < chips.size(); k++) {
+      size_t at = static_cast<size_t>(path.first) + k;
+      if (at < samples.size()) samples[at].re += std::lround(chips[k] * path.second);
+    }
+  }
+  return samples;
+}
+
+// the peak confirmation of a word's shift, a poisoned job, and the averaging, warm-up, tracked set and
+// threshold of the channel words, each against the fine timing and channel estimator chapters
+bool check_sync_rules() {
+  bool ok = true;
+  Random random(91);
+  okm::Mode mode;
+  mode.sync_len = 127;
+  mode.two_ant = false;
+  mode.sync_quality = 0x0400;
+  mode.first_path_ratio = 80;
+  mode.first_path_span = 8;
+  std::vector<int> chips(mode.sync_len);
+  for (int k = 0; k < mode.sync_len; k++) {
+    chips[k] = random.sign();
+    if (chips[k] < 0) mode.sync_chips[k / 32] |= 1u << (k % 32);
+  }
+  struct Case {
+    const char *name;
+    std::vector<std::pair<int, double>> paths;
+    int distance;
+    bool poisoned;
+    bool found;
+    int shift;
+  };
+  const Case cases[] = {
+      {"path moved 3 late", {{19, 800.0}}, 0, false, true, 3},
+      {"path moved 2 early", {{14, 800.0}}, 0, false, true, -2},
+      {"path moved 1 late", {{17, 800.0}}, 0, false, true, 0},
+      {"weak early path the search did not see", {{13, 400.0}, {16, 800.0}}, 0, false, false, 0},
+      {"early path 3 before a peak the search saw 3 after its first path", {{13, 400.0}, {16, 800.0}}, 3, false, true, -3},
+      {"peak 2 after the first path, as in the search", {{16, 600.0}, {18, 800.0}}, 2, false, true, 0},
+      {"poisoned", {{19, 800.0}}, 0, true, false, 0},
+  };
+  for (const Case &test : cases) {
+    std::vector<okm::Cint> samples[2] = {word_samples(chips, test.paths), std::vector<okm::Cint>(chips.size() + 63)};
+    okm::SyncResult result = okm::sync_search(samples, mode, test.distance, test.poisoned);
+    bool right = result.found == test.found && result.shift == test.shift;
+    // tap 2 is the word's first path, whatever the shift
+    if (result.found) right &= result.taps[0][2].re != 0 && result.first - 2 + 31 <= 63;
+    std::printf("%s sync_rules: %s, found %d shift %d first %d peak %d (expected found %d shift %d)\n",
+                right ? "ok  " : "ERROR", test.name, result.found, result.shift, result.first, result.peak_lag,
+                test.found, test.shift);
+    ok &= right;
+  }
+
+  // channel words through a unit matrix, so h is the taps, with w = 2 and c = 3
+  okm::ChannelEstimator chest;
+  mode.sync_refresh = 1;
+  mode.avg_weight = 2;
+  mode.sync_change_shift = 3;
+  mode.sync_matrix.assign(1024, 0);
+  for (int r = 0; r < 32; r++) mode.sync_matrix[33 * r] = 0x3C00;
+  int64_t average[32] = {};
+  int64_t level[32] = {};
+  bool tracked[32] = {};
+  for (int n = 1; n <= 9; n++) {
+    okm::Cint taps[2][32] = {};
+    // tap 2 strong, tap 9 rising from under a sixth of it to above it, tap 20 below an eighth throughout
+    int64_t values[32] = {};
+    values[2] = 4096 + static_cast<int64_t>(random.next() % 64);
+    values[9] = 400 * n - 100;
+    values[20] = 300 + static_cast<int64_t>(random.next() % 100);
+    for (int r = 0; r < 32; r++) taps[0][r].re = values[r];
+    okm::Cint change[2][32];
+    bool sent = chest.sync_word(taps, 3, mode, change);
+
+    // the chapter's steps on the real part of antenna 0 alone, since every other part is zero, and h is
+    // the tap with 8 fraction bits
+    int v = std::min(2, n >= 4 ? 2 : n >= 2 ? 1 : 0);
+    int64_t strongest = 0;
+    for (int r = 0; r < 32; r++) {
+      int64_t diff = 256 * values[r] - average[r];
+      average[r] += diff >= 0 ? diff >> v : -((-diff + (1 << v) - 1) >> v);
+      strongest = std::max<int64_t>(strongest, std::llabs(average[r]));
+    }
+    for (int r = 0; r < 32; r++) {
+      if (n == 1) tracked[r] = false;
+      if (8 * std::llabs(average[r]) >= strongest) tracked[r] = true;
+    }
+    bool warm = n <= 4;
+    bool right = sent == (n >= 2);
+    for (int r = 0; r < 32; r++) {
+      int64_t expected = 0;
+      if (warm) {
+        level[r] = average[r];
+      } else {
+        int64_t size = std::llabs(average[r] - level[r]);
+        if (tracked[r] && 8 * size >= strongest) {
+          expected = static_cast<int64_t>(std::floor((average[r] - level[r] + 128) / 256.0));
+          level[r] += 256 * expected;
+        }
+      }
+      right &= change[0][r].re == expected && change[0][r].im == 0 && change[1][r].re == 0;
+    }
+    std::printf("%s sync_rules: channel word %d %s, tap 9 %s, changes of taps 2, 9 and 20: %lld %lld %lld\n",
+                right ? "ok  " : "ERROR", n, warm ? "in the warm-up" : "refreshes", tracked[9] ? "tracked" : "not tracked",
+                static_cast<long long>(change[0][2].re), static_cast<long long>(change[0][9].re),
+                static_cast<long long>(change[0][20].re));
+    ok &= right;
+  }
+  return ok;
+}
+
 bool check_term_edge() {
   const int repeat = 16;
   const int dwell = 8;
@@ -790,6 +1068,12 @@ int main(int argc, char **argv) {
           ok &= check(setup, "coarse_terms");
           runs++;
         }
+      } else if (which == "sync_rules") {
+        if (constellation == 0) ok &= check_sync_rules();
+        runs++;
+      } else if (which == "pilot_fit") {
+        if (constellation == 0) ok &= check_pilot_fit();
+        runs++;
       } else if (which == "index_preset") {
         // a count started near its wrap moves the index status by the start and nothing else
         setup.log2n = constellation < 3 ? 6 : 11;
