@@ -79,7 +79,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
 
 The ports give no way to preset the sample index, so top.index_wrap deposits a start value into the front end's next index, the ring's write index and the front-end checker's expected index from a bound testbench module (``dv/tb/ok_tb_index_preset.sv``) in the cycle after ``rst_n`` ends, before the first sample. The reference model is given the same start value (``preset_sample_index``) before the first sample, so every status register, FIRST_PATH and PEAK_INDEX included, every stream beat and every equalized subcarrier is compared with the model as it is.
 
-The loop runs (``+test=loops``) write FREQ_LOOP_EN, TIME_LOOP_EN and LOOP_GAIN after the bank is staged. After every burst they compare the status with the model (``+status_all``), and check BURST_SLIPS against the drift from the start of LTS copy 1 to the end of the last data symbol: the net count must be within 1 + 6r of it, r being the drift per symbol, and all slips of one sign (EARLY for a positive offset, which compresses the signal in time), and none with the timing loop off. LOOP_FREQ must be zero with the frequency loop off and within 5% of the carrier step after 130 symbols or more. For the EVM the same bursts, noise and channels are generated again without the offsets and given to the float model, and the equalized EVM of the run must stay within 0.5 dB of that. A sampling-clock offset of delta moves subcarrier k by k delta spacings within every symbol, which no loop can remove, so (pi k delta)^2 / 3 averaged over the data subcarriers is added to the model's error before the comparison. Runs with the loops off only report their EVM and bit errors.
+The loop runs (``+test=loops``) write FREQ_LOOP_EN, TIME_LOOP_EN and LOOP_GAIN after the bank is staged. After every burst they compare the status with the model (``+status_all``), and check BURST_SLIPS against the drift from the start of LTS copy 1 to the end of the last data symbol: the net count must be within 1 + 6r of it, r being the drift per symbol, and all slips of one sign (EARLY for a positive offset, which compresses the signal in time), and none with the timing loop off. LOOP_FREQ must be zero with the frequency loop off and within 5% of the carrier step after 130 symbols or more. For the EVM the recorded samples of the same bursts, offsets included, go to the float model, which runs its own frequency and timing loops with the enables and gain shifts of the bank, and the equalized EVM of the run must stay within 0.5 dB of the model's. The float loops are the second-order loops of the pilot tracker chapter in double precision, in turns and samples. The update of symbol m takes effect at symbol m + 2, its frequency step with the phase kept continuous at the window start and its slip as a move of that window and every later one. The float model takes the slope from neighbouring pilots and the common phase from the pilots turned back by that slope. A plain pilot sum cancels once the window drifts by a sample or more at 2,048 points. Runs with the loops off only report their EVM and bit errors.
 
 Sync words
 ~~~~~~~~~~

@@ -37,11 +37,47 @@ def load(folder):
     return bursts, rx, rtl, order
 
 
+def kept(folder, loops):
+    """Print KEPT or LOST and the sign error rate of every burst. The signs of I and Q are the
+    bits of BPSK and Gray QPSK, so a burst is kept below the testbench's match limit of 0.25."""
+    bursts = json.loads((folder / "bursts.json").read_text())
+    raw = np.fromfile(folder / "samples.i16", dtype=np.int16).reshape(-1, 4).astype(float)
+    rx = np.stack([raw[:, 0] + 1j * raw[:, 1], raw[:, 2] + 1j * raw[:, 3]])
+    for number, record in enumerate(bursts):
+        mode = ok_float_rx.Mode(record)
+        mode.loops = loops
+        points = np.array(record["points_re"]) + 1j * np.array(record["points_im"])
+        start = record["start"]
+        sts_length = mode.repeat * record["sts_repeats"]
+        result = ok_float_rx.receive(rx, mode, max(0, start - 64), start + sts_length + 2 * mode.repeat + 64)
+        rate = 1.0
+        if result is not None:
+            wrong = np.sign(result.real) != np.sign(points.real)
+            dimensions = 1
+            if np.any(points.imag != 0):
+                wrong = wrong.astype(int) + (np.sign(result.imag) != np.sign(points.imag))
+                dimensions = 2
+            rate = float(np.sum(wrong)) / (points.size * dimensions)
+        print(f"{'KEPT' if rate < 0.25 else 'LOST'} {number} {rate:.4f}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folder", type=Path)
     parser.add_argument("--gap-db", type=float, default=0.5)
+    parser.add_argument("--freq-loop", action="store_true")
+    parser.add_argument("--time-loop", action="store_true")
+    parser.add_argument("--kept", action="store_true",
+                        help="only list the bursts the float model keeps, by the sign errors of its decisions")
+    parser.add_argument("--loop-gains", default="3,8,3,8",
+                        help="freq_kp,freq_ki,time_kp,time_ki shifts")
     args = parser.parse_args()
+    gains = [int(v) for v in args.loop_gains.split(",")]
+    loops = ok_float_rx.Loops(args.freq_loop, args.time_loop, *gains)
+
+    if args.kept:
+        return kept(args.folder, loops)
 
     bursts, rx, rtl, order = load(args.folder)
     if len(order) != len(bursts):
@@ -52,6 +88,7 @@ def main():
     count = 0
     for number, record in enumerate(bursts):
         mode = ok_float_rx.Mode(record)
+        mode.loops = loops
         points = np.array(record["points_re"]) + 1j * np.array(record["points_im"])
         start = record["start"]
         sts_length = mode.repeat * record["sts_repeats"]

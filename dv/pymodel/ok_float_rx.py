@@ -26,11 +26,87 @@ class Mode:
         self.lts = lts[:, 0] + 1j * lts[:, 1]
         scale = 1.0 / np.sqrt(len(self.data_bins) + len(self.pilot_bins))
         self.lts_time = np.fft.ifft(self.lts) * self.n * scale
+        self.loops = Loops()
 
     def freq(self, bins):
         """Signed frequency index of FFT bins."""
         bins = np.asarray(bins)
         return np.where(bins < self.n // 2, bins, bins - self.n)
+
+
+class Loops:
+    """Enables and gain shifts of the pilot loops, off unless set."""
+
+    def __init__(self, freq=False, time=False, freq_kp=3, freq_ki=8, time_kp=3, time_ki=8):
+        self.freq = freq
+        self.time = time
+        self.freq_kp = freq_kp
+        self.freq_ki = freq_ki
+        self.time_kp = time_kp
+        self.time_ki = time_ki
+
+
+class LoopState:
+    """Second-order frequency and timing loops driven by each symbol's cpe and slope, in turns and samples.
+
+    The update of symbol m is applied from symbol m + 2: its frequency step to the derotation with the
+    phase kept continuous at the window start, its slip to the window position.
+    """
+
+    def __init__(self, loops, n):
+        self.loops = loops
+        self.n = n
+        self.started = False
+        self.ref = 0.0
+        self.phase = 0.0
+        self.integral = 0.0
+        self.freq = 0.0
+        self.delay = 0.0
+        self.rate = 0.0
+        self.issued = 0
+        self.last_slip = 0
+        self.pending = []
+
+    def update(self, cpe, slope, reliable):
+        """Take one symbol's cpe (turns) and slope (turns per subcarrier), return (step, slip)."""
+        step = 0.0
+        slip = 0
+        if reliable and self.loops.freq:
+            error = 0.0
+            if self.started:
+                error = (cpe - self.ref + 0.5) % 1.0 - 0.5
+            self.phase += error
+            self.ref = cpe
+            x = self.phase / self.n
+            self.integral += x / 2 ** self.loops.freq_ki
+            new = self.integral + x / 2 ** self.loops.freq_kp
+            step = new - self.freq
+            self.freq = new
+        if reliable and self.loops.time:
+            applied = self.issued - self.last_slip
+            delay = -slope * self.n + applied
+            if not self.started:
+                self.delay = delay
+            error = delay - self.delay
+            self.rate += error / 2 ** self.loops.time_ki
+            self.delay += self.rate + error / 2 ** self.loops.time_kp
+            ahead = self.delay + self.rate - self.issued
+            if ahead > 0.5:
+                slip = 1
+            elif ahead < -0.5:
+                slip = -1
+            self.issued += slip
+        self.last_slip = slip
+        if reliable:
+            self.started = True
+        self.pending.append((step, slip))
+        return step, slip
+
+    def due(self, m):
+        """Frequency step and slip that take effect at symbol m."""
+        if m < 2 or m - 2 >= len(self.pending):
+            return 0.0, 0
+        return self.pending[m - 2]
 
 
 def combine(h, y, bins):
@@ -127,23 +203,40 @@ def receive(rx, mode, search_start, search_stop):
     h = np.zeros((antennas, n), dtype=complex)
     h[:, used] = (y1[:, used] + y2[:, used]) / 2 / mode.lts[used]
 
+    loops = LoopState(mode.loops, n)
+    shift = 0
+    loop_freq = 0.0
+    loop_phase = 0.0
+    previous_begin = None
     out = []
     for m in range(mode.nsym):
-        begin = s1 + 2 * n + m * (n + g) + g - mode.backoff
+        step, slip = loops.due(m)
+        shift += slip
+        begin = s1 + 2 * n + m * (n + g) + g - mode.backoff + shift
         if mode.sync_len and mode.sync_period:
             begin += (m // mode.sync_period) * mode.sync_len
-        y = np.fft.fft(rotated[:, begin:begin + n], axis=1)
 
-        # common phase and slope from the equalized pilots, neighbours in list order
+        # loop frequency on top of coarse plus fine, continuous in phase from window to window
+        if previous_begin is not None:
+            loop_phase += loop_freq * (begin - previous_begin)
+        previous_begin = begin
+        loop_freq += step
+        turns = loop_phase + loop_freq * np.arange(n)
+        y = np.fft.fft(rotated[:, begin:begin + n] * np.exp(-2j * np.pi * turns), axis=1)
+
+        # slope from neighbouring pilots in list order, then the common phase of the pilots turned back by it,
+        # since a plain sum cancels once the window drifts by a sample or more at large N
         pb = mode.pilot_bins
         pilots = combine(h, y, pb) * mode.pilot_values
         cpe = slope = 0.0
-        if len(pb):
-            cpe = np.angle(np.sum(pilots))
         if len(pb) >= 2 and mode.freq(pb[-1]) != mode.freq(pb[0]):
             neighbours = np.sum(pilots[1:] * np.conj(pilots[:-1]))
             slope = np.angle(neighbours) * (len(pb) - 1) / (mode.freq(pb[-1]) - mode.freq(pb[0]))
-            cpe -= slope * np.mean(mode.freq(pb))
+        if len(pb):
+            cpe = np.angle(np.sum(pilots * np.exp(-1j * slope * mode.freq(pb))))
+
+        reliable = len(pb) >= 2 and mode.freq(pb[-1]) != mode.freq(pb[0])
+        loops.update(cpe / (2 * np.pi), slope / (2 * np.pi), reliable)
 
         db = mode.data_bins
         out.append(combine(h, y, db) * np.exp(-1j * (cpe + slope * mode.freq(db))))

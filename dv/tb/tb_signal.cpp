@@ -364,6 +364,15 @@ void Stream::repeat(size_t from, size_t to, size_t length) {
   }
 }
 
+void Stream::turn(size_t from, size_t to, double cycles_per_sample) {
+  for (int a = 0; a < 2; a++) {
+    for (size_t i = from; i < to && i < antenna_[a].size(); i++) {
+      double offset = static_cast<double>(i) - static_cast<double>(to);
+      antenna_[a][i] *= std::polar(1.0, 2.0 * M_PI * cycles_per_sample * offset);
+    }
+  }
+}
+
 void RfAdc::set_index(int index) {
   if (index != pending_) {
     pending_ = index;

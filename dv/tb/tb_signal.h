@@ -110,6 +110,8 @@ class Stream {
   void add_noise(Rng &rng);
   // the received samples of one stretch, noise included, repeated further on
   void repeat(size_t from, size_t to, size_t length);
+  // an extra carrier over samples from to to - 1, with the phase back at zero at sample to
+  void turn(size_t from, size_t to, double cycles_per_sample);
   size_t size() const { return antenna_[0].size(); }
   const cd &at(int antenna, size_t index) const { return antenna_[antenna][index]; }
   std::vector<std::vector<cd>> last_taps;

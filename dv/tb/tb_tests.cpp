@@ -60,6 +60,55 @@ void check_float_evm(Env &env, const Bench &bench, double gap_db) {
   env.check(passed && status == 0, "EVM check against the float model failed");
 }
 
+// every burst the float model keeps on the recorded samples must leave the RTL complete
+void check_float_kept(Env &env, const Bench &bench) {
+  write_float_inputs(env, bench);
+  std::string folder = pymodel_folder();
+  env.check(!folder.empty(), "pymodel_path missing, prepare.py did not run");
+  if (folder.empty()) return;
+  std::string command = "python3 " + folder + "/evm_check.py . --kept 2>&1";
+  FILE *pipe = popen(command.c_str(), "r");
+  char line[512];
+  int listed = 0;
+  int float_lost = 0;
+  int rtl_lost = 0;
+  int both_lost = 0;
+  std::string missing;
+  while (pipe && std::fgets(line, sizeof(line), pipe)) {
+    char verdict[8] = {0};
+    int number = -1;
+    double rate = 1.0;
+    if (std::sscanf(line, "%7s %d %lf", verdict, &number, &rate) != 3 || number < 0 ||
+        number >= static_cast<int>(bench.bursts.size())) {
+      std::printf("  %s", line);
+      continue;
+    }
+    listed++;
+    bool float_kept = std::string(verdict) == "KEPT";
+    bool rtl_kept = false;
+    for (const auto &result : env.scoreboard.results) {
+      if (result.matched == number && result.last_seen && result.symbols == bench.bursts[number].burst.mode.nsym) {
+        rtl_kept = true;
+      }
+    }
+    if (!float_kept) float_lost++;
+    if (!rtl_kept) rtl_lost++;
+    if (!float_kept && !rtl_kept) both_lost++;
+    if (!float_kept || !rtl_kept) {
+      std::printf("  burst %d: float model %s (sign error rate %.4f), RTL %s\n", number, verdict, rate,
+                  rtl_kept ? "kept" : "lost");
+    }
+    if (float_kept && !rtl_kept) missing += " " + std::to_string(number);
+  }
+  int status = pipe ? pclose(pipe) : -1;
+  env.check(status == 0 && listed == static_cast<int>(bench.bursts.size()),
+            "float model listed " + std::to_string(listed) + " of " + std::to_string(bench.bursts.size()) + " bursts");
+  env.measures.push_back("float_lost_bursts " + std::to_string(float_lost));
+  env.measures.push_back("rtl_lost_bursts " + std::to_string(rtl_lost));
+  env.measures.push_back("both_lost_bursts " + std::to_string(both_lost));
+  env.check(missing.empty(), "bursts the float model keeps and the RTL loses:" + missing);
+}
+
 // single bursts of one constellation at high SNR
 int test_single(Env &env) {
   Bench bench(env);
@@ -504,9 +553,9 @@ int test_residual_cfo(Env &env) {
   // the coarse estimator is unambiguous to +-fs/(2D), which is N/(2D) subcarriers
   bench.cfo_limit = env.plusarg_double("span", 0.95) * mode.n() / (2.0 * mode.repeat);
   bench.build(repeat_traffic(mode, count, 600, 900, bench.rng));
-  // +record leaves the files for evm_check.py, which gives each burst's EVM in the float model and the RTL
-  bool record = env.has_plusarg("record");
-  if (record) env.source.recorder = std::make_unique<SampleRecorder>("samples.i16");
+  // a burst the RTL loses is held against the float model on the same samples below
+  env.scoreboard.quiet_unmatched = true;
+  env.source.recorder = std::make_unique<SampleRecorder>("samples.i16");
   bench.start(mode);
 
   double sum = 0.0;
@@ -540,7 +589,7 @@ int test_residual_cfo(Env &env) {
   }
   env.run(4000);
   env.source.recorder.reset();
-  if (record) write_float_inputs(env, bench);
+  check_float_kept(env, bench);
 
   double rms = measured ? std::sqrt(sum / measured) : 1.0;
   char text[96];

@@ -132,17 +132,17 @@ EvmResult rtl_evm(Env &env, const std::vector<PlacedBurst> &bursts, int settle) 
   return result;
 }
 
-// the double-precision model on the same bursts without the impairment under test, against the RTL symbols,
-// returns the model's EVM in dB or NAN when it could not run
-double float_evm(Env &env, const Bench &clean) {
+// the double-precision model with its own pilot loops on the same samples, returns its EVM in dB or NAN
+// when it could not run
+double float_evm(Env &env, const Bench &bench, const LoopSettings &loops) {
   // runs share the build folder, so each writes its files to a folder of its own
   char folder_template[] = "evm_XXXXXX";
   const char *made = mkdtemp(folder_template);
   env.check(made != nullptr, "no folder for the float model files");
   if (!made) return NAN;
   std::string files = made;
-  record_stream(*clean.stream, files + "/samples.i16");
-  write_bursts_json(files + "/bursts.json", clean.bursts, clean.rx);
+  record_stream(*bench.stream, files + "/samples.i16");
+  write_bursts_json(files + "/bursts.json", bench.bursts, bench.rx);
   std::ofstream out(files + "/rtl_symbols.txt");
   std::map<std::pair<int, int>, int> entries;
   for (const auto &beat : env.symbol_beats) {
@@ -154,7 +154,11 @@ double float_evm(Env &env, const Bench &clean) {
   std::string folder = pymodel_folder();
   env.check(!folder.empty(), "pymodel_path missing, prepare.py did not run");
   if (folder.empty()) return NAN;
-  std::string command = "python3 " + folder + "/evm_check.py " + files + " --gap-db 1000 2>&1";
+  std::string command = "python3 " + folder + "/evm_check.py " + files + " --gap-db 1000";
+  if (loops.freq) command += " --freq-loop";
+  if (loops.time) command += " --time-loop";
+  command += " --loop-gains " + std::to_string(loops.freq_kp) + "," + std::to_string(loops.freq_ki) + "," +
+             std::to_string(loops.time_kp) + "," + std::to_string(loops.time_ki) + " 2>&1";
   FILE *pipe = popen(command.c_str(), "r");
   char line[512];
   bool passed = false;
@@ -255,15 +259,7 @@ int test_loops(Env &env) {
   }
   traffic.tail = 4 * (mode.n() + mode.guard) + 2000;
 
-  // the same bursts, noise and channels without the offsets, for the float model
-  Bench clean(env);
-  clean.spec = bench.spec;
-  clean.spec.sco_ppm = 0.0;
-  clean.spec.cfo_step = 0.0;
-  clean.rx = bench.rx;
-  clean.rng = bench.rng;
   bool reference = env.has_plusarg("float_ref");
-  if (reference) clean.build(traffic);
   bench.build(traffic);
 
   std::printf("N %d G %d nsym %d sco %.1f ppm frequency step %.4f subcarrier, frequency loop %d timing loop %d\n",
@@ -365,27 +361,14 @@ int test_loops(Env &env) {
   env.measures.push_back("loops_slips_early " + std::to_string(slips_early));
   // runs without +evm_gap only measure the gap, for the loops-off figures
   if (!reference) return 0;
-  double model_db = float_evm(env, clean);
+  double model_db = float_evm(env, bench, loops);
   env.check(!std::isnan(model_db), "float model EVM not measured");
   if (std::isnan(model_db)) return 0;
-
-  // a clock offset of delta moves subcarrier k by k delta spacings within each symbol, which no loop removes,
-  // so that interference, (pi k delta)^2 / 3 per subcarrier, is added to the model's error
-  double delta = bench.spec.sco_ppm * 1e-6;
-  double interference = 0.0;
-  for (int bin : mode.layout.data_bins) {
-    double k = bin < mode.n() / 2 ? bin : bin - mode.n();
-    interference += std::pow(M_PI * k * delta, 2) / 3.0;
-  }
-  interference /= static_cast<double>(mode.layout.data_bins.size());
-  double bound_db = 10.0 * std::log10(std::pow(10.0, model_db / 10.0) + interference);
-  std::snprintf(text, sizeof(text), "loops_evm_bound_db %.2f", bound_db);
-  env.measures.push_back(text);
   if (env.has_plusarg("evm_gap")) {
     double gap_db = env.plusarg_double("evm_gap", 0.5);
-    std::snprintf(text, sizeof(text), "EVM %.2f dB, more than %.2f dB above %.2f dB (float model %.2f dB without the offsets",
-                  evm.rtl_db, gap_db, bound_db, model_db);
-    env.check(evm.rtl_db <= bound_db + gap_db, std::string(text) + ", clock-offset interference added)");
+    std::snprintf(text, sizeof(text), "EVM %.2f dB, more than %.2f dB above the float model's %.2f dB with its own loops",
+                  evm.rtl_db, gap_db, model_db);
+    env.check(evm.rtl_db <= model_db + gap_db, text);
   }
   return 0;
 }

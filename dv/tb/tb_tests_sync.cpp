@@ -764,6 +764,10 @@ int test_sync_evm(Env &env) {
 
   int count = static_cast<int>(env.plusarg("bursts", 2));
   bool paired = env.has_plusarg("paired");
+  // with +sts_offset both bursts of a pair use the words, and the first one's short training is sent that many
+  // spacings off the rest of the burst, so its coarse word leaves that residual for the fine estimate
+  double sts_offset = env.plusarg_double("sts_offset", 0.0);
+  if (sts_offset != 0.0) lts_rx = refresh_rx;
   Traffic traffic = repeat_traffic(mode, count, 2000, 2000, bench.rng);
   if (paired) traffic.lead = 2000;
   bench.build(traffic);
@@ -778,6 +782,10 @@ int test_sync_evm(Env &env) {
       bench.stream->repeat(source.start - kBefore, copy.start - kBefore,
                            kBefore + source.burst.tx.size() + kAfter);
       copy.burst = source.burst;
+      if (sts_offset != 0.0) {
+        size_t training_end = source.start + source.burst.lts_start - mode.guard;
+        bench.stream->turn(source.start - kBefore, training_end, sts_offset / mode.n());
+      }
     }
   }
   bench.start(mode);
@@ -829,8 +837,10 @@ int test_sync_evm(Env &env) {
   double difference = refreshed.db() - lts_only.db();
   if (env.has_plusarg("within")) {
     double within = env.plusarg_double("within", 0.2);
-    std::snprintf(text, sizeof(text), "EVM with refresh %.2f dB, long training only %.2f dB, apart by more than %.2f dB",
-                  refreshed.db(), lts_only.db(), within);
+    const char *format = sts_offset != 0.0
+                             ? "EVM with the coarse residual %.2f dB, without it %.2f dB, apart by more than %.2f dB"
+                             : "EVM with refresh %.2f dB, long training only %.2f dB, apart by more than %.2f dB";
+    std::snprintf(text, sizeof(text), format, refreshed.db(), lts_only.db(), within);
     env.check(std::fabs(difference) <= within, text);
   }
   if (env.has_plusarg("better")) {
