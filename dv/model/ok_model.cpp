@@ -15,6 +15,7 @@ void State::accept(int i0, int q0, int i1, int q1) {
   front_end(n, raw);
   detect(n);
   advance_plan(n);
+  if (rearm_pending && static_cast<int32_t>(n - rearm_sample) >= 0) rearm();
 }
 
 Receiver::Receiver() : state_(new State()) {}

@@ -82,9 +82,9 @@ void ChannelEstimator::copy1(const std::vector<Cint> bins[2], const Mode &mode) 
   }
 }
 
-void ChannelEstimator::copy2(const std::vector<Cint> bins[2], uint32_t copy_phase, const Mode &mode) {
+// both copies come derotated from one anchor, so copy 2 is combined as it is
+void ChannelEstimator::copy2(const std::vector<Cint> bins[2], const Mode &mode) {
   int n = mode.n();
-  Cint rotation = phasor(static_cast<int>(((copy_phase + (1u << 20)) >> 21) & 2047));
 
   // frequency order of the fft readout
   std::vector<int> used;
@@ -108,9 +108,7 @@ void ChannelEstimator::copy2(const std::vector<Cint> bins[2], uint32_t copy_phas
     for (int a = 0; a < 2; a++) {
       const Cint &y = bins[a][k];
       Cint v{xr * y.re + xi * y.im, xr * y.im - xi * y.re};
-      Cint r = multiply_round(v, rotation, true, 8);
-      r.re = saturate(r.re, 26);
-      r.im = saturate(r.im, 26);
+      Cint r{saturate(v.re * 64, 26), saturate(v.im * 64, 26)};
 
       uint32_t word = copy_store[2 * k + a];
       int64_t h1re = std::llround(fp16_value(word >> 16) * 128.0);

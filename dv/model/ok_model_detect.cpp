@@ -125,10 +125,10 @@ void State::detect(uint32_t n) {
         regs.coarse_cfo = static_cast<uint32_t>(burst.coarse);
         burst.phase = BurstPlan::kWaitSearch;
       } else {
-        // no kept term: the burst is rejected like a timeout
+        // no kept term: a coarse rejection, re-armed 32 samples after the fall
         burst_open = false;
         close_burst(burst.bank, burst.id, kEndReject, 0);
-        rearm();
+        rearm_at(n + 32);
       }
     } else if (det.age >= timeout) {
       det.state = kHold;

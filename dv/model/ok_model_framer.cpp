@@ -34,12 +34,13 @@ uint32_t phase_at(const BurstPlan &plan, uint32_t index) {
   return plan.anchor_phase + plan.anchor_freq * (index - plan.anchor);
 }
 
-// fine anchor, continuous with the coarse anchor at the first path
+// fine anchor at the start of copy 1, continuous with the coarse anchor at the first path
 void start_data(BurstPlan &plan) {
   uint32_t first = plan.first_path;
-  plan.anchor_phase = static_cast<uint32_t>(plan.coarse) * (first - plan.c0);
-  plan.anchor = first;
+  uint32_t backoff = static_cast<uint32_t>(plan.mode.backoff);
   plan.anchor_freq = static_cast<uint32_t>(plan.coarse) + static_cast<uint32_t>(plan.fine);
+  plan.anchor_phase = static_cast<uint32_t>(plan.coarse) * (first - plan.c0) - plan.anchor_freq * backoff;
+  plan.anchor = first - backoff;
   plan.slips = 0;
   plan.updates.clear();
   plan.applied = 1;
@@ -102,6 +103,14 @@ int sync_slot(const Mode &mode) {
   return j;
 }
 
+// samples of copy 2 in the fine sum, all of it but at 2,048 points, where copy 1 must still pass its
+// start check when it is read after the estimate
+uint32_t fine_window(const Mode &mode) {
+  int antennas = mode.two_ant ? 1 : 0;
+  int room = 4028 - ((mode.n() << antennas) + 64) / 4 - mode.n() - mode.backoff;
+  return static_cast<uint32_t>(std::min(mode.n(), 32 * (room / 32)));
+}
+
 uint32_t first_path_limit(const Mode &mode) {
   int margin = std::min(mode.repeat, (mode.n() - mode.repeat - mode.guard) / 4);
   return static_cast<uint32_t>((mode.guard + mode.repeat + margin + mode.n()) / 2);
@@ -111,7 +120,15 @@ void State::rearm() {
   detector.state = kSearch;
   detector.rise = 0;
   burst_open = false;
+  rearm_pending = false;
   try_activate();
+}
+
+// a rejection re-arms the detector once sample index - 1 has arrived, which the ring publishes
+// with the rest of its four-sample word, so the first sample decided again is the one after that word
+void State::rearm_at(uint32_t index) {
+  rearm_pending = true;
+  rearm_sample = ((index + 3) & ~3u) - 1;
 }
 
 void State::advance_plan(uint32_t n) {
@@ -135,7 +152,8 @@ void State::advance_plan(uint32_t n) {
     SearchResult result = lts_search(search, plan.c0, mode);
     if (!result.accept || result.first_path - plan.c0 > first_path_limit(mode)) {
       close_burst(plan.bank, plan.id, kEndReject, 0);
-      rearm();
+      burst_open = false;
+      rearm_at(plan.c0 + size + 95);
       return;
     }
     plan.first_path = result.first_path;
@@ -154,11 +172,12 @@ void State::advance_plan(uint32_t n) {
   uint32_t s1 = plan.first_path;
   uint32_t backoff = static_cast<uint32_t>(mode.backoff);
 
-  // fine frequency from the lag-N product over copy 2
-  if (!plan.fine_done && arrived(n, s1 + 2 * size - 1)) {
+  // fine frequency from the lag-N product over the first W samples of copy 2
+  uint32_t window = fine_window(mode);
+  if (!plan.fine_done && arrived(n, s1 + size + window - 1)) {
     Cint z;
     for (int a = 0; a < (mode.two_ant ? 2 : 1); a++) {
-      for (uint32_t i = 0; i < size; i++) {
+      for (uint32_t i = 0; i < window; i++) {
         const Cint &now = frontend.at(a, s1 + size + i);
         const Cint &old = frontend.at(a, s1 + i);
         z.re += now.re * old.re + now.im * old.im;
@@ -291,14 +310,10 @@ void State::run_job(int job, uint32_t window) {
   const Mode &mode = plan.mode;
   uint32_t size = static_cast<uint32_t>(mode.n());
 
-  // the copies are derotated by the coarse word alone
+  // every job from the anchor in force, the copies included
   if (job == kCopy1) start_data(plan);
-  uint32_t freq = static_cast<uint32_t>(plan.coarse);
-  uint32_t start_phase = freq * (window - plan.c0);
-  if (job >= 0) {
-    freq = plan.anchor_freq;
-    start_phase = phase_at(plan, window);
-  }
+  uint32_t freq = plan.anchor_freq;
+  uint32_t start_phase = phase_at(plan, window);
 
   // derotate and transform
   std::vector<Cint> bins[2];
@@ -321,7 +336,7 @@ void State::run_job(int job, uint32_t window) {
     return;
   }
   if (job == kCopy2) {
-    chest.copy2(bins, static_cast<uint32_t>(plan.fine) * size, mode);
+    chest.copy2(bins, mode);
     regs.snr = chest.snr;
     regs.noise_var = chest.noise_var;
     return;

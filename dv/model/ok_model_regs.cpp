@@ -386,6 +386,7 @@ void State::soft_reset() {
   frontend = Frontend();
   detector = Detector();
   burst_open = false;
+  rearm_pending = false;
   burst = BurstPlan();
   chest.word_seen = false;
   beats.clear();

@@ -166,6 +166,8 @@ struct State {
   Frontend frontend;
   Detector detector;
   bool burst_open = false;
+  bool rearm_pending = false;
+  uint32_t rearm_sample = 0;
   BurstPlan burst;
   ChannelEstimator chest;
   Equalizer eq;
@@ -188,6 +190,7 @@ struct State {
   void detect(uint32_t n);
   void advance_plan(uint32_t n);
   void rearm();
+  void rearm_at(uint32_t index);
   void run_job(int job, uint32_t window);
   void run_sync(uint32_t start);
   int apply_update(int job);

@@ -104,6 +104,7 @@ SearchResult lts_search(const std::vector<Cint> samples[2], uint32_t c0, const M
 // is taken as copy 2
 uint32_t search_offset(const Mode &mode);
 uint32_t first_path_limit(const Mode &mode);
+uint32_t fine_window(const Mode &mode);
 // a sync word's shift and refresh take effect from data symbol m + sync_slot(mode) after the word
 int sync_slot(const Mode &mode);
 constexpr int kSyncDeadZone = 2;
@@ -133,7 +134,7 @@ struct ChannelEstimator {
   uint16_t noise_var = 0;
   uint16_t snr = 0;
   void copy1(const std::vector<Cint> bins[2], const Mode &mode);
-  void copy2(const std::vector<Cint> bins[2], uint32_t copy_phase, const Mode &mode);
+  void copy2(const std::vector<Cint> bins[2], const Mode &mode);
 
   // sync words of the current burst
   bool word_seen = false;

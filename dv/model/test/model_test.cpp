@@ -68,6 +68,12 @@ struct Setup {
   double step = 0.0;
   int step_symbol = 0;
 
+  // short training sent sts_offset spacings off the rest of the burst, so the coarse word leaves that
+  // residual, and a phase step of kink turns from sample kink_at of copy 2 on (kink_at < 0: none)
+  double sts_offset = 0.0;
+  int kink_at = -1;
+  double kink = 0.0;
+
   // pilot loops
   bool freq_loop = false;
   bool time_loop = false;
@@ -233,6 +239,8 @@ struct Result {
   int32_t coarse = 0;
   uint32_t first_path = 0;
   uint32_t peak_index = 0;
+  uint32_t fine = 0;
+  uint32_t snr = 0;
   uint64_t beat_hash = 0;
   std::vector<uint32_t> plain_status;
 };
@@ -412,6 +420,9 @@ Result run_burst(const Setup &setup) {
       if (time > -1.0 && time < length + setup.echo_delay) {
         double cycles = setup.offset * t / n;
         if (t > step_start) cycles += setup.step * (t - step_start) / n;
+        int sts_end = 10 * setup.repeat;
+        if (t - lead < sts_end) cycles += setup.sts_offset * (t - lead - sts_end) / n;
+        if (setup.kink_at >= 0 && t - lead >= sts_end + setup.guard + n + setup.kink_at) cycles += setup.kink;
         cd rotation = std::polar(1.0, 2.0 * kPi * cycles);
         cd direct = setup.sco_ppm == 0.0 ? (t - lead < length ? tx[t - lead] : 0.0) : evaluate(segments, scale, time);
         cd echo = 0.0;
@@ -502,6 +513,8 @@ Result run_burst(const Setup &setup) {
   result.coarse = static_cast<int32_t>(model.apb_read(OK_RX_COARSE_CFO));
   result.first_path = model.apb_read(OK_RX_FIRST_PATH);
   result.peak_index = model.apb_read(OK_RX_PEAK_INDEX);
+  result.fine = model.apb_read(OK_RX_FINE_CFO);
+  result.snr = model.apb_read(OK_RX_SNR);
   for (uint32_t address : {OK_RX_DETECT_COUNT, OK_RX_DONE_COUNT, OK_RX_FINE_CFO, OK_RX_SNR, OK_RX_NOISE_VAR,
                            OK_RX_LAST_BURST, OK_RX_PEAK_MAGNITUDE}) {
     result.plain_status.push_back(model.apb_read(address));
@@ -574,6 +587,53 @@ bool check_term_edge() {
               "failed %d (expected none)\n",
               alone_ok ? "ok  " : "ERROR", alone, quarter, early, failed);
   return ok && alone_ok;
+}
+
+double binary16_value(uint32_t bits) {
+  int exponent = (bits >> 10) & 31;
+  double fraction = bits & 1023;
+  double magnitude = exponent == 0 ? std::ldexp(fraction, -24) : std::ldexp(1024.0 + fraction, exponent - 25);
+  return (bits & 0x8000) ? -magnitude : magnitude;
+}
+
+// W of the fine window against the framer chapter's table at 2,048 points, and N below it
+bool check_fine_window_table() {
+  struct Row {
+    int log2n;
+    bool two_ant;
+    int backoff;
+    uint32_t window;
+  };
+  const Row rows[] = {{11, true, 0, 928},   {11, true, 256, 672},   {11, true, 512, 416}, {11, false, 0, 1440},
+                      {11, false, 256, 1184}, {11, false, 512, 928}, {10, true, 256, 1024}, {6, true, 0, 64}};
+  bool ok = true;
+  for (const Row &row : rows) {
+    okm::Mode mode;
+    mode.log2n = row.log2n;
+    mode.two_ant = row.two_ant;
+    mode.backoff = row.backoff;
+    uint32_t window = okm::fine_window(mode);
+    bool row_ok = window == row.window;
+    std::printf("%s fine_window N=%d antennas=%d B=%d: W %u (expected %u)\n", row_ok ? "ok  " : "ERROR", mode.n(),
+                row.two_ant ? 2 : 1, row.backoff, window, row.window);
+    ok &= row_ok;
+  }
+  return ok;
+}
+
+// a phase step in copy 2 changes FINE_CFO only when it lies inside the first W samples
+bool check_fine_window_edge(Setup setup, uint32_t window) {
+  Result clean = run_burst(setup);
+  setup.kink = 0.25;
+  setup.kink_at = static_cast<int>(window);
+  Result outside = run_burst(setup);
+  setup.kink_at = static_cast<int>(window) - 1;
+  Result inside = run_burst(setup);
+  bool ok = clean.fine == outside.fine && inside.fine != clean.fine;
+  std::printf("%s fine_window edge N=%d B=%d: FINE_CFO %08x clean, %08x with a step at copy 2 sample %u, %08x at %u\n",
+              ok ? "ok  " : "ERROR", 1 << setup.log2n, setup.backoff, clean.fine, outside.fine, window, inside.fine,
+              window - 1);
+  return ok;
 }
 
 bool check(const Setup &setup, const char *name) {
@@ -833,6 +893,38 @@ int main(int argc, char **argv) {
           std::printf("%s index_preset refused %d of 2 misplaced presets\n", refused == 2 ? "ok  " : "ERROR", refused);
           ok &= refused == 2;
         }
+      } else if (which == "fine_window") {
+        // W from the framer chapter's table, two antennas for even cases and one for odd ones
+        if (constellation == 0) ok &= check_fine_window_table();
+        const int backoffs[5] = {0, 256, 512, 256, 0};
+        const uint32_t windows[5] = {928, 1184, 416, 1184, 928};
+        setup.log2n = 11;
+        setup.guard = 512;
+        setup.repeat = 64;
+        setup.nsym = 2;
+        setup.two_ant = constellation % 2 == 0;
+        setup.backoff = backoffs[constellation];
+        setup.offset = 0.1 * (constellation - 2);
+        setup.seed = 300 + constellation;
+        ok &= check_fine_window_edge(setup, windows[constellation]);
+        runs++;
+      } else if (which == "copies_fine") {
+        // a coarse residual near 0.2 spacing at N / D = 128 must leave the copies on one phase reference
+        setup.log2n = 11;
+        setup.guard = 512;
+        setup.repeat = 16;
+        setup.nsym = 3;
+        setup.backoff = constellation % 2 ? 256 : 0;
+        setup.sts_offset = constellation % 2 ? -0.2 : 0.2;
+        setup.seed = 400 + constellation;
+        ok &= check(setup, "copies_fine");
+        Result result = run_burst(setup);
+        double snr_db = 10.0 * std::log10(std::max(binary16_value(result.snr), 1e-30));
+        bool snr_ok = snr_db >= 20.0;
+        std::printf("%s copies_fine N=2048 D=16 residual %.1f spacing: SNR %.1f dB (at least 20 dB)\n",
+                    snr_ok ? "ok  " : "ERROR", -setup.sts_offset, snr_db);
+        ok &= snr_ok;
+        runs++;
       } else if (which == "sync_events") {
         // a word that is never found, and words that arrive late or early
         setup.constellation = constellation == 4 ? 2 : constellation;
