@@ -81,6 +81,8 @@ The ports give no way to preset the sample index, so top.index_wrap deposits a s
 
 The loop runs (``+test=loops``) write FREQ_LOOP_EN, TIME_LOOP_EN and LOOP_GAIN after the bank is staged. After every burst they compare the status with the model (``+status_all``), and check BURST_SLIPS against the drift from the start of LTS copy 1 to the end of the last data symbol: the net count must be within 1 + 6r of it, r being the drift per symbol, and all slips of one sign (EARLY for a positive offset, which compresses the signal in time), and none with the timing loop off. LOOP_FREQ must be zero with the frequency loop off and within 5% of the carrier step after 130 symbols or more. For the EVM the recorded samples of the same bursts, offsets included, go to the float model, which runs its own frequency and timing loops with the enables and gain shifts of the bank, and the equalized EVM of the run must stay within 0.5 dB of the model's. The float loops are the second-order loops of the pilot tracker chapter in double precision, in turns and samples. The update of symbol m takes effect at symbol m + 2, its frequency step with the phase kept continuous at the window start and its slip as a move of that window and every later one. The float model takes the slope from neighbouring pilots and the common phase from the pilots turned back by that slope. A plain pilot sum cancels once the window drifts by a sample or more at 2,048 points. Runs with the loops off only report their EVM and bit errors.
 
+The gap runs (``+test=gap``, ``top.gap``) send one burst of the size under test and then a 64-point burst with G = 0 and D = 16, staged on the other bank and committed while the first burst is in flight. Both must leave complete and equal to the model, and each must meet its own latency target. The inside runs start the second burst on the sample after the last sample of the first, which lies inside the gap the framer chapter gives, so they are listed as a known limit. The at_gap runs place it at that gap. The chapter's T = 2^a' N' + delta (N' + 64) + 300 cycles, from the first burst's last sample to the last sample of the second burst's fine window at four cycles a sample, is worked out by the test from the two modes, so the second burst starts ceil(T / 4) - (10 D + G + 2N) samples after the first ends (never less than zero).
+
 Sync words
 ~~~~~~~~~~
 
@@ -118,6 +120,10 @@ A mode with words needs a back-off or the timing loop (commit rule 16), so every
      - K = 1, one tap, and everything from word 1 on delayed by 1.5 samples (windowed-sinc interpolation in the burst generator), B = 2, loops off
    * - latency_n64_g0_k1_l31 to latency_n64_g0_k64_l255
      - Latency at N = 64, G = 0, K = 1, 4 and 64, L = 31 and 255, one tap. Symbol 0, the later symbols and symbols m + 2 to m + J of each refreshed word are reported apart, and each must meet the target. The 31-chip runs carry QPSK.
+   * - n64_g8_k1_l31 to n128_g32_k1_l255
+     - The same latency check with K = 1, L = 31 and 255 at N = 64 with G = N/8 and N/4 and at N = 128 with G = 0, N/8 and N/4. The folder ``top.sync_latency`` (``make test-extended``) repeats it from N = 256 to 2,048. The 31-chip runs use CHANGE = 1, as the channel estimator chapter gives for words 6 dB above the data.
+   * - residual_0p2_n2048_d16
+     - N = 2,048, D = 16, G = 512, K = 1, L = 255, R = 1, w = 1, 256-QAM at 30 dB, a pair of bursts that both use the words. The first burst's short training is sent 0.2 spacing off the rest of the burst with the phase continuous at its end, so its coarse word leaves a residual of about 0.2 spacing for the fine estimate. The second repeats the received samples of the first without that offset. Their EVM from the first refreshed symbol on must agree within 0.5 dB.
    * - k1_l31_16qam
      - K = 1, L = 31, one tap, 16-QAM at 35 dB, which must decode within the noise bound through the refreshes
    * - cfo_step_k64, cfo_step_k64_one_tap
@@ -186,14 +192,14 @@ Each target is measured by the run named, with ``make test`` unless the table sa
      - Limit
      - Runs
    * - Residual frequency error after the long training, 10 dB SNR, offsets drawn up to 0.95 of the unambiguous limit N / (2D)
-     - 1% of the subcarrier spacing RMS
-     - top.residual_cfo/n64_10db, n512_10db, n2048_10db (30 bursts each)
+     - 1% of the subcarrier spacing RMS, and no burst lost that the float64 model keeps on the same samples
+     - top.residual_cfo/n64_10db, n512_10db, n2048_10db with D = 16, n512_d64_10db and n2048_d64_10db with D = 64
    * - Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4
      - 0.5 dB
      - top.evm, at every size at back-off 0 and at the default back-off G/2
    * - Latency, last LLR of a symbol after its last sample, no backpressure
      - 8(N + G) cycles
-     - top.latency, at every size at G = 0 and G = N/4, data symbol 0 and later symbols reported apart
+     - top.latency, at every size at G = 0, N/8 and N/4, data symbol 0 and later symbols reported apart, the K = 1 runs of top.sync and top.sync_latency with L = 31 and 255, and top.gap after a burst of each size
    * - Detection at 6 dB over four taps, false detections on noise
      - 99% of 400 bursts, two per million samples
      - top.acquisition (40 bursts, 100,000 samples), top.acquisition_full (``make test-extended``)
@@ -232,6 +238,8 @@ The figures measured on this tree are below. A run marked as failing stays in th
      - 30
      - 0.088%
      - Passes
+
+A burst counts as received when it leaves complete and matches its sent bits. The run records the ADC samples and hands them to the float model, which takes every burst through its own detection, copies derotated by coarse plus fine, and loops. The float model keeps a burst when fewer than a quarter of the signs of its equalized points are wrong, which is the testbench's match limit, since the signs are the bits of the QPSK these runs carry. A burst the RTL loses and the float model keeps fails the run, and one both lose is only counted (MEASURE ``both_lost_bursts``).
 
 .. list-table:: Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4, RTL minus float in dB
    :header-rows: 1
