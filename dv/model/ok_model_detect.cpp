@@ -125,10 +125,10 @@ void State::detect(uint32_t n) {
         regs.coarse_cfo = static_cast<uint32_t>(burst.coarse);
         burst.phase = BurstPlan::kWaitSearch;
       } else {
-        // no kept term: a coarse rejection, re-armed 32 samples after the fall
+        // no kept term: a coarse rejection, re-armed 48 samples after the fall
         burst_open = false;
         close_burst(burst.bank, burst.id, kEndReject, 0);
-        rearm_at(n + 32);
+        rearm_at(n + 48);
       }
     } else if (det.age >= timeout) {
       det.state = kHold;

@@ -107,7 +107,7 @@ int sync_slot(const Mode &mode) {
 // start check when it is read after the estimate
 uint32_t fine_window(const Mode &mode) {
   int antennas = mode.two_ant ? 1 : 0;
-  int room = 4028 - ((mode.n() << antennas) + 64) / 4 - mode.n() - mode.backoff;
+  int room = 3880 - ((mode.n() << antennas) + 64) / 4 - mode.n() - mode.backoff;
   return static_cast<uint32_t>(std::min(mode.n(), 32 * (room / 32)));
 }
 

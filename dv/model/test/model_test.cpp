@@ -604,8 +604,8 @@ bool check_fine_window_table() {
     int backoff;
     uint32_t window;
   };
-  const Row rows[] = {{11, true, 0, 928},   {11, true, 256, 672},   {11, true, 512, 416}, {11, false, 0, 1440},
-                      {11, false, 256, 1184}, {11, false, 512, 928}, {10, true, 256, 1024}, {6, true, 0, 64}};
+  const Row rows[] = {{11, true, 0, 768},    {11, true, 256, 512},  {11, true, 512, 256}, {11, false, 0, 1280},
+                      {11, false, 256, 1024}, {11, false, 512, 768}, {10, true, 256, 1024}, {6, true, 0, 64}};
   bool ok = true;
   for (const Row &row : rows) {
     okm::Mode mode;
@@ -897,7 +897,7 @@ int main(int argc, char **argv) {
         // W from the framer chapter's table, two antennas for even cases and one for odd ones
         if (constellation == 0) ok &= check_fine_window_table();
         const int backoffs[5] = {0, 256, 512, 256, 0};
-        const uint32_t windows[5] = {928, 1184, 416, 1184, 928};
+        const uint32_t windows[5] = {768, 1024, 256, 1024, 768};
         setup.log2n = 11;
         setup.guard = 512;
         setup.repeat = 64;
