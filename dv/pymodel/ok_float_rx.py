@@ -157,6 +157,17 @@ def coarse_terms(plateau, passed, mode):
     return plateau[ages]
 
 
+def unwrap_tracked(angles):
+    """Phases against the first, each unwrapped to the turn nearest a reference with a gain of 3/4."""
+    unwrapped = np.zeros(len(angles))
+    reference = 0.0
+    for p in range(1, len(angles)):
+        error = np.angle(np.exp(1j * (angles[p] - angles[0] - reference)))
+        unwrapped[p] = reference + error
+        reference += 0.75 * error
+    return unwrapped + angles[0]
+
+
 def receive(rx, mode, search_start, search_stop):
     """Return the equalized data subcarriers of one burst, shape (nsym, ndata)."""
     n, g, d = mode.n, mode.guard, mode.repeat
@@ -224,22 +235,23 @@ def receive(rx, mode, search_start, search_stop):
         turns = loop_phase + loop_freq * np.arange(n)
         y = np.fft.fft(rotated[:, begin:begin + n] * np.exp(-2j * np.pi * turns), axis=1)
 
-        # slope from neighbouring pilots in list order, then the common phase of the pilots turned back by it,
-        # since a plain sum cancels once the window drifts by a sample or more at large N
+        # common phase and slope from a least-squares line through the pilot phases, weighted equally,
+        # each unwrapped against a reference that follows them with a gain of 3/4
         pb = mode.pilot_bins
         pilots = combine(h, y, pb) * mode.pilot_values
         cpe = slope = 0.0
-        if len(pb) >= 2 and mode.freq(pb[-1]) != mode.freq(pb[0]):
-            neighbours = np.sum(pilots[1:] * np.conj(pilots[:-1]))
-            slope = np.angle(neighbours) * (len(pb) - 1) / (mode.freq(pb[-1]) - mode.freq(pb[0]))
         if len(pb):
-            cpe = np.angle(np.sum(pilots * np.exp(-1j * slope * mode.freq(pb))))
-
-        reliable = len(pb) >= 2 and mode.freq(pb[-1]) != mode.freq(pb[0])
-        loops.update(cpe / (2 * np.pi), slope / (2 * np.pi), reliable)
+            phases = unwrap_tracked(np.angle(pilots))
+            k = mode.freq(pb)
+            cpe = np.mean(phases)
+            if np.ptp(k) != 0:
+                slope, cpe = np.polyfit(k, phases, 1)
 
         db = mode.data_bins
         out.append(combine(h, y, db) * np.exp(-1j * (cpe + slope * mode.freq(db))))
+
+        reliable = len(pb) >= 2 and np.ptp(mode.freq(pb)) != 0
+        loops.update(cpe / (2 * np.pi), slope / (2 * np.pi), reliable)
     return np.array(out)
 
 
