@@ -37,6 +37,12 @@ def load(folder):
     return bursts, rx, rtl, order
 
 
+def search_end(start, sts_length, mode):
+    """Last sample of the plateau search. It reaches past the short training by 2D, the fall dwell and a
+    margin of 256 samples, as a late path (a pre-echo channel) holds the plateau for its delay."""
+    return start + sts_length + 2 * mode.repeat + mode.fall + 256
+
+
 def kept(folder, loops):
     """Print KEPT or LOST and the sign error rate of every burst. The signs of I and Q are the
     bits of BPSK and Gray QPSK, so a burst is kept below the testbench's match limit of 0.25."""
@@ -49,7 +55,7 @@ def kept(folder, loops):
         points = np.array(record["points_re"]) + 1j * np.array(record["points_im"])
         start = record["start"]
         sts_length = mode.repeat * record["sts_repeats"]
-        result = ok_float_rx.receive(rx, mode, max(0, start - 64), start + sts_length + 2 * mode.repeat + 64)
+        result = ok_float_rx.receive(rx, mode, max(0, start - 64), search_end(start, sts_length, mode))
         rate = 1.0
         if result is not None:
             wrong = np.sign(result.real) != np.sign(points.real)
@@ -92,7 +98,7 @@ def main():
         points = np.array(record["points_re"]) + 1j * np.array(record["points_im"])
         start = record["start"]
         sts_length = mode.repeat * record["sts_repeats"]
-        result = ok_float_rx.receive(rx, mode, max(0, start - 64), start + sts_length + 2 * mode.repeat + 64)
+        result = ok_float_rx.receive(rx, mode, max(0, start - 64), search_end(start, sts_length, mode))
         if result is None:
             print(f"FAIL evm: float model missed burst {number}")
             return 1

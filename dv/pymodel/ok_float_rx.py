@@ -127,24 +127,32 @@ def detect(rx, mode, start, stop):
     metric = np.abs(p) ** 2 / np.maximum(r, 1e-30) ** 2
     above = metric >= mode.threshold
     offset = start + 2 * d - 1
-    run = 0
-    detection = None
-    for i, flag in enumerate(above):
-        run = run + 1 if flag else 0
-        if run >= mode.rise:
-            detection = i
-            break
-    if detection is None:
-        return None
-    run = 0
-    for i in range(detection, len(above)):
-        run = run + 1 if not above[i] else 0
-        if run >= mode.fall:
-            terms = coarse_terms(p[detection:i + 1], above[detection:i + 1], mode)
-            if len(terms) == 0:
-                return None
-            return detection + offset, i + offset, terms
-    return None
+
+    # a plateau with no kept term is a coarse rejection, and the search resumes 48 samples after its fall
+    first = 0
+    while True:
+        run = 0
+        detection = None
+        for i in range(first, len(above)):
+            run = run + 1 if above[i] else 0
+            if run >= mode.rise:
+                detection = i
+                break
+        if detection is None:
+            return None
+        run = 0
+        fall = None
+        for i in range(detection, len(above)):
+            run = run + 1 if not above[i] else 0
+            if run >= mode.fall:
+                fall = i
+                break
+        if fall is None:
+            return None
+        terms = coarse_terms(p[detection:fall + 1], above[detection:fall + 1], mode)
+        if len(terms):
+            return detection + offset, fall + offset, terms
+        first = fall + 48
 
 
 def coarse_terms(plateau, passed, mode):
