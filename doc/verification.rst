@@ -263,37 +263,37 @@ A burst counts as received when it leaves complete and matches its sent bits. Th
      - D = 64, back-off 0
      - D = 64, back-off G/2
    * - 64
-     - 0.57 (fails)
-     - 0.45
+     - 0.03
+     - 0.01
      - D + G < N not met
      - D + G < N not met
    * - 128
-     - 1.71 (fails)
-     - 2.85 (fails)
-     - 0.04
-     - 0.14
+     - 0.03
+     - 0.02
+     - 0.02
+     - 0.01
    * - 256
-     - 6.54 (fails)
-     - 3.43 (fails)
-     - 0.55 (fails)
+     - 0.02
+     - 0.04
+     - 0.02
      - 0.02
    * - 512
-     - 2.67 (fails)
-     - 7.07 (fails)
-     - 0.01
-     - 0.01
+     - 0.02
+     - 0.00
+     - 0.04
+     - 0.03
    * - 1,024
-     - 24.05 (fails)
-     - invalid, the float model also loses a burst (fails)
-     - 0.08
-     - 0.13
+     - 0.03
+     - 0.03
+     - 0.03
+     - 0.02
    * - 2,048
-     - 32.25 (fails)
-     - 18.62 (fails)
-     - 0.72 (fails)
      - 0.01
+     - 0.03
+     - 0.04
+     - 0.02
 
-The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam256_30db and n<N>_qam256_30db_backoff<G/2> with D = 16, and n<N>_d64_qam256_30db and n<N>_d64_qam256_30db_backoff<G/2> with D = 64. The RTL equals the reference model bit for bit in all of them, so every loss is in the specified arithmetic. With D = 16 the coarse word misses by a growing part of a subcarrier spacing as N grows, and the LTS copies, which are derotated by the coarse word only, then suffer inter-carrier interference: with no pilots the equalized subcarriers of a 2,048-point burst carry a static phase error of 0.27 rad RMS, and with pilots the tracker turns it into a phase ramp across the band. With D = 64 the target is met at back-off G/2 at every size from 128 points and at back-off 0 except at 256 and 2,048 points.
+The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam256_30db and n<N>_qam256_30db_backoff<G/2> with D = 16, and n<N>_d64_qam256_30db and n<N>_d64_qam256_30db_backoff<G/2> with D = 64. The figures were measured on the merge of this branch with the acquisition, pilot, sync-word and front-end design branches, where the RTL equals the reference model bit for bit in every run. Both LTS copies are derotated by the coarse plus fine estimate, as in the float model, so the coarse error at D = 16 no longer reaches the stored estimate. The run in which the plateau test kept passing on the long training, top.evm/n1024_qam256_30db_backoff128 (both coarse words about 0.22 spacing off with no offset on the earlier tree), now gives 0.03 dB, so the fine estimate makes those long-training terms harmless there. The float model now follows the RTL's pilot line fit. Against the float model with the pilot tracker's earlier estimator (neighbour products and band sums), the acquisition RTL alone gave at most 0.12 dB in every run.
 
 .. list-table:: Pilot loops, 256-QAM, 30 dB, equalized EVM in dB and bit errors, loops on and off on the same bursts
    :header-rows: 1
@@ -414,40 +414,47 @@ The slip counts equal the model's and the drift from LTS copy 1 to the last data
 
 The first-path rule works on correlation magnitudes with the 64-sample sign reference, so the sidelobes of the long training can move it away from the path powers. In below_ratio_n64 the rule on a float64 correlation of the received samples takes the early path at 0.35 of the power, as the RTL and the model do, with the closest candidate of the span 0.8% to 2.2% of the peak from the ratio. In above_ratio_n2048_d16 it leaves the early path at 0.65, with the closest candidate 6.4% of the peak from the ratio. The 2,048-point losses follow COARSE_CFO: the long-training copies are derotated by the coarse word only, and a residual of e spacing leaves (pi e)^2 / 3 of inter-carrier interference in them, -37 dB at 0.008 and -32 dB at 0.014, which is the level of the RTL's excess error over the float model on every subcarrier.
 
-.. list-table:: Latency, last LLR after the symbol's last sample, cycles (target 8(N + G))
+.. list-table:: Latency, last LLR after the symbol's last sample, cycles, data symbol 0 and later symbols (target 8(N + G))
    :header-rows: 1
-   :widths: 16 28 28 28
+   :widths: 10 20 20 20 30
 
    * - N
-     - G = 0, symbol 0 and later
-     - G = N/4, symbol 0 and later
-     - Target at G = 0 and G = N/4
+     - G = 0
+     - G = N/8
+     - G = N/4
+     - Target at G = 0, N/8 and N/4
    * - 64
-     - 745 and 660 (fails)
-     - 617 and 475
-     - 512 and 640
+     - 486 and 419
+     - 455 and 422
+     - 431 and 430
+     - 512, 576 and 640
    * - 128
-     - 833 and 709
-     - 722 and 713
-     - 1,024 and 1,280
+     - 726 and 661
+     - 669 and 668
+     - 666 and 665
+     - 1,024, 1,152 and 1,280
    * - 256
-     - 1,209 and 1,200
-     - 1,207 and 1,198
-     - 2,048 and 2,560
+     - 1,221 and 1,156
+     - 1,154 and 1,153
+     - 1,151 and 1,150
+     - 2,048, 2,304 and 2,560
    * - 512
-     - 2,193 and 2,184
-     - 2,197 and 2,188
-     - 4,096 and 5,120
+     - 2,206 and 2,141
+     - 2,142 and 2,141
+     - 2,146 and 2,145
+     - 4,096, 4,608 and 5,120
    * - 1,024
-     - 4,143 and 4,134
-     - 4,133 and 4,124
-     - 8,192 and 10,240
+     - 4,156 and 4,091
+     - 4,089 and 4,088
+     - 4,078 and 4,077
+     - 8,192, 9,216 and 10,240
    * - 2,048
-     - 8,058 and 8,049
-     - 8,056 and 8,047
-     - 16,384 and 20,480
+     - 8,008 and 8,007
+     - 8,008 and 8,007
+     - 8,002 and 8,001
+     - 16,384, 18,432 and 20,480
 
-The latency target is met at every size except N = 64, G = 0. The run top.latency/n512_g0 meets it but fails its hard-decision bound (BER 0.0064 on a flat channel at 35 dB, 16-QAM).
+The latency target is met at every size and guard, data symbol 0 included, on the merge of the design branches. At N = 64 and G = 0 data symbol 0 leaves 26 cycles inside the target. The figures come from top.latency (n<N>_g<G> and g<G> at 64 points).
 
 .. list-table:: Corner cases at the top level
    :header-rows: 1
