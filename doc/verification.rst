@@ -220,7 +220,7 @@ The figures measured on this tree are below. A run marked as failing stays in th
 
 .. list-table:: Residual frequency error, 10 dB, RMS of COARSE_CFO + FINE_CFO against the generated offset
    :header-rows: 1
-   :widths: 28 14 14 44
+   :widths: 34 10 12 44
 
    * - Run
      - Bursts
@@ -229,28 +229,33 @@ The figures measured on this tree are below. A run marked as failing stays in th
    * - top.residual_cfo/n64_10db (D = 16)
      - 30
      - 0.399%
-     - Passes
+     - Passes, no burst lost
    * - top.residual_cfo/n512_10db (D = 16)
      - 30
      - 0.186%
-     - Target met. The run fails because burst 23 decodes to no sent burst (more than a quarter of its bits wrong). The float model keeps it on the same samples (EVM -4.07 dB against the RTL's +1.90 dB).
+     - Passes, no burst lost (burst 23 was lost while the copies were derotated by the coarse word only)
+   * - top.residual_cfo/n512_d64_10db (D = 64)
+     - 30
+     - 0.175%
+     - Passes, no burst lost
    * - top.residual_cfo/n2048_10db (D = 16)
      - 10
-     - 0.096%
-     - Target met. The run fails because bursts 3, 5 and 8 decode to no sent burst. The float model loses burst 3 as well (+0.62 dB), through a pilot slope of 0.0026 rad per subcarrier with no timing error, and keeps bursts 5 and 8 (-9.26 and -9.69 dB against the RTL's +1.33 and +1.85 dB).
+     - 0.114%
+     - Passes, no burst lost (bursts 3, 5 and 8 were lost before, and the float model lost burst 3 too)
    * - top.residual_cfo/n2048_d64_10db (D = 64)
      - 10
-     - 0.081%
-     - Passes
+     - 0.119%
+     - Passes, no burst lost
    * - top.residual_cfo_full/n2048_10db_30 (D = 16, ``make test-extended``)
      - 30
-     - 0.066%
-     - Target met. The run fails because bursts 0, 2, 9 and 15 decode to no sent burst, which the float model keeps (-9.53, -10.97, -9.90 and -7.36 dB against -0.97, +4.94, +5.82 and +4.85 dB).
+     - see below
+     - see below
    * - top.residual_cfo_full/n2048_d64_10db_30 (D = 64, ``make test-extended``)
      - 30
-     - 0.088%
-     - Passes
+     - see below
+     - see below
 
+N = 64 has no D = 64 run, because D + G < N cannot hold there. The figures come from the merge of the design branches, where every run equals the model.
 A burst counts as received when it leaves complete and matches its sent bits. The run records the ADC samples and hands them to the float model, which takes every burst through its own detection, copies derotated by coarse plus fine, and loops. The float model keeps a burst when fewer than a quarter of the signs of its equalized points are wrong, which is the testbench's match limit, since the signs are the bits of the QPSK these runs carry. A burst the RTL loses and the float model keeps fails the run, and one both lose is only counted (MEASURE ``both_lost_bursts``).
 
 .. list-table:: Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4, RTL minus float in dB
@@ -384,35 +389,34 @@ The slip counts equal the model's and the drift from LTS copy 1 to the last data
    * - top.pre_echo/above_ratio_n64, power 0.65, 3 samples early
      - 0 (0)
      - -27.89
-     - -27.91
+     - -27.87
      - below 0.0005
    * - top.pre_echo/below_ratio_n64, power 0.35
      - 0 (0)
+     - -30.29
      - -30.25
-     - -30.24
      - below 0.0005
    * - top.pre_echo/above_ratio_n2048, D = 64, 40 samples early, span 64
      - 0 (0)
-     - -27.59
-     - -26.34 (fails)
-     - -0.0079, -0.0139
+     - -27.68
+     - -27.67
+     - -0.0082, -0.0140
    * - top.pre_echo/below_ratio_n2048, D = 64
      - 40 (40)
-     - -30.23
-     - -29.81
-     - -0.0050, -0.0053
+     - -30.29
+     - -30.26
+     - -0.0051, -0.0054
    * - top.pre_echo/above_ratio_beyond_span_n2048, span 8
      - 40 (40)
-     - -27.36
-     - -26.84 (fails)
-     - -0.0071, -0.0071
+     - -27.39
+     - -27.38
+     - -0.0073, -0.0072
    * - top.pre_echo/above_ratio_n2048_d16, D = 16
      - 40 (40)
-     - -27.87
-     - -22.82 (fails)
-     - -0.0068, +0.0366
-
-The first-path rule works on correlation magnitudes with the 64-sample sign reference, so the sidelobes of the long training can move it away from the path powers. In below_ratio_n64 the rule on a float64 correlation of the received samples takes the early path at 0.35 of the power, as the RTL and the model do, with the closest candidate of the span 0.8% to 2.2% of the peak from the ratio. In above_ratio_n2048_d16 it leaves the early path at 0.65, with the closest candidate 6.4% of the peak from the ratio. The 2,048-point losses follow COARSE_CFO: the long-training copies are derotated by the coarse word only, and a residual of e spacing leaves (pi e)^2 / 3 of inter-carrier interference in them, -37 dB at 0.008 and -32 dB at 0.014, which is the level of the RTL's excess error over the float model on every subcarrier.
+     - -27.90
+     - -27.88
+     - -0.0073, +0.0366
+The first-path rule works on correlation magnitudes with the 64-sample sign reference, so the sidelobes of the long training can move it away from the path powers. In below_ratio_n64 the rule on a float64 correlation of the received samples takes the early path at 0.35 of the power, as the RTL and the model do, with the closest candidate of the span 0.8% to 2.2% of the peak from the ratio. In above_ratio_n2048_d16 it leaves the early path at 0.65, with the closest candidate 6.4% of the peak from the ratio. FINE_CFO takes out what COARSE_CFO misses, 0.037 spacing in the second burst at D = 16, and with both copies derotated by the sum every 2,048-point run lies within 0.03 dB of the float model. The float model resumes its plateau search 48 samples after a plateau with no kept term, as the design does after a coarse rejection. Its first plateau at D = 16 ends early where the strong path begins, 40 samples after the early one.
 
 .. list-table:: Latency, last LLR after the symbol's last sample, cycles, data symbol 0 and later symbols (target 8(N + G))
    :header-rows: 1
