@@ -460,6 +460,72 @@ The first-path rule works on correlation magnitudes with the 64-sample sign refe
 
 The latency target is met at every size and guard, data symbol 0 included, on the merge of the design branches. At N = 64 and G = 0 data symbol 0 leaves 26 cycles inside the target. The figures come from top.latency (n<N>_g<G> and g<G> at 64 points).
 
+.. list-table:: Latency with a sync word after every data symbol (K = 1, R = 1, one tap), data symbol 0 and later symbols, cycles
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - N
+     - G = 0, L = 31 and 255
+     - G = N/8, L = 31 and 255
+     - G = N/4, L = 31 and 255
+   * - 64
+     - 494 and 425, 485 and 424
+     - 450 and 425, 453 and 424
+     - 421 and 425, 421 and 424
+   * - 128
+     - 730 and 670, 724 and 669
+     - 666 and 670, 666 and 669
+     - 663 and 670, 666 and 670
+   * - 256
+     - 1,219 and 1,159, 1,216 and 1,159
+     - 1,155 and 1,159, 1,155 and 1,159
+     - 1,152 and 1,159, 1,155 and 1,159
+   * - 512
+     - 2,176 and 2,144, 2,198 and 2,144
+     - 2,134 and 2,144, 2,123 and 2,144
+     - 2,123 and 2,144, 2,140 and 2,144
+   * - 1,024
+     - 4,129 and 4,097, 4,157 and 4,097
+     - 4,090 and 4,097, 4,076 and 4,097
+     - 4,087 and 4,097, 4,093 and 4,097
+
+Every run meets 8(N + G), and so do the N = 64, G = 0 runs with K = 4 and 64 (symbol 0 at most 494 cycles) and the random sync runs of top.sync_random. The N = 256 to 1,024 rows come from ``top.sync_latency``. In top.sync/residual_0p2_n2048_d16 the burst whose coarse word leaves 0.2 spacing gives -31.90 dB, the same as the burst without that residual.
+
+.. list-table:: Second burst (N = 64, G = 0) after a burst of each size, data symbol 0 and later symbols, cycles (target 512)
+   :header-rows: 1
+   :widths: 22 20 20 38
+
+   * - First burst
+     - Gap (samples)
+     - Latency
+     - Result
+   * - 64, G = 16
+     - 0 (the gap)
+     - 454 and 405
+     - Passes
+   * - 128, G = 32
+     - 0 (the gap)
+     - 643 and 514
+     - Fails
+   * - 256, G = 64
+     - 0 (the gap)
+     - 771 and 642
+     - Fails
+   * - 512, G = 128
+     - 187 (the gap), 0
+     - 1,056 and 935, 1,045 and 916
+     - Fails, inside the gap listed
+   * - 1,024, G = 256
+     - 571 (the gap)
+     - 1,572 and 1,451
+     - Fails
+   * - 2,048, G = 512
+     - 1,339 (the gap), 0
+     - 2,592 and 2,471, 6,911 and 6,782
+     - Fails, inside the gap listed
+
+Every second burst arrives complete and equal to the model. The framer chapter's T covers the feeder and the engine drain but not the readout of the first burst's last symbol, which leaves 8,008 cycles after its last sample at 2,048 points, so a burst placed at that gap still waits. The latency figures in this section were measured on the merge of the design branches.
+
 .. list-table:: Corner cases at the top level
    :header-rows: 1
    :widths: 34 22 44
