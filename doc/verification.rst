@@ -81,7 +81,7 @@ The ports give no way to preset the sample index, so top.index_wrap deposits a s
 
 The loop runs (``+test=loops``) write FREQ_LOOP_EN, TIME_LOOP_EN and LOOP_GAIN after the bank is staged. After every burst they compare the status with the model (``+status_all``), and check BURST_SLIPS against the drift from the start of LTS copy 1 to the end of the last data symbol: the net count must be within 1 + 6r of it, r being the drift per symbol, and all slips of one sign (EARLY for a positive offset, which compresses the signal in time), and none with the timing loop off. LOOP_FREQ must be zero with the frequency loop off and within 5% of the carrier step after 130 symbols or more. For the EVM the recorded samples of the same bursts, offsets included, go to the float model, which runs its own frequency and timing loops with the enables and gain shifts of the bank, and the equalized EVM of the run must stay within 0.5 dB of the model's. The float loops are the second-order loops of the pilot tracker chapter in double precision, in turns and samples. The update of symbol m takes effect at symbol m + 2, its frequency step with the phase kept continuous at the window start and its slip as a move of that window and every later one. The float model takes the slope from neighbouring pilots and the common phase from the pilots turned back by that slope. A plain pilot sum cancels once the window drifts by a sample or more at 2,048 points. Runs with the loops off only report their EVM and bit errors.
 
-The gap runs (``+test=gap``, ``top.gap``) send one burst of the size under test and then a 64-point burst with G = 0 and D = 16, staged on the other bank and committed while the first burst is in flight. Both must leave complete and equal to the model, and each must meet its own latency target. The inside runs start the second burst on the sample after the last sample of the first, which lies inside the gap the framer chapter gives, so they are listed as a known limit. The at_gap runs place it at that gap. The first burst carries no sync words, so the chapter's T is 2^a' N' + delta (N' + 64) + 300 cycles, from the first burst's last sample to the last sample of the second burst's fine window at four cycles a sample, is worked out by the test from the two modes, so the second burst starts ceil(T / 4) - (10 D + G + 2N) samples after the first ends (never less than zero).
+The gap runs (``+test=gap``, ``top.gap``) send one burst of the size under test and then a 64-point burst with G = 0 and D = 16, staged on the other bank and committed while the first burst is in flight. Both must leave complete and equal to the model, and each must meet its own latency target. The inside runs start the second burst on the sample after the last sample of the first, which lies inside the gap the framer chapter gives, so they are listed as a known limit. The at_gap runs place it at that gap. The first burst carries no sync words, so the chapter's T is the larger of 2^a' N' + delta (N' + 64) + 300 and 4N' + 500 cycles, from the first burst's last sample to the last sample of the second burst's fine window at four cycles a sample, is worked out by the test from the two modes, so the second burst starts ceil(T / 4) - (10 D + G + 2N) samples after the first ends (never less than zero).
 
 Sync words
 ~~~~~~~~~~

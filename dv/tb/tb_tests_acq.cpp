@@ -41,11 +41,12 @@ int test_gap(Env &env) {
   second.nsym = static_cast<int>(env.plusarg("second_nsym", 6));
   int gap = static_cast<int>(env.plusarg("gap", 0));
 
-  // +at_gap places the second burst at the framer chapter's gap, T = 2^a' N' + delta (N' + 64) + 300 cycles
+  // +at_gap places the second burst at the framer chapter's gap T (the first burst has no sync words), counted
   // from the first burst's last sample to the last sample of the second one's fine window, at four cycles a sample
   if (env.has_plusarg("at_gap")) {
-    long cycles = (static_cast<long>(first.n()) << (first.two_ant ? 1 : 0)) +
+    long feeder = (static_cast<long>(first.n()) << (first.two_ant ? 1 : 0)) +
                   (first.n() != second.n() ? first.n() + 64 : 0) + 300;
+    long cycles = std::max(feeder, 4L * first.n() + 500);
     long window_end = static_cast<long>(second.sts_repeats) * second.repeat + second.guard + 2L * second.n();
     gap = static_cast<int>(std::max(0L, (cycles + 3) / 4 - window_end));
     std::printf("gap %d samples, T = %ld cycles\n", gap, cycles);
