@@ -372,3 +372,37 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - minor
      - Not built with the change above. A compare of the two estimates and an abort would be needed.
      - None
+
+Acquisition path
+----------------
+
+The path from the plateau fall to data symbol 0 was changed as one piece: the search and the lag-N products are streamed in one acquisition pass, the fine estimate is summed over a window placed once S1 is known, and both LTS copies are read after it and derotated by the coarse plus fine frequency. The plan's own review of that change found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N = 2,048, D = 16, 0.2 spacing left after the coarse word: with the copies on coarse plus fine, the channel estimator still rotated copy 2 by the fine phase, so copy 2 turned 72 degrees more, \|H\| fell to 0.81 and the SNR estimate read about 0 dB at 30 dB.
+     - high
+     - The copies share one phase reference, and combining applies no rotation.
+     - unit.chest (copy combining), top.evm (N = 2,048, D = 16), top.pre_echo
+   * - N = 64, G = 0: the streamed search gives S1 about 67 samples into copy 2, after copy 2 has ended, so a sum started as copy 2 arrives cannot know its start, and a re-read after S1 puts symbol 0's last LLR at about 800 to 830 cycles against 768.
+     - high
+     - The pass keeps a running sum of the lag-N products with a history of 64 sums, and the window is cut from it once S1 is known.
+     - unit.framer (fine window with the first path at both ends of the search window), top.latency (g0)
+   * - N = 2,048, D = 16, K = 1: a correlator feeder that carried its phase from the search to the sync job was off by 2 pi eps (N + 62) / N, 74 degrees at eps = 0.2, so the sync taps no longer lined up with the store.
+     - high
+     - Every derotator evaluates its start phase from the burst's stored anchor.
+     - unit.framer (sync runs), top.sync (N = 2,048, D = 16 with a coarse residual near 0.2 spacing)
+   * - Combining the copies in the time domain still needs 4N reads, and at N = 2,048 copy 1's first samples are overwritten before the combined job could start.
+     - medium
+     - Two copy jobs, each read after the fine estimate.
+     - top.evm (N = 2,048), top.latency (n2048_g0, n2048_g512)
+   * - A 64-point burst with G = 0 right after a 2,048-point burst: the old last symbol and the engine drain put the new symbol 0 near cycle 8,700 against 1,920.
+     - medium (limit of one shared FFT)
+     - The framer chapter states the gap after a burst of each size from which the target holds. Inside it every LLR arrives and the latency is listed.
+     - top.back_to_back

@@ -1,7 +1,7 @@
 Channel estimator
 =================
 
-The channel estimator (``ok_chest``) turns the FFT bins of the two long training copies into the working channel estimate that the equalizer reads. It forms a least-squares estimate per copy and antenna, rotates copy 2 onto copy 1 with the fine frequency phase, averages the copies, and estimates the noise variance and SNR from their difference in the same pass. Optional frequency-domain smoothing is applied before the estimate is stored. Later in the burst, sync words refresh the estimate: the unit turns each word's correlations into a channel impulse response (CIR), averages it across the burst, and sends the change to the framer, whose refresh job brings it back through the FFT to be added to the store. Data jobs and end markers pass through the unit unchanged on their way to the equalizer.
+The channel estimator (``ok_chest``) turns the FFT bins of the two long training copies into the working channel estimate that the equalizer reads. It forms a least-squares estimate per copy and antenna, averages the copies, and estimates the noise variance and SNR from their difference in the same pass. Optional frequency-domain smoothing is applied before the estimate is stored. Later in the burst, sync words refresh the estimate: the unit turns each word's correlations into a channel impulse response (CIR), averages it across the burst, and sends the change to the framer, whose refresh job brings it back through the FFT to be added to the store. Data jobs and end markers pass through the unit unchanged on their way to the equalizer.
 
 The unit holds two memories, each of ``NMAX`` = 2,048 words of 64 bits through ``ok_ram_sp``. The copy store holds copy 1 of both antennas while the long training is processed. The working store holds the estimate of both antennas that the equalizer reads. A word holds antenna 0 in bits [31:0] and antenna 1 in bits [63:32], and each antenna holds a binary16 real part in its upper half and a binary16 imaginary part in its lower half. Copy 1 is written to the copy store only, so it can be processed while the equalizer is still reading the working store for the previous burst.
 
@@ -24,9 +24,6 @@ Ports
    * - fft_bins
      - ok_bin_if.sink
      - Bins and markers from the FFT
-   * - fine
-     - ok_fine_if.sink
-     - Copy phase of the burst
    * - sync_taps
      - ok_tap_if.sink
      - Correlations of each sync word
@@ -69,15 +66,12 @@ Beats are taken from ``fft_bins`` in order, and each is handled by its header.
 
 The mode of the bank named in the header is latched when the first beat of an LTS job arrives with a burst id that differs from the one latched before, or after reset. The unit uses LOG2N, TWO_ANT, BACKOFF, SMOOTH_EN, SMOOTH_COEF and LTS_USED_RECIP of the latched mode.
 
-An LTS job starts only when the previous store update has completed. Once started, its beats are accepted at one per cycle with ``ready`` high, and the job's last beat is the one with ``last`` set. The update is complete when every store write of the job has been made and, for copy 2, the noise variance and SNR are final. Copy 2 starts only when three conditions hold:
+An LTS job starts only when the previous store update has completed. Once started, its beats are accepted at one per cycle with ``ready`` high, and the job's last beat is the one with ``last`` set. The update is complete when every store write of the job has been made and, for copy 2, the noise variance and SNR are final. Copy 2 and a refresh job start only when two conditions hold:
 
-* a copy phase for the same burst id has arrived on ``fine`` at least three cycles earlier, or the header has ``poison`` set;
 * no beat is waiting in the forwarding buffer;
 * at least ``STORE_GUARD`` = 16 cycles have passed since the last beat was accepted on ``data_bins``.
 
-``fine`` is a one-cycle strobe, and the unit keeps only the last copy phase it received. A poisoned copy 2 with no copy phase of its own burst is combined with a copy phase of zero, so a burst that is aborted before its fine frequency is known cannot stall the unit. A copy phase that arrives while a copy 2 is in progress is kept for the next one.
-
-A refresh job starts under the last two conditions. Its beats are accepted every other cycle, so the read and the write of the store for one bin never meet those of the next.
+The beats of a refresh job are accepted every other cycle, so the read and the write of the store for one bin never meet those of the next.
 
 A data beat is forwarded only while no update is in progress, so store writes and equalizer reads never overlap. The equalizer must make its store request for a bin no later than ``STORE_GUARD`` cycles after it accepts that bin on ``data_bins``. The checker flags a request in a cycle in which the working store is written. In that case the write is made and the read data is undefined.
 
@@ -107,17 +101,11 @@ For a used bin, copy 1 is stored as H1 = V / q, each part converted to binary16 
 Copy 2
 ~~~~~~
 
-The copy phase c (``fine.copy_phase``, turns times 2^32) is reduced to the 11-bit phase index
+Both copies reach the FFT derotated by the coarse plus fine frequency from one anchor (framer chapter, NCO phase function), so they share one phase reference and copy 2 is combined with copy 1 as it is. Each part of V is scaled to 6 fraction bits and saturated to 26 bits:
 
 .. math::
 
-   p_c = \lfloor (c + 2^{20}) / 2^{21} \rfloor \bmod 2048
-
-and copy 2 is rotated by the conjugate of the phasor T(p_c) defined below. Each part of the product is rounded half up to 6 fraction bits and saturated to 26 bits:
-
-.. math::
-
-   R = \mathrm{sat}_{26}\left(\left\lfloor (V \cdot \overline{T(p_c)} + 2^7) / 2^8 \right\rfloor\right)
+   R = \mathrm{sat}_{26}(2^6 V)
 
 The copy-1 value H1 of the same bin is read back from the copy store and taken as a fixed-point number with 7 fraction bits, which is exact. With copy 2 scaled to the same 7 fraction bits, the sum S and difference D of the copies are
 
@@ -127,7 +115,7 @@ The copy-1 value H1 of the same bin is read back from the copy store and taken a
 
    S = H_1^{(7)} + H_2^{(7)}, \qquad D = H_1^{(7)} - H_2^{(7)}
 
-S is the combined estimate (H1 + H2') / 2 with 8 fraction bits, and D is H1 - H2' with 7 fraction bits. Both are exact.
+S is the combined estimate (H1 + H2) / 2 with 8 fraction bits, and D is H1 - H2 with 7 fraction bits. Both are exact. Copy 2 must not be rotated again here. A rotation by the fine phase over N samples would count the fine frequency twice, and at N/D = 128 with a coarse residual near 0.2 of a spacing the copies would then differ by about 72 degrees, which takes the SNR estimate to about 0 dB.
 
 Phasor table
 ~~~~~~~~~~~~
@@ -159,7 +147,7 @@ With p = 512 u + r and r from 0 to 511:
      - C[512 - r]
      - -C[r]
 
-T(0) is exactly (16384, 0), so a rotation by T(0) is exact. The copy phase is resolved to 1/2,048 of a turn, so the residual rotation of copy 2 is at most 1.5 mrad.
+T(0) is exactly (16384, 0), so a rotation by T(0) is exact.
 
 Noise variance and SNR
 ----------------------
@@ -172,7 +160,7 @@ For every used bin of copy 2 and each antenna in the burst, the difference and t
 
    n = (D_{q,re}^2 + D_{q,im}^2) \, q, \qquad e = H_{q,re}^2 + H_{q,im}^2
 
-n is |H1 - H2'|^2 |X|^2 / 2 with 5 fraction bits, an estimate of the bin noise variance, and e is |H|^2 with no fraction bits. They are summed exactly over the job into A_n and A_e (50 bits each). The noise variance uses LTS_USED and its reciprocal u = LTS_USED_RECIP = round(2^24 / LTS_USED), and LTS_USED must equal the number of non-zero LTS values. With a = 1 in two-antenna bursts and 0 otherwise,
+n is |H1 - H2|^2 |X|^2 / 2 with 5 fraction bits, an estimate of the bin noise variance, and e is |H|^2 with no fraction bits. They are summed exactly over the job into A_n and A_e (50 bits each). The noise variance uses LTS_USED and its reciprocal u = LTS_USED_RECIP = round(2^24 / LTS_USED), and LTS_USED must equal the number of non-zero LTS values. With a = 1 in two-antenna bursts and 0 otherwise,
 
 .. math::
 
@@ -301,7 +289,7 @@ The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes 
 Limits
 ------
 
-The long-training copies reach the FFT derotated by the coarse estimate only, and copy 2 is rotated onto copy 1 afterwards. The coarse error left in the copies spreads each bin into its neighbours, which no rotation of the bins removes, so the stored estimate carries inter-carrier interference that grows with N / D. The equalized EVM against the double-precision model at 30 dB SNR with 256-QAM, back-off 0 and G = N/4 was measured with the top-level EVM test (seed 81, four bursts of four symbols):
+The table below was measured while the long-training copies reached the FFT derotated by the coarse estimate only, with copy 2 rotated onto copy 1 afterwards. The coarse error left in the copies spreads each bin into its neighbours, which no rotation of the bins removes, so the stored estimate carried inter-carrier interference that grows with N / D. The equalized EVM against the double-precision model at 30 dB SNR with 256-QAM, back-off 0 and G = N/4 was measured with the top-level EVM test (seed 81, four bursts of four symbols):
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +314,7 @@ The long-training copies reach the FFT derotated by the coarse estimate only, an
      - 4.75 dB (the double-precision model fails too)
      - 0.20 dB
 
-The 0.5 dB target is therefore missed with D = 16 at every size from 128 on. D = 64 met it in these runs, but a longer run at N = 256 (eight bursts of ten symbols, G = 64) gave 0.86 dB, so no repeat length can be named at which it always holds. At N = 64 with D = 16 the miss is 0.57 dB. The remedy is to derotate the copies with a fine estimate before the FFT, which is a change of the framer.
+The 0.5 dB target is therefore missed with D = 16 at every size from 128 on. D = 64 met it in these runs, but a longer run at N = 256 (eight bursts of ten symbols, G = 64) gave 0.86 dB, so no repeat length can be named at which it always holds. At N = 64 with D = 16 the miss is 0.57 dB. The framer therefore derotates both copies by the coarse plus fine estimate before the FFT, and the copies are combined with no rotation (Copy 2).
 
 The refresh of word w must be in the store before data symbol m + 2 is equalized, where m is the data symbol before the word. The tightest case is N = 64, G = 0, K = 1 and L = 255 at 20 MSps, counted in cycles from the word's last sample:
 

@@ -1,9 +1,9 @@
 Derotator and symbol framer
 ===========================
 
-The framer (``ok_framer``) turns a detection into the timing plan of a burst and cuts the plan's jobs from the ring buffers. It has a plan sequencer and two read engines. The correlator feeder reads both antennas at once for the LTS search, the fine frequency estimate and the sync-word correlations. The FFT feeder reads the FFT jobs, antenna 0 then antenna 1, and is the only source of FFT input. Each engine has a derotator that evaluates the one NCO phase function of the burst, so every job of a burst shares one phase reference.
+The framer (``ok_framer``) turns a detection into the timing plan of a burst and cuts the plan's jobs from the ring buffers. It has a plan sequencer and two read engines. The correlator feeder reads both antennas at once for the acquisition pass (the LTS search and the fine frequency estimate) and the sync-word correlations. The FFT feeder reads the FFT jobs, antenna 0 then antenna 1, and is the only source of FFT input. Each engine has a derotator that evaluates the one NCO phase function of the burst, so every job of a burst shares one phase reference.
 
-The sequencer has two halves. The acquisition half follows the detector, starts the LTS search and, once the burst is accepted, forms the fine frequency estimate. The plan half issues the FFT jobs and the end marker. A burst moves from the first half to the second when the plan half is idle, so the acquisition of a new burst can overlap the remaining jobs of the previous one.
+The sequencer has two halves. The acquisition half follows the detector and runs the acquisition pass, which streams the LTS search and the lag-N products of the fine frequency estimate from just behind the live samples. The plan half issues the FFT jobs and the end marker. An accepted burst moves from the first half to the second with its fine estimate when the plan half is idle, so the acquisition of a new burst can overlap the remaining jobs of the previous one. Both LTS copies are read after the fine estimate and derotated by the coarse plus fine frequency, so the copies and the data symbols share one phase reference.
 
 Ports
 -----
@@ -45,9 +45,6 @@ Ports
    * - job
      - ok_job_if.source
      - FFT jobs, bubbles and end markers
-   * - fine
-     - ok_fine_if.source
-     - Fine frequency of the burst
    * - status
      - ok_status_if.framer
      - One-cycle event pulses with their values
@@ -65,13 +62,13 @@ At ``acq.detect`` the framer latches ``burst_id``, ``bank`` and these fields of 
 Burst sequence
 --------------
 
-#. ``acq.detect`` opens a burst. The framer ignores ``detect`` until the burst has been handed to the plan half.
+#. ``acq.detect`` opens a burst. The framer ignores ``detect`` while the acquisition half holds a burst.
 #. ``acq.fall`` gives the search start c0 = ``fall_index`` - ``fall_dwell`` - D - M, where M is the window margin of Search window. ``acq.timeout`` before the fall rejects the burst.
 #. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on. An ``acq.coarse_reject`` whose ``coarse_reject_id`` matches, from the detection on, rejects the burst instead, with no search. A rejection that carries another id is stale and is ignored. When neither has come in the ``COARSE_WAIT`` = 1,024 cycles that start with the cycle of ``acq.fall``, the burst is aborted (see End of a burst). A matching rejection or word in the last of these cycles is still taken, and a rejection in the same cycle as ``acq.fall`` or ``acq.timeout`` rejects the burst once.
-#. Once the fall and the coarse word have been received and sample c0 + N + 62 has arrived, the LTS search job is read (N + 63 samples from c0 on each antenna) and sent to the fine timing unit on ``corr``. The search is derotated with the coarse anchor below, and its beats carry ``header.job_type`` = JOB_LTS_SEARCH, ``first`` on the first beat and ``last`` on the final one.
+#. Once the fall and the coarse word have been received, the acquisition pass starts (Acquisition pass). It sends the LTS search, N + 63 samples from c0 on each antenna, to the fine timing unit on ``corr`` as the samples arrive. The search is derotated with the coarse anchor below, and its beats carry ``header.job_type`` = JOB_LTS_SEARCH, ``first`` on the first beat and ``last`` on the final one.
 #. The search result with the matching ``burst_id`` decides. A poisoned search aborts the burst, and a rejected one rejects it. An accepted one whose first path lies more than the limit Z after c0 (``first_path`` - c0 > Z, see Search window) is rejected as well. Otherwise S1 = ``first_path``.
-#. When the plan half is idle, the burst is handed over. A rejected or aborted burst gets only its end marker.
-#. The acquisition half then forms the fine frequency while copy 2 arrives, and the plan half runs the copy 1 job.
+#. For an accepted burst the pass goes on until the fine window (Fine frequency) has been summed, and the fine estimate ff is formed. A poisoned read in this part aborts the burst.
+#. When the plan half is idle, an accepted burst is handed over with ff, and the plan half runs the copy 1 job, the copy 2 job and the data jobs. A rejected or aborted burst leaves the acquisition half at once with its end marker owed (End of a burst).
 
 Search window
 -------------
@@ -83,7 +80,7 @@ The search covers candidates c0 to c0 + N - 1, and the unit finds copy 1 only wh
    M = \min\left(D, \lfloor (N - D - G) / 4 \rfloor\right), \quad
    Z = \lfloor (G + D + M + N) / 2 \rfloor
 
-With the fall's first failing sample λ samples after the end of the short training, copy 1 starts at candidate G + D + M + 1 - λ. It is found for λ up to G + D + M + 1, and a lock on copy 2 is rejected for λ up to N + G + D + M - Z. An early fall of up to Z - (G + D + M + 1) samples is still accepted. For example, at N = 64, D = 16 and G = 8 the margin is 10 samples, the limit is 49, copy 1 stays in the window for a fall up to 35 samples late, and copy 2 is rejected up to 49. M never exceeds D, so the window starts no more than about 2D samples before the end of the short training and stays clear of samples taken while the gain settled. The mode rule D + G < N keeps M and Z defined. At N = 2,048 the search starts at most ``fall_dwell`` + 2D samples before the fall, so its start check (Overrun) passes with more than 1,200 samples to spare even when the coarse word takes its full ``COARSE_WAIT``.
+With the fall's first failing sample λ samples after the end of the short training, copy 1 starts at candidate G + D + M + 1 - λ. It is found for λ up to G + D + M + 1, and a lock on copy 2 is rejected for λ up to N + G + D + M - Z. An early fall of up to Z - (G + D + M + 1) samples is still accepted. For example, at N = 64, D = 16 and G = 8 the margin is 10 samples, the limit is 49, copy 1 stays in the window for a fall up to 35 samples late, and copy 2 is rejected up to 49. M never exceeds D, so the window starts no more than about 2D samples before the end of the short training and stays clear of samples taken while the gain settled. The mode rule D + G < N keeps M and Z defined. At N = 2,048 the search starts at most ``fall_dwell`` + 2D samples before the fall, so the first reads of the pass are far inside the ring even when the coarse word takes its full ``COARSE_WAIT``.
 
 Timing plan
 -----------
@@ -107,7 +104,7 @@ The plan is anchored at S1. Each FFT job reads a window of N samples per antenna
      - JOB_DATA, ``symbol`` = m
      - W_m = S1 + 2N + m(N + G) + G - B + floor(m / K) L + sigma(m)
 
-Here sigma(m) is the timing correction of symbol m, built from loop slips and sync words as described below, and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above, with the refresh jobs of sync words placed between data jobs as described in Sync words. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 2 also waits for the fine estimate, data symbol m waits for loop update m - 2 when a loop is enabled, and it waits for the result of the sync word whose slot is m (Sync words). After the last data symbol and the results of every word of the burst comes an end marker with ``END_DONE``.
+Here sigma(m) is the timing correction of symbol m, built from loop slips and sync words as described below, and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above, with the refresh jobs of sync words placed between data jobs as described in Sync words. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 1 also waits for the fine estimate, data symbol m waits for loop update m - 2 when a loop is enabled, and it waits for the result of the sync word whose slot is m (Sync words). After the last data symbol and the results of every word of the burst comes an end marker with ``END_DONE``.
 
 The plan ends at E = W + B + N for the last data symbol's window W, one past the last sample of that symbol. E is worked out at the hand-over from the layout above,
 
@@ -122,7 +119,7 @@ Sync words
 
 Sync words are on when L and K are both nonzero. Word w (w = 0, 1, ... within the burst) follows data symbol m_w = (w + 1)K - 1, and only when m_w < Nsym - 1, so no word follows the last data symbol and a burst has floor((Nsym - 1) / K) words. The word's first chip lies at V_w = W_(m_w) + B + N, so it moves with every correction applied to symbol m_w and with no later one.
 
-Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the search of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first. No correlator job of either kind is issued while the result of the last sync job is still owed (``timing.sync_valid``), because the fine timing unit takes one job at a time and a word's result can come after its burst has closed.
+Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the acquisition pass of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first. No correlator job of either kind is issued while the result of the last sync job is still owed (``timing.sync_valid``), because the fine timing unit takes one job at a time and a word's result can come after its burst has closed. A sync job that becomes due while an acquisition pass runs waits until the pass ends.
 
 Word w takes effect at data symbol m_w + J, its slot. J depends on the mode alone and is the smallest j >= 2 with
 
@@ -201,13 +198,13 @@ where n - A is the signed 32-bit difference. The anchor is rewritten at the samp
      - the LTS search
      - A = c0, P_A = 0, f = fc
    * - fine
-     - data symbol 0
-     - A = W_0, P_A = phase(S1) + (fc + ff)(W_0 - S1), f = fc + ff, where phase(S1) is taken from the coarse anchor
+     - LTS copy 1
+     - A = S1 - B, P_A = phase(S1) - (fc + ff) B, f = fc + ff, where phase(S1) is taken from the coarse anchor
    * - loop update m
      - data symbol m + 2
      - A = W_(m+2), P_A = phase(W_(m+2)) from the previous anchor, f = f + step
 
-The fine anchor keeps the phase continuous at the start of copy 1, so the LTS copies (derotated by fc alone) and the data symbols share one phase reference. The copy 2 phase handed to the channel estimator accounts for the difference.
+The fine anchor keeps the phase continuous at S1 and is in force for both LTS copies and the data symbols, so they share one phase reference and the channel estimator combines the copies with no rotation. Every job, sync jobs included, evaluates its start phase from the anchor in force at its first sample and never from the phase reached by the job before it.
 
 Derotator
 ---------
@@ -245,26 +242,62 @@ The output (``dero_t``) is
 
 where sat limits to -32,768 to 32,767. The output is the rotated sample scaled by 8 (less 1/32768), so a full-scale input never reaches the limits. The products are formed by ``ok_cmul`` with SHIFT = 12.
 
-Fine frequency
---------------
+Acquisition pass
+----------------
 
-The fine estimate is the angle of the lag-N product over copy 2 on raw (not derotated) samples of both antennas:
+The acquisition pass reads the ring on the correlator feeder in groups of four samples, group j holding samples c0 + 4j to c0 + 4j + 3 of both antennas. Group j is requested once its last sample has arrived, and from group N/4 on the four samples that lie N earlier are requested right after it. The groups are taken in order, so the pass runs a few samples behind the live stream whenever the ring port serves it without waiting, and catches up at two groups per 16 cycles after a wait.
+
+Samples c0 to c0 + N + 62 form the search. They are derotated and sent on ``corr`` as they are read, so the search result comes a fixed time after its last sample instead of after a read of the whole window.
+
+From group N/4 on, every sample k of the pass is multiplied with the sample N before it, on raw (not derotated) samples of both antennas, and the products are summed in order:
 
 .. math::
 
-   Z = \sum_{a} \sum_{n = S1 + N}^{S1 + 2N - 1} r_a(n) \, r_a^*(n - N)
+   p(k) = \sum_{a} r_a(k) \, r_a^*(k - N), \qquad
+   Q(k) = \sum_{j = c0 + N}^{k} p(j), \quad Q(c0 + N - 1) = 0
 
-Z is formed exactly as a 40-bit integer per part. Antenna 1 is left out when ``two_ant`` is clear. The correlator feeder reads the two copies in chunks of 32 samples. Chunk j (j = 0 to N/32 - 1) is read once sample S1 + N + 32(j + 1) - 1 has arrived, first 32 samples of copy 1 from S1 + 32j, then the 32 samples of copy 2 that lie N later. Only one chunk of copy 1 is held. Unless the hand-over to the plan half was delayed, copy 1 is about N + 64 samples old when it is read, which keeps the pass inside the ring at N = 2,048.
+Antenna 1 is left out when ``two_ant`` is clear. Q is kept modulo 2^40 per part, and the sums Q(c0 + N) to Q(c0 + N + 63) are also written to a history of 64 entries. After group N/4 + 15, which holds the last search sample, the pass waits for the search result. A rejected or poisoned search ends it. For an accepted search the pass takes Q(F - 1) and Q(F + W - 1) of the fine window below, each from the history when it lies there and otherwise when the pass reaches it, and goes on up to the group that holds F + W - 1.
+
+The history is what lets the first path lie at the start of the search window at N = 64. The window of copy 2 then begins before S1 is known, and at N = 64 it has ended too.
+
+Fine frequency
+--------------
+
+The fine estimate is the angle of the lag-N product over the fine window, W samples of copy 2 from F = S1 + N:
+
+.. math::
+
+   Z = Q(F + W - 1) - Q(F - 1) = \sum_{a} \sum_{n = F}^{F + W - 1} r_a(n) \, r_a^*(n - N)
+
+   W = \min\left(N, \; 32 \left\lfloor \left(4028 - \lfloor (2^a N + 64) / 4 \rfloor - N - B\right) / 32 \right\rfloor\right)
+
+with a = 1 when ``two_ant`` is set and 0 otherwise. Z is exact, and its parts fit in 40 bits. W is N at every size but 2,048, where copy 1 must still pass the start check of its job (Overrun) when it is read after the estimate. The term 4,028 is ``RING_SPAN`` less 64 samples for the time from the last sample of the window to the first request of copy 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - N = 2,048
+     - B = 0
+     - B = 256
+     - B = 512
+   * - two antennas
+     - 928
+     - 672
+     - 416
+   * - one antenna
+     - 1,440
+     - 1,184
+     - 928
 
 Z is scaled for the CORDIC by an arithmetic right shift of both parts by s bits. Let h be the position of the highest set bit of (Re Z or its complement when negative) OR (Im Z or its complement when negative). Then s = h - 14 when h >= 15 and s = 0 otherwise. The shifted parts are the 18-bit inputs x and y of ``ok_cordic`` (IN_W = 18, ANGLE_W = 16, other parameters at their defaults), which returns the angle a in units of 2^-16 turn. Then, modulo 2^32,
 
 .. math::
 
    \rho = a \cdot 2^{16} - fc \cdot N, \quad
-   ff = (\rho + N / 2) \gg \log_2 N, \quad
-   \mathrm{copy\_phase} = ff \cdot N
+   ff = (\rho + N / 2) \gg \log_2 N
 
-with ρ and the shift taken as signed (arithmetic). The result is unambiguous for a residual frequency below 1/(2N) of the sample rate. ``fine`` carries ``freq`` = ff and ``copy_phase`` for one cycle before the copy 2 job is issued, and ``status.fine_valid`` pulses with ``fine_freq`` = ff in the same cycle.
+with ρ and the shift taken as signed (arithmetic). The result is unambiguous for a residual frequency below 1/(2N) of the sample rate. ff is ready at most 64 cycles after the later of two events, the arrival of sample F + W - 1 and the search result, when the ring port serves the pass without waiting. ``status.fine_valid`` pulses with ``fine_freq`` = ff when the plan half takes the estimate, before the copy 1 job is issued.
 
 FFT feed
 --------
@@ -291,7 +324,7 @@ The header of a job carries ``burst_id``, ``bank``, ``job_type``, ``symbol`` (ze
 Ring reads
 ----------
 
-The FFT feeder reads a job in up to three requests: 20 samples of antenna 0 from W, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. A request is made as soon as the ring port takes it, so the antenna 1 request and the head of the next job queue behind the reads in progress, and up to four requests can be outstanding. The derotated samples pass through a buffer of 40 beats, which holds the head of one job behind the tail of the one before. The correlator feeder reads the search in one request of N + 63 samples with both antennas, a sync word in one request of L + 63 samples with both antennas, and the fine estimate in 2N/32 requests of 32 samples. Both engines read antenna 1 only when ``two_ant`` is set. The correlator feeder has one request in flight at a time.
+The FFT feeder reads a job in up to three requests: 20 samples of antenna 0 from W, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. A request is made as soon as the ring port takes it, so the antenna 1 request and the head of the next job queue behind the reads in progress, and up to four requests can be outstanding. The derotated samples pass through a buffer of 40 beats, which holds the head of one job behind the tail of the one before. The correlator feeder reads the acquisition pass in requests of four samples with both antennas, making each as soon as the ring port takes it, so the requests of the pass queue behind those in progress. It reads a sync word in one request of L + 63 samples with both antennas. Both engines read antenna 1 only when ``two_ant`` is set.
 
 Overrun
 -------
@@ -302,7 +335,7 @@ A job is read only if its first sample will still be in the ring when its last r
 
    (\mathtt{wr\_index} - W) + \lfloor (R + 64) / 4 \rfloor > 4092
 
-where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A job that was issued before the abort decision is still sent in full, and every beat after the first poisoned beat of a burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search, fine read or sync-word read aborts the burst in the same way without further FFT jobs. Jobs already sent are not affected.
+where R is the number of samples the job reads (N or 2N for an FFT job, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The acquisition pass applies the same rule to every request, with W its first sample and R = 4. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A job that was issued before the abort decision is still sent in full, and every beat after the first poisoned beat of a burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned read of the acquisition pass aborts the burst in the acquisition half, and a poisoned sync-word read aborts it in the same way without further FFT jobs. Jobs already sent are not affected.
 
 Loop updates
 ------------
@@ -312,7 +345,7 @@ When neither ``freq_loop_en`` nor ``time_loop_en`` is set, loop updates are igno
 End of a burst
 --------------
 
-Every burst handed to the plan half gets exactly one end marker, and ``acq.rearm`` pulses once per burst.
+Every burst gets exactly one end marker, and ``acq.rearm`` pulses once per burst.
 
 .. list-table::
    :header-rows: 1
@@ -326,8 +359,14 @@ Every burst handed to the plan half gets exactly one end marker, and ``acq.rearm
      - ``acq.rearm`` at plan end
    * - timeout before the fall, coarse rejection, search rejected, or first path past Z
      - END_REJECT
-     - ``status.reject`` at hand-over, ``acq.rearm`` after the marker is accepted
-   * - overrun, not yet re-armed
+     - ``status.reject`` at hand-over, ``acq.rearm`` at the re-arm sample below
+   * - poisoned search
+     - END_ABORT
+     - ``status.overrun`` at hand-over, ``acq.rearm`` at the re-arm sample below
+   * - poisoned read of the pass after the search
+     - END_ABORT
+     - ``status.overrun`` at hand-over, ``acq.rearm`` when the burst leaves the acquisition half
+   * - overrun in the plan half, not yet re-armed
      - END_ABORT
      - ``status.overrun`` at the decision, ``acq.rearm`` after the marker is accepted
    * - overrun after the re-arm at the plan end
@@ -335,11 +374,28 @@ Every burst handed to the plan half gets exactly one end marker, and ``acq.rearm
      - ``status.overrun`` at the decision, no further ``acq.rearm``
    * - no coarse word ``COARSE_WAIT`` cycles after the fall
      - END_ABORT
-     - no status pulse, ``acq.rearm`` after the marker is accepted
+     - no status pulse, ``acq.rearm`` when the burst leaves the acquisition half
 
-The re-arm after a rejection or an abort also waits until any fine estimate in progress has finished.
+A burst that is rejected or aborted in the acquisition half leaves it as soon as the outcome is decided, with its end marker owed. The framer holds one owed marker, and the plan half takes it as the burst's hand-over when it is idle, ahead of any accepted burst. While a marker is still owed, a second burst whose outcome is decided stays in the acquisition half until the first has been taken.
 
-A burst keeps the plan half until its end marker has been accepted. After the re-arm at the plan end, the acquisition half can take the next detection, run its LTS search and hold the result at the hand-over while the FFT still holds jobs of the old burst. FFT jobs therefore stay in sample order, and the next burst's jobs follow the old burst's end marker. The next burst's fine pass and copy 1 job wait for the hand-over, so a long hold can push them out of the ring. The next burst is then aborted by the rules in Overrun.
+The re-arm of such a burst is placed at a sample fixed by the burst, so that the detector resumes at the same sample whatever the back end is doing. ``acq.rearm`` pulses in the cycle after the first cycle in which sample X - 1 has arrived and the burst has left the acquisition half, where X is given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Outcome
+     - Re-arm sample X
+   * - timeout before the fall
+     - the cycle after ``acq.timeout``, X not used
+   * - coarse rejection
+     - ``fall_index`` + 32
+   * - search rejected, first path past Z, or poisoned search
+     - c0 + N + 95
+
+At the highest input rate the outcome is decided at least 64 cycles before sample X - 1 arrives, so the re-arm depends on the back end only when a marker is already owed, or when a sync job of the previous burst held the correlator feeder and the search came late.
+
+A burst keeps the plan half until its end marker has been accepted. After the re-arm at the plan end, the acquisition half can take the next detection, run its acquisition pass and hold the result at the hand-over while the FFT still holds jobs of the old burst. FFT jobs therefore stay in sample order, and the next burst's jobs follow the old burst's end marker. The next burst's copy 1 job waits for the hand-over, so a long hold can push it out of the ring. The next burst is then aborted by the rules in Overrun. Gap between bursts gives the gap from which the hold costs no latency.
 
 Status
 ------
@@ -366,10 +422,41 @@ Status
 Reset
 -----
 
-Reset returns both halves and both engines to idle, drops any burst in flight, any CIR set held and any pending sync job, and clears the loop-update and sync-result queues. ``job.valid``, ``corr.valid``, ``fine.valid``, ``acq.rearm``, ``cir.ready`` and every status pulse are low during reset, and ``cir.ready`` stays low in the first cycle after it. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
+Reset returns both halves and both engines to idle, drops any burst in flight, the owed end marker, any CIR set held and any pending sync job, and clears the loop-update and sync-result queues. ``job.valid``, ``corr.valid``, ``acq.rearm``, ``cir.ready`` and every status pulse are low during reset, and ``cir.ready`` stays low in the first cycle after it. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
 
 Latency
 -------
 
 A data job is issued as soon as the reads of the job before it have all been requested, so the plan's own steps overlap the reads in progress. When the windows are already in the ring and the FFT takes every beat, the first beat of a job follows the last beat of the job before it in the next cycle, and the beats of a job leave in 2N consecutive cycles. The framer unit test checks both (run ``back_to_back``). When a job waits for its window, its last beat leaves at most 150 cycles after the cycle in which the window's last sample arrived, at N = 64 with both antennas (run ``latency``, 2N = 128 of them carrying samples). The rest is the arrival check, the phase evaluation, the ring latency, the derotator and the output register.
 
+Data symbol 0 is the tightest case. At N = 64, G = 0, two antennas and 20 MSps, with t = 0 the cycle in which the last sample of copy 2 arrives, data symbol 0 is complete at t = 256 and its last LLR is due by t = 768. The first path at the start of the search window is the worst case for the framer, because its search result comes last. The budget of the chain is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Step
+     - Cycle
+   * - search result, first path at c0
+     - 40
+   * - fine estimate ready
+     - 80
+   * - copy 1 job issued, after the hand-over and two phase evaluations
+     - 100
+   * - copy 1, copy 2 and data symbol 0 leave the feeder back to back
+     - 484
+   * - FFT, pilot pass, equalizer, demapper and packer
+     - 740
+
+The implementation chapter holds the measured figures of every stage.
+
+Gap between bursts
+------------------
+
+The jobs of a new burst follow the end marker of the previous one, and a change of size first drains the engine, so a new burst that starts in the tail of a large one waits at its hand-over. Its data are still received in full as long as copy 1 stays in the ring, but the latency of its first data symbols grows by the wait. With no backpressure the plan half is idle at most
+
+.. math::
+
+   T = 2^{a'} N' + \delta (N' + 64) + 300
+
+cycles after the last sample of the previous burst has arrived, where N' and a' are the size and antenna flag of the previous burst and δ is 1 when the two sizes differ and 0 otherwise. The latency target holds for the new burst when the last sample of its fine window arrives T cycles or more after the last sample of the previous burst, which at 20 MSps is T/4 samples (1,627 samples after a two-antenna 2,048-point burst of another size, 107 after a 64-point burst of the same size). A burst that arrives inside the gap keeps all its LLRs, and only its latency is over the target.
