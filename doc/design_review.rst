@@ -406,3 +406,50 @@ The path from the plateau fall to data symbol 0 was changed as one piece: the se
      - medium (limit of one shared FFT)
      - The framer chapter states the gap after a burst of each size from which the target holds. Inside it every LLR arrives and the latency is listed.
      - top.back_to_back
+
+The changed specification was then given with the requirements to one further reviewer, who worked the first-symbol budget at N = 64 with G = 0, the budgets at N = 2,048 with G = 512 and D = 16, and the cases above. The faults below held and are fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N = 64, G = 0, c0 mod 4 = 1: groups of four samples from c0 spanned two ring words, so the pass used all four correlator slots once the lag-N reads began and never caught up. Symbol 0's last LLR came at about t = 820 to 855 against 768.
+     - high
+     - The pass reads whole ring words from the word that holds c0.
+     - unit.framer (fine_window), top.latency (g0)
+   * - N = 64, G = 0 with fall_dwell + D + M above about 44 samples (for example D = 16 with a fall dwell of 32, or D = 60): the pass starts with the coarse word too far behind to catch up before copy 2 ends, and symbol 0's last LLR comes at 772 to 804 against 768.
+     - high
+     - Stated as the condition of the first-symbol budget in the framer chapter (Latency). Removing it needs the pass to start at the fall and hold the search beats until the coarse word is known, which is not built.
+     - Not run at the top level. Listed as a known limit.
+   * - The budget table needed ff within about 40 cycles of the search result, while the chapter gave 64, and it left out the head-read lag after copy 1 is issued.
+     - low
+     - The chapter gives 40 cycles when both sums lie in the history and 64 otherwise, and the table row includes the head read.
+     - unit.framer (fine_window, MEASURE fine_wait_max_cycles)
+   * - S1 = c0: Q(F - 1) = Q(c0 + N - 1) lies before the history, and an index of k - (c0 + N) reads entry -1.
+     - low
+     - Q(F - 1) is 0 when S1 = c0.
+     - unit.framer (fine_window, first path at c0)
+   * - A timeout while another burst's end marker is owed: the timeout's re-arm did not wait for its burst to leave the acquisition half, so the next detection was ignored and the detector hung.
+     - high
+     - Every re-arm of a burst that ends in the acquisition half follows the cycle in which it leaves.
+     - unit.framer (reject, coarse_timeout)
+   * - N = 2,048 after a 64-point burst with K = 1, L = 255 and an output hold: the old burst's last sync job waited for the whole pass of the new burst, then held the hand-over for about 526 cycles, and copy 1 failed its start check.
+     - medium
+     - The window W keeps 148 samples for the longest sync job of the previous burst (3,880 instead of 4,028 in the rule).
+     - unit.framer (fine_window at N = 2,048), top.back_to_back
+   * - The gap T left out the previous burst's last sync word, whose read and result the end marker waits for (460 to 510 cycles against T = 428 at N = 64, K = 1, L = 255).
+     - low
+     - T takes the larger of the two terms.
+     - top.back_to_back
+   * - A coarse rejection at X = fall_index + 32 was decided only 27 to 42 cycles before sample X - 1 arrived, not the stated 64.
+     - low
+     - X = fall_index + 48.
+     - unit.framer (coarse_reject)
+   * - A sync job that waits behind a pass while a later anchor is installed had no anchor of its own.
+     - low
+     - The job's start phase and frequency are evaluated when data job m_w is issued and kept with the pending job, as the framer already did.
+     - unit.framer (sync runs)

@@ -204,7 +204,7 @@ where n - A is the signed 32-bit difference. The anchor is rewritten at the samp
      - data symbol m + 2
      - A = W_(m+2), P_A = phase(W_(m+2)) from the previous anchor, f = f + step
 
-The fine anchor keeps the phase continuous at S1 and is in force for both LTS copies and the data symbols, so they share one phase reference and the channel estimator combines the copies with no rotation. Every job, sync jobs included, evaluates its start phase from the anchor in force at its first sample and never from the phase reached by the job before it.
+The fine anchor keeps the phase continuous at S1 and is in force for both LTS copies and the data symbols, so they share one phase reference and the channel estimator combines the copies with no rotation. Every job, sync jobs included, evaluates its start phase from the anchor in force at its first sample and never from the phase reached by the job before it. A sync job's start phase and frequency are evaluated when data job m_w is issued and kept with the pending job, so a later anchor does not change them while the job waits for the correlator feeder.
 
 Derotator
 ---------
@@ -245,7 +245,7 @@ where sat limits to -32,768 to 32,767. The output is the rotated sample scaled b
 Acquisition pass
 ----------------
 
-The acquisition pass reads the ring on the correlator feeder in groups of four samples, group j holding samples c0 + 4j to c0 + 4j + 3 of both antennas. Group j is requested once its last sample has arrived, and from group N/4 on the four samples that lie N earlier are requested right after it. The groups are taken in order, so the pass runs a few samples behind the live stream whenever the ring port serves it without waiting, and catches up at two groups per 16 cycles after a wait.
+The acquisition pass reads the ring on the correlator feeder one ring word at a time, word j holding samples 4j to 4j + 3 of both antennas, from the word that holds c0 on. A word is requested once its last sample has arrived, and once the word holds a sample at c0 + N or later, the word that lies N samples earlier is requested right after it. Samples of the first word before c0 are read but neither sent nor summed. The words are taken in order, so the pass runs a few samples behind the live stream whenever the ring port serves it without waiting. After a wait it catches up by three words per 16 cycles while it reads the search alone, and by one word per 16 cycles once it reads two words per sample group.
 
 Samples c0 to c0 + N + 62 form the search. They are derotated and sent on ``corr`` as they are read, so the search result comes a fixed time after its last sample instead of after a read of the whole window.
 
@@ -256,7 +256,7 @@ From group N/4 on, every sample k of the pass is multiplied with the sample N be
    p(k) = \sum_{a} r_a(k) \, r_a^*(k - N), \qquad
    Q(k) = \sum_{j = c0 + N}^{k} p(j), \quad Q(c0 + N - 1) = 0
 
-Antenna 1 is left out when ``two_ant`` is clear. Q is kept modulo 2^40 per part, and the sums Q(c0 + N) to Q(c0 + N + 63) are also written to a history of 64 entries. After group N/4 + 15, which holds the last search sample, the pass waits for the search result. A rejected or poisoned search ends it. For an accepted search the pass takes Q(F - 1) and Q(F + W - 1) of the fine window below, each from the history when it lies there and otherwise when the pass reaches it, and goes on up to the group that holds F + W - 1.
+Antenna 1 is left out when ``two_ant`` is clear. Q is kept modulo 2^40 per part, and the sums Q(c0 + N) to Q(c0 + N + 63) are also written to a history of 64 entries. After the word that holds sample c0 + N + 63 the pass waits for the search result. A rejected or poisoned search ends it. For an accepted search the pass takes Q(F - 1) and Q(F + W - 1) of the fine window below. Q(F - 1) is 0 when S1 = c0. Otherwise each is taken from the history when it lies there and when the pass reaches it when it does not, and the pass goes on up to the word that holds F + W - 1.
 
 The history is what lets the first path lie at the start of the search window at N = 64. The window of copy 2 then begins before S1 is known, and at N = 64 it has ended too.
 
@@ -269,9 +269,9 @@ The fine estimate is the angle of the lag-N product over the fine window, W samp
 
    Z = Q(F + W - 1) - Q(F - 1) = \sum_{a} \sum_{n = F}^{F + W - 1} r_a(n) \, r_a^*(n - N)
 
-   W = \min\left(N, \; 32 \left\lfloor \left(4028 - \lfloor (2^a N + 64) / 4 \rfloor - N - B\right) / 32 \right\rfloor\right)
+   W = \min\left(N, \; 32 \left\lfloor \left(3880 - \lfloor (2^a N + 64) / 4 \rfloor - N - B\right) / 32 \right\rfloor\right)
 
-with a = 1 when ``two_ant`` is set and 0 otherwise. Z is exact, and its parts fit in 40 bits. W is N at every size but 2,048, where copy 1 must still pass the start check of its job (Overrun) when it is read after the estimate. The term 4,028 is ``RING_SPAN`` less 64 samples for the time from the last sample of the window to the first request of copy 1.
+with a = 1 when ``two_ant`` is set and 0 otherwise. Z is exact, and its parts fit in 40 bits. W is N at every size but 2,048, where copy 1 must still pass the start check of its job (Overrun) when it is read after the estimate. The term 3,880 is ``RING_SPAN`` less 212 samples. Of these, 64 cover the time from the last sample of the window to the first request of copy 1, and 148 cover the last sync job of the previous burst, which can wait for the whole pass and then hold the hand-over for its read and result (up to 255 + 63 beats and about 260 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -282,13 +282,13 @@ with a = 1 when ``two_ant`` is set and 0 otherwise. Z is exact, and its parts fi
      - B = 256
      - B = 512
    * - two antennas
-     - 928
-     - 672
-     - 416
+     - 768
+     - 512
+     - 256
    * - one antenna
-     - 1,440
-     - 1,184
-     - 928
+     - 1,280
+     - 1,024
+     - 768
 
 Z is scaled for the CORDIC by an arithmetic right shift of both parts by s bits. Let h be the position of the highest set bit of (Re Z or its complement when negative) OR (Im Z or its complement when negative). Then s = h - 14 when h >= 15 and s = 0 otherwise. The shifted parts are the 18-bit inputs x and y of ``ok_cordic`` (IN_W = 18, ANGLE_W = 16, other parameters at their defaults), which returns the angle a in units of 2^-16 turn. Then, modulo 2^32,
 
@@ -297,7 +297,7 @@ Z is scaled for the CORDIC by an arithmetic right shift of both parts by s bits.
    \rho = a \cdot 2^{16} - fc \cdot N, \quad
    ff = (\rho + N / 2) \gg \log_2 N
 
-with ρ and the shift taken as signed (arithmetic). The result is unambiguous for a residual frequency below 1/(2N) of the sample rate. ff is ready at most 64 cycles after the later of two events, the arrival of sample F + W - 1 and the search result, when the ring port serves the pass without waiting. ``status.fine_valid`` pulses with ``fine_freq`` = ff when the plan half takes the estimate, before the copy 1 job is issued.
+with ρ and the shift taken as signed (arithmetic). The result is unambiguous for a residual frequency below 1/(2N) of the sample rate. When the ring port serves the pass without waiting, ff is ready at most 40 cycles after the search result when both sums lie in the history, and at most 64 cycles after the arrival of sample F + W - 1 otherwise. ``status.fine_valid`` pulses with ``fine_freq`` = ff when the plan half takes the estimate, before the copy 1 job is issued.
 
 FFT feed
 --------
@@ -378,7 +378,7 @@ Every burst gets exactly one end marker, and ``acq.rearm`` pulses once per burst
 
 A burst that is rejected or aborted in the acquisition half leaves it as soon as the outcome is decided, with its end marker owed. The framer holds one owed marker, and the plan half takes it as the burst's hand-over when it is idle, ahead of any accepted burst. While a marker is still owed, a second burst whose outcome is decided stays in the acquisition half until the first has been taken.
 
-The re-arm of such a burst is placed at a sample fixed by the burst, so that the detector resumes at the same sample whatever the back end is doing. ``acq.rearm`` pulses in the cycle after the first cycle in which sample X - 1 has arrived and the burst has left the acquisition half, where X is given below.
+The re-arm of such a burst is placed at a sample fixed by the burst, so that the detector resumes at the same sample whatever the back end is doing. ``acq.rearm`` pulses in the cycle after the first cycle in which sample X - 1 has arrived (``wr_index`` - (X - 1) > 0, so the ring word that holds X - 1 is complete) and the burst has left the acquisition half, where X is given below.
 
 .. list-table::
    :header-rows: 1
@@ -387,13 +387,13 @@ The re-arm of such a burst is placed at a sample fixed by the burst, so that the
    * - Outcome
      - Re-arm sample X
    * - timeout before the fall
-     - the cycle after ``acq.timeout``, X not used
+     - none, the re-arm follows the cycle in which the burst leaves the acquisition half
    * - coarse rejection
-     - ``fall_index`` + 32
+     - ``fall_index`` + 48, or none when the rejection comes before the fall
    * - search rejected, first path past Z, or poisoned search
      - c0 + N + 95
 
-At the highest input rate the outcome is decided at least 64 cycles before sample X - 1 arrives, so the re-arm depends on the back end only when a marker is already owed, or when a sync job of the previous burst held the correlator feeder and the search came late.
+At the highest input rate a coarse rejection is decided at least 80 cycles and a search outcome at least 64 cycles before the ring word that holds X - 1 is complete, so the re-arm depends on the back end only when a marker is already owed, or when a sync job of the previous burst held the correlator feeder and the search came late.
 
 A burst keeps the plan half until its end marker has been accepted. After the re-arm at the plan end, the acquisition half can take the next detection, run its acquisition pass and hold the result at the hand-over while the FFT still holds jobs of the old burst. FFT jobs therefore stay in sample order, and the next burst's jobs follow the old burst's end marker. The next burst's copy 1 job waits for the hand-over, so a long hold can push it out of the ring. The next burst is then aborted by the rules in Overrun. Gap between bursts gives the gap from which the hold costs no latency.
 
@@ -443,12 +443,12 @@ Data symbol 0 is the tightest case. At N = 64, G = 0, two antennas and 20 MSps, 
      - 80
    * - copy 1 job issued, after the hand-over and two phase evaluations
      - 100
-   * - copy 1, copy 2 and data symbol 0 leave the feeder back to back
-     - 484
+   * - last beat of data symbol 0, after the head read and the 384 beats of three jobs
+     - 496
    * - FFT, pilot pass, equalizer, demapper and packer
-     - 740
+     - 754
 
-The implementation chapter holds the measured figures of every stage.
+The pass starts with the coarse word, about 104 cycles after the strobe of the fall sample, and by then it is fall_dwell + D + M samples and about 26 more behind the live stream. It catches up while it reads the search alone, so the budget holds at N = 64 and G = 0 when fall_dwell + D + M is at most 44 samples, and less with G above 0. Every further sample delays the search result, and data symbol 0, by about 4 cycles at 20 MSps. The implementation chapter holds the measured figures of every stage.
 
 Gap between bursts
 ------------------
@@ -457,6 +457,6 @@ The jobs of a new burst follow the end marker of the previous one, and a change 
 
 .. math::
 
-   T = 2^{a'} N' + \delta (N' + 64) + 300
+   T = \max\left(2^{a'} N' + \delta (N' + 64) + 300, \; \sigma (L' + 520 - 4(N' + G'))\right)
 
-cycles after the last sample of the previous burst has arrived, where N' and a' are the size and antenna flag of the previous burst and δ is 1 when the two sizes differ and 0 otherwise. The latency target holds for the new burst when the last sample of its fine window arrives T cycles or more after the last sample of the previous burst, which at 20 MSps is T/4 samples (1,627 samples after a two-antenna 2,048-point burst of another size, 107 after a 64-point burst of the same size). A burst that arrives inside the gap keeps all its LLRs, and only its latency is over the target.
+cycles after the last sample of the previous burst has arrived, where N', G', L' and a' are the size, guard, word length and antenna flag of the previous burst, δ is 1 when the two sizes differ and 0 otherwise, and σ is 1 when the previous burst has sync words and 0 otherwise. The second term is the last sync word's read and result, which the end marker waits for. The latency target holds for the new burst when the last sample of its fine window arrives T cycles or more after the last sample of the previous burst, which at 20 MSps is T/4 samples (1,627 samples after a two-antenna 2,048-point burst of another size, 107 after a 64-point burst of the same size). A burst that arrives inside the gap keeps all its LLRs, and only its latency is over the target.

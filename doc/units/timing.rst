@@ -36,7 +36,7 @@ Jobs
 
 A job on ``corr`` is the run of beats from one with ``first`` set to the one with ``last`` set. A job whose ``header.job_type`` is JOB_SYNC_CORR is a sync job (see Sync words). Every other job is an LTS search job. The unit takes one job at a time. A new job must not start before the result of the previous one has been given (``lts_valid`` for a search, ``sync_valid`` for a sync job).
 
-In a search job the index of the first beat is the position c0 of candidate 0. The job carries N + 63 beats, where N = 2^``header.log2n``, and beat n holds the sample x_a(n) = x_a at index c0 + n for each antenna a. When ``header.two_ant`` is clear, antenna 1 is taken as zero. A job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps (``valid`` low), which only delay the result.
+In a search job the index of the first beat is the position c0 of candidate 0. The job carries N + 63 beats, where N = 2^``header.log2n``, and beat n holds the sample x_a(n) = x_a at index c0 + n for each antenna a. When ``header.two_ant`` is clear, antenna 1 is taken as zero. A job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps (``valid`` low), which only delay the result. The framer streams the search from just behind the live samples, so its beats come in runs of up to four with gaps between them, and the result follows the last beat by the fixed time given in Result.
 
 Correlation
 -----------
