@@ -392,7 +392,7 @@ The path from the plateau fall to data symbol 0 was changed as one piece: the se
      - unit.chest (copy combining), top.evm (N = 2,048, D = 16), top.pre_echo
    * - N = 64, G = 0: the streamed search gives S1 about 67 samples into copy 2, after copy 2 has ended, so a sum started as copy 2 arrives cannot know its start, and a re-read after S1 puts symbol 0's last LLR at about 800 to 830 cycles against 768.
      - high
-     - The pass keeps a running sum of the lag-N products with a history of 64 sums, and the window is cut from it once S1 is known.
+     - The pass keeps a running sum of the lag-N products with a history of the sums up to the word that holds c0 + N + 63, and the window is cut from it once S1 is known.
      - unit.framer (fine window with the first path at both ends of the search window), top.latency (g0)
    * - N = 2,048, D = 16, K = 1: a correlator feeder that carried its phase from the search to the sync job was off by 2 pi eps (N + 62) / N, 74 degrees at eps = 0.2, so the sync taps no longer lined up with the store.
      - high

@@ -101,11 +101,11 @@ For a used bin, copy 1 is stored as H1 = V / q, each part converted to binary16 
 Copy 2
 ~~~~~~
 
-Both copies reach the FFT derotated by the coarse plus fine frequency from one anchor (framer chapter, NCO phase function), so they share one phase reference and copy 2 is combined with copy 1 as it is. Each part of V is scaled to 6 fraction bits and saturated to 26 bits:
+Both copies reach the FFT derotated by the coarse plus fine frequency from one anchor (framer chapter, NCO phase function), so they share one phase reference and copy 2 is combined with copy 1 as it is. Each part of V is scaled to 6 fraction bits, which fits in 26 bits:
 
 .. math::
 
-   R = \mathrm{sat}_{26}(2^6 V)
+   R = 2^6 V
 
 The copy-1 value H1 of the same bin is read back from the copy store and taken as a fixed-point number with 7 fraction bits, which is exact. With copy 2 scaled to the same 7 fraction bits, the sum S and difference D of the copies are
 

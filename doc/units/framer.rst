@@ -256,9 +256,9 @@ From group N/4 on, every sample k of the pass is multiplied with the sample N be
    p(k) = \sum_{a} r_a(k) \, r_a^*(k - N), \qquad
    Q(k) = \sum_{j = c0 + N}^{k} p(j), \quad Q(c0 + N - 1) = 0
 
-Antenna 1 is left out when ``two_ant`` is clear. Q is kept modulo 2^40 per part, and the sums Q(c0 + N) to Q(c0 + N + 63) are also written to a history of 64 entries. After the word that holds sample c0 + N + 63 the pass waits for the search result. A rejected or poisoned search ends it. For an accepted search the pass takes Q(F - 1) and Q(F + W - 1) of the fine window below. Q(F - 1) is 0 when S1 = c0. Otherwise each is taken from the history when it lies there and when the pass reaches it when it does not, and the pass goes on up to the word that holds F + W - 1.
+Antenna 1 is left out when ``two_ant`` is clear. Q is kept modulo 2^40 per part, and every sum from Q(c0 + N) to the end of the word that holds c0 + N + 63 (64 to 67 sums) is also written to a history. After that word the pass waits for the search result. A rejected or poisoned search ends it. For an accepted search the pass takes Q(F - 1) and Q(F + W - 1) of the fine window below. Q(F - 1) is 0 when S1 = c0. Otherwise each is taken from the history when it lies there and when the pass reaches it when it does not, and the pass goes on up to the word that holds F + W - 1.
 
-The history is what lets the first path lie at the start of the search window at N = 64. The window of copy 2 then begins before S1 is known, and at N = 64 it has ended too.
+The history (``ok_ram_2p``, 128 words of 80 bits) is what lets the first path lie at the start of the search window at N = 64. The window of copy 2 then begins before S1 is known, and at N = 64 it has ended too.
 
 Fine frequency
 --------------

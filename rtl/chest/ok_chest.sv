@@ -7,7 +7,6 @@ module ok_chest
 
     ok_cfg_if.chest      cfg,
     ok_bin_if.sink       fft_bins,
-    ok_fine_if.sink      fine,
     ok_tap_if.sink       sync_taps,
     ok_tap_if.source     cir,
     ok_bin_if.source     data_bins,
@@ -16,9 +15,6 @@ module ok_chest
 );
 
   localparam int GUARD_COUNT_W = $clog2(STORE_GUARD + 1);
-  localparam int COPY_PHASE_SHIFT = PHASE_W - PHASE_BITS;
-  localparam int PHASOR_READY = 2;
-  localparam logic [PHASE_W-1:0] COPY_PHASE_HALF = PHASE_W'(1) << (COPY_PHASE_SHIFT - 1);
 
   typedef enum logic [2:0] {
     ENGINE_IDLE,
@@ -72,7 +68,6 @@ module ok_chest
   logic                           refresh_ok;
   logic                           refresh_ready;
   logic                           accept_refresh;
-  logic                           copy2_ok;
   logic                           lts_ready;
   logic                           forward_ready;
   logic                           forward_open;
@@ -82,16 +77,6 @@ module ok_chest
   burst_id_t                      closed_burst;
   logic                           accept_lts;
   logic                           accept_start;
-
-  // copy phase
-  logic                           fine_held;
-  burst_id_t                      fine_burst;
-  logic      [       PHASE_W-1:0] fine_phase;
-  logic      [    PHASE_BITS-1:0] copy_index;
-  logic      [               1:0] phasor_age;
-  logic                           fine_match;
-  phasor_t                        copy_phasor_table;
-  phasor_t                        copy_phasor;
 
   // forwarding
   beat_t                          head_beat;
@@ -131,21 +116,14 @@ module ok_chest
   logic                           smooth_write;
   logic      [     BIN_IDX_W-1:0] smooth_addr;
   logic      [       STORE_W-1:0] smooth_data;
-  logic      [     REFRESH_W-1:0] refresh_period    [2];
-  logic      [  AVG_WEIGHT_W-1:0] avg_weight        [2];
-  logic      [ SYNC_CHANGE_W-1:0] sync_change_shift [2];
+  logic      [     REFRESH_W-1:0] refresh_period   [2];
+  logic      [  AVG_WEIGHT_W-1:0] avg_weight       [2];
+  logic      [ SYNC_CHANGE_W-1:0] sync_change_shift[2];
   logic                           update_done;
   logic                           smooth_busy;
   logic                           stats_busy;
   logic      [        FP16_W-1:0] noise_var;
   logic      [        FP16_W-1:0] snr;
-
-  // the fine frequency itself is not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                           unused_inputs;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_inputs = ^fine.freq;
 
   // input routing
   assign head_forward = fft_bins.marker || fft_bins.header.job_type == JOB_DATA;
@@ -155,15 +133,13 @@ module ok_chest
   assign head_refresh = !fft_bins.marker && fft_bins.header.job_type == JOB_SYNC_REFRESH;
   assign engine_idle = engine == ENGINE_IDLE;
 
-  assign fine_match = fine_held && fine_burst == fft_bins.header.burst_id
-      && phasor_age == 2'(PHASOR_READY);
-  assign copy2_ok = (fine_match || fft_bins.header.poison) && fifo_count == '0 && guard_count == '0;
+  // copy 2 and a refresh write the working store, so data reads must have finished
   assign refresh_ok = fifo_count == '0 && guard_count == '0;
 
   always_comb begin
     case (engine)
       ENGINE_COPY1, ENGINE_COPY2: lts_ready = 1'b1;
-      ENGINE_IDLE: lts_ready = !head_copy2 || copy2_ok;
+      ENGINE_IDLE: lts_ready = !head_copy2 || refresh_ok;
       default: lts_ready = 1'b0;
     endcase
   end
@@ -284,49 +260,6 @@ module ok_chest
     end
   end
 
-  // copy phase of the burst
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fine_held  <= 1'b0;
-      phasor_age <= '0;
-    end else begin
-      if (fine.valid) begin
-        fine_held  <= 1'b1;
-        phasor_age <= '0;
-      end else if (!copy2_busy && phasor_age != 2'(PHASOR_READY)) begin
-        phasor_age <= phasor_age + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fine.valid) begin
-      fine_burst <= fine.burst_id;
-      fine_phase <= fine.copy_phase;
-    end
-  end
-
-  assign copy_index = PHASE_BITS'((fine_phase + COPY_PHASE_HALF) >> COPY_PHASE_SHIFT);
-
-  ok_chest_phasor #(
-      .PHASE_BITS(PHASE_BITS),
-      .PHASOR_W  (PHASOR_W)
-  ) u_copy_phasor (
-      .clk(clk),
-      .phase(copy_index),
-      .cos_out(copy_phasor_table.re),
-      .sin_out(copy_phasor_table.im)
-  );
-
-  // a poisoned copy 2 without its phase is combined unrotated
-  always_ff @(posedge clk) begin
-    if (accept_start && head_copy2 && !fine_match) begin
-      copy_phasor <= '{re: PHASOR_ONE, im: '0};
-    end else if (!copy2_busy) begin
-      copy_phasor <= copy_phasor_table;
-    end
-  end
-
   // forwarding
   assign head_beat = '{
           header: fft_bins.header,
@@ -420,7 +353,6 @@ module ok_chest
       .smooth_en(settings.smooth_en),
       .lts_code(cfg.lts_rd_data),
       .copy_word(copy_word),
-      .copy_phasor(copy_phasor),
       .copy_write(copy_write),
       .copy_addr(copy_addr),
       .copy_data(copy_data),

@@ -13,12 +13,11 @@ module ok_chest_combine
     input logic [BIN_IDX_W-1:0] in_bin,
     input bin_t [     NANT-1:0] in_data,
 
-    input logic    [LOG2N_W-1:0] log2n,
-    input logic    [GUARD_W-1:0] backoff,
-    input logic                  smooth_en,
-    input logic    [        3:0] lts_code,
-    input logic    [STORE_W-1:0] copy_word,
-    input phasor_t               copy_phasor,
+    input logic [LOG2N_W-1:0] log2n,
+    input logic [GUARD_W-1:0] backoff,
+    input logic               smooth_en,
+    input logic [        3:0] lts_code,
+    input logic [STORE_W-1:0] copy_word,
 
     output logic                 copy_write,
     output logic [BIN_IDX_W-1:0] copy_addr,
@@ -43,6 +42,7 @@ module ok_chest_combine
   localparam int PIPE_STAGES = COPY_WRITE_STAGE > STAGES ? COPY_WRITE_STAGE : STAGES;
   localparam int PRODUCT_W = BIN_IDX_W + GUARD_W;
   localparam int FP16_PARTS = 2 * NANT;
+  localparam int COPY2_SHIFT = 6;
 
   typedef struct packed {
     logic copy2;
@@ -78,10 +78,10 @@ module ok_chest_combine
   logic signed [           7:0] copy_exponent;
   logic        [    FP16_W-1:0] copy_half     [        FP16_PARTS];
 
-  // copy 2 rotation
+  // copy 2 on the same phase reference as copy 1
   sum_t        [      NANT-1:0] second;
-  logic signed [     ROT_W-1:0] rotated_re    [              NANT];
-  logic signed [     ROT_W-1:0] rotated_im    [              NANT];
+  logic signed [     ROT_W-1:0] scaled_re     [               6:4] [NANT];
+  logic signed [     ROT_W-1:0] scaled_im     [               6:4] [NANT];
 
   function automatic logic signed [1:0] decode(logic [1:0] code);
     case (code)
@@ -203,24 +203,16 @@ module ok_chest_combine
   assign copy_write = valid[COPY_WRITE_STAGE] && !control[COPY_WRITE_STAGE].copy2;
   assign copy_addr  = control[COPY_WRITE_STAGE].bin;
 
-  // copy 2 rotation onto copy 1
-  for (genvar a = 0; a < NANT; a++) begin : g_rotate
-    ok_cmul #(
-        .A_W(V_W),
-        .B_W(PHASOR_W),
-        .OUT_W(ROT_W),
-        .SHIFT(ROT_SHIFT),
-        .CONJ_B(1'b1)
-    ) u_cmul (
-        .clk (clk),
-        .en  (1'b1),
-        .a_re(ls_s3[a].re),
-        .a_im(ls_s3[a].im),
-        .b_re(copy_phasor.re),
-        .b_im(copy_phasor.im),
-        .p_re(rotated_re[a]),
-        .p_im(rotated_im[a])
-    );
+  // copy 2 scaled to the store's fraction bits, in step with copy 1's conversion
+  always_ff @(posedge clk) begin
+    for (int a = 0; a < NANT; a++) begin
+      scaled_re[4][a] <= ROT_W'(ls_s3[a].re) <<< COPY2_SHIFT;
+      scaled_im[4][a] <= ROT_W'(ls_s3[a].im) <<< COPY2_SHIFT;
+      scaled_re[5][a] <= scaled_re[4][a];
+      scaled_im[5][a] <= scaled_im[4][a];
+      scaled_re[6][a] <= scaled_re[5][a];
+      scaled_im[6][a] <= scaled_im[5][a];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -234,11 +226,11 @@ module ok_chest_combine
   always_comb begin
     for (int a = 0; a < NANT; a++) begin
       if (weight_s6 == 2'd1) begin
-        second[a].re = SUM_W'(rotated_re[a]) <<< 1;
-        second[a].im = SUM_W'(rotated_im[a]) <<< 1;
+        second[a].re = SUM_W'(scaled_re[6][a]) <<< 1;
+        second[a].im = SUM_W'(scaled_im[6][a]) <<< 1;
       end else begin
-        second[a].re = SUM_W'(rotated_re[a]);
-        second[a].im = SUM_W'(rotated_im[a]);
+        second[a].re = SUM_W'(scaled_re[6][a]);
+        second[a].im = SUM_W'(scaled_im[6][a]);
       end
     end
   end

@@ -5,12 +5,10 @@ package ok_chest_pkg;
   localparam int PHASE_BITS = 11;
   localparam int PHASOR_W = 16;
   localparam int PHASOR_FRAC = 14;
-  localparam logic signed [PHASOR_W-1:0] PHASOR_ONE = PHASOR_W'(1 << PHASOR_FRAC);
 
   // least squares and combining
   localparam int V_W = BIN_W + 2;
   localparam int ROT_W = 26;
-  localparam int ROT_SHIFT = 8;
   localparam int COPY_FRAC = 7;
   localparam int COPY_W = 24;
   localparam int SUM_W = 28;

@@ -14,7 +14,6 @@ module ok_framer
     ok_timing_if.sink timing,
     ok_tap_if.sink cir,
     ok_job_if.source job,
-    ok_fine_if.source fine,
     ok_status_if.framer status
 );
 
@@ -22,16 +21,21 @@ module ok_framer
 
   logic acq_cmd_valid;
   logic acq_cmd_ready;
-  logic acq_cmd_fine;
   job_header_t acq_cmd_header;
   index_t acq_cmd_start;
-  logic [RING_COUNT_W-1:0] acq_cmd_count;
-  logic [PHASE_W-1:0] acq_cmd_phase;
   logic signed [PHASE_W-1:0] acq_cmd_freq;
   logic acq_done;
+  logic pass_decide;
+  logic pass_go;
+  index_t window_first;
+  index_t window_last;
+  logic search_done;
+  logic search_poison;
+  logic acq_rearm;
+  logic plan_rearm;
   logic corr_cmd_valid;
   logic corr_cmd_ready;
-  logic corr_cmd_fine;
+  logic corr_cmd_pass;
   job_header_t corr_cmd_header;
   index_t corr_cmd_start;
   logic [RING_COUNT_W-1:0] corr_cmd_count;
@@ -97,11 +101,7 @@ module ok_framer
   burst_id_t set_burst;
   logic [NSYM_W-1:0] set_word;
   logic set_release;
-  logic fine_busy;
-  logic fine_ready;
-  logic fine_poison;
   logic signed [PHASE_W-1:0] fine_freq;
-  logic [PHASE_W-1:0] fine_copy_phase;
 
   ok_framer_acq #(
       .SUM_W(SUM_W)
@@ -123,12 +123,15 @@ module ok_framer
       .corr_written(corr_ring.wr_index),
       .corr_cmd_valid(acq_cmd_valid),
       .corr_cmd_ready(acq_cmd_ready),
-      .corr_cmd_fine(acq_cmd_fine),
       .corr_cmd_header(acq_cmd_header),
       .corr_cmd_start(acq_cmd_start),
-      .corr_cmd_count(acq_cmd_count),
-      .corr_cmd_phase(acq_cmd_phase),
       .corr_cmd_freq(acq_cmd_freq),
+      .pass_decide(pass_decide),
+      .pass_go(pass_go),
+      .window_first(window_first),
+      .window_last(window_last),
+      .search_done(search_done),
+      .search_poison(search_poison),
       .corr_done(acq_done),
       .corr_done_poison(corr_done_poison),
       .lag_re(lag_re),
@@ -144,20 +147,16 @@ module ok_framer
       .peak_index(peak_index),
       .peak_magnitude(peak_magnitude),
       .coarse_freq(coarse_freq),
-      .fine_busy(fine_busy),
-      .fine_ready(fine_ready),
-      .fine_poison(fine_poison),
       .fine_freq(fine_freq),
-      .fine_copy_phase(fine_copy_phase)
+      .rearm(acq_rearm)
   );
 
   ok_framer_plan u_plan (
       .clk(clk),
       .rst_n(rst_n),
       .loop_update(loop_update),
-      .fine(fine),
       .status(status),
-      .rearm(acq.rearm),
+      .rearm(plan_rearm),
       .handoff_valid(handoff_valid),
       .handoff(handoff),
       .outcome(outcome),
@@ -169,11 +168,7 @@ module ok_framer
       .peak_index(peak_index),
       .peak_magnitude(peak_magnitude),
       .coarse_freq(coarse_freq),
-      .fine_busy(fine_busy),
-      .fine_ready(fine_ready),
-      .fine_poison(fine_poison),
       .fine_freq(fine_freq),
-      .fine_copy_phase(fine_copy_phase),
       .fft_written(fft_ring.wr_index),
       .fft_cmd_valid(fft_cmd_valid),
       .fft_cmd_ready(fft_cmd_ready),
@@ -247,16 +242,19 @@ module ok_framer
       .tap_value(tap_value)
   );
 
-  // a sync word goes ahead of a waiting search, and both wait for a word's result still owed
-  assign sync_cmd_ready  = corr_cmd_ready && !sync_result_owed;
-  assign acq_cmd_ready   = corr_cmd_ready && !sync_cmd_valid && !sync_result_owed;
-  assign corr_cmd_valid  = (sync_cmd_valid || acq_cmd_valid) && !sync_result_owed;
-  assign corr_cmd_fine   = !sync_cmd_valid && acq_cmd_fine;
+  // a sync word goes ahead of a waiting pass, and both wait for a word's result still owed
+  assign sync_cmd_ready = corr_cmd_ready && !sync_result_owed;
+  assign acq_cmd_ready = corr_cmd_ready && !sync_cmd_valid && !sync_result_owed;
+  assign corr_cmd_valid = (sync_cmd_valid || acq_cmd_valid) && !sync_result_owed;
+  assign corr_cmd_pass = !sync_cmd_valid;
   assign corr_cmd_header = sync_cmd_valid ? sync_cmd_header : acq_cmd_header;
-  assign corr_cmd_start  = sync_cmd_valid ? sync_cmd_start : acq_cmd_start;
-  assign corr_cmd_count  = sync_cmd_valid ? sync_cmd_count : acq_cmd_count;
-  assign corr_cmd_phase  = sync_cmd_valid ? sync_cmd_phase : acq_cmd_phase;
-  assign corr_cmd_freq   = sync_cmd_valid ? sync_cmd_freq : acq_cmd_freq;
+  assign corr_cmd_start = sync_cmd_valid ? sync_cmd_start : acq_cmd_start;
+  assign corr_cmd_count = sync_cmd_count;
+  assign corr_cmd_phase = sync_cmd_valid ? sync_cmd_phase : '0;
+  assign corr_cmd_freq = sync_cmd_valid ? sync_cmd_freq : acq_cmd_freq;
+
+  // the plan half re-arms at a plan end or an abort, the acquisition half after its own outcomes
+  assign acq.rearm = plan_rearm || acq_rearm;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -278,12 +276,18 @@ module ok_framer
       .rst_n(rst_n),
       .cmd_valid(corr_cmd_valid),
       .cmd_ready(corr_cmd_ready),
-      .cmd_fine(corr_cmd_fine),
+      .cmd_pass(corr_cmd_pass),
       .cmd_header(corr_cmd_header),
       .cmd_start(corr_cmd_start),
       .cmd_count(corr_cmd_count),
       .cmd_phase(corr_cmd_phase),
       .cmd_freq(corr_cmd_freq),
+      .decide(pass_decide),
+      .decide_go(pass_go),
+      .window_first(window_first),
+      .window_last(window_last),
+      .search_done(search_done),
+      .search_poison(search_poison),
       .done(corr_done),
       .done_poison(corr_done_poison),
       .lag_re(lag_re),

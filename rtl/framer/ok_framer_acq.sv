@@ -24,12 +24,15 @@ module ok_framer_acq
     input index_t corr_written,
     output logic corr_cmd_valid,
     input logic corr_cmd_ready,
-    output logic corr_cmd_fine,
     output job_header_t corr_cmd_header,
     output index_t corr_cmd_start,
-    output logic [RING_COUNT_W-1:0] corr_cmd_count,
-    output logic [PHASE_W-1:0] corr_cmd_phase,
     output logic signed [PHASE_W-1:0] corr_cmd_freq,
+    output logic pass_decide,
+    output logic pass_go,
+    output index_t window_first,
+    output index_t window_last,
+    input logic search_done,
+    input logic search_poison,
     input logic corr_done,
     input logic corr_done_poison,
     input logic signed [SUM_W-1:0] lag_re,
@@ -46,19 +49,21 @@ module ok_framer_acq
     output index_t peak_index,
     output logic [31:0] peak_magnitude,
     output logic signed [PHASE_W-1:0] coarse_freq,
-    output logic fine_busy,
-    output logic fine_ready,
-    output logic fine_poison,
     output logic signed [PHASE_W-1:0] fine_freq,
-    output logic [PHASE_W-1:0] fine_copy_phase
+    output logic rearm
 );
-
-  localparam int TAIL = LTS_REF_TAPS - 1;
 
   localparam int WAIT_W = $clog2(COARSE_WAIT + 1);
 
   // window offsets are below 2N
   localparam int OFFSET_W = LOG2N_MAX + 2;
+
+  // the fine window leaves this much of the ring for copy 1 and the last sync job before it
+  localparam int FINE_ROOM = RING_SPAN - 212;
+  localparam int ROOM_W = 14;
+
+  localparam int COARSE_REARM = 48;
+  localparam int SEARCH_REARM = 95;
 
   // sync-word results go to the plan half
   /* verilator lint_off UNUSEDSIGNAL */
@@ -72,23 +77,25 @@ module ok_framer_acq
     A_IDLE,
     A_FALL,
     A_COARSE,
-    A_SEARCH_WAIT,
+    A_PASS_WAIT,
     A_SEARCH,
-    A_HANDOFF,
-    A_FINE_WAIT,
     A_FINE_RUN,
-    A_FINE_ANGLE
+    A_FINE_ANGLE,
+    A_HANDOFF,
+    A_LEAVE
   } acq_state_e;
 
   acq_state_e acq_state;
-  index_t search_end;
+  burst_id_t burst;
+  logic bank;
+  burst_mode_t mode;
+  outcome_e result;
   logic coarse_seen;
   logic fall_seen;
   logic search_finished;
-  logic search_poison;
+  logic search_poisoned;
   logic result_seen;
   logic result_accept;
-  logic fine_start;
   logic [WAIT_W-1:0] coarse_wait;
   logic coarse_late;
   logic coarse_match;
@@ -101,9 +108,43 @@ module ok_framer_acq
   logic [OFFSET_W-1:0] search_offset;
   logic [OFFSET_W-1:0] path_limit;
   logic path_late;
+  logic fine_start;
   logic fine_angle_valid;
   logic signed [PHASE_W-1:0] fine_angle_freq;
-  logic [PHASE_W-1:0] fine_angle_copy;
+  index_t fall_at;
+  logic decided;
+  outcome_e decision;
+
+  // re-arm of a burst that ends here
+  logic rearm_wait;
+  logic rearm_at_once;
+  index_t rearm_sample;
+  logic leave_at_once;
+  index_t leave_sample;
+
+  // end marker owed to the plan half
+  logic owed_valid;
+  outcome_e owed_outcome;
+  burst_id_t owed_burst;
+  logic owed_bank;
+  burst_mode_t owed_mode;
+  logic owed_taken;
+  logic leave;
+
+  assign owed_taken = handoff && owed_valid;
+  assign leave = acq_state == A_LEAVE && !owed_valid;
+
+  // search decision, once the last search beat and the result are both in
+  always_comb begin
+    decision = OUTCOME_GO;
+    if (search_poisoned) begin
+      decision = OUTCOME_ABORT;
+    end else if (!result_accept || path_late) begin
+      decision = OUTCOME_REJECT;
+    end
+  end
+
+  assign decided = acq_state == A_SEARCH && search_finished && result_seen;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -112,7 +153,7 @@ module ok_framer_acq
       fall_seen <= 1'b0;
       search_finished <= 1'b0;
       result_seen <= 1'b0;
-      outcome <= OUTCOME_GO;
+      result <= OUTCOME_GO;
     end else begin
       case (acq_state)
         A_IDLE: begin
@@ -133,53 +174,53 @@ module ok_framer_acq
             coarse_seen <= 1'b1;
           end
           if (timeout && acq_state == A_FALL) begin
-            outcome   <= OUTCOME_REJECT;
-            acq_state <= A_HANDOFF;
+            result <= OUTCOME_REJECT;
+            acq_state <= A_LEAVE;
           end else if (coarse_late) begin
-            outcome   <= OUTCOME_LATE;
-            acq_state <= A_HANDOFF;
+            result <= OUTCOME_LATE;
+            acq_state <= A_LEAVE;
           end else if (coarse_rejected) begin
-            outcome   <= OUTCOME_REJECT;
-            acq_state <= A_HANDOFF;
+            result <= OUTCOME_REJECT;
+            acq_state <= A_LEAVE;
           end else if (fall_seen && coarse_seen) begin
-            acq_state <= A_SEARCH_WAIT;
+            acq_state <= A_PASS_WAIT;
           end
         end
-        A_SEARCH_WAIT: begin
+        A_PASS_WAIT: begin
           if (corr_cmd_valid && corr_cmd_ready) begin
             acq_state <= A_SEARCH;
           end
         end
         A_SEARCH: begin
-          if (corr_done) begin
+          if (search_done) begin
             search_finished <= 1'b1;
           end
-          if (timing.lts_valid && timing.burst_id == acq_burst) begin
+          if (timing.lts_valid && timing.burst_id == burst) begin
             result_seen <= 1'b1;
           end
-          if (search_finished && result_seen) begin
-            outcome <= search_poison ? OUTCOME_ABORT :
-                result_accept && !path_late ? OUTCOME_GO : OUTCOME_REJECT;
-            acq_state <= A_HANDOFF;
-          end
-        end
-        A_HANDOFF: begin
-          if (handoff) begin
-            acq_state <= outcome == OUTCOME_GO ? A_FINE_WAIT : A_IDLE;
-          end
-        end
-        A_FINE_WAIT: begin
-          if (corr_cmd_valid && corr_cmd_ready) begin
-            acq_state <= A_FINE_RUN;
+          if (decided) begin
+            result <= decision;
+            acq_state <= decision == OUTCOME_GO ? A_FINE_RUN : A_LEAVE;
           end
         end
         A_FINE_RUN: begin
           if (corr_done) begin
-            acq_state <= corr_done_poison ? A_IDLE : A_FINE_ANGLE;
+            result <= corr_done_poison ? OUTCOME_ABORT : OUTCOME_GO;
+            acq_state <= corr_done_poison ? A_LEAVE : A_FINE_ANGLE;
           end
         end
         A_FINE_ANGLE: begin
           if (fine_angle_valid) begin
+            acq_state <= A_HANDOFF;
+          end
+        end
+        A_HANDOFF: begin
+          if (handoff && !owed_valid) begin
+            acq_state <= A_IDLE;
+          end
+        end
+        A_LEAVE: begin
+          if (leave) begin
             acq_state <= A_IDLE;
           end
         end
@@ -192,9 +233,9 @@ module ok_framer_acq
 
   always_ff @(posedge clk) begin
     if (acq_state == A_IDLE && detect) begin
-      acq_burst <= detect_burst;
-      acq_bank <= detect_bank;
-      acq_mode <= '{
+      burst <= detect_burst;
+      bank <= detect_bank;
+      mode <= '{
           log2n: cfg.mode[detect_bank].log2n,
           two_ant: cfg.mode[detect_bank].two_ant,
           guard: cfg.mode[detect_bank].guard,
@@ -208,16 +249,20 @@ module ok_framer_acq
       };
       search_start <= detect_index;
     end
+    // the offset settles two cycles after the detection, and the fall can follow it at once
     if (acq_state == A_FALL && fall) begin
-      search_start <= fall_index - index_t'(search_offset);
+      fall_at <= fall_index;
+    end
+    if (acq_state == A_COARSE) begin
+      search_start <= fall_at - index_t'(search_offset);
     end
     if ((acq_state == A_FALL || acq_state == A_COARSE) && coarse_match) begin
       coarse_freq <= coarse.freq;
     end
-    if (acq_state == A_SEARCH && corr_done) begin
-      search_poison <= corr_done_poison;
+    if (acq_state == A_SEARCH && search_done) begin
+      search_poisoned <= search_poison;
     end
-    if (acq_state == A_SEARCH && timing.lts_valid && timing.burst_id == acq_burst) begin
+    if (acq_state == A_SEARCH && timing.lts_valid && timing.burst_id == burst) begin
       result_accept <= timing.accept;
       first_path <= timing.first_path;
       peak_index <= timing.peak_index;
@@ -228,23 +273,23 @@ module ok_framer_acq
   // search window placement
   // The fall can come well after the short training ends, so the window starts a margin
   // before D + fall dwell, and a first path too late in it is taken as copy 2 and rejected.
-  assign window_length = OFFSET_W'(length_of(acq_mode.log2n));
-  assign window_repeat = OFFSET_W'(cfg.mode[acq_bank].repeat_len);
-  assign window_guard  = OFFSET_W'(acq_mode.guard);
+  assign window_length = OFFSET_W'(length_of(mode.log2n));
+  assign window_repeat = OFFSET_W'(cfg.mode[bank].repeat_len);
+  assign window_guard  = OFFSET_W'(mode.guard);
   assign window_free   = window_length - window_repeat - window_guard;
 
   always_ff @(posedge clk) begin
     window_margin <= window_repeat < (window_free >> 2) ? window_repeat : window_free >> 2;
-    search_offset <= window_repeat + OFFSET_W'(cfg.mode[acq_bank].fall_dwell) + window_margin;
+    search_offset <= window_repeat + OFFSET_W'(cfg.mode[bank].fall_dwell) + window_margin;
     path_limit <= (window_guard + window_repeat + window_margin + window_length) >> 1;
   end
 
   assign path_late = OFFSET_W'(first_path - search_start) > path_limit;
 
-  assign coarse_match = coarse.valid && coarse.burst_id == acq_burst;
+  assign coarse_match = coarse.valid && coarse.burst_id == burst;
 
   // a rejection for an earlier burst id is stale and ignored
-  assign coarse_rejected = coarse_reject && coarse_reject_id == acq_burst;
+  assign coarse_rejected = coarse_reject && coarse_reject_id == burst;
 
   // a coarse word that never comes must not hold the burst open
   assign coarse_late = acq_state == A_COARSE && coarse_wait == WAIT_W'(COARSE_WAIT) && !coarse_seen;
@@ -257,31 +302,42 @@ module ok_framer_acq
     end
   end
 
-  // correlator feeder commands
+  // fine window: W = N, or at 2,048 points what the ring leaves for copy 1
+  logic [ROOM_W-1:0] window_size;
+  logic [ROOM_W-1:0] copy_reads;
+  logic signed [ROOM_W:0] room;
+  logic [ROOM_W-1:0] fine_length;
+
   always_ff @(posedge clk) begin
-    search_end <= search_start + length_of(acq_mode.log2n) + index_t'(TAIL);
+    window_size <= ROOM_W'(length_of(mode.log2n));
+    copy_reads <= mode.two_ant ? window_size << 1 : window_size;
+    room <= (ROOM_W + 1)'(FINE_ROOM) - (ROOM_W + 1)'((copy_reads + ROOM_W'(64)) >> 2) -
+        (ROOM_W + 1)'(window_size) - (ROOM_W + 1)'(mode.backoff);
+    fine_length <= room >= $signed(
+        {1'b0, window_size}
+    ) ? window_size : ROOM_W'(room) & ~ROOM_W'(31);
   end
 
-  // the fine pass paces itself chunk by chunk behind copy 2
-  assign corr_cmd_valid = (acq_state == A_SEARCH_WAIT && arrived(
-      corr_written, search_end
-  )) || acq_state == A_FINE_WAIT;
-  assign corr_cmd_fine = acq_state == A_FINE_WAIT;
-  assign corr_cmd_start = acq_state == A_FINE_WAIT ? first_path : search_start;
-  assign corr_cmd_count = RING_COUNT_W'(length_of(acq_mode.log2n)) + RING_COUNT_W'(TAIL);
-  assign corr_cmd_phase = '0;
+  // acquisition pass on the correlator feeder
+  assign corr_cmd_valid = acq_state == A_PASS_WAIT;
+  assign corr_cmd_start = search_start;
   assign corr_cmd_freq = coarse_freq;
   assign corr_cmd_header = '{
-          burst_id: acq_burst,
-          bank: acq_bank,
+          burst_id: burst,
+          bank: bank,
           job_type: JOB_LTS_SEARCH,
           symbol: '0,
-          log2n: acq_mode.log2n,
-          two_ant: acq_mode.two_ant,
+          log2n: mode.log2n,
+          two_ant: mode.two_ant,
           last: 1'b0,
           poison: 1'b0,
           end_kind: END_DONE
       };
+
+  assign pass_decide = decided;
+  assign pass_go = decision == OUTCOME_GO;
+  assign window_first = first_path + index_t'(window_size) - 1'b1;
+  assign window_last = first_path + index_t'(window_size) + index_t'(fine_length) - 1'b1;
 
   // fine frequency from the lag-N sum
   assign fine_start = acq_state == A_FINE_RUN && corr_done && !corr_done_poison;
@@ -295,36 +351,75 @@ module ok_framer_acq
       .in_re(lag_re),
       .in_im(lag_im),
       .in_coarse(coarse_freq),
-      .in_log2n(acq_mode.log2n),
+      .in_log2n(mode.log2n),
       .out_valid(fine_angle_valid),
-      .out_freq(fine_angle_freq),
-      .out_copy_phase(fine_angle_copy)
+      .out_freq(fine_angle_freq)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fine_ready  <= 1'b0;
-      fine_poison <= 1'b0;
-    end else if (handoff) begin
-      fine_ready  <= 1'b0;
-      fine_poison <= 1'b0;
-    end else if (acq_state == A_FINE_RUN && corr_done && corr_done_poison) begin
-      fine_ready  <= 1'b1;
-      fine_poison <= 1'b1;
-    end else if (acq_state == A_FINE_ANGLE && fine_angle_valid) begin
-      fine_ready <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (acq_state == A_FINE_ANGLE && fine_angle_valid) begin
       fine_freq <= fine_angle_freq;
-      fine_copy_phase <= fine_angle_copy;
     end
   end
 
-  assign handoff_valid = acq_state == A_HANDOFF;
-  assign fine_busy = acq_state == A_FINE_WAIT || acq_state == A_FINE_RUN ||
-      acq_state == A_FINE_ANGLE;
+  // re-arm sample of a burst that ends here
+  always_ff @(posedge clk) begin
+    if (acq_state == A_SEARCH && decided) begin
+      leave_at_once <= 1'b0;
+      leave_sample  <= search_start + index_t'(window_size) + index_t'(SEARCH_REARM);
+    end else if (acq_state == A_FALL || acq_state == A_COARSE) begin
+      leave_at_once <= !coarse_rejected || !(fall_seen || fall);
+      leave_sample  <= (fall_seen ? fall_at : fall_index) + index_t'(COARSE_REARM);
+    end else if (acq_state == A_FINE_RUN) begin
+      leave_at_once <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rearm_wait <= 1'b0;
+      rearm <= 1'b0;
+    end else begin
+      if (leave) begin
+        rearm_wait <= 1'b1;
+      end else if (rearm_wait && (rearm_at_once || arrived(corr_written, rearm_sample))) begin
+        rearm_wait <= 1'b0;
+      end
+      rearm <= rearm_wait && (rearm_at_once || arrived(corr_written, rearm_sample));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leave) begin
+      rearm_at_once <= leave_at_once;
+      rearm_sample  <= leave_sample;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_valid <= 1'b0;
+    end else if (leave) begin
+      owed_valid <= 1'b1;
+    end else if (owed_taken) begin
+      owed_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (leave) begin
+      owed_outcome <= result;
+      owed_burst <= burst;
+      owed_bank <= bank;
+      owed_mode <= mode;
+    end
+  end
+
+  // hand-over, an owed marker first
+  assign handoff_valid = owed_valid || acq_state == A_HANDOFF;
+  assign outcome = owed_valid ? owed_outcome : OUTCOME_GO;
+  assign acq_burst = owed_valid ? owed_burst : burst;
+  assign acq_bank = owed_valid ? owed_bank : bank;
+  assign acq_mode = owed_valid ? owed_mode : mode;
 
 endmodule

@@ -55,7 +55,7 @@ module ok_framer_checker
     input logic update_push,
     input logic update_ready,
 
-    input logic handoff,
+    input logic detect,
     input logic rearm,
     input logic fine_valid,
     input logic reject,
@@ -72,9 +72,10 @@ module ok_framer_checker
   localparam int SLOT_MAX = 6;
 
   localparam int FFT_REQUESTS_MAX = 4;
+  localparam int CORR_REQUESTS_MAX = 3;
 
   logic [2:0] fft_outstanding;
-  logic corr_busy;
+  logic [2:0] corr_outstanding;
   logic job_open;
   logic job_poisoned;
   index_t job_start;
@@ -88,18 +89,15 @@ module ok_framer_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fft_outstanding <= '0;
-      corr_busy <= 1'b0;
+      corr_outstanding <= '0;
       job_open <= 1'b0;
       job_poisoned <= 1'b0;
       search_open <= 1'b0;
     end else begin
       fft_outstanding <= fft_outstanding + 3'(fft_req_valid && fft_req_ready) -
           3'(fft_rsp_valid && fft_rsp_last);
-      if (corr_req_valid && corr_req_ready) begin
-        corr_busy <= 1'b1;
-      end else if (corr_rsp_valid && corr_rsp_last) begin
-        corr_busy <= 1'b0;
-      end
+      corr_outstanding <= corr_outstanding + 3'(corr_req_valid && corr_req_ready) -
+          3'(corr_rsp_valid && corr_rsp_last);
       if (job_valid && job_ready && !job_bubble && !job_marker) begin
         job_open <= !job_last;
         job_poisoned <= !job_last && (job_poisoned || job_header.poison);
@@ -219,8 +217,10 @@ module ok_framer_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_outstanding == 3'(FFT_REQUESTS_MAX) |-> !fft_req_valid);
 
-  corr_one_request_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) corr_busy |-> !corr_req_valid);
+  // the acquisition pass queues word reads, a sync job makes one request
+  corr_requests_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_outstanding == 3'(CORR_REQUESTS_MAX) |-> !corr_req_valid);
 
   fft_reads_behind_stream :
   assert property (@(posedge clk) disable iff (!rst_n) fft_req_valid |-> $signed(
@@ -252,21 +252,21 @@ module ok_framer_checker
   overrun_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) overrun |=> !overrun);
 
-  // one re-arm per burst, even when the burst aborts after its plan end
-  logic rearm_given;
+  // one re-arm per detection, even when the burst aborts after its plan end
+  logic rearm_owed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rearm_given <= 1'b0;
-    end else if (handoff) begin
-      rearm_given <= 1'b0;
+      rearm_owed <= 1'b0;
+    end else if (detect) begin
+      rearm_owed <= 1'b1;
     end else if (rearm) begin
-      rearm_given <= 1'b1;
+      rearm_owed <= 1'b0;
     end
   end
 
   rearm_once_per_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) rearm |-> !rearm_given);
+  assert property (@(posedge clk) disable iff (!rst_n) rearm |-> rearm_owed);
 
   timing_is_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) timing_valid |=> !timing_valid);

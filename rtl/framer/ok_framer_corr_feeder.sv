@@ -1,5 +1,6 @@
 module ok_framer_corr_feeder
   import ok_pkg::*;
+  import ok_framer_pkg::*;
 #(
     parameter int SUM_W = 40
 ) (
@@ -8,13 +9,20 @@ module ok_framer_corr_feeder
 
     input logic cmd_valid,
     output logic cmd_ready,
-    input logic cmd_fine,
+    input logic cmd_pass,
     input job_header_t cmd_header,
     input index_t cmd_start,
     input logic [RING_COUNT_W-1:0] cmd_count,
     input logic [PHASE_W-1:0] cmd_phase,
     input logic signed [PHASE_W-1:0] cmd_freq,
 
+    input logic   decide,
+    input logic   decide_go,
+    input index_t window_first,
+    input index_t window_last,
+
+    output logic search_done,
+    output logic search_poison,
     output logic done,
     output logic done_poison,
     output logic signed [SUM_W-1:0] lag_re,
@@ -24,146 +32,211 @@ module ok_framer_corr_feeder
     ok_corr_if.source corr
 );
 
-  localparam int CHUNK = 32;
-  localparam int CHUNK_W = $clog2(CHUNK);
   localparam int START_SLACK = 64;
-  localparam int LENGTH_W = LOG2N_MAX + 2;
+  localparam int WORD = 4;
   localparam int PRODUCT_W = 2 * SAMPLE_W + 1;
   localparam int CMUL_LATENCY = 3;
+  localparam int HISTORY_DEPTH = 128;
+  localparam int HISTORY_AW = $clog2(HISTORY_DEPTH);
+  localparam int TAG_DEPTH = 4;
+  localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     IDLE,
     PREPARE,
-    SEARCH_REQUEST,
-    SEARCH_WAIT,
-    CHUNK_WAIT,
-    EARLY_REQUEST,
-    EARLY_WAIT,
-    LATE_REQUEST,
-    LATE_WAIT,
+    JOB_REQUEST,
+    JOB_WAIT,
+    PASS,
     FINISH
   } state_e;
+
+  typedef enum logic [2:0] {
+    R_WAIT,
+    R_FIRST,
+    R_FIRST_DATA,
+    R_LAST,
+    R_LAST_DATA,
+    R_LIVE,
+    R_DONE
+  } resolve_e;
 
   typedef struct packed {
     index_t index;
     logic   first;
     logic   last;
     logic   overwritten;
+    logic   search;
   } tag_t;
 
   state_e state;
+  logic pass;
   job_header_t header;
   index_t start;
   logic [RING_COUNT_W-1:0] count;
   logic [PHASE_W-1:0] phase;
   logic signed [PHASE_W-1:0] freq;
-  logic [LENGTH_W-1:0] length;
-  logic [LENGTH_W-1:0] offset;
-  index_t reads;
-  index_t limit;
-  index_t chunk_start;
-  index_t chunk_end;
-  index_t chunk_limit;
-  index_t late_start;
-  logic fine;
+  index_t length;
   logic [NANT-1:0] antennas;
   logic request;
   logic poison;
   logic restart;
   logic start_unsafe;
+  index_t limit;
   logic [CMUL_LATENCY+2:0] finish_delay;
 
-  assign length = LENGTH_W'(1) << header.log2n;
+  assign length = length_of(header.log2n);
   assign antennas = header.two_ant ? 2'b11 : 2'b01;
   assign request = ring.req_valid && ring.req_ready;
   assign cmd_ready = state == IDLE;
 
-  // a search or sync word is checked over its whole read time, the fine pass chunk by chunk
-  assign reads = index_t'(count);
+  // pass positions, registered from the command
+  resolve_e resolve;
+  index_t word;
+  index_t search_last;
+  index_t lag_start;
+  index_t history_start;
+  index_t history_end;
+  index_t hold_word;
+  index_t stop_word;
+  logic lag_due;
+  logic lag_needed;
+  logic word_ready;
+  logic held;
+  logic stopped;
+  logic decided;
+  logic go;
+  index_t first_position;
+  index_t last_position;
+  logic [TAG_COUNT_W-1:0] tag_count;
 
   always_ff @(posedge clk) begin
     if (state == PREPARE) begin
-      limit <= start + index_t'(RING_SPAN) - ((reads + index_t'(START_SLACK)) >> 2);
+      limit <= start + index_t'(RING_SPAN) - ((index_t'(count) + index_t'(START_SLACK)) >> 2);
+      search_last <= start + length + index_t'(LTS_REF_TAPS - 2);
+      lag_start <= start + length;
+      history_start <= start + length;
+      hold_word <= (start + length + index_t'(LTS_REF_TAPS - 1)) & ~index_t'(WORD - 1);
     end
-    chunk_limit <= chunk_start + index_t'(RING_SPAN) - index_t'((2 * CHUNK + START_SLACK) / 4);
-    late_start  <= chunk_start + index_t'(length);
+    history_end <= hold_word + index_t'(WORD - 1);
+    stop_word   <= last_position & ~index_t'(WORD - 1);
   end
 
-  assign start_unsafe = $signed(ring.wr_index - (state == EARLY_REQUEST ? chunk_limit : limit)) > 0;
+  // each word read by the pass is checked on its own
+  index_t read_start;
+  index_t word_limit;
+
+  assign read_start = lag_due ? word - length : word;
+  assign word_limit = read_start + index_t'(RING_SPAN) - index_t'((WORD + START_SLACK) / 4);
+  assign start_unsafe = $signed(ring.wr_index - (state == PASS ? word_limit : limit)) > 0;
+
+  // word requests of the pass
+  assign lag_needed = $signed(word + index_t'(WORD - 1) - lag_start) >= 0;
+  assign word_ready = arrived(ring.wr_index, word + index_t'(WORD));
+  assign held = resolve == R_WAIT && $signed(word - hold_word) > 0;
+  assign stopped = decided && (!go || $signed(word - stop_word) > 0);
 
   always_comb begin
     ring.req_valid = 1'b0;
     ring.req_start = start;
-    ring.req_count = RING_COUNT_W'(CHUNK);
+    ring.req_count = count;
     ring.req_antennas = antennas;
     case (state)
-      SEARCH_REQUEST: begin
+      JOB_REQUEST: begin
         ring.req_valid = 1'b1;
-        ring.req_count = count;
       end
-      EARLY_REQUEST: begin
-        ring.req_valid = 1'b1;
-        ring.req_start = chunk_start;
-      end
-      LATE_REQUEST: begin
-        ring.req_valid = 1'b1;
-        ring.req_start = late_start;
+      PASS: begin
+        ring.req_valid = tag_count < TAG_COUNT_W'(TAG_DEPTH - 1) &&
+            (lag_due || (word_ready && !held && !stopped));
+        ring.req_start = read_start;
+        ring.req_count = RING_COUNT_W'(WORD);
       end
       default: begin
       end
     endcase
   end
 
-  // pass sequence
+  always_ff @(posedge clk) begin
+    if (state == IDLE && cmd_valid) begin
+      word <= cmd_start & ~index_t'(WORD - 1);
+      lag_due <= 1'b0;
+    end else if (state == PASS && request) begin
+      if (lag_due || !lag_needed) begin
+        word <= word + index_t'(WORD);
+      end
+      lag_due <= !lag_due && lag_needed;
+    end
+  end
+
+  // response tags in request order
+  logic tag_push;
+  logic tag_pop;
+  logic tag_lag;
+  // the head flag is all the responses need
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tag_in_ready;
+  logic tag_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tag_push = state == PASS && request;
+  assign tag_pop  = ring.rsp_valid && ring.rsp_last && state == PASS;
+
+  ok_fifo #(
+      .WIDTH(1),
+      .DEPTH(TAG_DEPTH)
+  ) u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(tag_push),
+      .in_ready(tag_in_ready),
+      .in_data(lag_due),
+      .out_valid(tag_valid),
+      .out_ready(tag_pop),
+      .out_data(tag_lag),
+      .count(tag_count)
+  );
+
+  // decision of the acquisition half
+  always_ff @(posedge clk) begin
+    if (state == IDLE) begin
+      decided <= 1'b0;
+    end else if (decide && state == PASS) begin
+      decided <= 1'b1;
+      go <= decide_go;
+      first_position <= window_first;
+      last_position <= window_last;
+    end
+  end
+
+  // sequence
+  logic pass_finished;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state  <= IDLE;
-      offset <= '0;
+      state <= IDLE;
     end else begin
       case (state)
         IDLE: begin
-          offset <= '0;
           if (cmd_valid) begin
             state <= PREPARE;
           end
         end
         PREPARE: begin
-          state <= fine ? CHUNK_WAIT : SEARCH_REQUEST;
+          state <= pass ? PASS : JOB_REQUEST;
         end
-        SEARCH_REQUEST: begin
+        JOB_REQUEST: begin
           if (request) begin
-            state <= SEARCH_WAIT;
+            state <= JOB_WAIT;
           end
         end
-        SEARCH_WAIT: begin
+        JOB_WAIT: begin
           if (ring.rsp_valid && ring.rsp_last) begin
             state <= FINISH;
           end
         end
-        CHUNK_WAIT: begin
-          if ($signed(ring.wr_index - chunk_end) >= 0) begin
-            state <= EARLY_REQUEST;
-          end
-        end
-        EARLY_REQUEST: begin
-          if (request) begin
-            state <= EARLY_WAIT;
-          end
-        end
-        EARLY_WAIT: begin
-          if (ring.rsp_valid && ring.rsp_last) begin
-            state <= LATE_REQUEST;
-          end
-        end
-        LATE_REQUEST: begin
-          if (request) begin
-            state <= LATE_WAIT;
-          end
-        end
-        LATE_WAIT: begin
-          if (ring.rsp_valid && ring.rsp_last) begin
-            offset <= offset + LENGTH_W'(CHUNK);
-            state  <= offset + LENGTH_W'(CHUNK) == length ? FINISH : CHUNK_WAIT;
+        PASS: begin
+          if (pass_finished) begin
+            state <= IDLE;
           end
         end
         FINISH: begin
@@ -180,14 +253,7 @@ module ok_framer_corr_feeder
 
   always_ff @(posedge clk) begin
     if (state == IDLE && cmd_valid) begin
-      chunk_start <= cmd_start;
-      chunk_end   <= cmd_start + (index_t'(1) << cmd_header.log2n) + index_t'(CHUNK);
-    end else if (state == LATE_WAIT && ring.rsp_valid && ring.rsp_last) begin
-      chunk_start <= chunk_start + index_t'(CHUNK);
-      chunk_end   <= chunk_end + index_t'(CHUNK);
-    end
-    if (state == IDLE && cmd_valid) begin
-      fine   <= cmd_fine;
+      pass   <= cmd_pass;
       header <= cmd_header;
       start  <= cmd_start;
       count  <= cmd_count;
@@ -211,9 +277,7 @@ module ok_framer_corr_feeder
     end else begin
       if (state == IDLE) begin
         poison <= 1'b0;
-      end else if ((request && state == SEARCH_REQUEST && start_unsafe) ||
-                   (request && state == EARLY_REQUEST && start_unsafe) ||
-                   (ring.rsp_valid && ring.rsp_overwritten)) begin
+      end else if ((request && start_unsafe) || (ring.rsp_valid && ring.rsp_overwritten)) begin
         poison <= 1'b1;
       end
       if (request) begin
@@ -224,29 +288,30 @@ module ok_framer_corr_feeder
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done <= 1'b0;
-      done_poison <= 1'b0;
-    end else begin
-      done <= state == FINISH && finish_delay[CMUL_LATENCY+2];
-      done_poison <= poison;
-    end
-  end
-
-  // search: derotated samples to the correlator
-  logic search_valid;
-  tag_t search_tag;
+  // derotated samples to the correlator
+  logic rsp_lag;
+  logic rsp_search;
+  logic rotate_valid;
+  tag_t rotate_tag;
   logic rotated_valid;
   dero_t [NANT-1:0] rotated_sample;
   tag_t rotated_tag;
+  index_t search_offset;
 
-  assign search_valid = ring.rsp_valid && state == SEARCH_WAIT;
-  assign search_tag = '{
+  assign rsp_lag = state == PASS && tag_lag;
+  assign search_offset = ring.rsp_index - start;
+  assign rsp_search = state == PASS && !tag_lag && $signed(
+      search_offset
+  ) >= 0 && $signed(
+      ring.rsp_index - search_last
+  ) <= 0;
+  assign rotate_valid = ring.rsp_valid && (state == JOB_WAIT || rsp_search);
+  assign rotate_tag = '{
           index: ring.rsp_index,
-          first: restart,
-          last: ring.rsp_last,
-          overwritten: ring.rsp_overwritten || poison
+          first: state == PASS ? search_offset == '0 : restart,
+          last: state == PASS ? ring.rsp_index == search_last : ring.rsp_last,
+          overwritten: ring.rsp_overwritten || poison,
+          search: state == PASS
       };
 
   ok_framer_derotator #(
@@ -255,68 +320,68 @@ module ok_framer_corr_feeder
   ) u_derotator (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(search_valid),
-      .in_restart(restart),
+      .in_valid(rotate_valid),
+      .in_restart(rotate_tag.first),
       .in_phase(phase),
       .in_freq(freq),
       .in_sample(ring.rsp_sample),
-      .in_tag(search_tag),
+      .in_tag(rotate_tag),
       .out_valid(rotated_valid),
       .out_sample(rotated_sample),
       .out_tag(rotated_tag)
   );
 
-  logic search_poison;
+  logic beat_poison;
+  logic job_poison;
+
+  assign beat_poison = (job_poison && !rotated_tag.first) || rotated_tag.overwritten;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      search_poison <= 1'b0;
+      job_poison <= 1'b0;
     end else if (rotated_valid) begin
-      search_poison <= (search_poison && !rotated_tag.first) || rotated_tag.overwritten;
+      job_poison <= beat_poison;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      corr.valid <= 1'b0;
+      corr.valid  <= 1'b0;
+      search_done <= 1'b0;
     end else begin
-      corr.valid <= rotated_valid;
+      corr.valid  <= rotated_valid;
+      search_done <= rotated_valid && rotated_tag.search && rotated_tag.last;
     end
   end
 
   always_ff @(posedge clk) begin
     if (rotated_valid) begin
       corr.header <= header;
-      corr.header.poison <= (search_poison && !rotated_tag.first) || rotated_tag.overwritten;
+      corr.header.poison <= beat_poison;
       corr.index <= rotated_tag.index;
       corr.sample <= header.two_ant ? rotated_sample : {DERO_W'(0), DERO_W'(0), rotated_sample[0]};
       corr.first <= rotated_tag.first;
       corr.last <= rotated_tag.last;
-      corr.poison <= (search_poison && !rotated_tag.first) || rotated_tag.overwritten;
+      corr.poison <= beat_poison;
+      search_poison <= beat_poison;
     end
   end
 
-  // fine pass: copy 1 chunk held raw, copy 2 multiplied against it
-  sample_t [NANT-1:0] early[CHUNK];
-  logic [CHUNK_W-1:0] slot;
-  logic late_valid;
+  // lag-N products of the pass on raw samples
+  sample_t [NANT-1:0] late[WORD];
   logic [CMUL_LATENCY-1:0] product_valid;
+  index_t product_index[CMUL_LATENCY];
   logic signed [NANT-1:0][PRODUCT_W-1:0] product_re;
   logic signed [NANT-1:0][PRODUCT_W-1:0] product_im;
+  logic product_start;
+  index_t sum_index;
 
-  assign late_valid = ring.rsp_valid && state == LATE_WAIT;
-
-  always_ff @(posedge clk) begin
-    if (request) begin
-      slot <= '0;
-    end else if (ring.rsp_valid) begin
-      slot <= slot + 1'b1;
-    end
-  end
+  assign sum_index = ring.rsp_index + length;
+  assign product_start = ring.rsp_valid && rsp_lag && $signed(sum_index - lag_start) >= 0;
 
   always_ff @(posedge clk) begin
-    if (ring.rsp_valid && state == EARLY_WAIT) begin
-      early[slot] <= ring.rsp_sample;
+    if (ring.rsp_valid && state == PASS && !tag_lag) begin
+      late[ring.rsp_index[1:0]] <= ring.rsp_sample;
     end
   end
 
@@ -330,10 +395,10 @@ module ok_framer_corr_feeder
     ) u_product (
         .clk (clk),
         .en  (1'b1),
-        .a_re(ring.rsp_sample[a].re),
-        .a_im(ring.rsp_sample[a].im),
-        .b_re(early[slot][a].re),
-        .b_im(early[slot][a].im),
+        .a_re(late[ring.rsp_index[1:0]][a].re),
+        .a_im(late[ring.rsp_index[1:0]][a].im),
+        .b_re(ring.rsp_sample[a].re),
+        .b_im(ring.rsp_sample[a].im),
         .p_re(product_re[a]),
         .p_im(product_im[a])
     );
@@ -343,25 +408,180 @@ module ok_framer_corr_feeder
     if (!rst_n) begin
       product_valid <= '0;
     end else begin
-      product_valid <= {product_valid[CMUL_LATENCY-2:0], late_valid};
+      product_valid <= {product_valid[CMUL_LATENCY-2:0], product_start};
+    end
+    product_index[0] <= sum_index;
+    for (int stage = 1; stage < CMUL_LATENCY; stage++) begin
+      product_index[stage] <= product_index[stage-1];
+    end
+  end
+
+  // running sum Q, modulo 2^SUM_W
+  logic sum_valid;
+  index_t sum_at;
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
+  logic [HISTORY_AW-1:0] history_offset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+    end else begin
+      sum_valid <= product_valid[CMUL_LATENCY-1];
     end
   end
 
   always_ff @(posedge clk) begin
     if (state == IDLE) begin
-      lag_re <= '0;
-      lag_im <= '0;
+      sum_re <= '0;
+      sum_im <= '0;
     end else if (product_valid[CMUL_LATENCY-1]) begin
-      lag_re <= lag_re + SUM_W'($signed(
+      sum_re <= sum_re + SUM_W'($signed(
           product_re[0]
       )) + (header.two_ant ? SUM_W'($signed(
           product_re[1]
       )) : '0);
-      lag_im <= lag_im + SUM_W'($signed(
+      sum_im <= sum_im + SUM_W'($signed(
           product_im[0]
       )) + (header.two_ant ? SUM_W'($signed(
           product_im[1]
       )) : '0);
+      sum_at <= product_index[CMUL_LATENCY-1];
+    end
+  end
+
+  // history of the sums up to the end of the word that holds c0 + N + 63
+  logic history_write;
+  logic history_read;
+  logic [HISTORY_AW-1:0] history_address;
+  logic [2*SUM_W-1:0] history_data;
+
+  assign history_offset = HISTORY_AW'(sum_at - history_start);
+  assign history_write  = sum_valid && $signed(sum_at - history_end) <= 0;
+
+  ok_ram_2p #(
+      .DEPTH(HISTORY_DEPTH),
+      .WIDTH(2 * SUM_W)
+  ) u_history (
+      .clk(clk),
+      .wr_en(history_write),
+      .wr_addr(history_offset),
+      .wr_data({sum_re, sum_im}),
+      .rd_en(history_read),
+      .rd_addr(history_address),
+      .rd_data(history_data)
+  );
+
+  // window sums from the history or from the running sum
+  logic drained;
+  logic first_live;
+  logic last_live;
+  logic signed [SUM_W-1:0] first_re;
+  logic signed [SUM_W-1:0] first_im;
+  logic signed [SUM_W-1:0] last_re;
+  logic signed [SUM_W-1:0] last_im;
+  logic [1:0] read_wait;
+
+  assign drained = tag_count == '0 && product_valid == '0 && !sum_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resolve <= R_WAIT;
+    end else if (state != PASS) begin
+      resolve <= R_WAIT;
+    end else begin
+      case (resolve)
+        R_WAIT: begin
+          if (decided && $signed(word - hold_word) > 0 && !lag_due && drained) begin
+            resolve <= go ? R_FIRST : R_DONE;
+          end
+        end
+        R_FIRST: begin
+          resolve <= first_live || first_position == history_start - 1'b1 ? R_LAST : R_FIRST_DATA;
+        end
+        R_FIRST_DATA: begin
+          if (read_wait == 2'd2) begin
+            resolve <= R_LAST;
+          end
+        end
+        R_LAST: begin
+          resolve <= last_live ? R_LIVE : R_LAST_DATA;
+        end
+        R_LAST_DATA: begin
+          if (read_wait == 2'd2) begin
+            resolve <= R_LIVE;
+          end
+        end
+        R_LIVE: begin
+          if (!first_live && !last_live) begin
+            resolve <= R_DONE;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign history_read = (resolve == R_FIRST && !first_live && first_position != history_start -
+                         1'b1) || (resolve == R_LAST && !last_live);
+  assign history_address = HISTORY_AW'(resolve == R_FIRST ? first_position - history_start :
+                                       last_position - history_start);
+
+  always_ff @(posedge clk) begin
+    if (resolve == R_FIRST || resolve == R_LAST) begin
+      read_wait <= '0;
+    end else if (read_wait != 2'd3) begin
+      read_wait <= read_wait + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (resolve == R_WAIT) begin
+      first_live <= $signed(first_position - history_end) > 0;
+      last_live  <= $signed(last_position - history_end) > 0;
+    end else begin
+      if (sum_valid && first_live && sum_at == first_position) begin
+        first_live <= 1'b0;
+      end
+      if (sum_valid && last_live && sum_at == last_position) begin
+        last_live <= 1'b0;
+      end
+    end
+    if (resolve == R_FIRST && !first_live && first_position == history_start - 1'b1) begin
+      first_re <= '0;
+      first_im <= '0;
+    end else if (resolve == R_FIRST_DATA && read_wait == 2'd2) begin
+      {first_re, first_im} <= history_data;
+    end else if (sum_valid && first_live && sum_at == first_position) begin
+      first_re <= sum_re;
+      first_im <= sum_im;
+    end
+    if (resolve == R_LAST_DATA && read_wait == 2'd2) begin
+      {last_re, last_im} <= history_data;
+    end else if (sum_valid && last_live && sum_at == last_position) begin
+      last_re <= sum_re;
+      last_im <= sum_im;
+    end
+  end
+
+  // the pass ends once its reads have drained and the window is summed or not wanted
+  assign pass_finished = resolve == R_DONE && stopped && !lag_due && drained;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done <= 1'b0;
+      done_poison <= 1'b0;
+    end else begin
+      done <= (state == FINISH && finish_delay[CMUL_LATENCY+2]) || (state == PASS && pass_finished);
+      done_poison <= poison;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == PASS && pass_finished) begin
+      lag_re <= last_re - first_re;
+      lag_im <= last_im - first_im;
     end
   end
 

@@ -13,8 +13,7 @@ module ok_framer_fine
     input logic [LOG2N_W-1:0] in_log2n,
 
     output logic out_valid,
-    output logic signed [PHASE_W-1:0] out_freq,
-    output logic [PHASE_W-1:0] out_copy_phase
+    output logic signed [PHASE_W-1:0] out_freq
 );
 
   localparam int CORDIC_W = 18;
@@ -100,7 +99,6 @@ module ok_framer_fine
   always_ff @(posedge clk) begin
     if (residual_valid) begin
       out_freq <= (residual + rounding) >>> in_log2n;
-      out_copy_phase <= ((residual + rounding) >>> in_log2n) <<< in_log2n;
     end
   end
 

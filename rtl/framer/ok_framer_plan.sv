@@ -6,7 +6,6 @@ module ok_framer_plan
     input logic rst_n,
 
     ok_phase_if.sink loop_update,
-    ok_fine_if.source fine,
     ok_status_if.framer status,
     output logic rearm,
 
@@ -21,11 +20,7 @@ module ok_framer_plan
     input index_t peak_index,
     input logic [31:0] peak_magnitude,
     input logic signed [PHASE_W-1:0] coarse_freq,
-    input logic fine_busy,
-    input logic fine_ready,
-    input logic fine_poison,
     input logic signed [PHASE_W-1:0] fine_freq,
-    input logic [PHASE_W-1:0] fine_copy_phase,
 
     input index_t fft_written,
     output logic fft_cmd_valid,
@@ -112,6 +107,7 @@ module ok_framer_plan
   logic sync_due;
   logic [1:0] arrive_hold;
   logic signed [PHASE_W-1:0] total_coarse;
+  logic signed [PHASE_W-1:0] burst_fine;
   index_t anchor_index;
   logic [PHASE_W-1:0] anchor_phase;
   logic signed [PHASE_W-1:0] anchor_freq;
@@ -222,7 +218,7 @@ module ok_framer_plan
       end
       P_EVAL_FINE: begin
         eval_base = reference_phase;
-        eval_freq = total_coarse + fine_freq;
+        eval_freq = total_coarse + burst_fine;
         eval_distance = window - path;
       end
       P_RUN: begin
@@ -314,23 +310,16 @@ module ok_framer_plan
           end
         end
         P_FINE: begin
-          if (fine_ready) begin
-            if (fine_poison) begin
-              end_kind   <= END_ABORT;
-              plan_state <= P_MARKER;
-            end else begin
-              plan_state <= P_ARRIVE;
-            end
-          end
+          plan_state <= P_ARRIVE;
         end
         P_ARRIVE: begin
           if (aborting) begin
             end_kind   <= END_ABORT;
             plan_state <= P_MARKER;
-          end else if (kind == KIND_COPY2 && !fine_sent) begin
+          end else if (kind == KIND_COPY1 && !fine_sent) begin
             plan_state <= P_FINE;
           end else if (arrive_hold == '0 && job_arrived) begin
-            if (kind == KIND_DATA && symbol == '0) begin
+            if (kind == KIND_COPY1) begin
               plan_state <= P_EVAL_REFERENCE;
             end else if (needs_update) begin
               plan_state <= P_EVAL_LOOP;
@@ -567,34 +556,28 @@ module ok_framer_plan
     end
   end
 
-  // fine result goes out once, ahead of copy 2
-
+  // fine result reported once, ahead of copy 1
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fine_sent <= 1'b0;
     end else if (plan_state == P_IDLE) begin
       fine_sent <= 1'b0;
-    end else if (plan_state == P_FINE && fine_ready && !fine_poison) begin
+    end else if (plan_state == P_FINE) begin
       fine_sent <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fine.valid <= 1'b0;
       status.fine_valid <= 1'b0;
     end else begin
-      fine.valid <= plan_state == P_FINE && fine_ready && !fine_poison;
-      status.fine_valid <= plan_state == P_FINE && fine_ready && !fine_poison;
+      status.fine_valid <= plan_state == P_FINE;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (plan_state == P_FINE && fine_ready) begin
-      fine.burst_id <= burst;
-      fine.freq <= fine_freq;
-      fine.copy_phase <= fine_copy_phase;
-      status.fine_freq <= fine_freq;
+    if (plan_state == P_FINE) begin
+      status.fine_freq <= burst_fine;
     end
   end
 
@@ -606,6 +589,7 @@ module ok_framer_plan
       mode <= acq_mode;
       path <= first_path;
       total_coarse <= coarse_freq;
+      burst_fine <= fine_freq;
       anchor_index <= search_start;
       anchor_phase <= '0;
       anchor_freq <= coarse_freq;
@@ -628,11 +612,11 @@ module ok_framer_plan
     if (plan_state == P_EVAL_REFERENCE && eval_valid) begin
       reference_phase <= eval_phase;
     end
-    // the fine frequency takes over at data symbol 0, continuous in phase at copy 1
+    // the fine frequency takes over at copy 1, continuous in phase at S1
     if (plan_state == P_EVAL_FINE && eval_valid) begin
       anchor_index <= window;
       anchor_phase <= eval_phase;
-      anchor_freq  <= total_coarse + fine_freq;
+      anchor_freq  <= total_coarse + burst_fine;
     end
     if (plan_state == P_EVAL_LOOP && eval_valid) begin
       anchor_index <= window;
@@ -737,8 +721,9 @@ module ok_framer_plan
       .plan_end_known(plan_end_known)
   );
 
-  // re-arm at plan end even with jobs still queued, or once a rejected or aborted burst is closed
-  assign close_ready = !fine_busy && !sync_running;
+  // re-arm at plan end even with jobs still queued, or once an aborted burst is closed; a burst
+  // that ended in the acquisition half has been re-armed there
+  assign close_ready = !sync_running;
   assign rearm_event = !rearm_done && ((plan_end_known && fine_sent && arrived(
       fft_written, plan_end
   )) || (plan_state == P_CLOSE && end_kind != END_DONE && close_ready));
@@ -746,6 +731,8 @@ module ok_framer_plan
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rearm_done <= 1'b0;
+    end else if (handoff) begin
+      rearm_done <= outcome != OUTCOME_GO;
     end else if (plan_state == P_IDLE) begin
       rearm_done <= 1'b0;
     end else if (rearm_event) begin
@@ -762,8 +749,7 @@ module ok_framer_plan
     end else begin
       rearm <= rearm_event;
       status.reject <= handoff && outcome == OUTCOME_REJECT;
-      status.overrun <= (handoff && outcome == OUTCOME_ABORT) ||
-          (plan_state == P_FINE && fine_ready && fine_poison) || abort_event;
+      status.overrun <= (handoff && outcome == OUTCOME_ABORT) || abort_event;
       status.timing_valid <= handoff && outcome == OUTCOME_GO;
     end
   end

@@ -42,7 +42,6 @@ module ok_ofdm_rx
   ok_acq_if acq ();
   ok_phase_if coarse_phase ();
   ok_phase_if loop_phase ();
-  ok_fine_if fine ();
   ok_corr_if corr ();
   ok_timing_if timing ();
   ok_tap_if #(.WIDTH(SYNC_CORR_W)) sync_taps ();
@@ -131,7 +130,6 @@ module ok_ofdm_rx
       .timing(timing.sink),
       .cir(cir_taps.sink),
       .job(job.source),
-      .fine(fine.source),
       .status(status.framer)
   );
 
@@ -157,7 +155,6 @@ module ok_ofdm_rx
       .rst_n(datapath_rst_n),
       .cfg(cfg.chest),
       .fft_bins(fft_bins.sink),
-      .fine(fine.sink),
       .sync_taps(sync_taps.sink),
       .cir(cir_taps.source),
       .data_bins(data_bins.source),

@@ -121,9 +121,8 @@ class Estimator:
                     parts += [to_half(vre, 1 - q), to_half(vim, 1 - q)]
             self.copy_store[bin_index] = parts
 
-    def copy2(self, beats, lts, mode, copy_phase):
+    def copy2(self, beats, lts, mode):
         """Returns noise_var, snr and the written bins as {bin: [ant0 re, ant0 im, ant1 re, ant1 im]}."""
-        rotation = phasor(((copy_phase + (1 << 20)) >> 21) % 2048) if copy_phase is not None else (16384, 0)
         size = 1 << mode.log2n
         antennas = 2 if mode.two_ant else 1
         noise_sum = 0
@@ -138,7 +137,7 @@ class Estimator:
                 v, q = least_squares(data[antenna], lts[bin_index])
                 if q == 0:
                     continue
-                r = cmul(v, rotation, 8, 26, True)
+                r = [saturate(part << 6, 26) for part in v]
                 h2 = (r[0] << (2 - q), r[1] << (2 - q))
                 h1 = (int(from_half(copy[2 * antenna]) * 128), int(from_half(copy[2 * antenna + 1]) * 128))
                 s = (h1[0] + h2[0], h1[1] + h2[1])

@@ -178,8 +178,8 @@ class Scenario:
         for k in range(size):
             self.expect.append(f"S {k} " + " ".join(str(p) for p in self.model.store[k]))
 
-    def burst(self, burst, bank, snr_db, fine_delay=0, fine_early=False, symbols=2, poison=False,
-              refresh=False, power=3000.0 ** 2, reset_at=None, tamper=False, copy_phase=None,
+    def burst(self, burst, bank, snr_db, symbols=2, poison=False,
+              refresh=False, power=3000.0 ** 2, reset_at=None, tamper=False,
               check_truth=True, words=0, reset_after_word=None, tail_word=False, late_word=False,
               spike_last=False):
         mode = self.modes[bank]
@@ -191,12 +191,9 @@ class Scenario:
         response += [np.zeros(size, complex)] * (2 - antennas)
         mean_power = np.mean([abs(response[a][k]) ** 2 for a in range(antennas) for k in self.used])
         sigma2 = mean_power / 10 ** (snr_db / 10) if snr_db is not None else 0.0
-        if copy_phase is None:
-            copy_phase = int(self.rng.integers(0, 1 << 32))
-        theta = 2 * math.pi * copy_phase / 2 ** 32
         order = frequency_order(size)
 
-        def received(rotation):
+        def received():
             beats = []
             for k in order:
                 x = code_value(codes[k])
@@ -204,20 +201,19 @@ class Scenario:
                 for a in range(2):
                     if a < antennas:
                         noise = (self.rng.normal() + 1j * self.rng.normal()) * math.sqrt(sigma2 / 2)
-                        data.append(quantize(response[a][k] * x * rotation + noise))
+                        data.append(quantize(response[a][k] * x + noise))
                     else:
                         data.append((0, 0))
                 beats.append((k, data))
             return beats
 
-        copy1 = received(1.0)
-        copy2 = received(complex(math.cos(theta), math.sin(theta)))
+        # both copies reach the unit on one phase reference
+        copy1 = received()
+        copy2 = received()
         if spike_last:
             # a full-scale last bin moves the leading one of both sums with the last term
             k, data = copy2[-1]
             copy2[-1] = (k, [(BIN_MAX, -BIN_MAX - 1) if a < antennas else (0, 0) for a in range(2)])
-        if fine_early:
-            self.stim.append(f"F {burst} {copy_phase} {fine_delay}")
         for i, (k, data) in enumerate(copy1):
             self.beat(burst, bank, JOB_LTS1, BIN_ALL, k, data, i == 0, i == size - 1, mode.two_ant)
             if reset_at == ("lts1", i):
@@ -228,15 +224,13 @@ class Scenario:
             # settings written after the burst started must not reach it
             other = Mode(mode.log2n, not mode.two_ant, 3, not mode.smooth_en, [200, 28, 0, 0], 7)
             self.mode_line(bank, other)
-        if not fine_early and not poison:
-            self.stim.append(f"F {burst} {copy_phase} {fine_delay}")
         for i, (k, data) in enumerate(copy2):
             self.beat(burst, bank, JOB_LTS2, BIN_ALL, k, data, i == 0, i == size - 1, mode.two_ant,
                       poison=int(poison))
             if reset_at == ("lts2", i):
                 self.stim.append("X 3")
                 return
-        noise_var, snr, written = self.model.copy2(copy2, codes, mode, None if poison else copy_phase)
+        noise_var, snr, written = self.model.copy2(copy2, codes, mode)
         true_snr = mean_power / sigma2 if sigma2 > 0 else math.inf
         # the averaged copies keep sigma^2 / (2 |X|^2) of noise in the estimate
         weights = [abs(code_value(codes[k])) ** 2 for k in self.used]
@@ -347,15 +341,15 @@ def main():
 
     s = Scenario("two_ant", 11)
     standard_modes(s, True, False, 0)
-    s.burst(0, 0, 25, fine_early=True)
-    s.burst(1, 0, 15, fine_delay=40)
+    s.burst(0, 0, 25)
+    s.burst(1, 0, 15)
     s.burst(2, 0, 30)
     scenarios.append(s)
 
     s = Scenario("one_ant", 12)
     standard_modes(s, False, False, 0)
     s.burst(3, 0, 20)
-    s.burst(4, 0, 10, fine_delay=100)
+    s.burst(4, 0, 10)
     scenarios.append(s)
 
     s = Scenario("smooth", 13)
@@ -443,7 +437,7 @@ def main():
     s = Scenario("extreme", 17)
     standard_modes(s, True, False, 0)
     s.burst(19, 0, 60, power=60000.0 ** 2, check_truth=False)
-    s.burst(20, 0, None, power=300.0 ** 2, copy_phase=0)
+    s.burst(20, 0, None, power=300.0 ** 2)
     s.burst(21, 1, 0, power=2000.0 ** 2)
     s.burst(22, 0, 25, power=5.0 ** 2, check_truth=False, refresh=True)
     scenarios.append(s)

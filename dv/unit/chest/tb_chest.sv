@@ -54,7 +54,6 @@ module tb_chest;
   ok_cfg_if cfg ();
   ok_bin_if fft_bins ();
   ok_bin_if data_bins ();
-  ok_fine_if fine ();
   ok_tap_if #(.WIDTH(SYNC_CORR_W)) sync_taps ();
   ok_tap_if #(.WIDTH(DERO_W)) cir ();
   ok_store_rd_if store ();
@@ -65,7 +64,6 @@ module tb_chest;
       .rst_n(rst_n),
       .cfg(cfg.chest),
       .fft_bins(fft_bins.sink),
-      .fine(fine.sink),
       .sync_taps(sync_taps.sink),
       .cir(cir.source),
       .data_bins(data_bins.source),
@@ -367,22 +365,6 @@ module tb_chest;
           void'($sscanf(line, "L %d %d %d", value[0], value[1], value[2]));
           lts_table[value[0]][value[1]] = 4'(value[2]);
         end
-        "F": begin
-          void'($sscanf(line, "F %d %d %d", value[0], value[1], value[2]));
-          fork
-            automatic burst_id_t burst = burst_id_t'(value[0]);
-            automatic int phase = value[1];
-            automatic int delay = value[2];
-            begin
-              repeat (delay) @(negedge clk);
-              fine.valid = 1'b1;
-              fine.burst_id = burst;
-              fine.copy_phase = PHASE_W'(phase);
-              @(negedge clk);
-              fine.valid = 1'b0;
-            end
-          join_none
-        end
         "X": begin
           void'($sscanf(line, "X %d", value[0]));
           apply_reset(value[0]);
@@ -635,8 +617,6 @@ module tb_chest;
     cfg.soft_reset = 1'b0;
     cfg.list_rd_data = '0;
     fft_bins.valid = 1'b0;
-    fine.valid = 1'b0;
-    fine.freq = '0;
     sync_taps.valid = 1'b0;
     sync_taps.header = '0;
     sync_taps.tap = '0;

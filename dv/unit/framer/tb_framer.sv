@@ -8,6 +8,7 @@ module tb_framer;
   localparam int FAR_SAMPLES = 4070;
   localparam int LATENCY_LIMIT = 22;
   localparam int REJECT_MARKER_CYCLES = 40;
+  localparam int FINE_WAIT_LIMIT = 64;
   localparam int COARSE_WAIT_CYCLES = 1024;
 
   typedef enum int {
@@ -76,7 +77,6 @@ module tb_framer;
   ok_timing_if timing ();
   ok_tap_if #(.WIDTH(DERO_W)) cir ();
   ok_job_if job ();
-  ok_fine_if fine ();
   ok_status_if status ();
 
   ok_framer dut (
@@ -92,7 +92,6 @@ module tb_framer;
       .timing(timing.sink),
       .cir(cir.sink),
       .job(job.source),
-      .fine(fine.source),
       .status(status.framer)
   );
 
@@ -318,6 +317,9 @@ module tb_framer;
   int stretch_max = 0;
   int latency_max = 0;
   int latency_jobs = 0;
+  int fine_wait_max = 0;
+  int window_end_cycle = -1;
+  int result_cycle = -1;
   logic measure_idle = 1'b0;
 
   always @(posedge clk) begin
@@ -377,7 +379,7 @@ module tb_framer;
             end
             job_phase = phase_at(anchor_index, anchor_phase, anchor_freq, job_window);
             job_freq  = anchor_freq;
-            if (next_job == 1 && !fine_seen) fail("copy 2 started before the fine estimate");
+            if (next_job == 0 && !fine_seen) fail("copy 1 started before the fine estimate");
             // cycles from the arrival of the window's last sample
             if (window_arrival.exists(next_job) && !delayed_start) begin
               latency_jobs++;
@@ -593,12 +595,7 @@ module tb_framer;
         note_word(symbol + 1);
       end
     end else if (job_number == 1) begin
-      logic [31:0] reference;
-      reference = phase_at(search_start, 32'd0, coarse_word, first_path);
       data_window = first_path + index_t'(2 * n + b.guard - b.backoff);
-      anchor_phase = phase_at(first_path, reference, coarse_word + fine_word, data_window);
-      anchor_index = data_window;
-      anchor_freq = coarse_word + fine_word;
       if (b.nsym > 0) note_word(0);
     end
   endtask
@@ -1041,9 +1038,21 @@ module tb_framer;
     return value < 0.0 ? -value : value;
   endfunction
 
+  // the estimate waits for the later of the window's last sample and the search result
+  always @(posedge clk) begin
+    if (rst_n && timing.lts_valid) result_cycle = cycles;
+    if (rst_n && acq_open && window_end_cycle < 0 && $signed(
+            written - (acq_first_path + index_t'(acq_n + fine_length(acq_b) - 1))
+        ) > 0) begin
+      window_end_cycle = cycles;
+    end
+  end
+
   // fine estimate against a double-precision model of the lag-N angle
   always @(posedge clk) begin
-    if (rst_n && fine.valid) begin
+    if (rst_n && status.fine_valid) begin
+      logic [31:0] reference;
+      int window;
       real z_re;
       real z_im;
       real angle;
@@ -1051,10 +1060,11 @@ module tb_framer;
       real expected;
       real tolerance;
       longint rho;
-      z_re = 0.0;
-      z_im = 0.0;
+      z_re   = 0.0;
+      z_im   = 0.0;
+      window = fine_length(b);
       for (int a = 0; a < (b.two_ant ? 2 : 1); a++) begin
-        for (int k = 0; k < n; k++) begin
+        for (int k = 0; k < window; k++) begin
           sample_t late;
           sample_t early;
           late  = stream_sample(first_path + index_t'(n + k), a);
@@ -1072,25 +1082,39 @@ module tb_framer;
       expected  = real'(rho) / n;
       residual  = b.residual * 4294967296.0;
       tolerance = 4.0 * 65536.0 / n + 4.0;
-      fine_word = fine_model(first_path, n, b.log2n, b.two_ant, coarse_word);
-      if (fine.freq != fine_word) begin
-        fail($sformatf(
-             "fine frequency %0d, bit-exact model %0d", $signed(fine.freq), $signed(fine_word)));
+      fine_word = fine_model(first_path, n, window, b.log2n, b.two_ant, coarse_word);
+      if (status.fine_freq != fine_word) begin
+        fail(
+            $sformatf(
+            "fine frequency %0d, bit-exact model %0d", $signed(status.fine_freq), $signed(fine_word)
+            ));
+      end
+      if (next_job != 0 || in_job) fail("fine estimate after copy 1 started");
+      if (window_end_cycle >= 0 && !delayed_start) begin
+        int wait_cycles;
+        wait_cycles = cycles - (window_end_cycle > result_cycle ? window_end_cycle : result_cycle);
+        if (wait_cycles > fine_wait_max) fine_wait_max = wait_cycles;
+        $display("fine estimate %0d cycles after the window end and the search result",
+                 wait_cycles);
       end
       fine_seen = 1'b1;
       fine_pulses++;
-      if (fine.burst_id != burst_id) fail("fine burst id");
-      if (magnitude(real'($signed(fine.freq)) - expected) > tolerance) begin
-        fail($sformatf("fine frequency %0d, model %0f", $signed(fine.freq), expected));
+      if (magnitude(real'($signed(status.fine_freq)) - expected) > tolerance) begin
+        fail($sformatf("fine frequency %0d, model %0f", $signed(status.fine_freq), expected));
       end
-      if (magnitude(real'($signed(fine.freq)) - residual) > 0.02 * 4294967296.0 / n) begin
-        fail($sformatf(
-             "fine frequency %0d far from the true residual %0f", $signed(fine.freq), residual));
+      if (magnitude(real'($signed(status.fine_freq)) - residual) > 0.02 * 4294967296.0 / n) begin
+        fail(
+            $sformatf(
+            "fine frequency %0d far from the true residual %0f", $signed(status.fine_freq), residual
+            ));
       end
-      if (fine.copy_phase != 32'(fine.freq) << b.log2n) fail("copy phase is not ff * N");
-      if (!status.fine_valid || status.fine_freq != fine.freq) fail("fine status");
-      $display("fine frequency %0d, bit-exact model %0d, float model %0.1f, true residual %0.1f",
-               $signed(fine.freq), $signed(fine_word), expected, residual);
+      // both copies and the data symbols run on the anchor placed at copy 1
+      reference = phase_at(search_start, 32'd0, coarse_word, first_path);
+      anchor_index = first_path - index_t'(b.backoff);
+      anchor_freq = coarse_word + fine_word;
+      anchor_phase = phase_at(first_path, reference, anchor_freq, anchor_index);
+      $display("fine frequency %0d over %0d samples, float model %0.1f, true residual %0.1f",
+               $signed(status.fine_freq), window, expected, residual);
     end
   end
 
@@ -1107,6 +1131,23 @@ module tb_framer;
 
   // status and re-arm
   index_t plan_end;
+  int timeout_cycle;
+  index_t acq_fall_index;
+
+  function automatic bit search_outcome();
+    return !b.timeout && !coarse_rejection && !word_missing &&
+        (!b.accept || b.offset > path_limit(b) || b.overrun == FAULT_SEARCH);
+  endfunction
+
+  function automatic bit acquisition_outcome();
+    return expected_end == END_REJECT || word_missing || b.overrun == FAULT_SEARCH ||
+        b.overrun == FAULT_FINE;
+  endfunction
+
+  // the detector resumes at this sample after a burst that ends in the acquisition half
+  function automatic index_t rearm_sample();
+    return coarse_rejection ? acq_fall_index + index_t'(48) : search_start + index_t'(n + 95);
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1118,12 +1159,24 @@ module tb_framer;
             ) + shifts_ahead() < 0) begin
           fail($sformatf("re-arm before the plan end %0d (written %0d)", plan_end, written_before));
         end
-        // an aborted burst can have been re-armed at its plan end before the abort
-        if (expected_end != END_DONE && !marker_seen && (expected_end == END_REJECT ||
-            !fine_seen || $signed(
+        // an aborted burst can have been re-armed at its plan end before the abort, and one that
+        // ends in the acquisition half is re-armed at its own sample whatever the marker does
+        if (expected_end != END_DONE && !acquisition_outcome() && !marker_seen && (!fine_seen ||
+                                                                                   $signed(
                 written_before - plan_end - index_t'(slip_total + sync_total)
             ) < 0)) begin
           fail("re-arm before the end marker");
+        end
+        if (b.timeout && cycles - timeout_cycle > 4) begin
+          fail($sformatf("re-arm %0d cycles after the timeout", cycles - timeout_cycle));
+        end
+        // a decision that comes after the re-arm sample re-arms a few cycles after it
+        if (!b.timeout && (coarse_rejection || search_outcome()) && ($signed(
+                written_before - rearm_sample()
+            ) < 0 || (written_before != rearm_sample() &&
+                      cycles - (coarse_rejection ? reject_cycle : result_cycle) > 8))) begin
+          fail($sformatf(
+               "re-arm with sample %0d written, expected %0d", written_before, rearm_sample()));
         end
         if (expected_end != END_DONE && sync_open) fail("re-arm while a sync job runs");
         if (expect_held) begin
@@ -1177,6 +1230,15 @@ module tb_framer;
       end
     end
   end
+
+  // fine window: copy 1 must pass its start check when it is read after the estimate
+  function automatic int fine_length(burst_t setting);
+    int size;
+    int room;
+    size = 1 << setting.log2n;
+    room = 3880 - ((setting.two_ant ? 2 : 1) * size + 64) / 4 - size - setting.backoff;
+    return room >= size ? size : room / 32 * 32;
+  endfunction
 
   // search window: candidate 0 lies D + fall dwell + margin before the fall
   function automatic int search_margin(burst_t setting);
@@ -1263,6 +1325,7 @@ module tb_framer;
         acq_search_start + index_t'(acq_b.offset + 7) : acq_first_path + index_t'(acq_n + 60);
     acq_open = 1'b1;
     acq_search_seen = 1'b0;
+    window_end_cycle = -1;
 
     if (!acq_b.detect_now) begin
       while ($signed(written - detect_index) < 0) @(posedge clk);
@@ -1284,6 +1347,7 @@ module tb_framer;
     if (acq_b.timeout) begin
       repeat (200) @(posedge clk);
       acq.timeout <= 1'b1;
+      timeout_cycle = cycles;
       if (acq_b.coarse_reject == REJECT_AT_TIMEOUT) send_coarse_reject(acq_id);
       @(posedge clk);
       acq.timeout <= 1'b0;
@@ -1292,6 +1356,7 @@ module tb_framer;
       while ($signed(written - fall_index) < 0) @(posedge clk);
       acq.fall <= 1'b1;
       acq.fall_index <= fall_index;
+      acq_fall_index = fall_index;
       if (acq_b.coarse_reject == REJECT_AT_FALL) send_coarse_reject(acq_id);
       if (acq_b.coarse_reject == REJECT_STALE) send_coarse_reject(acq_id - 8'd1);
       @(posedge clk);
@@ -1393,8 +1458,8 @@ module tb_framer;
       fail($sformatf("%0d jobs, expected %0d", jobs_done, b.nsym + 2));
     end
     if (expected_end == END_ABORT && b.overrun != FAULT_SYNC &&
-        jobs_done != (b.overrun == FAULT_SEARCH || word_missing ? 0 :
-                      b.overrun == FAULT_FINE ? 1 : b.overrun_symbol + 3)) begin
+        jobs_done != (b.overrun == FAULT_SEARCH || b.overrun == FAULT_FINE || word_missing ? 0 :
+                      b.overrun_symbol + 3)) begin
       fail($sformatf("%0d jobs before the abort", jobs_done));
     end
     // the poisoned word follows data symbol (w + 1)K - 1, and the next symbol may be in flight
@@ -1458,7 +1523,7 @@ module tb_framer;
       fail("fine pulses");
     end
     if (timing_pulses != (expected_end == END_REJECT || word_missing ||
-                          b.overrun == FAULT_SEARCH ? 0 : 1)) begin
+                          b.overrun == FAULT_SEARCH || b.overrun == FAULT_FINE ? 0 : 1)) begin
       fail("timing status pulses");
     end
     fault_enable = 1'b0;
@@ -1729,7 +1794,7 @@ module tb_framer;
         rst_n <= 1'b0;
         @(posedge clk);
         @(posedge clk);
-        if (job.valid || corr.valid || acq.rearm || fine.valid || cir.ready ||
+        if (job.valid || corr.valid || acq.rearm || status.fine_valid || cir.ready ||
             status.sync_valid || status.slip != 0) begin
           fail("outputs active during reset");
         end
@@ -1822,6 +1887,34 @@ module tb_framer;
                  latency_jobs);
         if (latency_max > 2 * 64 + LATENCY_LIMIT) fail("job latency");
       end
+      "fine_window": begin
+        // first path at both ends of the search window at N = 64, G = 0, then the short windows
+        // of 2,048 points
+        grant_at_once = 1'b1;
+        setting = basic(6);
+        setting.guard = 0;
+        setting.backoff = 0;
+        setting.offset = 0;
+        run_burst(setting);
+        setting.offset = path_limit(setting);
+        run_burst(setting);
+        setting.offset  = 1;
+        setting.two_ant = 1'b0;
+        run_burst(setting);
+        setting = basic(11);
+        setting.repeat_len = 64;
+        setting.guard = 512;
+        setting.backoff = 512;
+        setting.nsym = 1;
+        setting.offset = 40;
+        run_burst(setting);
+        setting.two_ant = 1'b0;
+        setting.backoff = 0;
+        setting.offset  = 900;
+        run_burst(setting);
+        $display("MEASURE fine_wait_max_cycles %0d", fine_wait_max);
+        if (fine_wait_max > FINE_WAIT_LIMIT) fail("fine estimate late");
+      end
       "faults": begin
         setting = basic(6);
         setting.overrun = FAULT_SEARCH;
@@ -1899,7 +1992,7 @@ module tb_framer;
         rst_n <= 1'b0;
         @(posedge clk);
         @(posedge clk);
-        if (job.valid || corr.valid || acq.rearm || fine.valid || status.fine_valid ||
+        if (job.valid || corr.valid || acq.rearm || status.fine_valid ||
             status.reject || status.overrun || status.timing_valid) begin
           fail("outputs active during reset");
         end

@@ -156,8 +156,8 @@ package tb_framer_pkg;
     return int'($signed(16'(accumulator >> H)));
   endfunction
 
-  function automatic logic [31:0] fine_model(index_t first_path, int length, int log2n, bit two_ant,
-                                             logic [31:0] coarse);
+  function automatic logic [31:0] fine_model(index_t first_path, int length, int window, int log2n,
+                                             bit two_ant, logic [31:0] coarse);
     longint z_re;
     longint z_im;
     longint spread;
@@ -169,7 +169,7 @@ package tb_framer_pkg;
     z_re = 0;
     z_im = 0;
     for (int a = 0; a < (two_ant ? 2 : 1); a++) begin
-      for (int k = 0; k < length; k++) begin
+      for (int k = 0; k < window; k++) begin
         sample_t late;
         sample_t early;
         late  = stream_sample(first_path + index_t'(length + k), a);
