@@ -354,8 +354,8 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - unit.framer/coarse_reject, top.range/cfo_wrap_outside_n2048
    * - After a rejection the design re-arms the detector once the end marker has left, about 20 samples after the fall at 4 cycles per sample, where the model re-arms at the fall, so the next detection can differ.
      - medium
-     - Not built. A re-arm in force from a fixed sample after the fall was proposed for the detector and the model.
-     - top.range/pre_echo_below_ratio_n2048 (listed)
+     - A burst that ends in the acquisition half leaves it at once with its end marker owed, and is re-armed at a sample fixed by the burst (framer chapter, End of a burst).
+     - unit.framer (reject, coarse_reject, faults), top.range/pre_echo_below_ratio_n2048
    * - With the loop settings for a long training, a 10-repeat training of D = 16 arriving 7 to 30 dB above the starting gain lost 10 of 12 bursts to the settling gate.
      - major
      - The front-end chapter gives the AGC settings for a short training (block of D samples, SETTLE 12, STEP_MAX 15, CLIP_STEP 15, CLIP_COUNT 12, DEADBAND 3, DC_SHIFT of at least 8).
@@ -366,11 +366,11 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - model.agc/short_training_dc8; unit.frontend prints the case without checking it
    * - LTS copies derotated by an early fine estimate from the first 32-sample chunk: at N = 64 data symbol 0 would start about 25 cycles later, and G = 8 has 21 cycles of margin today.
      - major
-     - Not built. The latency at G = 8 to 14 was measured first, as the review asked, and the change would break G = 8. A 16-sample chunk is not measured.
+     - Superseded by the acquisition pass (Acquisition path below): the copies are read after an estimate over the whole fine window, which the history makes ready early enough at N = 64.
      - top.latency (g8, g10, g12, g14)
    * - The early estimate can wrap while the full estimate does not when the residual after the coarse word is near half a spacing, and both copies would be derotated a spacing off with nothing flagged.
      - minor
-     - Not built with the change above. A compare of the two estimates and an abort would be needed.
+     - The acquisition pass forms one estimate over the whole fine window and no early one, so the case does not arise. A residual near half a spacing still makes the one estimate wrap, as the coarse chapter states.
      - None
 
 Acquisition path

@@ -324,7 +324,7 @@ The header of a job carries ``burst_id``, ``bank``, ``job_type``, ``symbol`` (ze
 Ring reads
 ----------
 
-The FFT feeder reads a job in up to three requests: 20 samples of antenna 0 from W, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. A request is made as soon as the ring port takes it, so the antenna 1 request and the head of the next job queue behind the reads in progress, and up to four requests can be outstanding. The derotated samples pass through a buffer of 40 beats, which holds the head of one job behind the tail of the one before. The correlator feeder reads the acquisition pass in requests of four samples with both antennas, making each as soon as the ring port takes it, so the requests of the pass queue behind those in progress. It reads a sync word in one request of L + 63 samples with both antennas. Both engines read antenna 1 only when ``two_ant`` is set.
+The FFT feeder reads a job in up to three requests: 20 to 23 samples of antenna 0 from W, as many as end on a ring word boundary, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. The head ends on a word boundary so that the rest starts on a whole word, because a request that starts inside a word can leave a gap after its first word and stall the job. A request is made as soon as the ring port takes it, so the antenna 1 request and the head of the next job queue behind the reads in progress, and up to four requests can be outstanding. The derotated samples pass through a buffer of 44 beats, which holds the head of one job behind the tail of the one before. The correlator feeder reads the acquisition pass in requests of four samples with both antennas, making each as soon as the ring port takes it, so the requests of the pass queue behind those in progress. It reads a sync word in one request of L + 63 samples with both antennas. Both engines read antenna 1 only when ``two_ant`` is set.
 
 Overrun
 -------

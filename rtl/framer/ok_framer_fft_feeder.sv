@@ -25,7 +25,7 @@ module ok_framer_fft_feeder
 );
 
   localparam int HEAD = 20;
-  localparam int BUFFER_DEPTH = 2 * HEAD;
+  localparam int BUFFER_DEPTH = 2 * HEAD + 4;
   localparam int TAGS = 4;
   localparam int DRAIN_EXTRA = 64;
   localparam int START_SLACK = 64;
@@ -151,10 +151,16 @@ module ok_framer_fft_feeder
   logic [$clog2(TAGS+1)-1:0] tag_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the head runs to a ring-word boundary, so the rest of antenna 0 starts on a whole word and
+  // its reads leave no gap after their first word
+  logic [LENGTH_W-1:0] head_count;
+
+  assign head_count = LENGTH_W'(HEAD) + LENGTH_W'(2'(-start[1:0]));
+
   always_comb begin
     ring.req_valid = 1'b0;
     ring.req_start = start;
-    ring.req_count = RING_COUNT_W'(HEAD);
+    ring.req_count = RING_COUNT_W'(head_count);
     ring.req_antennas = 2'b01;
     case (read_state)
       R_HEAD: begin
@@ -162,8 +168,8 @@ module ok_framer_fft_feeder
       end
       R_REST: begin
         ring.req_valid = tag_in_ready;
-        ring.req_start = start + index_t'(HEAD);
-        ring.req_count = RING_COUNT_W'(length - LENGTH_W'(HEAD));
+        ring.req_start = start + index_t'(head_count);
+        ring.req_count = RING_COUNT_W'(length - head_count);
       end
       R_SECOND: begin
         ring.req_valid = tag_in_ready;

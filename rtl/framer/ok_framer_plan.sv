@@ -64,7 +64,6 @@ module ok_framer_plan
   typedef enum logic [3:0] {
     P_IDLE,
     P_UPDATE,
-    P_FINE,
     P_ARRIVE,
     P_EVAL_REFERENCE,
     P_EVAL_FINE,
@@ -129,6 +128,7 @@ module ok_framer_plan
   logic rearm_event;
   logic close_ready;
   logic fine_sent;
+  logic fine_take;
   logic signed [PHASE_W-1:0] pending_step;
   logic aborting;
   logic job_issued;
@@ -309,19 +309,14 @@ module ok_framer_plan
             plan_state <= P_ARRIVE;
           end
         end
-        P_FINE: begin
-          plan_state <= P_ARRIVE;
-        end
         P_ARRIVE: begin
           if (aborting) begin
             end_kind   <= END_ABORT;
             plan_state <= P_MARKER;
-          end else if (kind == KIND_COPY1 && !fine_sent) begin
-            plan_state <= P_FINE;
+          end else if (fine_take) begin
+            plan_state <= P_EVAL_REFERENCE;
           end else if (arrive_hold == '0 && job_arrived) begin
-            if (kind == KIND_COPY1) begin
-              plan_state <= P_EVAL_REFERENCE;
-            end else if (needs_update) begin
+            if (needs_update) begin
               plan_state <= P_EVAL_LOOP;
             end else begin
               plan_state <= P_EVAL_JOB;
@@ -333,7 +328,13 @@ module ok_framer_plan
             plan_state <= P_EVAL_FINE;
           end
         end
-        P_EVAL_FINE, P_EVAL_LOOP: begin
+        // copy 1 starts at the new anchor, so its phase is the anchor's
+        P_EVAL_FINE: begin
+          if (eval_valid) begin
+            plan_state <= P_RUN;
+          end
+        end
+        P_EVAL_LOOP: begin
           if (eval_valid) begin
             plan_state <= P_EVAL_JOB;
           end
@@ -556,13 +557,15 @@ module ok_framer_plan
     end
   end
 
-  // fine result reported once, ahead of copy 1
+  // fine result reported once, ahead of copy 1, whose window has arrived with the fine window
+  assign fine_take = plan_state == P_ARRIVE && !aborting && kind == KIND_COPY1 && !fine_sent;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fine_sent <= 1'b0;
     end else if (plan_state == P_IDLE) begin
       fine_sent <= 1'b0;
-    end else if (plan_state == P_FINE) begin
+    end else if (fine_take) begin
       fine_sent <= 1'b1;
     end
   end
@@ -571,12 +574,12 @@ module ok_framer_plan
     if (!rst_n) begin
       status.fine_valid <= 1'b0;
     end else begin
-      status.fine_valid <= plan_state == P_FINE;
+      status.fine_valid <= fine_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (plan_state == P_FINE) begin
+    if (fine_take) begin
       status.fine_freq <= burst_fine;
     end
   end
@@ -623,7 +626,7 @@ module ok_framer_plan
       anchor_phase <= eval_phase;
       anchor_freq  <= anchor_freq + pending_step;
     end
-    if (plan_state == P_EVAL_JOB && eval_valid) begin
+    if ((plan_state == P_EVAL_JOB || plan_state == P_EVAL_FINE) && eval_valid) begin
       job_phase <= eval_phase;
     end
   end
