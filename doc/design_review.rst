@@ -443,8 +443,8 @@ The changed specification was then given with the requirements to one further re
      - unit.framer (fine_window at N = 2,048), top.back_to_back
    * - The gap T left out the previous burst's last sync word, whose read and result the end marker waits for (460 to 510 cycles against T = 428 at N = 64, K = 1, L = 255).
      - low
-     - T takes the larger of the two terms.
-     - top.back_to_back
+     - T takes the largest of its terms.
+     - top.back_to_back, top.gap
    * - A coarse rejection at X = fall_index + 32 was decided only 27 to 42 cycles before sample X - 1 arrived, not the stated 64.
      - low
      - X = fall_index + 48.
@@ -453,3 +453,8 @@ The changed specification was then given with the requirements to one further re
      - low
      - The job's start phase and frequency are evaluated when data job m_w is issued and kept with the pending job, as the framer already did.
      - unit.framer (sync runs)
+   * - Found by the gap runs after the RTL: a 64-point burst placed at the gap T of the first rule after a 1,024- or 2,048-point burst took 746 and 1,586 cycles for data symbol 0 against 512. The FFT feeder also counted the drain before a size change only from the new job's command, so a job after a long idle time still waited 2^(previous log2n) + 64 cycles (656 cycles after a 128-point burst).
+     - high
+     - The drain counts the bubbles sent since the previous job's last sample. T gained the term 4N' + 500 for the previous burst's last symbol, which holds the new copy 2 in the channel estimator until it has been posted.
+     - top.gap (at_gap_n64 to at_gap_n512 pass at 464 to 489 cycles with the drain fix; at_gap_n1024 and at_gap_n2048 were run only at the earlier T), unit.framer (sizes)
+

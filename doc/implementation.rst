@@ -391,30 +391,40 @@ The detector shares its multipliers over the four cycles of a sample and is smal
 Latency
 -------
 
-The requirements allow two symbol periods from a symbol's last sample to its last LLR with no backpressure, which is 8(N + G) cycles at 20 MSps and 512 cycles at N = 64 and G = 0. The table follows one data symbol through the chain at N = 64, G = 0, two antennas and 20 MSps. The chain figures were read in one run of top.latency/g0 with a monitor bound to the top-level interfaces (job, bins, pilots and stream), which is not part of the committed test, and the unit figures come from the runs named in the last column. Later symbols are given in steady state, once the backlog of symbol 0 has drained.
+The requirements allow two symbol periods from a symbol's last sample to its last LLR with no backpressure, which is 8(N + G) cycles at 20 MSps and 512 cycles at N = 64 and G = 0. The table follows data symbol 0 and a later symbol through the chain at N = 64, G = 0, two antennas and 20 MSps, in burst 1 of top.latency/g0, whose window starts three samples into a ring word and whose first path lies 23 samples into the search window. Cycle 0 is the strobe of the last sample of LTS copy 2 for symbol 0, and the strobe of the symbol's own last sample for the later symbol (data symbol 2). The figures were read with a monitor bound to the top-level interfaces (corr, timing, status, job, bins, pilots and stream), which is not part of the committed test, and the totals are the test's own figures (``make test TESTS=top.latency``).
 
 .. list-table:: Latency budget at N = 64, G = 0
    :header-rows: 1
-   :widths: 34 10 12 12 32
+   :widths: 40 12 12 12 24
 
    * - Stage
      - Plan
      - Symbol 0
-     - Later
+     - Symbol 2
      - Measured by
-   * - Window complete to the job's first sample (framer)
+   * - Search result (``timing.lts_valid``)
+     - 40
+     - -34
      -
-     - 284
-     - 24
      - top.latency/g0 with the monitor
-   * - Job input, 2N = 128 samples (framer feeder)
-     - 128
-     - 150
-     - 150
+   * - Fine estimate and hand-over (``status.fine_valid``)
+     - 80
+     - 66
+     -
+     - top.latency/g0 with the monitor, unit.framer/fine_window (at most 52 cycles after the later of the window's last sample and the search result)
+   * - First beat of copy 1, or of the data job
+     - 100
+     - 89
+     - 41
+     - top.latency/g0 with the monitor
+   * - Last beat of the data job (copy 1, copy 2 and symbol 0 back to back for symbol 0)
+     - 496
+     - 495
+     - 175
      - top.latency/g0 with the monitor
    * - FFT, last sample to first bin
-     - 100
-     - 110
+     - 
+     - 98
      - 95
      - top.latency/g0 with the monitor, unit.fft/back_to_back_64 (95)
    * - Channel estimator, data job passed through
@@ -423,28 +433,25 @@ The requirements allow two symbol periods from a symbol's last sample to its las
      - 1
      - top.latency/g0 with the monitor
    * - Pilot pass, first pilot at the equalizer to the post
-     - 60
-     - 64
-     - 64
+     - 
+     - 74
+     - 74
      - top.latency/g0 with the monitor, unit.eq_chain (MEASURE pilot_pass_cycles)
-   * - Data bins and equalizer, post to the last equalized bin
-     - 68
-     - 72
-     - 72
-     - top.latency/g0 with the monitor, unit.eq_chain/full_rate (72)
-   * - Demapper and packer, to the last LLR at the packer
-     - 15
-     - 10
-     - 10
+   * - Data bins, equalizer, demapper and packer, post to the last stream beat
+     -
+     - 84
+     - 84
      - top.latency/g0 with the monitor
-   * - Total to the last stream beat
-     - 370
-     - 719
-     - 416
-     - top.latency/g0 (MEASURE latency_symbol0_max_cycles_g0)
+   * - Total to the last stream beat, less the 256 cycles of symbol 0's own samples
+     - 498
+     - 497
+     - 429
+     - top.latency/g0 (MEASURE latency_symbol0_max_cycles_g0 499, latency_later_symbols_max_cycles_g0 432)
 
-The pilot pass is the equalizer's pilot latency of 20 cycles, one cycle per pilot, and the tracker's 41 cycles from the last pilot to the post, given in the pilot tracker chapter. The tracker took 69 cycles before its angles were started as soon as each sum is complete, the slope division left out the steps of its dividend's leading zeros and the second division was left out for a symmetric pilot list. Together with the third reorder slot this took symbol 0 from 745 to 719 cycles and later symbols from 660 to 638 (top.latency/g0). unit.pilot checks the tracker's time exactly, and unit.eq_chain measures it with the equalizer in front (MEASURE last_pilot_to_post_cycles, 84 cycles there, 20 + 64 for its asymmetric pilot lists). The FFT figure is N + E + 8 cycles in steady state. Symbol 0 waits 15 cycles more because the next job is already being fed and the engine then advances only on that job's samples. With two reorder slots a data job also waited up to four cycles for a slot while the framer caught up. The third slot, which real-time input needs in any case (FFT chapter), removes that wait.
+The three jobs of symbol 0 take 406 cycles for their 384 beats, because a window that starts inside a ring word reads one partial word at the start and one at the end of each antenna, and each partial word costs a whole read slot. A window on a word boundary (burst 0 of the same run) takes 383 cycles. The head read of every job ends on a word boundary, which removed 12 more cycles of such gaps from symbol 0.
 
-Symbol 0 misses the target because its job starts 284 cycles after its window is complete. The LTS search result arrives about 410 cycles after copy 1 is complete, and the framer then reads copy 1, copy 2 and data symbol 0 back to back. Each job takes 176 cycles in the feeder (128 samples, 22 cycles of head-read lag and 26 cycles between jobs), and copy 2 also waits about 50 cycles for the fine estimate. Later symbols at G = 0 take longer than at G = 16 for the same reason. No stage runs below one symbol per symbol period in steady state, but the backlog of symbol 0 drains only at the symbol period less the feeder's 176 cycles per job, 80 cycles per symbol at G = 0 (symbols 1 to 3 start 204, 124 and 44 cycles late) against 144 at G = 16, where it is gone by symbol 1. The feeder's per-job time is therefore the stage that sets the later-symbol latency, and the acquisition sequence sets that of symbol 0. Both sit in the framer and the fine timing unit, and they hold the rest of the 207-cycle miss at symbol 0 and the 126-cycle miss at symbol 1.
+Before the acquisition pass the search was read only once its whole window had arrived, copy 1 and copy 2 were read on the coarse word, and symbol 0 took 611 cycles at G = 0 (top.latency/g0), with the search result about 410 cycles after copy 1 was complete. Streaming the search, summing the fine window from the history and reading both copies right after the estimate brought symbol 0 to 523 cycles, and issuing copy 1 straight from the fine anchor with the head read on a word boundary to 499. The later symbols went from 486 to 432.
 
-The framer's FFT feeder was then rebuilt to request reads behind those in progress, so back-to-back jobs leave no idle cycles (unit.framer back_to_back, and at most 150 cycles from a window's last sample to its last beat in unit.framer latency). With it top.latency/g0 measures 657 cycles for symbol 0 and 540 for later symbols, and top.latency/g16 measures 523 and 437 (``make test``). The stage table above was not measured again after that change.
+The first path at the start of the search window, which the run above does not reach, moves the search result to about t = 40 and the estimate to about t = 77 (unit.framer/fine_window measures at most 37 cycles from the result to the estimate when both sums lie in the history), which is 11 cycles later than in the table. The framer chapter (Latency) states the condition on the fall dwell, D and the search margin under which the budget holds.
+
+Every N passes at G = 0 and G = N/4 in top.latency, with symbol 0 at 739, 1,234, 2,219, 4,169 and 8,021 cycles for N = 128 to 2,048 at G = 0, against 1,024, 2,048, 4,096, 8,192 and 16,384.

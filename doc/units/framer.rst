@@ -317,7 +317,7 @@ The FFT feeder drives ``job`` with three kinds of beat.
    * - marker
      - ``marker`` high, ``header.job_type`` = JOB_END, ``end_kind`` and ``symbol`` = the number of clean data jobs sent
 
-A job is N samples of antenna 0 in index order, then N samples of antenna 1 when ``two_ant`` is set. A refresh job has the same shape with the content given in Sync words. Every beat holds its payload until ``ready`` is high, a bubble included. The FFT raises ``ready`` for the first beat of a job once it has reserved a reorder bank and keeps it high to the job's last beat. ``valid`` can be low between beats of a job while the ring catches up, but no bubble or marker is placed between the first and last beats of a job. The second beat can lag the first by several cycles while the head read is still arriving, and ``valid`` is low meanwhile. Before a job whose ``log2n`` differs from that of the previous job, the feeder waits until 2^(previous log2n) + 64 bubbles have been accepted.
+A job is N samples of antenna 0 in index order, then N samples of antenna 1 when ``two_ant`` is set. A refresh job has the same shape with the content given in Sync words. Every beat holds its payload until ``ready`` is high, a bubble included. The FFT raises ``ready`` for the first beat of a job once it has reserved a reorder bank and keeps it high to the job's last beat. ``valid`` can be low between beats of a job while the ring catches up, but no bubble or marker is placed between the first and last beats of a job. The second beat can lag the first by several cycles while the head read is still arriving, and ``valid`` is low meanwhile. Before a job whose ``log2n`` differs from that of the previous job, the feeder waits until 2^(previous log2n) + 64 bubbles have been accepted since the last sample beat of the previous job, counting the bubbles sent while no job was ready.
 
 The header of a job carries ``burst_id``, ``bank``, ``job_type``, ``symbol`` (zero for the copies), ``log2n``, ``two_ant``, ``last`` (set on every beat of the last data symbol) and ``poison``.
 
@@ -453,10 +453,10 @@ The pass starts with the coarse word, about 104 cycles after the strobe of the f
 Gap between bursts
 ------------------
 
-The jobs of a new burst follow the end marker of the previous one, and a change of size first drains the engine, so a new burst that starts in the tail of a large one waits at its hand-over. Its data are still received in full as long as copy 1 stays in the ring, but the latency of its first data symbols grows by the wait. With no backpressure the plan half is idle at most
+The jobs of a new burst follow the end marker of the previous one, and a change of size first drains the engine, so a new burst that starts in the tail of a large one waits at its hand-over. Its copy 2 also waits in the channel estimator until the data beats of the previous burst's last symbol have been forwarded, which happens only once the pilot tracker has posted that symbol. Its data are still received in full as long as copy 1 stays in the ring, but the latency of its first data symbols grows by the wait. With no backpressure both waits are over
 
 .. math::
 
-   T = \max\left(2^{a'} N' + \delta (N' + 64) + 300, \; \sigma (L' + 520 - 4(N' + G'))\right)
+   T = \max\left(2^{a'} N' + \delta (N' + 64) + 300, \; 4 N' + 500, \; \sigma (L' + 520 - 4(N' + G'))\right)
 
-cycles after the last sample of the previous burst has arrived, where N', G', L' and a' are the size, guard, word length and antenna flag of the previous burst, δ is 1 when the two sizes differ and 0 otherwise, and σ is 1 when the previous burst has sync words and 0 otherwise. The second term is the last sync word's read and result, which the end marker waits for. The latency target holds for the new burst when the last sample of its fine window arrives T cycles or more after the last sample of the previous burst, which at 20 MSps is T/4 samples (1,627 samples after a two-antenna 2,048-point burst of another size, 107 after a 64-point burst of the same size). A burst that arrives inside the gap keeps all its LLRs, and only its latency is over the target.
+cycles after the last sample of the previous burst has arrived, where N', G', L' and a' are the size, guard, word length and antenna flag of the previous burst, δ is 1 when the two sizes differ and 0 otherwise, and σ is 1 when the previous burst has sync words and 0 otherwise. The first term is the previous burst's last job, end marker and drain in the FFT feeder. The second bounds the time until its last data symbol has left the back end, which top.latency measures at most 4N' + 150 cycles for the later symbols at every size. The third is the last sync word's read and result, which the end marker waits for. The latency target holds for the new burst when the last sample of its fine window arrives T cycles or more after the last sample of the previous burst, which at 20 MSps is T/4 samples (2,173 samples after a 2,048-point burst, 1,149 after a 1,024-point burst, 189 after a 64-point burst of the same size). A burst that arrives inside the gap keeps all its LLRs, and only its latency is over the target.

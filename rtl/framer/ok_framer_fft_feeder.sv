@@ -98,6 +98,23 @@ module ok_framer_fft_feeder
   assign first_accepted = accepted && job.first && !job.bubble && !job.marker;
   assign bubble_taken = accepted && job.bubble;
 
+  // bubbles since the last sample left count towards the drain before a size change, so a job
+  // that follows a long idle time starts at once
+  logic [LENGTH_W-1:0] flushed;
+  logic [LENGTH_W-1:0] drain_needed;
+
+  assign drain_needed = (LENGTH_W'(1) << previous_log2n) + LENGTH_W'(DRAIN_EXTRA);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushed <= '0;
+    end else if (accepted && !job.bubble && !job.marker) begin
+      flushed <= '0;
+    end else if (bubble_taken && output_idle && flushed != '1) begin
+      flushed <= flushed + 1'b1;
+    end
+  end
+
   // jobs waiting for the output, at most the one being sent and the next
   logic [1:0] entry_valid;
   job_header_t entry_header[2];
@@ -271,9 +288,10 @@ module ok_framer_fft_feeder
       case (read_state)
         R_IDLE: begin
           if (entry_push && !cmd_marker) begin
-            if (previous_valid && cmd_header.log2n != previous_log2n) begin
+            if (previous_valid && cmd_header.log2n != previous_log2n &&
+                flushed < drain_needed) begin
               read_state <= R_DRAIN;
-              drain_left <= (LENGTH_W'(1) << previous_log2n) + LENGTH_W'(DRAIN_EXTRA);
+              drain_left <= drain_needed - flushed;
             end else begin
               read_state <= cmd_refresh ? R_SETTLE : R_HEAD;
             end
