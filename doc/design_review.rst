@@ -456,5 +456,5 @@ The changed specification was then given with the requirements to one further re
    * - Found by the gap runs after the RTL: a 64-point burst placed at the gap T of the first rule after a 1,024- or 2,048-point burst took 746 and 1,586 cycles for data symbol 0 against 512. The FFT feeder also counted the drain before a size change only from the new job's command, so a job after a long idle time still waited 2^(previous log2n) + 64 cycles (656 cycles after a 128-point burst).
      - high
      - The drain counts the bubbles sent since the previous job's last sample. T gained the term 4N' + 500 for the previous burst's last symbol, which holds the new copy 2 in the channel estimator until it has been posted.
-     - top.gap (at_gap_n64 to at_gap_n512 pass at 464 to 489 cycles with the drain fix; at_gap_n1024 and at_gap_n2048 were run only at the earlier T), unit.framer (sizes)
+     - top.gap (at_gap_n64 to at_gap_n512 pass at 464 to 489 cycles with the drain fix; the at_gap_n1024 and at_gap_n2048 seeds give 497 and 493 cycles at the present T, run by hand with +gap, while the committed runs still place the burst at the first T and are listed), unit.framer (sizes)
 
