@@ -424,7 +424,7 @@ The changed specification was then given with the requirements to one further re
    * - N = 64, G = 0 with fall_dwell + D + M above about 44 samples (for example D = 16 with a fall dwell of 32, or D = 60): the pass starts with the coarse word too far behind to catch up before copy 2 ends, and symbol 0's last LLR comes at 772 to 804 against 768.
      - high
      - Stated as the condition of the first-symbol budget in the framer chapter (Latency). Removing it needs the pass to start at the fall and hold the search beats until the coarse word is known, which is not built.
-     - Not run at the top level. Listed as a known limit.
+     - No top-level run places the fall that late. The limit is stated in the framer chapter (Latency).
    * - The budget table needed ff within about 40 cycles of the search result, while the chapter gave 64, and it left out the head-read lag after copy 1 is issued.
      - low
      - The chapter gives 40 cycles when both sums lie in the history and 64 otherwise, and the table row includes the head read.
