@@ -104,7 +104,7 @@ Every job carries a header with the burst id, configuration bank, job type, symb
      - none (CIR taps)
      - all N bins, to the channel estimator
 
-The fine frequency offset is the angle of the lag-N product of the raw samples over LTS copy 2 of both antennas. The correlator feeder forms it while copy 2 arrives, so copy 1 is read only about N samples after it was written. The copy-2 FFT job reads copy 2 alone, which keeps every job of a 2,048-point two-antenna burst inside the ring.
+The fine frequency offset is the angle of the lag-N product of the raw samples over a window of LTS copy 2 of both antennas. The correlator feeder streams the LTS search and the lag-N products in one acquisition pass just behind the live samples, and cuts the window from a running sum once the search has found S1. Both LTS copies are read after the estimate and derotated by the coarse plus fine frequency. At 2,048 points the window covers only the first part of copy 2, so that copy 1 is still in the ring when it is read.
 
 Flow control
 ------------

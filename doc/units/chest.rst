@@ -279,7 +279,7 @@ Every binary16 conversion of the unit uses the library's pipelined operators, wh
 Reset
 -----
 
-After reset no update is in progress, no mode is latched, no copy phase is held, no sync word is counted, the forwarding buffer is empty, ``status.snr_valid`` is low and ``store.burst_id``, ``store.noise_var``, ``status.snr`` and ``status.noise_var`` are zero. The contents of both stores are undefined, so the equalizer must not read an estimate before the first copy-2 update of a burst. ``fft_bins.ready`` is low while ``rst_n`` is low. A reset during a copy-2 update leaves the working store partly written and publishes no estimate, so the burst must start again from copy 1.
+After reset no update is in progress, no mode is latched, no sync word is counted, the forwarding buffer is empty, ``status.snr_valid`` is low and ``store.burst_id``, ``store.noise_var``, ``status.snr`` and ``status.noise_var`` are zero. The contents of both stores are undefined, so the equalizer must not read an estimate before the first copy-2 update of a burst. ``fft_bins.ready`` is low while ``rst_n`` is low. A reset during a copy-2 update leaves the working store partly written and publishes no estimate, so the burst must start again from copy 1.
 
 Checker
 -------
