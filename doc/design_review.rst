@@ -354,8 +354,8 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - unit.framer/coarse_reject, top.range/cfo_wrap_outside_n2048
    * - After a rejection the design re-arms the detector once the end marker has left, about 20 samples after the fall at 4 cycles per sample, where the model re-arms at the fall, so the next detection can differ.
      - medium
-     - Not built. A re-arm in force from a fixed sample after the fall was proposed for the detector and the model.
-     - top.range/pre_echo_below_ratio_n2048 (listed)
+     - A burst that ends in the acquisition half leaves it at once with its end marker owed, and is re-armed at a sample fixed by the burst (framer chapter, End of a burst).
+     - unit.framer (reject, coarse_reject, faults), top.range/pre_echo_below_ratio_n2048
    * - With the loop settings for a long training, a 10-repeat training of D = 16 arriving 7 to 30 dB above the starting gain lost 10 of 12 bursts to the settling gate.
      - major
      - The front-end chapter gives the AGC settings for a short training (block of D samples, SETTLE 12, STEP_MAX 15, CLIP_STEP 15, CLIP_COUNT 12, DEADBAND 3, DC_SHIFT of at least 8).
@@ -366,9 +366,95 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - model.agc/short_training_dc8; unit.frontend prints the case without checking it
    * - LTS copies derotated by an early fine estimate from the first 32-sample chunk: at N = 64 data symbol 0 would start about 25 cycles later, and G = 8 has 21 cycles of margin today.
      - major
-     - Not built. The latency at G = 8 to 14 was measured first, as the review asked, and the change would break G = 8. A 16-sample chunk is not measured.
+     - Superseded by the acquisition pass (Acquisition path below): the copies are read after an estimate over the whole fine window, which the history makes ready early enough at N = 64.
      - top.latency (g8, g10, g12, g14)
    * - The early estimate can wrap while the full estimate does not when the residual after the coarse word is near half a spacing, and both copies would be derotated a spacing off with nothing flagged.
      - minor
-     - Not built with the change above. A compare of the two estimates and an abort would be needed.
+     - The acquisition pass forms one estimate over the whole fine window and no early one, so the case does not arise. A residual near half a spacing still makes the one estimate wrap, as the coarse chapter states.
      - None
+
+Acquisition path
+----------------
+
+The path from the plateau fall to data symbol 0 was changed as one piece: the search and the lag-N products are streamed in one acquisition pass, the fine estimate is summed over a window placed once S1 is known, and both LTS copies are read after it and derotated by the coarse plus fine frequency. The plan's own review of that change found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N = 2,048, D = 16, 0.2 spacing left after the coarse word: with the copies on coarse plus fine, the channel estimator still rotated copy 2 by the fine phase, so copy 2 turned 72 degrees more, \|H\| fell to 0.81 and the SNR estimate read about 0 dB at 30 dB.
+     - high
+     - The copies share one phase reference, and combining applies no rotation.
+     - unit.chest (copy combining), top.evm (N = 2,048, D = 16), top.pre_echo
+   * - N = 64, G = 0: the streamed search gives S1 about 67 samples into copy 2, after copy 2 has ended, so a sum started as copy 2 arrives cannot know its start, and a re-read after S1 puts symbol 0's last LLR at about 800 to 830 cycles against 768.
+     - high
+     - The pass keeps a running sum of the lag-N products with a history of the sums up to the word that holds c0 + N + 63, and the window is cut from it once S1 is known.
+     - unit.framer (fine window with the first path at both ends of the search window), top.latency (g0)
+   * - N = 2,048, D = 16, K = 1: a correlator feeder that carried its phase from the search to the sync job was off by 2 pi eps (N + 62) / N, 74 degrees at eps = 0.2, so the sync taps no longer lined up with the store.
+     - high
+     - Every derotator evaluates its start phase from the burst's stored anchor.
+     - unit.framer (sync runs), top.sync (N = 2,048, D = 16 with a coarse residual near 0.2 spacing)
+   * - Combining the copies in the time domain still needs 4N reads, and at N = 2,048 copy 1's first samples are overwritten before the combined job could start.
+     - medium
+     - Two copy jobs, each read after the fine estimate.
+     - top.evm (N = 2,048), top.latency (n2048_g0, n2048_g512)
+   * - A 64-point burst with G = 0 right after a 2,048-point burst: the old last symbol and the engine drain put the new symbol 0 near cycle 8,700 against 1,920.
+     - medium (limit of one shared FFT)
+     - The framer chapter states the gap after a burst of each size from which the target holds. Inside it every LLR arrives and the latency is listed.
+     - top.back_to_back
+
+The changed specification was then given with the requirements to one further reviewer, who worked the first-symbol budget at N = 64 with G = 0, the budgets at N = 2,048 with G = 512 and D = 16, and the cases above. The faults below held and are fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N = 64, G = 0, c0 mod 4 = 1: groups of four samples from c0 spanned two ring words, so the pass used all four correlator slots once the lag-N reads began and never caught up. Symbol 0's last LLR came at about t = 820 to 855 against 768.
+     - high
+     - The pass reads whole ring words from the word that holds c0.
+     - unit.framer (fine_window), top.latency (g0)
+   * - N = 64, G = 0 with fall_dwell + D + M above about 44 samples (for example D = 16 with a fall dwell of 32, or D = 60): the pass starts with the coarse word too far behind to catch up before copy 2 ends, and symbol 0's last LLR comes at 772 to 804 against 768.
+     - high
+     - Stated as the condition of the first-symbol budget in the framer chapter (Latency). Removing it needs the pass to start at the fall and hold the search beats until the coarse word is known, which is not built.
+     - No top-level run places the fall that late. The limit is stated in the framer chapter (Latency).
+   * - The budget table needed ff within about 40 cycles of the search result, while the chapter gave 64, and it left out the head-read lag after copy 1 is issued.
+     - low
+     - The chapter gives 40 cycles when both sums lie in the history and 64 otherwise, and the table row includes the head read.
+     - unit.framer (fine_window, MEASURE fine_wait_max_cycles)
+   * - S1 = c0: Q(F - 1) = Q(c0 + N - 1) lies before the history, and an index of k - (c0 + N) reads entry -1.
+     - low
+     - Q(F - 1) is 0 when S1 = c0.
+     - unit.framer (fine_window, first path at c0)
+   * - A timeout while another burst's end marker is owed: the timeout's re-arm did not wait for its burst to leave the acquisition half, so the next detection was ignored and the detector hung.
+     - high
+     - Every re-arm of a burst that ends in the acquisition half follows the cycle in which it leaves.
+     - unit.framer (reject, coarse_timeout)
+   * - N = 2,048 after a 64-point burst with K = 1, L = 255 and an output hold: the old burst's last sync job waited for the whole pass of the new burst, then held the hand-over for about 526 cycles, and copy 1 failed its start check.
+     - medium
+     - The window W keeps 148 samples for the longest sync job of the previous burst (3,880 instead of 4,028 in the rule).
+     - unit.framer (fine_window at N = 2,048), top.back_to_back
+   * - The gap T left out the previous burst's last sync word, whose read and result the end marker waits for (460 to 510 cycles against T = 428 at N = 64, K = 1, L = 255).
+     - low
+     - T takes the largest of its terms.
+     - top.back_to_back, top.gap
+   * - A coarse rejection at X = fall_index + 32 was decided only 27 to 42 cycles before sample X - 1 arrived, not the stated 64.
+     - low
+     - X = fall_index + 48.
+     - unit.framer (coarse_reject)
+   * - A sync job that waits behind a pass while a later anchor is installed had no anchor of its own.
+     - low
+     - The job's start phase and frequency are evaluated when data job m_w is issued and kept with the pending job, as the framer already did.
+     - unit.framer (sync runs)
+   * - Found by the gap runs after the RTL: a 64-point burst placed at the gap T of the first rule after a 1,024- or 2,048-point burst took 746 and 1,586 cycles for data symbol 0 against 512. The FFT feeder also counted the drain before a size change only from the new job's command, so a job after a long idle time still waited 2^(previous log2n) + 64 cycles (656 cycles after a 128-point burst).
+     - high
+     - The drain counts the bubbles sent since the previous job's last sample. T gained the term 4N' + 500 for the previous burst's last symbol, which holds the new copy 2 in the channel estimator until it has been posted.
+     - top.gap (at_gap_n64 to at_gap_n512 pass at 464 to 489 cycles with the drain fix; the at_gap_n1024 and at_gap_n2048 seeds give 497 and 493 cycles at the present T, run by hand with +gap, while the committed runs still place the burst at the first T and are listed), unit.framer (sizes)
+

@@ -25,7 +25,7 @@ module ok_framer_fft_feeder
 );
 
   localparam int HEAD = 20;
-  localparam int BUFFER_DEPTH = 2 * HEAD;
+  localparam int BUFFER_DEPTH = 2 * HEAD + 4;
   localparam int TAGS = 4;
   localparam int DRAIN_EXTRA = 64;
   localparam int START_SLACK = 64;
@@ -98,6 +98,23 @@ module ok_framer_fft_feeder
   assign first_accepted = accepted && job.first && !job.bubble && !job.marker;
   assign bubble_taken = accepted && job.bubble;
 
+  // bubbles since the last sample left count towards the drain before a size change, so a job
+  // that follows a long idle time starts at once
+  logic [LENGTH_W-1:0] flushed;
+  logic [LENGTH_W-1:0] drain_needed;
+
+  assign drain_needed = (LENGTH_W'(1) << previous_log2n) + LENGTH_W'(DRAIN_EXTRA);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushed <= '0;
+    end else if (accepted && !job.bubble && !job.marker) begin
+      flushed <= '0;
+    end else if (bubble_taken && output_idle && flushed != '1) begin
+      flushed <= flushed + 1'b1;
+    end
+  end
+
   // jobs waiting for the output, at most the one being sent and the next
   logic [1:0] entry_valid;
   job_header_t entry_header[2];
@@ -151,10 +168,16 @@ module ok_framer_fft_feeder
   logic [$clog2(TAGS+1)-1:0] tag_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the head runs to a ring-word boundary, so the rest of antenna 0 starts on a whole word and
+  // its reads leave no gap after their first word
+  logic [LENGTH_W-1:0] head_count;
+
+  assign head_count = LENGTH_W'(HEAD) + LENGTH_W'(2'(-start[1:0]));
+
   always_comb begin
     ring.req_valid = 1'b0;
     ring.req_start = start;
-    ring.req_count = RING_COUNT_W'(HEAD);
+    ring.req_count = RING_COUNT_W'(head_count);
     ring.req_antennas = 2'b01;
     case (read_state)
       R_HEAD: begin
@@ -162,8 +185,8 @@ module ok_framer_fft_feeder
       end
       R_REST: begin
         ring.req_valid = tag_in_ready;
-        ring.req_start = start + index_t'(HEAD);
-        ring.req_count = RING_COUNT_W'(length - LENGTH_W'(HEAD));
+        ring.req_start = start + index_t'(head_count);
+        ring.req_count = RING_COUNT_W'(length - head_count);
       end
       R_SECOND: begin
         ring.req_valid = tag_in_ready;
@@ -265,9 +288,10 @@ module ok_framer_fft_feeder
       case (read_state)
         R_IDLE: begin
           if (entry_push && !cmd_marker) begin
-            if (previous_valid && cmd_header.log2n != previous_log2n) begin
+            if (previous_valid && cmd_header.log2n != previous_log2n &&
+                flushed < drain_needed) begin
               read_state <= R_DRAIN;
-              drain_left <= (LENGTH_W'(1) << previous_log2n) + LENGTH_W'(DRAIN_EXTRA);
+              drain_left <= drain_needed - flushed;
             end else begin
               read_state <= cmd_refresh ? R_SETTLE : R_HEAD;
             end
