@@ -248,8 +248,8 @@ The figures measured on this tree are below. A run marked as failing stays in th
      - Passes, no burst lost
    * - top.residual_cfo_full/n2048_10db_30 (D = 16, ``make test-extended``)
      - 30
-     - see below
-     - see below
+     - 0.102%
+     - Passes, no burst lost (bursts 0, 2, 9 and 15 were lost while the copies were derotated by the coarse word only)
    * - top.residual_cfo_full/n2048_d64_10db_30 (D = 64, ``make test-extended``)
      - 30
      - see below
@@ -488,12 +488,16 @@ The latency target is met at every size and guard, data symbol 0 included, on th
      - 4,129 and 4,097, 4,157 and 4,097
      - 4,090 and 4,097, 4,076 and 4,097
      - 4,087 and 4,097, 4,093 and 4,097
+   * - 2,048
+     - 7,989 and 8,010, 8,006 and 8,010
+     - 8,006 and 8,010, 8,003 and 8,010
+     - 8,006 and 8,010, 8,006 and 8,010
 
-Every run meets 8(N + G), and so do the N = 64, G = 0 runs with K = 4 and 64 (symbol 0 at most 494 cycles) and the random sync runs of top.sync_random. The N = 256 to 1,024 rows come from ``top.sync_latency``. In top.sync/residual_0p2_n2048_d16 the burst whose coarse word leaves 0.2 spacing gives -31.90 dB, the same as the burst without that residual.
+Every run meets 8(N + G), and so do the N = 64, G = 0 runs with K = 4 and 64 (symbol 0 at most 494 cycles) and the random sync runs of top.sync_random. The N = 256 to 2,048 rows come from ``top.sync_latency``. In top.sync/residual_0p2_n2048_d16 the burst whose coarse word leaves 0.2 spacing gives -31.90 dB, the same as the burst without that residual.
 
 .. list-table:: Second burst (N = 64, G = 0) after a burst of each size, data symbol 0 and later symbols, cycles (target 512)
    :header-rows: 1
-   :widths: 22 20 20 38
+   :widths: 22 20 26 32
 
    * - First burst
      - Gap (samples)
@@ -505,26 +509,26 @@ Every run meets 8(N + G), and so do the N = 64, G = 0 runs with K = 4 and 64 (sy
      - Passes
    * - 128, G = 32
      - 0 (the gap)
-     - 643 and 514
-     - Fails
+     - 451 and 397
+     - Passes
    * - 256, G = 64
-     - 0 (the gap)
-     - 771 and 642
-     - Fails
+     - 93 (the gap)
+     - 480 and 414
+     - Passes
    * - 512, G = 128
-     - 187 (the gap), 0
-     - 1,056 and 935, 1,045 and 916
-     - Fails, inside the gap listed
+     - 349 (the gap), 0
+     - 480 and 414, 1,045 and 916
+     - Passes at the gap, listed inside it
    * - 1,024, G = 256
-     - 571 (the gap)
-     - 1,572 and 1,451
-     - Fails
+     - 861 (the gap)
+     - 484 and 414
+     - Passes
    * - 2,048, G = 512
-     - 1,339 (the gap), 0
-     - 2,592 and 2,471, 6,911 and 6,782
-     - Fails, inside the gap listed
+     - 1,885 (the gap), 0
+     - 480 and 414, 6,911 and 6,782
+     - Passes at the gap, listed inside it
 
-Every second burst arrives complete and equal to the model. The framer chapter's T covers the feeder and the engine drain but not the readout of the first burst's last symbol, which leaves 8,008 cycles after its last sample at 2,048 points, so a burst placed at that gap still waits. The latency figures in this section were measured on the merge of the design branches.
+Every second burst arrives complete and equal to the model, and at the gap of the framer chapter it meets the target after a burst of every size. Inside the gap only its latency is over the target, which one shared FFT cannot avoid. The latency figures in this section were measured on the merge of the design branches.
 
 .. list-table:: Corner cases at the top level
    :header-rows: 1
