@@ -252,8 +252,8 @@ The figures measured on this tree are below. A run marked as failing stays in th
      - Passes, no burst lost (bursts 0, 2, 9 and 15 were lost while the copies were derotated by the coarse word only)
    * - top.residual_cfo_full/n2048_d64_10db_30 (D = 64, ``make test-extended``)
      - 30
-     - see below
-     - see below
+     - 0.150%
+     - Passes, no burst lost
 
 N = 64 has no D = 64 run, because D + G < N cannot hold there. The figures come from the merge of the design branches, where every run equals the model.
 A burst counts as received when it leaves complete and matches its sent bits. The run records the ADC samples and hands them to the float model, which takes every burst through its own detection, copies derotated by coarse plus fine, and loops. The float model keeps a burst when fewer than a quarter of the signs of its equalized points are wrong, which is the testbench's match limit, since the signs are the bits of the QPSK these runs carry. A burst the RTL loses and the float model keeps fails the run, and one both lose is only counted (MEASURE ``both_lost_bursts``).
