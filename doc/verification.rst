@@ -375,7 +375,7 @@ The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam
      - -30.76, 1,134 bits
      - not run
 
-The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run. LOOP_FREQ ends at 0.0199 and 0.0208 spacing after the +2% step and at -0.0198 and -0.0204 after the -2% step at 64 points (two bursts each), and at 0.0199 at 2,048 points. With the float model running its own loops on the same samples, every 50 ppm run and every D = 64 run meets the 0.5 dB target. The error of about -22 dB at 2,048 points and 50 ppm is shared by both receivers, because a clock offset moves subcarrier k by k times the offset within every symbol and no loop removes that. The D = 16 runs at 2,048 points miss by 0.53 dB with and without the step, as the EVM runs at D = 16 do. With the loops off the RTL decodes about a third of its bits wrong at 50 ppm once the window error passes about 5 samples, where the pilot tracker's common phase fails, while the float model's slope-turned common phase still holds. The short runs in top.loops (600 symbols at 64 points and 20 at 2,048 points, both signs) give the same picture: -22.11 and -22.03 dB against -22.03 and -21.95 dB at 2,048 points.
+The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run, and every run with the loops on meets the 0.5 dB target against the float model running its own loops on the same samples. The error of about -23 dB at 2,048 points and 50 ppm is shared by both receivers, because a clock offset moves subcarrier k by k times the offset within every symbol and no loop removes that. With the loops off the 64-point runs decode about a third of their bits wrong in both receivers, because the windows drift past the back-off, while at 2,048 points the guard of 512 samples absorbs the drift of 13 samples and the pilot line fit follows the slope. The D = 16 runs at 2,048 points, which missed by 0.53 dB while the LTS copies were derotated by the coarse word only, are within 0.01 dB. The figures in the table were measured on the merge of the design branches.
 
 .. list-table:: Pre-echo, 256-QAM, 30 dB, FIRST_PATH after the early path and equalized EVM in dB
    :header-rows: 1
