@@ -343,7 +343,7 @@ Where a unit has two rows, the first is its worst path of any kind and the secon
 Units after this round
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Five units were synthesized again by ``make synth-unit`` on the RTL of this manual, after the changes named above. Placement was not run on them, and ``ok_chest``, ``ok_fft``, ``ok_framer``, ``ok_eq``, ``ok_frontend``, ``ok_demap`` and ``ok_packer`` were not synthesized again.
+Six units were synthesized again by ``make synth-unit`` on the RTL of this manual, after the changes named above. Placement was not run on them, and ``ok_chest``, ``ok_fft``, ``ok_eq``, ``ok_frontend``, ``ok_demap`` and ``ok_packer`` were not synthesized again.
 
 .. list-table:: Units synthesized again (``make synth-unit``, slow corner, before placement)
    :header-rows: 1
@@ -385,8 +385,14 @@ Five units were synthesized again by ``make synth-unit`` on the RTL of this manu
      - 10,440
      - 12
      - -2.33 / -2.33
+   * - ``ok_framer``
+     - 189,609 (172,225)
+     - 2.21 (2.05)
+     - 12,812
+     - 23
+     - -29.35 / -29.35
 
-The detector shares its multipliers over the four cycles of a sample and is smaller. The pilot tracker nearly doubled with the banded common phase, and its worst path before placement runs from ``pilots.header`` into the band sums through 84 cells, 48 of them buffers. The fine timing unit's cell count did not fall in synthesis, but its worst slack before placement went from -583 ns to -2.3 ns, because the two control nets of about 6,000 loads are gone. The coarse unit grew with the per-term plateau check and the register file with the lane-written sync matrices.
+The detector shares its multipliers over the four cycles of a sample and is smaller. The pilot tracker nearly doubled with the banded common phase, and its worst path before placement runs from ``pilots.header`` into the band sums through 84 cells, 48 of them buffers. The fine timing unit's cell count did not fall in synthesis, but its worst slack before placement went from -583 ns to -2.3 ns, because the two control nets of about 6,000 loads are gone. The coarse unit grew with the per-term plateau check and the register file with the lane-written sync matrices. The framer was synthesized after the acquisition pass was built. It gained the pass's word reads, lag-N multipliers and running sum, and a history of 128 words of 80 bits in five two-port macros of 256 x 16 (0.29 mm2 of macro area). Its worst path runs through 38 cells from a register into the FFT feeder's count of clean jobs, 3.2 ns worse than the -26.10 ns before the change, whose path is not recorded here. No path of the acquisition pass or the correlator feeder is among the 20 worst, and the fix of the feeder path is still open.
 
 Latency
 -------
