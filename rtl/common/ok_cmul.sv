@@ -57,15 +57,41 @@ module ok_cmul #(
   end
 
   // sums
+  logic signed [SUM_W-1:0] left_re;
+  logic signed [SUM_W-1:0] left_im;
+  logic signed [SUM_W-1:0] right_re;
+  logic signed [SUM_W-1:0] right_im;
+  logic [SUM_W-1:0] total_re;
+  logic [SUM_W-1:0] total_im;
+
+  assign left_re  = SUM_W'(re_re);
+  assign left_im  = SUM_W'(im_re);
+  assign right_re = CONJ_B ? SUM_W'(im_im) : ~SUM_W'(im_im);
+  assign right_im = CONJ_B ? ~SUM_W'(re_im) : SUM_W'(re_im);
+
+  // carry-select segments, because a plain adder of this width does not fit one stage
+  ok_segmented_adder #(
+      .WIDTH(SUM_W)
+  ) u_sum_re (
+      .a(left_re),
+      .b(right_re),
+      .carry_in(!CONJ_B),
+      .sum(total_re)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(SUM_W)
+  ) u_sum_im (
+      .a(left_im),
+      .b(right_im),
+      .carry_in(CONJ_B),
+      .sum(total_im)
+  );
+
   always_ff @(posedge clk) begin
     if (en) begin
-      if (CONJ_B) begin
-        sum_re <= SUM_W'(re_re) + SUM_W'(im_im);
-        sum_im <= SUM_W'(im_re) - SUM_W'(re_im);
-      end else begin
-        sum_re <= SUM_W'(re_re) - SUM_W'(im_im);
-        sum_im <= SUM_W'(im_re) + SUM_W'(re_im);
-      end
+      sum_re <= $signed(total_re);
+      sum_im <= $signed(total_im);
     end
   end
 
