@@ -1,6 +1,7 @@
 ok_fft_pkg.sv
 ok_fft_twiddle_rom.sv
 ok_fft_multiply.sv
+ok_fft_eighth_multiply.sv
 ok_fft_twiddle.sv
 ok_fft_delay_reg.sv
 ok_fft_delay_ram.sv

@@ -54,10 +54,6 @@ module ok_fft_multiply #(
     return result;
   endfunction
 
-  function automatic logic signed [PRODUCT_W-1:0] join_parts(partial_t value);
-    return (PRODUCT_W'(value.high) <<< LOW_W) + PRODUCT_W'(value.low);
-  endfunction
-
   function automatic logic signed [OUT_W-1:0] saturate(logic signed [SHIFTED_W-1:0] value);
     logic signed [CLAMP_W-1:0] wide;
     wide = CLAMP_W'(value);
@@ -79,26 +75,81 @@ module ok_fft_multiply #(
     end
   end
 
+  // joins and sums in carry-select segments, because plain adders of these widths miss the clock
+  partial_t parts[4];
+  logic [PRODUCT_W-1:0] joined[4];
+  logic [SUM_W-1:0] total_re;
+  logic [SUM_W-1:0] total_im;
+
+  assign parts[0] = re_re;
+  assign parts[1] = im_im;
+  assign parts[2] = re_im;
+  assign parts[3] = im_re;
+
+  for (genvar p = 0; p < 4; p++) begin : g_join
+    ok_segmented_adder #(
+        .WIDTH(PRODUCT_W)
+    ) u_join (
+        .a(PRODUCT_W'(parts[p].high) <<< LOW_W),
+        .b(PRODUCT_W'(parts[p].low)),
+        .carry_in(1'b0),
+        .sum(joined[p])
+    );
+  end
+
   always_ff @(posedge clk) begin
     if (en) begin
-      full_re_re <= join_parts(re_re);
-      full_im_im <= join_parts(im_im);
-      full_re_im <= join_parts(re_im);
-      full_im_re <= join_parts(im_re);
+      full_re_re <= $signed(joined[0]);
+      full_im_im <= $signed(joined[1]);
+      full_re_im <= $signed(joined[2]);
+      full_im_re <= $signed(joined[3]);
     end
   end
 
-  // sums
+  ok_segmented_adder #(
+      .WIDTH(SUM_W)
+  ) u_sum_re (
+      .a(SUM_W'(full_re_re)),
+      .b(~SUM_W'(full_im_im)),
+      .carry_in(1'b1),
+      .sum(total_re)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(SUM_W)
+  ) u_sum_im (
+      .a(SUM_W'(full_im_re)),
+      .b(SUM_W'(full_re_im)),
+      .carry_in(1'b0),
+      .sum(total_im)
+  );
+
   always_ff @(posedge clk) begin
     if (en) begin
-      sum_re <= SUM_W'(full_re_re) - SUM_W'(full_im_im);
-      sum_im <= SUM_W'(full_im_re) + SUM_W'(full_re_im);
+      sum_re <= $signed(total_re);
+      sum_im <= $signed(total_im);
     end
   end
 
   // round half up and saturate
-  assign rounded_re = ROUND_W'(sum_re) + HALF;
-  assign rounded_im = ROUND_W'(sum_im) + HALF;
+  ok_segmented_adder #(
+      .WIDTH(ROUND_W)
+  ) u_round_re (
+      .a(ROUND_W'(sum_re)),
+      .b(HALF),
+      .carry_in(1'b0),
+      .sum(rounded_re)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(ROUND_W)
+  ) u_round_im (
+      .a(ROUND_W'(sum_im)),
+      .b(HALF),
+      .carry_in(1'b0),
+      .sum(rounded_im)
+  );
+
   assign shifted_re = SHIFTED_W'(rounded_re >>> SHIFT);
   assign shifted_im = SHIFTED_W'(rounded_im >>> SHIFT);
 

@@ -33,6 +33,7 @@ module ok_fft_twiddle #(
   logic [TWIDDLE_INDEX_W-1:0] index_q;
   logic [2:0] octant_q;
   logic [2:0] octant_rom;
+  logic [1:0] octant_twiddle;
   logic [OCTANT_W:0] rom_addr_q;
   logic signed [TWIDDLE_W-1:0] rom_cosine;
   logic signed [TWIDDLE_W-1:0] rom_sine;
@@ -98,6 +99,7 @@ module ok_fft_twiddle #(
   // reflect into the octant, twiddle is cos - j sin
   always_ff @(posedge clk) begin
     if (adv) begin
+      octant_twiddle <= octant_rom[1:0];
       case (octant_rom)
         3'd0: begin
           twiddle_re <= cosine_q;
@@ -157,20 +159,46 @@ module ok_fft_twiddle #(
 
   assign out_flag = flags[FLAG_STAGES-1];
 
-  ok_fft_multiply #(
-      .A_W  (WIDTH),
-      .B_W  (TWIDDLE_W),
-      .OUT_W(WIDTH),
-      .SHIFT(TWIDDLE_FRAC)
-  ) u_multiply (
-      .clk (clk),
-      .en  (adv),
-      .a_re(data_re[DATA_STAGES-1]),
-      .a_im(data_im[DATA_STAGES-1]),
-      .b_re(twiddle_re),
-      .b_im(twiddle_im),
-      .p_re(out_re),
-      .p_im(out_im)
-  );
+  // an eight-point sub-transform only turns by multiples of pi / 4
+  if (SPAN == 8) begin : g_eighth
+    ok_fft_eighth_multiply #(
+        .WIDTH(WIDTH),
+        .SHIFT(TWIDDLE_FRAC)
+    ) u_multiply (
+        .clk   (clk),
+        .en    (adv),
+        .a_re  (data_re[DATA_STAGES-1]),
+        .a_im  (data_im[DATA_STAGES-1]),
+        .octant(octant_twiddle),
+        .p_re  (out_re),
+        .p_im  (out_im)
+    );
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_twiddle;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_twiddle = ^{twiddle_re, twiddle_im};
+  end else begin : g_general
+    ok_fft_multiply #(
+        .A_W  (WIDTH),
+        .B_W  (TWIDDLE_W),
+        .OUT_W(WIDTH),
+        .SHIFT(TWIDDLE_FRAC)
+    ) u_multiply (
+        .clk (clk),
+        .en  (adv),
+        .a_re(data_re[DATA_STAGES-1]),
+        .a_im(data_im[DATA_STAGES-1]),
+        .b_re(twiddle_re),
+        .b_im(twiddle_im),
+        .p_re(out_re),
+        .p_im(out_im)
+    );
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_octant;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign unused_octant = ^octant_twiddle;
+  end
 
 endmodule

@@ -60,6 +60,7 @@ opt -fast
 ../../../rtl/fft/ok_fft_delay_ram.sv
 ../../../rtl/fft/ok_fft_butterfly.sv
 ../../../rtl/fft/ok_fft_multiply.sv
+../../../rtl/fft/ok_fft_eighth_multiply.sv
 ../../../rtl/fft/ok_fft_pair.sv
 ../../../rtl/fft/ok_fft_engine.sv
 ../../../rtl/fft/ok_fft_reorder.sv
