@@ -323,11 +323,11 @@ module ok_eq
   // conj(h) y and |h|^2 per antenna
   logic signed [PRODUCT_W-1:0] num8_re[NANT];
   logic signed [PRODUCT_W-1:0] num8_im[NANT];
+  logic [2*H_W-1:0] square_re6[NANT];
+  logic [2*H_W-1:0] square_im6[NANT];
+  logic [2*H_W-1:0] energy_sum[NANT];
+  logic [2*H_W-1:0] energy7[NANT];
   logic signed [ENERGY_SQ_W-1:0] energy8[NANT];
-  // the imaginary part of h conj(h) is always zero
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [ENERGY_SQ_W-1:0] energy8_im[NANT];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar a = 0; a < NANT; a++) begin : g_antenna
     ok_cmul #(
@@ -347,32 +347,66 @@ module ok_eq
         .p_im(num8_im[a])
     );
 
-    ok_cmul #(
-        .A_W(H_W),
-        .B_W(H_W),
-        .OUT_W(ENERGY_SQ_W),
-        .SHIFT(0),
-        .CONJ_B(1'b1)
+    // two squares rather than a complex multiplier, whose unused imaginary part would be kept
+    // by the adder segments
+    always_ff @(posedge clk) begin
+      square_re6[a] <= (2 * H_W)'($signed(h5[a][0])) * (2 * H_W)'($signed(h5[a][0]));
+      square_im6[a] <= (2 * H_W)'($signed(h5[a][1])) * (2 * H_W)'($signed(h5[a][1]));
+    end
+
+    ok_segmented_adder #(
+        .WIDTH(2 * H_W)
     ) u_energy (
-        .clk (clk),
-        .en  (1'b1),
-        .a_re(h5[a][0]),
-        .a_im(h5[a][1]),
-        .b_re(h5[a][0]),
-        .b_im(h5[a][1]),
-        .p_re(energy8[a]),
-        .p_im(energy8_im[a])
+        .a(square_re6[a]),
+        .b(square_im6[a]),
+        .carry_in(1'b0),
+        .sum(energy_sum[a])
     );
+
+    always_ff @(posedge clk) begin
+      energy7[a] <= energy_sum[a];
+      energy8[a] <= ENERGY_SQ_W'(energy7[a]);
+    end
   end
 
   // combine the antennas
   logic signed [NUM_W-1:0] num9[2];
   logic [DEN_W-1:0] den9;
+  logic [NUM_W-1:0] num_sum_re;
+  logic [NUM_W-1:0] num_sum_im;
+  logic [DEN_W-1:0] den_sum;
+
+  ok_segmented_adder #(
+      .WIDTH(NUM_W)
+  ) u_num_re (
+      .a(NUM_W'(num8_re[0])),
+      .b(NUM_W'(num8_re[1])),
+      .carry_in(1'b0),
+      .sum(num_sum_re)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(NUM_W)
+  ) u_num_im (
+      .a(NUM_W'(num8_im[0])),
+      .b(NUM_W'(num8_im[1])),
+      .carry_in(1'b0),
+      .sum(num_sum_im)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(DEN_W)
+  ) u_den (
+      .a(DEN_W'(energy8[0])),
+      .b(DEN_W'(energy8[1])),
+      .carry_in(1'b0),
+      .sum(den_sum)
+  );
 
   always_ff @(posedge clk) begin
-    num9[0] <= NUM_W'(num8_re[0]) + NUM_W'(num8_re[1]);
-    num9[1] <= NUM_W'(num8_im[0]) + NUM_W'(num8_im[1]);
-    den9 <= DEN_W'(energy8[0]) + DEN_W'(energy8[1]);
+    num9[0] <= $signed(num_sum_re);
+    num9[1] <= $signed(num_sum_im);
+    den9 <= den_sum;
   end
 
   // normalize the denominator to [1, 2) with 15 fraction bits
@@ -464,9 +498,22 @@ module ok_eq
     end
   end
 
+  logic [FULL_W-1:0] joined[2];
+
+  for (genvar c = 0; c < 2; c++) begin : g_join
+    ok_segmented_adder #(
+        .WIDTH(FULL_W)
+    ) u_join (
+        .a(FULL_W'(high16[c]) <<< HALF_W),
+        .b(FULL_W'(low16[c])),
+        .carry_in(1'b0),
+        .sum(joined[c])
+    );
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
-      full17[c] <= (FULL_W'(high16[c]) <<< HALF_W) + FULL_W'(low16[c]);
+      full17[c] <= $signed(joined[c]);
     end
   end
 
