@@ -191,7 +191,7 @@ The real and imaginary parts are computed exactly,
 
 then each part x becomes floor((x + 2^(SHIFT-1)) / 2^SHIFT), which is rounding half up (no rounding when SHIFT is 0), and is saturated to the range -2^(OUT_W-1) to 2^(OUT_W-1) - 1. The outputs are undefined until three enabled cycles have passed after reset.
 
-The sum and difference go through two ``ok_segmented_adder`` instances (a difference is the sum with the inverted operand and a carry in), so the second stage has no carry chain wider than 8 bits. ``dv/unit/cmul/depth.tcl`` measures the stages after the products, with the multipliers cut out, in four configurations of the users (16/16/16/15, 18/16/35/0 and 16/16/33/0 with CONJ_B, and 16/16/16/14 with CONJ_B). The deepest stage has 25 generic gates, against 52 to 67 with plain adders. Synthesis keeps the products of a part that no user reads, because the propagate flags of the segments carry the ``keep`` attribute, so a user that needs one part (such as an energy |h|^2) must not use ``ok_cmul``.
+The sum and difference go through two ``ok_segmented_adder`` instances (a difference is the sum with the inverted operand and a carry in), so the second stage has no carry chain wider than 8 bits. ``dv/unit/cmul/depth.tcl`` measures the stages after the products, with the multipliers cut out, in four configurations (A_W/B_W/OUT_W/SHIFT of 16/16/16/15, and 18/16/35/0, 16/16/33/0 and 16/16/16/14 with CONJ_B). The deepest stage has 25 generic gates, against 52 to 67 with plain adders. Synthesis keeps the products of a part that no user reads, because the propagate flags of the segments carry the ``keep`` attribute, so a user that needs one part (such as an energy |h|^2) must not use ``ok_cmul``.
 
 FIFO
 ----
