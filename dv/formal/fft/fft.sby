@@ -53,6 +53,7 @@ opt -fast
 ../../../rtl/common/ok_fp16_compare_pipe.sv
 ../../../rtl/common/ok_segmented_adder.sv
 ../../../rtl/common/ok_cordic.sv
+../../../rtl/common/ok_sincos.sv
 ../../../rtl/fft/ok_fft_pkg.sv
 ../../../rtl/fft/ok_fft_twiddle_rom.sv
 ../../../rtl/fft/ok_fft_twiddle.sv

@@ -62,6 +62,7 @@ opt -fast
 ../../../rtl/common/ok_fp16_compare_pipe.sv
 ../../../rtl/common/ok_segmented_adder.sv
 ../../../rtl/common/ok_cordic.sv
+../../../rtl/common/ok_sincos.sv
 ../../../rtl/packer/ok_packer.sv
 ok_packer_stream.sv
 ok_packer_formal.sv
