@@ -249,22 +249,32 @@ For a channel word the unit forms the CIR with the word's matrix M, read through
 
 h has 8 fraction bits. Software scales M so that h is the CIR in units of the FFT input for a unit LTS entry, so the FFT of a tap change has the units of the store. Each real and imaginary part is handled alike below, with A the averaged taps and P the level already sent, both 32-bit with 8 fraction bits.
 
+Channel words are numbered n = 1, 2, 3 and so on within the burst. The first 2^w of them are the warm-up, which forms the baseline, and every later one refreshes the store. Each channel word takes these steps in order.
+
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 20 80
 
-   * - Word
+   * - Step
      - Action
-   * - word 1
-     - A = h and P = h. Nothing is sent, so the long-training estimate stays in the store as the baseline. Tap r is kept for the burst when 8 s(r) >= max s, where s(r) = |h_0(r)| + |h_1(r)|, summed over the real and imaginary parts of both antennas.
-   * - later channel words
-     - A = A + floor((h - A) / 2^w) for the kept taps, while A stays unchanged for the others, then for r = 0 to 31 the change d(r) = floor((min(max(A - P + 128, -2^23), 2^23 - 1)) / 2^8) is sent on ``cir`` when c = 0 or 2^c u(r) >= max s, and d(r) = 0 otherwise, and P = P + 256 d(r)
+   * - average
+     - A = A + floor((h - A) / 2^v) for all 32 taps, with v = min(w, floor(log2 n)), so A = h for n = 1
+   * - strength
+     - s(r) = |A_0(r)| + |A_1(r)|, summed over the real and imaginary parts of both antennas, and S is the largest s(r) of the 32 taps
+   * - tracking
+     - Tap r is tracked from the first channel word of the burst with 8 s(r) >= S and stays tracked to the end of the burst. The set is emptied before this step at n = 1.
+   * - warm-up, n <= 2^w
+     - P = A for all 32 taps. For n >= 2, 32 changes of zero are sent on ``cir``, and for n = 1 nothing is sent.
+   * - refresh, n > 2^w
+     - For r = 0 to 31 the change d(r) = floor(min(max(A - P + 128, -2^23), 2^23 - 1) / 2^8) is sent on ``cir`` when tap r is tracked and either c = 0 or 2^c u(r) >= S, and d(r) = 0 is sent otherwise. Then P = P + 256 d(r).
 
-Taps that are weak in word 1 carry mostly the data and delayed paths that share the word's correlation window, and every tap is added to every bin of the store, so only the kept taps follow the later words. The change of a tap that is not kept is always zero. Taps 0 and 1 lie ahead of the word's first path and are usually not kept.
+The weights of the warm-up are 1, 1/2, 1/2, 1/4 and so on, close to a plain mean, so the baseline carries about 2^-w of one word's estimation error. With word 1 alone as the baseline, its whole error reached the store with the first change that was sent. A warm-up word after the first still sends its 32 zero changes, so the framer runs the same refresh jobs whatever w is, and the store keeps the long-training estimate until the warm-up ends.
 
-The size of a tap's change is u(r) = |A(r) - P(r)|, summed over the real and imaginary parts of both antennas, and max s is word 1's strongest tap. With c from 1 to 15 a change below 2^-c of that tap is held back, because on a static channel it is the words' own estimation error, which would otherwise be added to the long-training estimate at every refresh. A held change is not lost. P stays where it was, so the change is sent once the average has moved far enough. A channel that turns is therefore followed in steps of about 2^-c of the strongest tap. With c = 0 every kept tap's change is sent at every channel word. The unit compares u(r) with the smallest integer that is at least 2^-c max s, which it forms once word 1's strengths are known, so the test is exact.
+Taps that never reach an eighth of the strongest averaged tap carry mostly the data and the delayed paths that share the word's correlation window, and every tap is added to every bin of the store, so only tracked taps follow the words. The tracked set is extended at every channel word, so a path that grows during the burst, or moves to a neighbouring tap, is followed from the first channel word at which its average reaches an eighth of the strongest. A tap stays tracked once it has been, so a path that leaves it is also taken out of the store.
 
-The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since word 1 is added to it. Paths outside the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
+The size of a tap's change is u(r) = |A(r) - P(r)|, summed over the real and imaginary parts of both antennas. With c from 1 to 15 a change below 2^-c S is held back, because on a static channel it is the words' own estimation error, which would otherwise be added to the long-training estimate at every refresh. A held change is not lost. P stays where it was, so the change is sent once the average has moved far enough, and a channel that turns is followed in steps of about 2^-c of the strongest tap. With c = 0 every tracked tap's change is sent at every refresh. The unit compares u(r) with the smallest integer that is at least 2^-c S, which it forms once S is known, so the test is exact.
+
+The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since the warm-up is added to it. Paths outside the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
 
 A refresh job carries N bins in frequency order, and each part of each antenna of bin k is added to the store with one rounding:
 
@@ -274,9 +284,35 @@ A refresh job carries N bins in frequency order, and each part of each antenna o
 
 where 2^8 H is the stored value converted by ``ok_fp16_to_fixed_pipe`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. The sum is rounded to binary16 to nearest even and saturated at +-65,504, as for the copies, so the store never holds an infinity. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
 
-The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), and the first change of a refresh is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word until its product is done and its changes are sent. For word 1 it stays low for 32 more cycles, one for the strength test of each tap.
+The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), the strengths, the tracked set and the threshold tests take 5 cycles more, and the first change of a set is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word until its product and decisions are done and its changes, if any, are sent. For word 1 it is high again 270 cycles after the cycle of the last tap.
 
 An end marker that reaches the unit while a matrix product runs waits on ``fft_bins`` until the product is done. The marker frees its bank once it reaches the packer, and a freed bank can be rewritten from the APB, so no matrix read may follow it. For the same reason a word of a burst whose end marker has already entered the forwarding buffer gets no product and sends no changes. Its refresh could only apply to a data symbol that has already passed the unit, so no LLR depends on it. The unit keeps the burst id of the last end marker only, and a word that arrives after the markers of two later bursts would still be multiplied. The hold lasts at most the 264 cycles of one product.
+
+Settings
+~~~~~~~~
+
+Software sets w and c from the word length L and the chip amplitude against the RMS amplitude of the data samples. The estimation error of a word's taps, relative to its strongest tap, grows as 1/sqrt(L) and in proportion to the data amplitude over the chip amplitude (fine timing chapter, Limits of the sync-word correlations). The settings below are the recommendation, and the reset value of AVG_WEIGHT is the one for 255-chip words at the data level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - L
+     - Chips at the data level
+     - Chips 6 dB above the data
+   * - 31 to 126
+     - w = 5, c = 2
+     - w = 5, c = 3
+   * - 127 to 254
+     - w = 4, c = 3
+     - w = 4, c = 4
+   * - 255
+     - w = 3, c = 3
+     - w = 3, c = 4
+
+With these settings a static channel with refreshes must end within 0.5 dB of the long-training estimate alone, in equalized EVM, for every row at N = 64 and 2,048 (test top.sync_static). The thresholds start from those that held every change back on static channels with word 1 as the baseline, c = 2 for 255-chip words at the data level, c = 3 at twice the data level and c = 1 for 31-chip words 6 dB above the data. The warm-up lowers the error of u(r) by about a factor of 2^(w/2), which is worth about w/2 steps of c, and the table takes one step or more less than that.
+
+A larger w holds more of the words' error out of the store but delays the first refresh by 2^w channel words and follows a turning channel more slowly. A larger c follows a turning channel in finer steps but lets more of the error through.
 
 Store reads
 -----------
@@ -340,22 +376,24 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
      - 506
    * - last tap on ``sync_taps`` (fine timing, at most 270 cycles)
      - 776
-   * - matrix product
-     - 1,040
+   * - matrix product and decisions
+     - 1,045
    * - CIR set on ``cir`` (32 beats)
-     - 1,073
+     - 1,078
    * - refresh job into the FFT (2N beats), out of it at one bin every other cycle, into the store
-     - about 1,350
+     - about 1,355
    * - last sample of data symbol m + 2 arrives
      - 1,532
 
 The refresh therefore delays no data symbol when K = 1, because the next word lies between the word and symbol m + 2. With K of 2 or more, symbol m + 2's last sample arrives 2(N + G) samples after the word, 512 cycles at N = 64 and G = 0, before the word's last tap, so the refresh holds that symbol's job. The top-level sync-word latency run at K = 4 (seed 530) measured up to 1,094 cycles from a symbol's last sample to its last LLR, against 512. Meeting the target there needs the refresh to apply from a later symbol, which is a rule of the framer.
 
-Word 1 is the baseline of the refresh, so its estimation error on the kept taps stays in the store at full weight, whatever w is, once a change of that tap is sent. A path that is weak at word 1 and grows later in the burst is not followed. Because the taps start two lags before the word's reference lag, paths 30 and 31 samples after the first path lie beyond tap 31 and keep their long-training estimate for the whole burst. A baseline taken from the long-training estimate's own 32 taps would avoid the baseline error, but the unit has no inverse transform to form them.
+Because the taps start two lags before the word's reference lag, paths 30 and 31 samples after the first path lie beyond tap 31 and keep their long-training estimate for the whole burst. The warm-up leaves the long-training estimate in the store for the first 2^w channel words, so a channel that turns from the start of the burst is followed only after them.
 
-The change threshold trades a static channel against a turning one. A higher threshold (a smaller c) keeps more of the words' estimation error out of the store, but follows a turning channel in coarser steps, and c = 0 follows it most closely. The estimation error of an L-chip word, relative to its strongest tap, grows as 1/sqrt(L) and in proportion to the data amplitude over the chip amplitude (fine timing chapter, Limits of the sync-word correlations), so software must set c from L and the chip level. Halving the chip amplitude or quartering L doubles the error, and the threshold must then be doubled (c one lower) to hold the same share of words back.
+A window error that the words do not correct is followed by the store. A real move of one sample, which lies inside the dead zone of the shift (fine timing chapter, First path and shift), moves the path to the neighbouring tap, and the tracked set follows it there, so the store matches the data windows again from the refresh after the average has moved. A timing-loop slip between a word's sync job and its slot moves the data windows but not the word's taps, so the refresh of that word is one sample off the windows until the next word placed after the slip. The pilot tracker's phase slope covers both.
 
-The top-level sync-word EVM test measured the mask and the change threshold on a static channel: N = 2,048, G = 512, D = 64, B = 1, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0 (the settings of run evm_n2048_echo100). Each row compares the same samples refreshed seven ways: with R = 16, so that word 1 is the only channel word and no change is sent (the long-training estimate alone), and with c from 4 down to 0. The chip amplitude is given against the RMS amplitude of the data samples. CHANGE was set per run with the testbench's plusarg change (4 when not given). The design equaled the reference model beat for beat in all 168 runs.
+The measurements below were made before the warm-up and the tracked set, with word 1 as the baseline and the taps kept at word 1 (the mask). They are the basis of the thresholds in Settings.
+
+The top-level sync-word EVM test measured the change threshold on a static channel: N = 2,048, G = 512, D = 64, B = 1, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0 (the settings of run evm_n2048_echo100). Each row compares the same samples refreshed seven ways: with R = 16, so that word 1 is the only channel word and no change is sent (the long-training estimate alone), and with c from 4 down to 0. The chip amplitude is given against the RMS amplitude of the data samples. CHANGE was set per run with the testbench's plusarg change (4 when not given). The design equaled the reference model beat for beat in all 168 runs.
 
 .. list-table::
    :header-rows: 1
@@ -532,4 +570,4 @@ On turning channels the threshold sets the size of the steps in which the store 
 
 With chips at the data level every figure was within 0.14 dB of these, and every run equaled the reference model beat for beat. Taken with the static-channel table, c = 3 suits 255-chip words at twice the data level: it kept the static channel on the long-training estimate in every seed and cost 0.8 and 3.2 dB against c = 0 on the turning channels, where c = 4 cost at most 1.1 dB but lost 0.46 dB in one static seed.
 
-Tap 2 of a word lies at the word's reference lag, 16 + a_w. A word whose first path lies within one sample of its planned place reports a_w = 0 (fine timing chapter, Sync words), so its taps are taken in the store's own time reference. The word's first-path rule and the search's do not always agree to within one sample. Commit rule 15 sets the lowest first-path ratio allowed with sync words, and the interface chapter (Configuration banks) gives how often the two lay further apart above it. A word whose first path lies two samples or more from the search's on a static channel moves its taps by that much, so a refresh after it mixes two time references (top-level run cfo_step_k64, seed 517, at a ratio of 16/256). A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product and the 32 changes, about 300 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Tap 2 of a word lies at the word's reference lag, 16 + a_w. A word whose first path lies within one sample of its planned place, or whose first path its peak does not confirm, reports a_w = 0 (fine timing chapter, First path and shift), so its taps are taken in the window's own time reference. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product, the decisions and the 32 changes, about 305 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.

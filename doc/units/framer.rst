@@ -129,9 +129,9 @@ Word w takes effect at data symbol m_w + J, its slot. J depends on the mode alon
 .. math::
 
    A_j = j(N + G) + \lfloor (j - 1) / K \rfloor L \ge T_R, \quad
-   T_R = 182 + \lfloor (1024 / \mathtt{SYNC\_LANES} + 41) / 4 \rfloor + \lfloor L / 4 \rfloor + \lfloor 2^a N / 4 \rfloor
+   T_R = 182 + \lfloor (1024 / \mathtt{SYNC\_LANES} + 46) / 4 \rfloor + \lfloor L / 4 \rfloor + \lfloor 2^a N / 4 \rfloor
 
-with a = 1 when ``two_ant`` is set and 0 otherwise. A_j is the number of samples from the word's last chip to the last sample of data symbol m_w + j, and T_R bounds, in samples at the highest input rate, the time from the word's last chip to the end of its refresh job's FFT input (correlation, product and CIR set in the channel estimator, refresh job). With ``SYNC_LANES`` = 4 the first two terms of T_R are 256. J is at most 4 for K = 1 and at most 6 in every mode, and it is 2 in every mode at N >= 256. Some values at N = 64, G = 0 with two antennas:
+with a = 1 when ``two_ant`` is set and 0 otherwise. A_j is the number of samples from the word's last chip to the last sample of data symbol m_w + j, and T_R bounds, in samples at the highest input rate, the time from the word's last chip to the end of its refresh job's FFT input (correlation, product and CIR set in the channel estimator, refresh job). With ``SYNC_LANES`` = 4 the first two terms of T_R are 257. J is at most 4 for K = 1 and at most 6 in every mode, and it is 2 in every mode at N >= 256. Some values at N = 64, G = 0 with two antennas:
 
 .. list-table::
    :header-rows: 1
@@ -171,13 +171,13 @@ The slip of update m_w + J - 1 still applies at data symbol m_w + J + 1 after a 
 
 Found words are counted per burst (f = 1, 2, ...). Found word f is a channel word when (f - 1) mod R = 0. The first channel word is the baseline of the channel estimator's averaging and gets no refresh. Every later channel word whose slot is a data symbol gets one refresh job, which runs after data job m_w + J - 1 and before data job m_w + J. The job waits for the word's CIR set on ``cir`` and then, like every FFT job, for a reorder bank, so no symbol is dropped while it waits. The following data jobs wait behind it, and a wait long enough to push their windows out of the ring aborts the burst by the rules in Overrun. When the slot lies past the last data symbol, the framer takes the word's CIR set and drops it, and no refresh job is run.
 
-The sets of later channel words can arrive while an earlier set waits for its slot. The framer holds one set, and the channel estimator holds the next with ``cir.ready`` low, so the sets queue in word order. Data job m_w + J - 1 waits only for words before w, so the queue cannot deadlock.
+The sets of later channel words can arrive while an earlier set waits for its slot. The framer holds one set, and the channel estimator holds the next with ``cir.ready`` low, so the sets queue in word order. Data job m_w + J - 1 waits only for words before w, so the queue cannot deadlock. With K = 1 and J of 3 or more the framer holds the set of word w while the product of word w + 1 runs, so an abort in that time finds a set held and the next one being formed. An overrun caused by holding the output stream does not fall in that time, because the data jobs stop with the stream and the sync jobs stop with them, and the ring overruns long after the last product has ended.
 
 A CIR set is 32 beats, tap 0 first and ``last`` on tap 31, with ``header.burst_id`` and ``header.symbol`` = w of its word. Tap t of antenna a is d_a(t) = (``value[a][0]``, ``value[a][1]``) as real and imaginary part. ``cir.ready`` is high while the framer holds no set. A set is kept when the plan half holds a burst with its ``burst_id`` and has not yet run the refresh of word w, and is dropped otherwise. A held set is also dropped once the last data job has been issued, and when the burst is aborted (after a refresh job that has started has been sent), so ``cir.ready`` rises again and neither the channel estimator nor the fine timing unit is left stalled.
 
 The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B - ``SYNC_PRE_TAPS`` + t) mod N for a tap t, with ``SYNC_PRE_TAPS`` = 2, and zero elsewhere. Tap t is the correlation at lag 16 + s - 2 + t for the reported shift s, so tap 2 sits where the first path lies in a data window and taps 0 and 1 carry a path that the word sees up to two samples earlier. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
 
-A soft reset clears the framer with the rest of the datapath, so no half job is left on any port. An abort never cuts a job short either. A correlation job that has started is sent to its last beat, and a refresh job that has started is sent in full. A correlation or refresh job that has not started when the burst is aborted is dropped, and a CIR set that arrives for it later is dropped. A poisoned correlation job aborts the burst like a poisoned FFT job, without waiting for its result.
+A soft reset clears the framer with the rest of the datapath, so no half job is left on any port. An abort never cuts a job short either. A correlation job that has started is sent to its last beat, and a refresh job that has started is sent in full. A correlation or refresh job that has not started when the burst is aborted is dropped, and a CIR set that arrives for it later is dropped. A poisoned sync job does not abort the burst. The fine timing unit answers it as a word not found, so it changes neither the timing nor the channel and is counted as a missed word, and the data jobs before and after it are checked by their own reads. Whether a data job leaves clean therefore never depends on when the sync job was read.
 
 NCO phase function
 ------------------
@@ -302,7 +302,7 @@ A job is read only if its first sample will still be in the ring when its last r
 
    (\mathtt{wr\_index} - W) + \lfloor (R + 64) / 4 \rfloor > 4092
 
-where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A job that was issued before the abort decision is still sent in full, and every beat after the first poisoned beat of a burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search, fine read or sync-word read aborts the burst in the same way without further FFT jobs. Jobs already sent are not affected.
+where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A poisoned sync job gives no pulse. A job that was issued before the abort decision is still sent in full, and every beat after the first poisoned beat of a burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search or fine read aborts the burst in the same way without further FFT jobs. A poisoned sync-word read does not abort it (Sync words). Jobs already sent are not affected.
 
 Loop updates
 ------------

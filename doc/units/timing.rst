@@ -129,7 +129,7 @@ The first-path rule compares magnitudes only, so a correlation sidelobe just bef
 Sync words
 ----------
 
-A sync word of L chips follows every K-th data symbol. The framer sends one sync job for each word, and the unit correlates both antennas against the word over 64 lags, decides whether the word was found, measures its first path and hands the correlations from the first path on to the channel estimator. A word that is not found is reported and sends no correlations. It never stops the burst.
+A sync word of L chips follows every K-th data symbol. The framer sends one sync job for each word, and the unit correlates both antennas against the word over 64 lags, decides whether the word was found, measures its first path and hands the correlations from the first path on to the channel estimator. A word that is not found is reported and sends no correlations. It never stops the burst, and neither does a poisoned sync job, which is answered as a word not found.
 
 The settings are read from ``cfg.mode[header.bank]`` of the job: ``sync_len`` (L, 31 to 255), ``sync_chips``, ``sync_quality`` (Q, unsigned U8.8), ``first_path_ratio`` (R, U0.8) and ``first_path_span`` (S). Chip k, for k = 0 to L - 1, is c_k = -1 when bit k of ``sync_chips`` is set and +1 otherwise.
 
@@ -177,9 +177,17 @@ The first path of a found word is the earliest lag f from max(0, q - S) to q wit
 
    256 \cdot M_s(f) \ge R \cdot P_s
 
-which is the rule of the search, so the word is measured the way the plan was anchored. A stronger later path does not move the timing. The reported shift s is f - 16 when it is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise, so a word that moves by one sample or less leaves the timing alone. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+which is the rule of the search. A stronger later path does not move the timing.
 
-The two rules work on different correlations, so on a static channel the word's first path and the search's can still lie two samples or more apart, and that difference is then applied as a timing correction. Low ratios make it likely (a ratio of 16/256 gave a shift of +3 in top.sync cfo_step_k64, seed 517). Commit rule 15 (interface chapter, Configuration banks) sets the minimum ratio for bursts with sync words, and the interface chapter gives the rate of such shifts measured at and above it.
+The two rules work on different correlations, so on a static channel the word's first path and the search's can lie two samples or more apart. The word is therefore also measured against the search's own reference. The unit keeps, for each of the last two search jobs, its burst id and the distance d from its first path to its peak, in candidates (d = 0 for a rejected search). With d taken from the search whose burst id is the sync job's (d = 0 when neither is), the first path f of the word is confirmed when
+
+.. math::
+
+   |q - d - f| \le 1
+
+so the peak places the search's first path within one sample of f. The reported shift s is f - 16 when f is confirmed and f - 16 is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise. A word that moves by one sample or less therefore leaves the timing alone, and so does a word whose first-path rule picks another tap than the search's while its peak stays in place. A real move of the channel moves the first path and the peak together and is reported. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+
+A static channel can still move the windows when the word's peak lies one sample off the search's and its first path two or more samples off the same way, which needs a sidelobe or a path between two samples. Two paths of nearly equal strength can also swap the peak, and the first path is then reported only when it moves by the same distance within one sample.
 
 Correlations to the channel estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -238,7 +246,7 @@ Each cell keeps its own registered copy of the clear, the beat strobe, the job t
 Reset
 -----
 
-Reset returns the unit to idle with ``lts_valid``, ``sync_valid`` and ``sync_taps.valid`` low. A job in progress is dropped with no result, and a set of correlations that was partly sent is not completed. The magnitude buffer and the cells are not cleared. Every search writes all N candidates before it reads any of them, and every job clears the cells at its first beat. A job may start in the first cycle after reset.
+Reset returns the unit to idle with ``lts_valid``, ``sync_valid`` and ``sync_taps.valid`` low, and forgets the distances kept from earlier searches. A job in progress is dropped with no result, and a set of correlations that was partly sent is not completed. The magnitude buffer and the cells are not cleared. Every search writes all N candidates before it reads any of them, and every job clears the cells at its first beat. A job may start in the first cycle after reset.
 
 Checker
 -------
