@@ -215,13 +215,15 @@ class SyncWords:
         self.countdown = 0
         self.weight = 0
         self.change_shift = 0
+        self.channel_words = 0
         self.average = None
         self.sent = None
-        self.keep = None
+        self.tracked = None
         self.strongest = 0
         self.held = 0
         self.followed = 0
         self.caught_up = 0
+        self.joined = 0
         self.waiting = set()
 
     def word(self, burst, taps, matrix, refresh_period, avg_weight, change_shift):
@@ -231,13 +233,17 @@ class SyncWords:
             self.countdown = refresh_period
             self.weight = avg_weight
             self.change_shift = change_shift
-            baseline = True
+            self.channel_words = 1
+            self.tracked = [False] * 32
+            self.average = [[0] * 4 for _ in range(32)]
+            self.waiting = set()
         elif self.countdown == 1:
             self.countdown = refresh_period
-            baseline = False
+            self.channel_words += 1
         else:
             self.countdown -= 1
             return None
+        n = self.channel_words
         cir = []
         for r in range(32):
             row = []
@@ -245,27 +251,34 @@ class SyncWords:
                 total = sum(matrix_term(taps[c][p], matrix[32 * r + c]) for c in range(32))
                 row.append(clamp(total, -(1 << 31), (1 << 31) - 1))
             cir.append(row)
-        if baseline:
-            self.average = [row[:] for row in cir]
-            self.sent = [row[:] for row in cir]
-            # only taps within an eighth of the strongest (sum of absolute parts) are tracked
-            strength = [sum(abs(v) for v in row) for row in cir]
-            self.strongest = max(strength)
-            self.keep = [8 * x >= self.strongest for x in strength]
-            self.waiting = set()
-            return None
+
+        # every tap is averaged, with the weight stepping down to 2^-w over the warm-up
+        shift = min(self.weight, n.bit_length() - 1)
         for r in range(32):
-            if not self.keep[r]:
-                continue
             for p in range(4):
-                self.average[r][p] += (cir[r][p] - self.average[r][p]) >> self.weight
+                self.average[r][p] += (cir[r][p] - self.average[r][p]) >> shift
+
+        # a tap joins the tracked set once its average reaches an eighth of the strongest
+        strength = [sum(abs(v) for v in row) for row in self.average]
+        self.strongest = max(strength)
+        for r in range(32):
+            if 8 * strength[r] >= self.strongest and not self.tracked[r]:
+                self.tracked[r] = True
+                if n > 1:
+                    self.joined += 1
+
+        if n <= 1 << self.weight:
+            self.sent = [row[:] for row in self.average]
+            return None if n == 1 else [[0] * 4 for _ in range(32)]
+
         changes = []
         for r in range(32):
             row = []
-            # a change smaller than 2^-c of the strongest baseline tap waits in the average
+            # a change smaller than 2^-c of the strongest averaged tap waits in the average
             size = sum(abs(self.average[r][p] - self.sent[r][p]) for p in range(4))
-            significant = self.change_shift == 0 or (size << self.change_shift) >= self.strongest
-            if self.keep[r]:
+            significant = self.tracked[r] and (self.change_shift == 0
+                                               or (size << self.change_shift) >= self.strongest)
+            if self.tracked[r]:
                 if significant:
                     self.followed += 1
                     if r in self.waiting:

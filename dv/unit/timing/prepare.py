@@ -153,8 +153,11 @@ def crafted_cases(rng, quality):
     return cases
 
 
-def sync_model(samples, chips, two_ant, quality, ratio, span, poisoned):
-    """Lag bank result (found, reported shift, the 32 taps), magnitudes and the first path."""
+def sync_model(samples, chips, two_ant, quality, ratio, span, poisoned, distance=None):
+    """Lag bank result (found, reported shift, the 32 taps), magnitudes and the first path.
+
+    distance is d of the search that the word is measured against, None taking the word's own peak
+    to first path distance, so that the first path is always confirmed."""
     beats = len(samples)
     lags = []
     for lag in range(LAGS):
@@ -177,7 +180,10 @@ def sync_model(samples, chips, two_ant, quality, ratio, span, poisoned):
     if not found:
         return (False, 0, []), magnitudes, None
     f = next(lag for lag in range(max(0, q - span), q + 1) if 256 * magnitudes[lag] >= ratio * peak)
-    shift = f - NOMINAL_LAG if abs(f - NOMINAL_LAG) >= DEAD_ZONE else 0
+    if distance is None:
+        distance = q - f
+    confirmed = abs(q - distance - f) <= 1
+    shift = f - NOMINAL_LAG if confirmed and abs(f - NOMINAL_LAG) >= DEAD_ZONE else 0
     start = NOMINAL_LAG + shift - TAP_LEAD
     taps = [lags[start + t] if 0 <= start + t < LAGS else [0, 0, 0, 0] for t in range(CIR_TAPS)]
     return (True, shift, taps), magnitudes, f
@@ -251,7 +257,8 @@ def sync_cases(rng):
         case = dict(name=name, bank=int(rng.integers(2)), burst_id=int(rng.integers(256)),
                     symbol=int(rng.integers(1 << 16)), two_ant=two_ant,
                     index0=int(rng.integers(1 << 32)), chips=chips, quality=quality, ratio=ratio,
-                    span=span, poison_beat=40 if poisoned else -1, samples=samples, result=result)
+                    span=span, poison_beat=40 if poisoned else -1, samples=samples, result=result,
+                    searches=[own_distance(magnitudes, f)])
         cases.append(case)
         # span and ratio exactly at the first path, and one step short of it
         if kind == "first_path":
@@ -260,20 +267,23 @@ def sync_cases(rng):
             for width in (peak_lag - first - 1, peak_lag - first):
                 result, _, f = sync_model(samples, chips, two_ant, quality, ratio, width, False)
                 assert (f == first) == (width == peak_lag - first), name
-                cases.append(dict(case, name=f"{name}_span{width}", span=width, result=result))
+                cases.append(dict(case, name=f"{name}_span{width}", span=width, result=result,
+                                  searches=[own_distance(magnitudes, f)]))
             edge = (256 * magnitudes[first]) // max(magnitudes)
             for r in (edge, edge + 1):
                 result, _, f = sync_model(samples, chips, two_ant, quality, r, span, False)
                 assert (f == first) == (r == edge), name
-                cases.append(dict(case, name=f"{name}_ratio{r}", ratio=r, result=result))
+                cases.append(dict(case, name=f"{name}_ratio{r}", ratio=r, result=result,
+                                  searches=[own_distance(magnitudes, f)]))
         # quality exactly at the found rule's edge, and one step past it
         if kind == "found" and length != 31:
             mean = sum(magnitudes) >> 6
             edge = (256 * max(magnitudes)) // mean
             for q in (edge, edge + 1):
-                result, _, _ = sync_model(samples, chips, two_ant, q, ratio, span, False)
+                result, _, f = sync_model(samples, chips, two_ant, q, ratio, span, False)
                 assert result[0] == (q == edge), name
-                cases.append(dict(case, name=f"{name}_quality{q}", quality=q, result=result))
+                cases.append(dict(case, name=f"{name}_quality{q}", quality=q, result=result,
+                                  searches=[own_distance(magnitudes, f)]))
     # full-scale samples reach the widest correlation and magnitude
     chips = [int(c) for c in 1 - 2 * rng.integers(0, 2, 255)]
     count = 255 + LAGS - 1
@@ -288,8 +298,78 @@ def sync_cases(rng):
         assert result[0] and result[1] == 0 and max(magnitudes) >= 1 << 31, name
         cases.append(dict(name=name, bank=0, burst_id=3, symbol=1, two_ant=1, index0=5,
                           chips=chips, quality=256, ratio=128, span=8, poison_beat=-1,
-                          samples=samples, result=result))
+                          samples=samples, result=result, searches=[0]))
+    cases += confirmation_cases(rng)
     return cases
+
+
+def own_distance(magnitudes, f):
+    """The search distance that confirms the word's own first path."""
+    if f is None:
+        return 0
+    return magnitudes.index(max(magnitudes)) - f
+
+
+def confirmation_cases(rng):
+    """Words measured against searches whose distance confirms the first path or not."""
+    cases = []
+    quality = 8 * 256
+    # name, L, two_ant, channel, arrival, searches before the word (distance, or None for a
+    # poisoned search, with the word's burst id unless marked other), expected shift
+    plans = [
+        ("confirmed_exact255", 255, 1, [(0, 1.0)], 3, [0], 3),
+        ("unconfirmed255", 255, 1, [(0, 1.0)], 3, [3], 0),
+        ("confirmed_by_one127", 127, 1, [(0, 1.0)], 3, [1], 3),
+        ("unconfirmed_by_two127", 127, 1, [(0, 1.0)], 3, [2], 0),
+        ("echo_by_one255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [3], 5),
+        ("echo_by_two255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [2], 0),
+        ("unconfirmed_early31", 31, 1, [(0, 1.0)], -4, [2], 0),
+        ("negative_anchor127", 127, 0, [(0, 1.0)], -5, [12], 0),
+        ("echo_confirmed255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [4], 5),
+        ("echo_unconfirmed255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [0], 0),
+        ("older_search255", 255, 1, [(0, 1.0)], 3, [3, ("other", 0)], 0),
+        ("no_match255", 255, 1, [(0, 0.7), (4, 1.0)], 3, [("other", 4), ("other", 4)], 0),
+        ("no_match_single255", 255, 1, [(0, 1.0)], 3, [("other", 3), ("other", 3)], 3),
+        ("rejected_latest127", 127, 1, [(0, 1.0)], 3, [3, None], 3),
+    ]
+    for name, length, two_ant, channel, arrival, searches, expected in plans:
+        chips = [int(c) for c in 1 - 2 * rng.integers(0, 2, length)]
+        level = 1500.0 if length == 31 else 600.0
+        samples = sync_samples(rng, chips, channel, arrival, 6000.0, 300.0, level)
+        result, magnitudes, f = sync_model(samples, chips, two_ant, quality, 64, 8, False)
+        assert result[0] and f - NOMINAL_LAG == arrival, (name, f)
+        cases.append(dict(name=name, bank=int(rng.integers(2)), burst_id=int(rng.integers(256)),
+                          symbol=int(rng.integers(1 << 16)), two_ant=two_ant,
+                          index0=int(rng.integers(1 << 32)), chips=chips, quality=quality,
+                          ratio=64, span=8, poison_beat=-1, samples=samples, result=None,
+                          searches=searches, expected_shift=expected))
+    return cases
+
+
+def partner_searches(rng, case):
+    """Search jobs placed right before a sync job, so the unit keeps the distances they give."""
+    codes = [int(c) for c in rng.integers(0, 4, TAPS)]
+    searches = []
+    for number, plan in enumerate(case["searches"]):
+        burst_id = case["burst_id"]
+        distance = plan
+        if isinstance(plan, tuple):
+            burst_id = (case["burst_id"] + 1 + number) % 256
+            distance = plan[1]
+        poisoned = distance is None
+        wanted = 0 if poisoned else distance
+        for _ in range(20):
+            paths = [(20, 4000.0)] if wanted == 0 else [(20, 3200.0), (20 + wanted, 4000.0)]
+            samples = place_paths(6, codes, paths, rng, 20.0)
+            accept, f, p, peak, _ = search_model(samples, codes, 6, 1, 2048, 128, 12, poisoned)
+            if poisoned and not accept or not poisoned and accept and p - f == wanted:
+                break
+        else:
+            raise SystemExit(f"{case['name']}: no search with distance {wanted}")
+        searches.append((f"{case['name']}_search{number}", 6, 1, int(rng.integers(2)), burst_id,
+                         int(rng.integers(1 << 32)), 2048, 128, 12, codes, 37 if poisoned else -1,
+                         samples, accept, f, p, peak))
+    return searches
 
 
 def write_search(out, case):
@@ -406,10 +486,36 @@ def main():
     cases += crafted_cases(rng, quality)
     syncs = sync_cases(rng)
 
-    # sync jobs are interleaved with searches, so each kind of job follows the other
-    order = [("lts", case) for case in cases]
-    for number, case in enumerate(syncs):
-        order.insert(3 * number + 1, ("sync", case))
+    # sync jobs are interleaved with searches, so each kind of job follows the other, and each
+    # comes right behind the searches it is measured against
+    order = []
+    pending = list(syncs)
+    for number, case in enumerate(cases):
+        order.append(("lts", case))
+        if number % 3 == 0 and pending:
+            word = pending.pop(0)
+            order += [("lts", search) for search in partner_searches(rng, word)]
+            order.append(("sync", word))
+    for word in pending:
+        order += [("lts", search) for search in partner_searches(rng, word)]
+        order.append(("sync", word))
+
+    # the distances the unit keeps, and each word's result under them
+    kept = []
+    for kind, case in order:
+        if kind == "lts":
+            accept, f, p = case[12], case[13], case[14]
+            kept = (kept + [(case[4], p - f if accept else 0)])[-2:]
+            continue
+        matches = [d for burst_id, d in kept if burst_id == case["burst_id"]]
+        distance = matches[-1] if matches else 0
+        result, _, _ = sync_model(case["samples"], case["chips"], case["two_ant"], case["quality"],
+                                  case["ratio"], case["span"], case["poison_beat"] >= 0, distance)
+        if case["result"] is not None:
+            assert result == case["result"], case["name"]
+        else:
+            assert result[1] == case["expected_shift"], (case["name"], result[1])
+            case["result"] = result
 
     with open("timing_cases.txt", "w") as out:
         out.write(f"{len(order)}\n")
