@@ -124,7 +124,7 @@ Limits of the search
 
 The search finds copy 1 only when its start c1 lies among the candidates, c0 <= c1 <= c0 + N - 1. The starts of the two copies are N apart, so the window never holds both, and the copies look alike to the correlator. When the framer's c0 lies after c1 (a late plateau fall), the peak is the start of copy 2 and the plan runs one LTS period late. Nothing in the unit can tell the two cases apart, so the placement of c0 must keep c1 in the window. The framer's rule for c0, and its rejection of a first path too late in the window, are given in the framer chapter (Search window).
 
-The first-path rule compares magnitudes only, so a correlation sidelobe just before the earliest path passes it when it reaches R/256 of the peak. Against a noise-like LTS with one path, the candidate one sample early reaches 2.4% of the peak on average and 11% in one search of a hundred (R = 28), and weaker first paths of a multipath channel make this more likely. The first path can then lie a sample or two before the earliest path at low ratio settings, which the FFT back-off absorbs.
+The first-path rule compares magnitudes only, so a correlation sidelobe just before the earliest path passes it when it reaches R/256 of the peak. Against a noise-like LTS with one path, the candidate one sample early reaches 2.4% of the peak on average and 11% in one search of a hundred (R = 28), and weaker first paths of a multipath channel make this more likely. The first path can then lie a sample or two before the earliest path, which the FFT back-off absorbs. This is not confined to low ratios: at R = 128 with one antenna and a four-tap channel the first path lay one sample early in one burst (top.range_extended/size_pairs_backpressure, seed 502, burst 22).
 
 Sync words
 ----------

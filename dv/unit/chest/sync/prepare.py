@@ -45,33 +45,41 @@ def scenario(seed, name, reset_words=()):
         for address, bits in enumerate(matrices[bank]):
             stim.append(f"Y {bank} {address} {bits}")
     plans = [
-        # burst, bank, refresh period, weight, change threshold shift, words, tap scale
-        (1, 0, 1, 0, 4, 4, 2.0 ** 14),
-        (2, 0, 1, 5, 0, 5, 2.0 ** 14),
-        (3, 1, 2, 3, 2, 6, 2.0 ** 10),
-        (4, 0, 3, 1, 15, 7, 2.0 ** 22),
-        (5, 1, 1, 2, 6, 3, 2.0 ** 23),
-        (6, 0, 16, 0, 4, 18, 2.0 ** 12),
-        (7, 1, 1, 0, 3, 5, 2.0 ** 16),
+        # burst, bank, refresh period, weight, change threshold shift, words, tap scale, and the
+        # tap that rises from nothing to the strongest over the burst (-1 for none)
+        (1, 0, 1, 0, 4, 4, 2.0 ** 14, -1),
+        (2, 0, 1, 5, 0, 36, 2.0 ** 14, -1),
+        (3, 1, 2, 3, 2, 22, 2.0 ** 10, -1),
+        (4, 0, 3, 1, 15, 10, 2.0 ** 22, -1),
+        (5, 1, 1, 2, 6, 7, 2.0 ** 23, -1),
+        (6, 0, 16, 0, 4, 18, 2.0 ** 12, -1),
+        (7, 1, 1, 0, 3, 5, 2.0 ** 16, -1),
+        (8, 0, 1, 1, 3, 12, 2.0 ** 16, 9),
     ]
     count = 0
     held = 0
     followed = 0
     caught_up = 0
-    for burst, bank, period, weight, change, words, scale in plans:
+    joined = 0
+    for burst, bank, period, weight, change, words, scale, rising in plans:
         if settings.get(bank) != (period, weight, change):
             settings[bank] = (period, weight, change)
             stim.append(f"P {bank} {period} {weight} {change}")
         base = rng.normal(size=(32, 4)) * scale / 4.0
+        if rising >= 0:
+            base[rising] = 0.0
         for symbol in range(words):
+            if rising >= 0:
+                base[rising] = np.full(4, scale * symbol / words)
             taps = np.clip(np.round(base + rng.normal(size=(32, 4)) * scale / 16.0), -TAP_LIMIT - 1, TAP_LIMIT)
             taps = [[int(v) for v in row] for row in taps]
             baseline = burst != model.burst
-            before = (model.held, model.followed, model.caught_up)
+            before = (model.held, model.followed, model.caught_up, model.joined)
             changes = model.word(burst, taps, matrices[bank], period, weight, change)
             held += model.held - before[0]
             followed += model.followed - before[1]
             caught_up += model.caught_up - before[2]
+            joined += model.joined - before[3]
             kind = 2 if changes is not None else int(baseline)
             stim.append(f"K {kind}")
             for t, row in enumerate(taps):
@@ -87,14 +95,16 @@ def scenario(seed, name, reset_words=()):
             if changes is not None:
                 for t, row in enumerate(changes):
                     expect.append(f"C {burst} {symbol} {t} " + " ".join(str(v) for v in row))
-    # both sides of the change threshold must be reached, or the run proves nothing about it
-    if held == 0 or followed == 0 or caught_up == 0:
-        sys.exit(f"{name}: {held} kept-tap changes held, {followed} sent and {caught_up} sent after a hold, "
-                 "all must occur")
+    # both sides of the change threshold and a tap joining the tracked set must be reached, or the
+    # run proves nothing about them
+    if held == 0 or followed == 0 or caught_up == 0 or joined == 0:
+        sys.exit(f"{name}: {held} tracked-tap changes held, {followed} sent, {caught_up} sent after a hold "
+                 f"and {joined} taps joined after word 1, all must occur")
     Path(f"{name}_stim.txt").write_text("\n".join(stim) + "\n")
     Path(f"{name}_expect.txt").write_text("\n".join(expect) + "\n")
     print(f"{name}: {len(plans)} bursts, {len(expect) // 32} refresh sets, "
-          f"{followed} kept-tap changes sent, {held} held and {caught_up} sent after a hold")
+          f"{followed} tracked-tap changes sent, {held} held, {caught_up} sent after a hold, "
+          f"{joined} taps joined after word 1")
 
 
 def threshold_scenario(name):
@@ -112,7 +122,7 @@ def threshold_scenario(name):
             taps[t] = [quarter, 0, 0, 0]
         taps[3] = [quarter // 2, -quarter // 2, 0, 0]
         taps[4] = [quarter // 4, quarter // 4, -quarter // 4, quarter // 4]
-        # tap 10 misses the keep test by one and tap 11 passes it by one
+        # tap 10 misses the tracking test by one and tap 11 passes it by one
         taps[10] = [strongest // 8, 0, 0, 0]
         taps[11] = [strongest // 8 + 1, 0, 0, 0]
         return taps
@@ -131,7 +141,8 @@ def threshold_scenario(name):
             taps[4][p] += sign * (quarter_limit if p < 3 else limit - 3 * quarter_limit)
         taps[6][0] += limit - 1 + (1 if word >= 3 else 0)
         taps[7][0] -= limit
-        taps[10][0] += 4 * limit
+        # tap 10 moves down while it is not tracked, then up past the tracking test
+        taps[10][0] += -limit if word == 2 else 4 * limit
         taps[11][0] += limit
         return taps
 
@@ -161,9 +172,9 @@ def threshold_scenario(name):
             # the chapter's rule worked by hand, which the model must agree with
             sent = {t for t, row in enumerate(changes) if any(row)}
             if change == 0:
-                wanted = {1, 2, 3, 4, 6, 7, 11} if word == 2 else None
+                wanted = {2: {1, 2, 3, 4, 6, 7, 11}, 3: {2, 10}, 4: set()}[word]
             else:
-                wanted = {2: {1, 4, 7, 11}, 3: {6}, 4: {3}}[word]
+                wanted = {2: {1, 4, 7, 11}, 3: {6, 10}, 4: {3}}[word]
             if wanted is not None and sent != wanted:
                 sys.exit(f"{name}: burst {burst} word {word} sends taps {sorted(sent)}, the rule gives {sorted(wanted)}")
             if change != 0 and word == 2 and (changes[1][0] != rounded(limit) or changes[7][0] != rounded(-limit)):
