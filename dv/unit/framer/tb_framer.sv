@@ -628,7 +628,7 @@ module tb_framer;
     int size;
     int needed;
     size = 1 << setting.log2n;
-    needed = 182 + (1024 / SYNC_LANES + 41) / 4 + setting.sync_len / 4 +
+    needed = 182 + (1024 / SYNC_LANES + 46) / 4 + setting.sync_len / 4 +
         (setting.two_ant ? 2 * size : size) / 4;
     for (int j = 2; j < 16; j++) begin
       if (j * (size + setting.guard) + (j - 1) / setting.sync_period * setting.sync_len >= needed) begin
@@ -707,7 +707,8 @@ module tb_framer;
     // reports a measured shift under two samples as none.
     back = (slot_of(b) + b.sync_period - 1) / b.sync_period;
     for (int w = 0; w < MAX_WORDS; w++) begin
-      word_found[w] = w != b.miss_word;
+      // a poisoned word is answered as not found and the burst goes on
+      word_found[w] = w != b.miss_word && !(b.overrun == FAULT_SYNC && w == b.overrun_symbol);
       carried = w >= back ? established[w-back] : 0;
       if (b.fraction) begin
         word_shift[w] = (w >= 1 ? 1 + int'($urandom % 2) : 0) - carried;
@@ -1345,7 +1346,8 @@ module tb_framer;
     stall_next = 1'b0;
     delayed_start = overlap || hold_grant || (prev_log2n >= 0 && prev_log2n != b.log2n);
     expected_end = (b.timeout || !b.accept || b.offset > path_limit(b) || coarse_rejection) ?
-        END_REJECT : b.overrun != OVERRUN_NONE || word_missing ? END_ABORT : END_DONE;
+        END_REJECT : b.overrun != OVERRUN_NONE && b.overrun != FAULT_SYNC || word_missing ?
+        END_ABORT : END_DONE;
     for (int w = 0; w < MAX_WORDS; w++) begin
       sync_seen[w]  = 1'b0;
       word_noted[w] = 1'b0;
@@ -1392,18 +1394,10 @@ module tb_framer;
     if (expected_end == END_DONE && jobs_done != b.nsym + 2) begin
       fail($sformatf("%0d jobs, expected %0d", jobs_done, b.nsym + 2));
     end
-    if (expected_end == END_ABORT && b.overrun != FAULT_SYNC &&
+    if (expected_end == END_ABORT &&
         jobs_done != (b.overrun == FAULT_SEARCH || word_missing ? 0 :
                       b.overrun == FAULT_FINE ? 1 : b.overrun_symbol + 3)) begin
       fail($sformatf("%0d jobs before the abort", jobs_done));
-    end
-    // the poisoned word follows data symbol (w + 1)K - 1, and the next symbol may be in flight
-    if (b.overrun == FAULT_SYNC && (jobs_done < (b.overrun_symbol + 1) * b.sync_period + 2 ||
-                                    jobs_done > (b.overrun_symbol + 1) * b.sync_period + 3)) begin
-      fail($sformatf("%0d jobs before the abort in a sync word", jobs_done));
-    end
-    if (b.overrun == FAULT_SYNC && sync_jobs != b.overrun_symbol + 1) begin
-      fail($sformatf("%0d sync jobs before the abort", sync_jobs));
     end
     if (expected_end == END_DONE && sync_jobs != words) begin
       fail($sformatf("%0d sync jobs, expected %0d", sync_jobs, words));
@@ -1677,7 +1671,7 @@ module tb_framer;
         run_burst(basic(6));
       end
       "sync_fault": begin
-        // a sync read is overwritten in the middle of the word
+        // a sync read is overwritten in the middle of the word, which misses the word only
         setting = basic(6);
         setting.nsym = 12;
         setting.sync_period = 2;
@@ -1698,8 +1692,8 @@ module tb_framer;
         setting.sync_len = 31;
         setting.refresh_period = 1;
         setting.cir_delay = 0;
-        setting.overrun = FAULT_SYNC;
-        setting.overrun_symbol = 3;
+        setting.overrun = OVERRUN_MID;
+        setting.overrun_symbol = 4;
         fork
           begin
             while (!status.overrun) @(posedge clk);

@@ -4,9 +4,9 @@ module tb_chest_sync;
   localparam int DUTS = 2;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int PRODUCT_CYCLES[DUTS] = '{1032, 264};
-  localparam int MASK_CYCLES = 32;
-  localparam int MAX_WORDS = 64;
-  localparam int MAX_SETS = 64;
+  localparam int DECIDE_CYCLES = 5;
+  localparam int MAX_WORDS = 256;
+  localparam int MAX_SETS = 256;
   localparam int PARTS = 2 * NANT;
 
   typedef struct {
@@ -390,12 +390,12 @@ module tb_chest_sync;
         end
         if (tap_valid[d] && tap_ready[d] && tap_last[d]) begin
           pending_kind[d] = words[word_index[d]].kind;
-          // a baseline word also passes its 32 taps through the strength test
+          // every channel word spends the same cycles on its decisions after the product
           if (pending_kind[d] == 1) begin
-            due[d] = cycle + PRODUCT_CYCLES[d] + MASK_CYCLES + 1;
-            busy_until[d] = cycle + PRODUCT_CYCLES[d] + MASK_CYCLES;
+            due[d] = cycle + PRODUCT_CYCLES[d] + DECIDE_CYCLES + 1;
+            busy_until[d] = cycle + PRODUCT_CYCLES[d] + DECIDE_CYCLES;
           end else if (pending_kind[d] == 2) begin
-            due[d] = cycle + PRODUCT_CYCLES[d] + 1;
+            due[d] = cycle + PRODUCT_CYCLES[d] + DECIDE_CYCLES + 1;
             busy_until[d] = WATCHDOG_CYCLES;
           end
           if (words[word_index[d]].reset) reset_at[d] = cycle + RESET_DELAY;
