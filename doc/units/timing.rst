@@ -187,7 +187,7 @@ The two rules work on different correlations, so on a static channel the word's 
 
 so the peak places the search's first path within one sample of f. The reported shift s is f - 16 when f is confirmed and f - 16 is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise. A word that moves by one sample or less therefore leaves the timing alone, and so does a word whose first-path rule picks another tap than the search's while its peak stays in place. A real move of the channel moves the first path and the peak together and is reported. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
 
-A static channel can still move the windows when the word's peak lies one sample off the search's and its first path two or more samples off the same way, which needs a sidelobe or a path between two samples. Two paths of nearly equal strength can also swap the peak, and the first path is then reported only when it moves by the same distance within one sample.
+A static channel can still move the windows when the word's peak lies one sample off the search's and its first path two or more samples off the same way, which needs a sidelobe or a path between two samples. Two paths of nearly equal strength can also swap the peak, and the first path is then reported only when it moves by the same distance within one sample. Commit rule 15 keeps the first-path ratio of sync-word modes from 80 to 144, where no static channel moved the windows in the measurement that the interface chapter gives (Configuration banks).
 
 Correlations to the channel estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
