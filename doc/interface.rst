@@ -417,7 +417,7 @@ Every status register is loaded when the unit behind it reports a new value, and
    * - BURST_SLIPS
      - Slips applied to the windows of the burst now in the symbol plan, or of the last one when none is. LATE counts slips of +1 (every later window starts one sample later) and EARLY slips of -1. Both fields restart from zero at the hand-over of the next accepted burst and stop at 0xFFFF.
    * - BURST_SYNC
-     - Sync words of that same burst that were found (peak at or above SYNC_QUALITY of the burst's bank) and missed. Both fields restart at the hand-over and stop at 0xFFFF. A missed word applies no timing correction.
+     - Sync words of that same burst that were found (read without overrun, peak at or above SYNC_QUALITY of the burst's bank, and first path confirmed by the peak, fine timing chapter) and missed. Both fields restart at the hand-over and stop at 0xFFFF. A missed word applies no timing correction.
    * - SYNC_LAST
      - Loaded at every sync word. SHIFT is the integer timing correction that the word applies, from -128 to 127 samples, and zero for a missed word. FOUND is set for a found word.
 
@@ -726,8 +726,8 @@ Errors
      - Detection rejected, REJECT_COUNT and BURST_REJECTED, gain released, back to search
    * - Ring buffer overrun at a job start or on any read
      - Burst aborted. Clean symbols already in the back end leave complete, poisoned symbols never leave, OVERRUN_COUNT and OVERRUN are set at the decision, and ABORT_INFO, ABORT_COUNT and BURST_ABORTED when the end marker leaves. The detector re-arms.
-   * - Sync word below SYNC_QUALITY
-     - No timing correction, SYNC_MISSED_COUNT and SYNC_MISSED
+   * - Sync word below SYNC_QUALITY, with a first path its peak does not confirm, or read from an overwritten ring position
+     - No timing correction and no refresh, SYNC_MISSED_COUNT and SYNC_MISSED. The burst goes on, and OVERRUN is not set for a sync-word read.
    * - Invalid staged mode at commit
      - Commit refused, CFG_ERROR and COMMIT_REFUSED
    * - APB write to a locked bank, bad table strobes, or an unmapped address

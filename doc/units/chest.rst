@@ -237,7 +237,7 @@ When SMOOTH_EN is clear, F_j = G_j and p_k = 0, so both rotations are exact and 
 Sync words
 ----------
 
-Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag 16 + a_w - 2 + t of its correlation job, where a_w is the word's reported shift (fine timing chapter, Sync words), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Tap 2 is therefore the word's reference lag, and the taps reach from two lags before it to 29 lags after it. Antenna 1 is used as it arrives.
+Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag f_w - 2 + t of its correlation job, where f_w is the word's first path (fine timing chapter, First path and shift), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Tap 2 is therefore the word's first path, and the taps reach from two lags before it to 29 lags after it. Antenna 1 is used as it arrives.
 
 Words are counted per burst from the first word whose burst id differs from that of the word before. The refresh period R (SYNC), the weight w and the change threshold c (AVG_WEIGHT W and CHANGE) are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
 
@@ -301,16 +301,16 @@ Software sets w and c from the word length L and the chip amplitude against the 
      - Chips at the data level
      - Chips 6 dB above the data
    * - 31 to 126
+     - w = 5, c = 1
      - w = 5, c = 2
-     - w = 5, c = 3
    * - 127 to 254
+     - w = 4, c = 2
      - w = 4, c = 3
-     - w = 4, c = 4
    * - 255
+     - w = 3, c = 2
      - w = 3, c = 3
-     - w = 3, c = 4
 
-With these settings a static channel with refreshes must end within 0.5 dB of the long-training estimate alone, in equalized EVM, for every row at N = 64 and 2,048 (test top.sync_static). The thresholds start from those that held every change back on static channels with word 1 as the baseline, c = 2 for 255-chip words at the data level, c = 3 at twice the data level and c = 1 for 31-chip words 6 dB above the data. The warm-up lowers the error of u(r) by about a factor of 2^(w/2), which is worth about w/2 steps of c, and the table takes one step or more less than that.
+With these settings a static channel with refreshes must end within 0.5 dB of the long-training estimate alone, in equalized EVM, for every row at N = 64 and 2,048 (test top.sync_static). The thresholds start from those that held every change back on static channels with word 1 as the baseline (Limits), c = 2 for 255-chip words at the data level, c = 3 at twice the data level and c = 1 for 31-chip words 6 dB above the data, with half a step less for every halving of L. The warm-up lowers the standard deviation of u(r) against the word-1 baseline by about 3.1, 4.4 and 6.2 times at w = 3, 4 and 5, which is worth 1.6, 2.1 and 2.6 steps of c, and every row lies 1.6 steps under the base plus that gain. The margin is needed because one change of 2^-c S sent on a static channel leaves an error of about 2^-c of the strongest tap in the store for the rest of the burst (-18 dB at c = 3), which costs far more than 0.5 dB at 30 dB SNR. On a static channel no change may be sent, however many channel words the burst holds.
 
 A larger w holds more of the words' error out of the store but delays the first refresh by 2^w channel words and follows a turning channel more slowly. A larger c follows a turning channel in finer steps but lets more of the error through.
 
@@ -387,11 +387,13 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
 
 The refresh therefore delays no data symbol when K = 1, because the next word lies between the word and symbol m + 2. With K of 2 or more, symbol m + 2's last sample arrives 2(N + G) samples after the word, 512 cycles at N = 64 and G = 0, before the word's last tap, so the refresh holds that symbol's job. The top-level sync-word latency run at K = 4 (seed 530) measured up to 1,094 cycles from a symbol's last sample to its last LLR, against 512. Meeting the target there needs the refresh to apply from a later symbol, which is a rule of the framer.
 
-Because the taps start two lags before the word's reference lag, paths 30 and 31 samples after the first path lie beyond tap 31 and keep their long-training estimate for the whole burst. The warm-up leaves the long-training estimate in the store for the first 2^w channel words, so a channel that turns from the start of the burst is followed only after them.
+Because the taps start two lags before the word's first path, paths 30 and 31 samples after the first path lie beyond tap 31 and keep their long-training estimate for the whole burst.
 
-A window error that the words do not correct is followed by the store. A real move of one sample, which lies inside the dead zone of the shift (fine timing chapter, First path and shift), moves the path to the neighbouring tap, and the tracked set follows it there, so the store matches the data windows again from the refresh after the average has moved. A timing-loop slip between a word's sync job and its slot moves the data windows but not the word's taps, so the refresh of that word is one sample off the windows until the next word placed after the slip. The pilot tracker's phase slope covers both.
+Changes of the channel during the warm-up are not followed. At its end P takes the averaged taps while the store still holds the long-training estimate, so the change from the long training to the warm-up's average is never sent. A channel that turns within the first 2^w channel words, which are 2^w K R data symbols, keeps that part of its turn out of the store for the rest of the burst, and w must be chosen short against the time over which the channel changes.
 
-The measurements below were made before the warm-up and the tracked set, with word 1 as the baseline and the taps kept at word 1 (the mask). They are the basis of the thresholds in Settings.
+The taps start at each word's own first path, so an offset of the windows, a slip and a move of the whole channel never reach the average, and the pilot tracker and the timing loop see such offsets against the store's long-training reference as before. The tracked set follows only changes of the channel against its first path, such as a path that grows, fades or moves against the first path. A word whose first-path rule places the first path one sample from the true path, which its peak still confirms, adds its taps one tap off at the weight of one word. Every row of Settings keeps c <= w - 1, so one such word cannot send a change alone.
+
+The measurements below were made before the warm-up and the tracked set, with word 1 as the baseline, the taps kept at word 1 (the mask) and the taps taken from the planned place of the word. They are the basis of the thresholds in Settings.
 
 The top-level sync-word EVM test measured the change threshold on a static channel: N = 2,048, G = 512, D = 64, B = 1, two equal paths 100 samples apart, 256-QAM, 30 dB, K = 1, R = 1, w = 0, equalized EVM over data symbols 3 to 5 of burst 0 (the settings of run evm_n2048_echo100). Each row compares the same samples refreshed seven ways: with R = 16, so that word 1 is the only channel word and no change is sent (the long-training estimate alone), and with c from 4 down to 0. The chip amplitude is given against the RMS amplitude of the data samples. CHANGE was set per run with the testbench's plusarg change (4 when not given). The design equaled the reference model beat for beat in all 168 runs.
 
@@ -570,4 +572,4 @@ On turning channels the threshold sets the size of the steps in which the store 
 
 With chips at the data level every figure was within 0.14 dB of these, and every run equaled the reference model beat for beat. Taken with the static-channel table, c = 3 suits 255-chip words at twice the data level: it kept the static channel on the long-training estimate in every seed and cost 0.8 and 3.2 dB against c = 0 on the turning channels, where c = 4 cost at most 1.1 dB but lost 0.46 dB in one static seed.
 
-Tap 2 of a word lies at the word's reference lag, 16 + a_w. A word whose first path lies within one sample of its planned place, or whose first path its peak does not confirm, reports a_w = 0 (fine timing chapter, First path and shift), so its taps are taken in the window's own time reference. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product, the decisions and the 32 changes, about 305 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Tap 2 of a word lies at the word's own first path. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product, the decisions and the 32 changes, about 305 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.

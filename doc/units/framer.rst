@@ -175,9 +175,9 @@ The sets of later channel words can arrive while an earlier set waits for its sl
 
 A CIR set is 32 beats, tap 0 first and ``last`` on tap 31, with ``header.burst_id`` and ``header.symbol`` = w of its word. Tap t of antenna a is d_a(t) = (``value[a][0]``, ``value[a][1]``) as real and imaginary part. ``cir.ready`` is high while the framer holds no set. A set is kept when the plan half holds a burst with its ``burst_id`` and has not yet run the refresh of word w, and is dropped otherwise. A held set is also dropped once the last data job has been issued, and when the burst is aborted (after a refresh job that has started has been sent), so ``cir.ready`` rises again and neither the channel estimator nor the fine timing unit is left stalled.
 
-The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B - ``SYNC_PRE_TAPS`` + t) mod N for a tap t, with ``SYNC_PRE_TAPS`` = 2, and zero elsewhere. Tap t is the correlation at lag 16 + s - 2 + t for the reported shift s, so tap 2 sits where the first path lies in a data window and taps 0 and 1 carry a path that the word sees up to two samples earlier. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
+The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B - ``SYNC_PRE_TAPS`` + t) mod N for a tap t, with ``SYNC_PRE_TAPS`` = 2, and zero elsewhere. Tap t is the correlation at lag f - 2 + t for the word's first path f, so tap 2 sits where the first path lies in a data window and taps 0 and 1 carry a path up to two samples before it. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
 
-A soft reset clears the framer with the rest of the datapath, so no half job is left on any port. An abort never cuts a job short either. A correlation job that has started is sent to its last beat, and a refresh job that has started is sent in full. A correlation or refresh job that has not started when the burst is aborted is dropped, and a CIR set that arrives for it later is dropped. A poisoned sync job does not abort the burst. The fine timing unit answers it as a word not found, so it changes neither the timing nor the channel and is counted as a missed word, and the data jobs before and after it are checked by their own reads. Whether a data job leaves clean therefore never depends on when the sync job was read.
+A soft reset clears the framer with the rest of the datapath, so no half job is left on any port. An abort never cuts a job short either. A correlation job that has started is sent to its last beat, and a refresh job that has started is sent in full. A correlation or refresh job that has not started when the burst is aborted is dropped, and a CIR set that arrives for it later is dropped. A poisoned sync job does not abort the burst. The fine timing unit answers it as a word not found, so it changes neither the timing nor the channel and is counted as a missed word, and the data jobs before and after it are checked by their own reads. Whether a data job leaves clean therefore never depends on when the sync job was read. Whether a sync job is poisoned does depend on when it is read, as for every overrun, so a test that lets the ring overrun takes the missed words from the poisoned reads it sees on the correlator feeder's ring port.
 
 NCO phase function
 ------------------
@@ -302,7 +302,7 @@ A job is read only if its first sample will still be in the ring when its last r
 
    (\mathtt{wr\_index} - W) + \lfloor (R + 64) / 4 \rfloor > 4092
 
-where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A poisoned sync job gives no pulse. A job that was issued before the abort decision is still sent in full, and every beat after the first poisoned beat of a burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search or fine read aborts the burst in the same way without further FFT jobs. A poisoned sync-word read does not abort it (Sync words). Jobs already sent are not affected.
+where R is the number of samples the job reads (N or 2N for an FFT job, N + 63 for the search, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The fine estimate applies the same rule to every chunk, with W the chunk's first copy-1 sample and R = 64. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A poisoned sync job gives no pulse. A job that was issued before the abort decision is still sent in full, and every FFT beat after the first poisoned beat of an FFT job of the burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned search or fine read aborts the burst in the same way without further FFT jobs. A poisoned sync-word read does not abort it (Sync words). Jobs already sent are not affected.
 
 Loop updates
 ------------
