@@ -411,6 +411,53 @@ module ok_timing
     end
   end
 
+  logic [CAND_W-1:0] report_candidate;
+
+  assign report_candidate = decision && path_hit ? {1'b0, path_candidate} : peak_candidate;
+
+  // distance from first path to peak of the last two searches, for the words of their bursts
+  localparam int KEPT = 2;
+
+  logic [KEPT-1:0] kept_valid;
+  burst_id_t kept_burst[KEPT];
+  logic [CAND_W-1:0] kept_distance[KEPT];
+  logic [CAND_W-1:0] distance;
+  logic signed [CAND_W:0] anchor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_valid <= '0;
+    end else if (state == REPORT) begin
+      kept_valid <= {kept_valid[0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == REPORT) begin
+      kept_burst[1] <= kept_burst[0];
+      kept_distance[1] <= kept_distance[0];
+      kept_burst[0] <= job_header.burst_id;
+      kept_distance[0] <= decision ? peak_candidate - report_candidate : '0;
+    end
+  end
+
+  // the later search of the word's burst wins
+  always_comb begin
+    distance = '0;
+    if (kept_valid[1] && kept_burst[1] == job_header.burst_id) begin
+      distance = kept_distance[1];
+    end
+    if (kept_valid[0] && kept_burst[0] == job_header.burst_id) begin
+      distance = kept_distance[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (quality_done) begin
+      anchor <= $signed({1'b0, peak_candidate}) - $signed({1'b0, distance});
+    end
+  end
+
   // sync first path on the second pass over the lags
   logic [MAG_W-1:0] lag_limit;
   logic [LAG_W-1:0] lag_start;
@@ -442,6 +489,8 @@ module ok_timing
   } tap_t;
 
   logic dead_zone;
+  logic confirmed;
+  logic signed [CAND_W:0] departure;
   logic [TURN_W-1:0] send_start;
   logic [TURN_W-1:0] send_offset;
   logic send_outside;
@@ -455,13 +504,16 @@ module ok_timing
   tap_t tap_head;
   tap_t tap_spare;
 
-  // a shift under two samples is reported as none, and the taps then start at lag 14
-  // first_lag cannot change at the last lag of the pass, so the copies are ready for the send pass
+  // a shift under two samples is reported as none, and the taps always start two lags before
+  // the first path. first_lag cannot change at the last lag of the pass, so the copies are ready
+  // for the send pass.
+  assign departure = anchor - $signed({1'b0, CAND_W'(first_lag)});
+
   always_ff @(posedge clk) begin
     dead_zone <= first_lag >= LAG_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
         first_lag <= LAG_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1);
-    send_start <= first_lag >= LAG_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
-        first_lag <= LAG_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1) ? TURN_W'(NOMINAL_LAG) : {1'b0, first_lag};
+    confirmed <= departure >= -1 && departure <= 1;
+    send_start <= {1'b0, first_lag};
   end
 
   assign send_offset = turn - send_start;
@@ -548,7 +600,7 @@ module ok_timing
       end
       LAGS: begin
         if (magnitude_last) begin
-          state_next = SEND;
+          state_next = confirmed ? SEND : IDLE;
         end
       end
       SEND: begin
@@ -579,8 +631,8 @@ module ok_timing
 
   assign pass_next = !turn_next[LAG_W] && ((state == BEATS && sync_job && cell_last) ||
       ((state == READOUT || state == LAGS) && !magnitude_last));
-  assign send_next = ((state == LAGS && magnitude_last) || (state == SEND && !send_done)) &&
-      held_next < HELD_W'(2);
+  assign send_next = ((state == LAGS && magnitude_last && confirmed) ||
+      (state == SEND && !send_done)) && held_next < HELD_W'(2);
   assign rotate_next = pass_next || send_next;
   assign shift_next = pass_next || (send_next && turn_next >= TURN_W'(SYNC_PRE_TAPS));
 
@@ -603,10 +655,6 @@ module ok_timing
   end
 
   // LTS result
-  logic [CAND_W-1:0] report_candidate;
-
-  assign report_candidate = decision && path_hit ? {1'b0, path_candidate} : peak_candidate;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timing.lts_valid <= 1'b0;
@@ -627,7 +675,8 @@ module ok_timing
   // sync result
   logic sync_report;
 
-  assign sync_report = send_done || (quality_done && sync_job && !accepted);
+  assign sync_report = send_done || (quality_done && sync_job && !accepted) ||
+      (state == LAGS && magnitude_last && !confirmed);
 
   always_ff @(posedge clk) begin
     if (state == REPORT || sync_report) begin

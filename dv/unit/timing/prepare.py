@@ -11,6 +11,11 @@ DEAD_ZONE = 2
 TAP_LEAD = 2
 FIRST = 0
 LAST = 1
+# result times after the last beat with ready high: a found word, a word below the quality or
+# poisoned, and a word whose first path the peak does not confirm
+FOUND_BASE_CYCLES = 181
+MISSING_CYCLES = 80
+UNCONFIRMED_CYCLES = 148
 
 
 def reference_codes(lts):
@@ -178,15 +183,17 @@ def sync_model(samples, chips, two_ant, quality, ratio, span, poisoned, distance
     mean = sum(magnitudes) >> 6
     found = (not poisoned) and peak != 0 and 256 * peak >= quality * mean
     if not found:
-        return (False, 0, []), magnitudes, None
+        return (False, 0, [], MISSING_CYCLES), magnitudes, None
     f = next(lag for lag in range(max(0, q - span), q + 1) if 256 * magnitudes[lag] >= ratio * peak)
     if distance is None:
         distance = q - f
-    confirmed = abs(q - distance - f) <= 1
-    shift = f - NOMINAL_LAG if confirmed and abs(f - NOMINAL_LAG) >= DEAD_ZONE else 0
-    start = NOMINAL_LAG + shift - TAP_LEAD
+    # a first path that the peak does not place within a sample of the search's is not used
+    if abs(q - distance - f) > 1:
+        return (False, 0, [], UNCONFIRMED_CYCLES), magnitudes, f
+    shift = f - NOMINAL_LAG if abs(f - NOMINAL_LAG) >= DEAD_ZONE else 0
+    start = f - TAP_LEAD
     taps = [lags[start + t] if 0 <= start + t < LAGS else [0, 0, 0, 0] for t in range(CIR_TAPS)]
-    return (True, shift, taps), magnitudes, f
+    return (True, shift, taps, FOUND_BASE_CYCLES + f), magnitudes, f
 
 
 def sync_samples(rng, chips, paths, arrival, amplitude, noise, data_level):
@@ -245,7 +252,7 @@ def sync_cases(rng):
         poisoned = kind == "poison"
         result, magnitudes, f = sync_model(samples, chips, two_ant, quality, ratio, span,
                                            poisoned)
-        found, shift, _ = result
+        found, shift, _, _ = result
         # the scenarios must mean what they say under the specified rule
         if kind in ("missing", "wrong", "poison"):
             assert not found, name
@@ -315,20 +322,21 @@ def confirmation_cases(rng):
     cases = []
     quality = 8 * 256
     # name, L, two_ant, channel, arrival, searches before the word (distance, or None for a
-    # poisoned search, with the word's burst id unless marked other), expected shift
+    # poisoned search, with the word's burst id unless marked other), expected shift (None for a
+    # word that is not used)
     plans = [
         ("confirmed_exact255", 255, 1, [(0, 1.0)], 3, [0], 3),
-        ("unconfirmed255", 255, 1, [(0, 1.0)], 3, [3], 0),
+        ("unconfirmed255", 255, 1, [(0, 1.0)], 3, [3], None),
         ("confirmed_by_one127", 127, 1, [(0, 1.0)], 3, [1], 3),
-        ("unconfirmed_by_two127", 127, 1, [(0, 1.0)], 3, [2], 0),
+        ("unconfirmed_by_two127", 127, 1, [(0, 1.0)], 3, [2], None),
         ("echo_by_one255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [3], 5),
-        ("echo_by_two255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [2], 0),
-        ("unconfirmed_early31", 31, 1, [(0, 1.0)], -4, [2], 0),
-        ("negative_anchor127", 127, 0, [(0, 1.0)], -5, [12], 0),
+        ("echo_by_two255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [2], None),
+        ("unconfirmed_early31", 31, 1, [(0, 1.0)], -4, [2], None),
+        ("negative_anchor127", 127, 0, [(0, 1.0)], -5, [12], None),
         ("echo_confirmed255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [4], 5),
-        ("echo_unconfirmed255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [0], 0),
-        ("older_search255", 255, 1, [(0, 1.0)], 3, [3, ("other", 0)], 0),
-        ("no_match255", 255, 1, [(0, 0.7), (4, 1.0)], 3, [("other", 4), ("other", 4)], 0),
+        ("echo_unconfirmed255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [0], None),
+        ("older_search255", 255, 1, [(0, 1.0)], 3, [3, ("other", 0)], None),
+        ("no_match255", 255, 1, [(0, 0.7), (4, 1.0)], 3, [("other", 4), ("other", 4)], None),
         ("no_match_single255", 255, 1, [(0, 1.0)], 3, [("other", 3), ("other", 3)], 3),
         ("rejected_latest127", 127, 1, [(0, 1.0)], 3, [3, None], 3),
     ]
@@ -393,8 +401,8 @@ def write_sync(out, case):
               f"{len(case['samples'])}\n")
     for s in case["samples"]:
         out.write(f"{s[0][0]} {s[0][1]} {s[1][0]} {s[1][1]}\n")
-    found, shift, taps = case["result"]
-    out.write(f"{int(found)} {shift}\n")
+    found, shift, taps, cycles = case["result"]
+    out.write(f"{int(found)} {shift} {cycles}\n")
     for t in taps:
         out.write(" ".join(str(v) for v in t) + "\n")
 
@@ -514,7 +522,8 @@ def main():
         if case["result"] is not None:
             assert result == case["result"], case["name"]
         else:
-            assert result[1] == case["expected_shift"], (case["name"], result[1])
+            assert result[0] == (case["expected_shift"] is not None), case["name"]
+            assert result[1] == (case["expected_shift"] or 0), (case["name"], result[1])
             case["result"] = result
 
     with open("timing_cases.txt", "w") as out:

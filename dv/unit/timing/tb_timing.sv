@@ -3,8 +3,6 @@ module tb_timing;
 
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int LTS_RESULT_CYCLES = 26;
-  localparam int SYNC_FOUND_CYCLES = 197;
-  localparam int SYNC_MISSING_CYCLES = 80;
   localparam int MAX_BEATS = NMAX + LTS_REF_TAPS;
 
   typedef logic signed [NANT-1:0][1:0][SYNC_CORR_W-1:0] tap_value_t;
@@ -142,7 +140,7 @@ module tb_timing;
     logic [255:0] chips;
     int expected_accept;
     longint unsigned expected_first, expected_peak_index, expected_peak;
-    int expected_found, expected_shift;
+    int expected_found, expected_shift, expected_cycles;
     tap_value_t expected_taps[CIR_TAPS];
     job_header_t header;
     int gap_percent;
@@ -273,7 +271,7 @@ module tb_timing;
         header.two_ant = 1'(two_ant);
         header.poison = 1'b0;
         read_samples(file, beats);
-        void'($fscanf(file, "%d %d", expected_found, expected_shift));
+        void'($fscanf(file, "%d %d %d", expected_found, expected_shift, expected_cycles));
         if (expected_found != 0) begin
           for (int t = 0; t < CIR_TAPS; t++) begin
             int re0, im0, re1, im1;
@@ -301,9 +299,9 @@ module tb_timing;
         end
         if (expected_found != 0 && waited > worst_found) worst_found = waited;
         if (expected_found == 0 && waited > worst_missing) worst_missing = waited;
-        if (stall_percent == 0 && waited != (expected_found != 0 ?
-            SYNC_FOUND_CYCLES + expected_shift : SYNC_MISSING_CYCLES)) begin
-          $display("FAIL %s: sync result %0d cycles after the last beat", name, waited);
+        if (stall_percent == 0 && waited != expected_cycles) begin
+          $display("FAIL %s: sync result %0d cycles after the last beat, expected %0d", name,
+                   waited, expected_cycles);
           errors++;
         end
         if (timing.sync_found !== 1'(expected_found) ||
