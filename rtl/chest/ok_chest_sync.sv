@@ -55,13 +55,17 @@ module ok_chest_sync
   localparam logic signed [CIR_W+1:0] DELTA_MIN = -DELTA_MAX - 1;
 
   localparam int STRENGTH_W = CIR_W + 2;
-  localparam int KEEP_SHIFT = 3;
+  localparam int TRACK_SHIFT = 3;
   localparam int CHANGE_W = CIR_W + 3;
+  localparam int COUNT_W = AVG_WEIGHT_MAX + 2;
+  localparam int WARM_UP_MAX = 1 << AVG_WEIGHT_MAX;
+  localparam int DECIDE_CYCLES = 5;
+  localparam int DECIDE_W = $clog2(DECIDE_CYCLES);
 
   typedef enum logic [1:0] {
     SYNC_COLLECT,
     SYNC_MULTIPLY,
-    SYNC_MASK,
+    SYNC_DECIDE,
     SYNC_SEND
   } sync_e;
 
@@ -80,7 +84,10 @@ module ok_chest_sync
   logic [REFRESH_W-1:0] countdown;
   logic [AVG_WEIGHT_W-1:0] weight;
   logic [SYNC_CHANGE_W-1:0] change_shift;
-  logic baseline;
+  logic [COUNT_W-1:0] channel_count;
+  logic first_word;
+  logic warm_up;
+  logic [AVG_WEIGHT_W-1:0] step_shift;
   logic tap_accept;
   logic word_done;
   logic new_burst;
@@ -113,23 +120,22 @@ module ok_chest_sync
   tap_t row_value[PARTS];
   logic signed [DERO_W-1:0] delta[PARTS];
 
-  // taps tracked in this burst, chosen at word 1
-  logic [STRENGTH_W-1:0] strongest;
-  logic row_strength_valid;
-  logic row_strength_first;
+  // strengths, change sizes and the tracked set of the burst
+  tap_t row_average[PARTS];
+  logic [TAP_W-1:0] row_q;
+  logic [TAP_W-1:0] row_q2;
+  logic row_done_q;
+  logic row_done_q2;
   logic [STRENGTH_W-1:0] row_strength;
-  logic [TAP_W-1:0] mask_tap;
-  logic tap_strength_valid;
-  logic [TAP_W-1:0] tap_strength_index;
-  logic [STRENGTH_W-1:0] tap_strength;
-  logic [CIR_TAPS-1:0] keep;
-  logic [CIR_TAPS-1:0] significant;
-  logic change_valid;
-  logic [TAP_W-1:0] change_row;
-  logic change_size_valid;
-  logic [TAP_W-1:0] change_size_row;
-  logic [CHANGE_W-1:0] change_size;
+  logic [CHANGE_W-1:0] row_size;
+  logic [STRENGTH_W-1:0] tap_strength[CIR_TAPS];
+  logic [CHANGE_W-1:0] tap_size[CIR_TAPS];
+  logic [STRENGTH_W-1:0] strongest;
   logic [STRENGTH_W-1:0] change_threshold;
+  logic [CIR_TAPS-1:0] tracked;
+  logic [CIR_TAPS-1:0] significant;
+  logic [DECIDE_W-1:0] decide_count;
+  logic decide_done;
 
   function automatic tap_t clamp_tap(logic signed [SUM_BITS-1:0] value);
     if (value > TAP_MAX) begin
@@ -235,12 +241,12 @@ module ok_chest_sync
         end
         SYNC_MULTIPLY: begin
           if (last_row) begin
-            state <= baseline ? SYNC_MASK : SYNC_SEND;
+            state <= SYNC_DECIDE;
           end
         end
-        SYNC_MASK: begin
-          if (mask_tap == '1) begin
-            state <= SYNC_COLLECT;
+        SYNC_DECIDE: begin
+          if (decide_done) begin
+            state <= first_word ? SYNC_COLLECT : SYNC_SEND;
           end
         end
         default: begin
@@ -260,10 +266,12 @@ module ok_chest_sync
         countdown <= refresh_period[tap_header.bank];
         weight <= avg_weight[tap_header.bank];
         change_shift <= sync_change_shift[tap_header.bank];
-        baseline <= 1'b1;
+        channel_count <= COUNT_W'(1);
       end else if (channel_word) begin
         countdown <= refresh_period[word_header.bank];
-        baseline  <= 1'b0;
+        if (channel_count <= COUNT_W'(WARM_UP_MAX)) begin
+          channel_count <= channel_count + 1'b1;
+        end
       end else begin
         countdown <= countdown - 1'b1;
       end
@@ -385,15 +393,35 @@ module ok_chest_sync
     end
   end
 
-  // average it in, and count what has been sent
+  // the weight steps from 1 down to 2^-w over the warm-up, and the baseline follows the average
+  // until the warm-up ends
+  assign first_word = channel_count == COUNT_W'(1);
+  assign warm_up = channel_count <= (COUNT_W'(1) << weight);
+
+  always_comb begin
+    step_shift = '0;
+    for (int b = 1; b < COUNT_W; b++) begin
+      if (channel_count >= (COUNT_W'(1) << b)) begin
+        step_shift = AVG_WEIGHT_W'(b);
+      end
+    end
+    if (step_shift > weight) begin
+      step_shift = weight;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      row_average[p] = first_word ? row_value[p] : blend(average[row][p], row_value[p], step_shift);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (row_ready) begin
       for (int p = 0; p < PARTS; p++) begin
-        if (baseline) begin
-          average[row][p] <= row_value[p];
-          sent[row][p] <= row_value[p];
-        end else if (keep[row]) begin
-          average[row][p] <= blend(average[row][p], row_value[p], weight);
+        average[row][p] <= row_average[p];
+        if (warm_up) begin
+          sent[row][p] <= row_average[p];
         end
       end
     end
@@ -404,71 +432,64 @@ module ok_chest_sync
     end
   end
 
-  // word 1 keeps the taps within an eighth of its strongest, the others never change
-  // each strength is registered before its compare, and the last compare falls in the first
-  // cycle back in collection, long before the next word's rows
+  // strength and change size of each averaged row, and the strongest of the word
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      row_strength_valid <= 1'b0;
-      tap_strength_valid <= 1'b0;
+      row_done_q  <= 1'b0;
+      row_done_q2 <= 1'b0;
     end else begin
-      row_strength_valid <= row_ready && baseline;
-      tap_strength_valid <= state == SYNC_MASK;
+      row_done_q  <= row_ready;
+      row_done_q2 <= row_done_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    row_strength <= strength(row_value);
-    row_strength_first <= row == '0;
-    tap_strength <= strength(average[mask_tap]);
-    tap_strength_index <= mask_tap;
+    row_q <= row;
+    row_q2 <= row_q;
+    row_strength <= strength(average[row_q]);
+    row_size <= distance(average[row_q], sent[row_q]);
   end
 
   always_ff @(posedge clk) begin
-    if (row_strength_valid && (row_strength_first || row_strength > strongest)) begin
-      strongest <= row_strength;
+    if (row_done_q2) begin
+      tap_strength[row_q2] <= row_strength;
+      tap_size[row_q2] <= row_size;
+      if (row_q2 == '0 || row_strength > strongest) begin
+        strongest <= row_strength;
+      end
     end
   end
 
+  // five fixed cycles after the last row: tracked set and threshold, then the tests, then tap 0
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mask_tap <= '0;
-    end else if (state == SYNC_MASK) begin
-      mask_tap <= mask_tap + 1'b1;
+      decide_count <= '0;
+    end else if (state == SYNC_DECIDE) begin
+      decide_count <= decide_done ? '0 : decide_count + 1'b1;
     end
   end
 
+  assign decide_done = state == SYNC_DECIDE && decide_count == DECIDE_W'(DECIDE_CYCLES - 1);
+
+  // a tap is tracked from the first word in which it reaches an eighth of the strongest
   always_ff @(posedge clk) begin
-    if (tap_strength_valid) begin
-      keep[tap_strength_index] <= (STRENGTH_W + KEEP_SHIFT)'(tap_strength) << KEEP_SHIFT >=
-          (STRENGTH_W + KEEP_SHIFT)'(strongest);
+    if (state == SYNC_DECIDE && decide_count == DECIDE_W'(2)) begin
+      change_threshold <= threshold(strongest, change_shift);
+      for (int r = 0; r < CIR_TAPS; r++) begin
+        tracked[r] <= (!first_word && tracked[r]) ||
+            ((STRENGTH_W + TRACK_SHIFT)'(tap_strength[r]) << TRACK_SHIFT) >=
+            (STRENGTH_W + TRACK_SHIFT)'(strongest);
+      end
     end
   end
 
-  // a kept tap follows only a change of at least 2^-c of word 1's strongest, because smaller
+  // a tracked tap follows only a change of at least 2^-c of the strongest, because smaller
   // changes on a static channel are the words' own estimation error
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      change_valid <= 1'b0;
-      change_size_valid <= 1'b0;
-    end else begin
-      change_valid <= row_ready && !baseline;
-      change_size_valid <= change_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (row_ready) begin
-      change_row <= row;
-    end
-    change_size <= distance(average[change_row], sent[change_row]);
-    change_size_row <= change_row;
-    change_threshold <= threshold(strongest, change_shift);
-  end
-
-  always_ff @(posedge clk) begin
-    if (change_size_valid) begin
-      significant[change_size_row] <= change_size >= CHANGE_W'(change_threshold);
+    if (state == SYNC_DECIDE && decide_count == DECIDE_W'(3)) begin
+      for (int r = 0; r < CIR_TAPS; r++) begin
+        significant[r] <= !warm_up && tracked[r] && tap_size[r] >= CHANGE_W'(change_threshold);
+      end
     end
   end
 
@@ -485,7 +506,7 @@ module ok_chest_sync
   end
 
   always_ff @(posedge clk) begin
-    if ((last_row && !baseline) || (cir_valid && cir_ready && !cir_last)) begin
+    if (decide_done || (cir_valid && cir_ready && !cir_last)) begin
       for (int p = 0; p < PARTS; p++) begin
         delta[p] <= significant[load_tap] ? round_delta(average[load_tap][p], sent[load_tap][p]) :
             '0;

@@ -47,7 +47,6 @@ module ok_framer
   logic [RING_COUNT_W-1:0] sync_cmd_count;
   logic [PHASE_W-1:0] sync_cmd_phase;
   logic signed [PHASE_W-1:0] sync_cmd_freq;
-  logic sync_done;
   logic sync_owner;
   logic sync_running;
   logic corr_idle;
@@ -195,8 +194,6 @@ module ok_framer
       .sync_phase(sync_phase),
       .sync_freq(sync_freq),
       .sync_pending(sync_pending),
-      .sync_done(sync_done),
-      .sync_done_poison(corr_done_poison),
       .sync_running(sync_running),
       .result_valid(result_valid),
       .result_word(result_word),
@@ -268,7 +265,6 @@ module ok_framer
 
   assign corr_idle = corr_cmd_ready;
   assign sync_running = sync_owner && !corr_idle;
-  assign sync_done = corr_done && sync_owner;
   assign acq_done = corr_done && !sync_owner;
 
   ok_framer_corr_feeder #(

@@ -49,8 +49,6 @@ module ok_framer_plan
     output logic [PHASE_W-1:0] sync_phase,
     output logic signed [PHASE_W-1:0] sync_freq,
     input logic sync_pending,
-    input logic sync_done,
-    input logic sync_done_poison,
     input logic sync_running,
     input logic result_valid,
     input logic [NSYM_W-1:0] result_word,
@@ -465,8 +463,8 @@ module ok_framer_plan
     end
   end
 
-  assign abort_event = plan_state != P_IDLE && !aborting &&
-      (fft_poisoned || (sync_done && sync_done_poison));
+  // a poisoned sync job is answered as a missed word and never aborts the burst
+  assign abort_event = plan_state != P_IDLE && !aborting && fft_poisoned;
 
   assign run_finish = plan_state == P_RUN && run_done && !aborting &&
       (kind != KIND_DATA || !word_due || sync_eval_done);

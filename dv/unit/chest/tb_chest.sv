@@ -113,6 +113,7 @@ module tb_chest;
   logic [15:0] sync_matrix[2][SYNC_MATRIX_SIZE];
   localparam int SYNC_LANES = $bits(cfg.sync_rd_data) / FP16_W;
   localparam int PRODUCT_CYCLES = SYNC_MATRIX_SIZE / SYNC_LANES + 8;
+  localparam int DECIDE_CYCLES = 5;
   logic [SYNC_LANES-1:0][FP16_W-1:0] sync_stage;
   int read_due;
   int read_delay_max;
@@ -712,14 +713,15 @@ module tb_chest;
       if (data_bins.valid && data_bins.ready) check_forward();
       if (store.rsp_valid) check_response();
       if (status.snr_valid) check_update();
-      // the product reads SYNC_LANES matrix entries a cycle and has eight pipeline stages
+      // the product reads SYNC_LANES matrix entries a cycle and has eight pipeline stages, and the
+      // tap decisions take five more
       if (cir.valid && !cir_started) begin
         cir_started = 1'b1;
-        if (last_tap_cycle < 0 || cycle - last_tap_cycle != PRODUCT_CYCLES + 1) begin
+        if (last_tap_cycle < 0 || cycle - last_tap_cycle != PRODUCT_CYCLES + DECIDE_CYCLES + 1) begin
           fail($sformatf(
                "first CIR change %0d cycles after the last tap, expected %0d",
                cycle - last_tap_cycle,
-               PRODUCT_CYCLES + 1
+               PRODUCT_CYCLES + DECIDE_CYCLES + 1
                ));
         end
         product_checks++;

@@ -1346,8 +1346,8 @@ module tb_framer;
     stall_next = 1'b0;
     delayed_start = overlap || hold_grant || (prev_log2n >= 0 && prev_log2n != b.log2n);
     expected_end = (b.timeout || !b.accept || b.offset > path_limit(b) || coarse_rejection) ?
-        END_REJECT : b.overrun != OVERRUN_NONE && b.overrun != FAULT_SYNC || word_missing ?
-        END_ABORT : END_DONE;
+        END_REJECT :
+        b.overrun != OVERRUN_NONE && b.overrun != FAULT_SYNC || word_missing ? END_ABORT : END_DONE;
     for (int w = 0; w < MAX_WORDS; w++) begin
       sync_seen[w]  = 1'b0;
       word_noted[w] = 1'b0;
