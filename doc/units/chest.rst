@@ -237,7 +237,7 @@ When SMOOTH_EN is clear, F_j = G_j and p_k = 0, so both rotations are exact and 
 Sync words
 ----------
 
-Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag f_w - 2 + t of its correlation job, where f_w is the word's first path (fine timing chapter, First path and shift), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Tap 2 is therefore the word's first path, and the taps reach from two lags before it to 29 lags after it. Antenna 1 is used as it arrives.
+Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag r_w - 2 + t of its correlation job, where r_w is the word's reference lag, its first path as confirmed by its peak (fine timing chapter, First path and shift), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Tap 2 is therefore the word's first path, and the taps reach from two lags before it to 29 lags after it. Antenna 1 is used as it arrives.
 
 Words are counted per burst from the first word whose burst id differs from that of the word before. The refresh period R (SYNC), the weight w and the change threshold c (AVG_WEIGHT W and CHANGE) are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
 
@@ -266,13 +266,13 @@ Channel words are numbered n = 1, 2, 3 and so on within the burst. The first 2^w
    * - warm-up, n <= 2^w
      - P = A for all 32 taps. For n >= 2, 32 changes of zero are sent on ``cir``, and for n = 1 nothing is sent.
    * - refresh, n > 2^w
-     - For r = 0 to 31 the change d(r) = floor(min(max(A - P + 128, -2^23), 2^23 - 1) / 2^8) is sent on ``cir`` when tap r is tracked and either c = 0 or 2^c u(r) >= S, and d(r) = 0 is sent otherwise. Then P = P + 256 d(r).
+     - The word moves the channel when c = 0 or when 2^c u(r) >= S for at least one tracked tap r. If it does, the change d(r) = floor(min(max(A - P + 128, -2^23), 2^23 - 1) / 2^8) is sent on ``cir`` for every tracked tap r, and d(r) = 0 for the others. If it does not, 32 changes of zero are sent. Then P = P + 256 d(r).
 
 The weights of the warm-up are 1, 1/2, 1/2, 1/4 and so on, close to a plain mean, so the baseline carries about 2^-w of one word's estimation error. With word 1 alone as the baseline, its whole error reached the store with the first change that was sent. A warm-up word after the first still sends its 32 zero changes, so the framer runs the same refresh jobs whatever w is, and the store keeps the long-training estimate until the warm-up ends.
 
 Taps that never reach an eighth of the strongest averaged tap carry mostly the data and the delayed paths that share the word's correlation window, and every tap is added to every bin of the store, so only tracked taps follow the words. The tracked set is extended at every channel word, so a path that grows during the burst, or moves to a neighbouring tap, is followed from the first channel word at which its average reaches an eighth of the strongest. A tap stays tracked once it has been, so a path that leaves it is also taken out of the store.
 
-The size of a tap's change is u(r) = |A(r) - P(r)|, summed over the real and imaginary parts of both antennas. With c from 1 to 15 a change below 2^-c S is held back, because on a static channel it is the words' own estimation error, which would otherwise be added to the long-training estimate at every refresh. A held change is not lost. P stays where it was, so the change is sent once the average has moved far enough, and a channel that turns is followed in steps of about 2^-c of the strongest tap. With c = 0 every tracked tap's change is sent at every refresh. The unit compares u(r) with the smallest integer that is at least 2^-c S, which it forms once S is known, so the test is exact.
+The size of a tap's change is u(r) = |A(r) - P(r)|, summed over the real and imaginary parts of both antennas. With c from 1 to 15 the changes are held back until one of them reaches 2^-c S, because on a static channel they are the words' own estimation error, which would otherwise be added to the long-training estimate at every refresh. A held change is not lost. P stays where it was, so the change is sent once the average has moved far enough, and a channel that turns is followed in steps of about 2^-c of the strongest tap. The tracked taps are sent together, so a channel that turns as a whole keeps its shape in the store. With c = 0 every tracked tap's change is sent at every refresh. The unit compares u(r) with the smallest integer that is at least 2^-c S, which it forms once S is known, so the test is exact.
 
 The change d is a 16-bit signed integer in FFT input units, because the store keeps the long-training estimate and only the change of the averaged taps since the warm-up is added to it. Paths outside the 32 taps keep their long-training estimate. ``cir`` carries one beat per tap, tap 0 first and ``last`` on tap 31, with ``value[a][0]`` and ``value[a][1]`` the real and imaginary change and the word's header with ``job_type`` JOB_SYNC_REFRESH. The framer is expected to place the taps at their circular positions and run one refresh job per set.
 
@@ -389,9 +389,11 @@ The refresh therefore delays no data symbol when K = 1, because the next word li
 
 Because the taps start two lags before the word's first path, paths 30 and 31 samples after the first path lie beyond tap 31 and keep their long-training estimate for the whole burst.
 
+The words are derotated with the data symbols' NCO phase but not with the common phase that the pilot tracker removes from each data symbol. A residual frequency error that the frequency loop does not remove therefore turns every tap of the words across the burst, while the data symbols are corrected symbol by symbol. The average of a turning tap is shorter than the tap (0.8 of it for a turn of 0.1 rad per channel word at w = 3), and the refresh then writes a store that is too small and mixes two phases. At N = 64, L = 255, chips at the data level, w = 3 and c = 2, with the frequency loop off and a turn of about half a turn over 66 data symbols, the equalized EVM was -5.4 dB against -28.3 dB for the long training alone (top.sync/static_l255_chips_0db_k2, seed 563). Removing the common phase of each word before the average is not built.
+
 Changes of the channel during the warm-up are not followed. At its end P takes the averaged taps while the store still holds the long-training estimate, so the change from the long training to the warm-up's average is never sent. A channel that turns within the first 2^w channel words, which are 2^w K R data symbols, keeps that part of its turn out of the store for the rest of the burst, and w must be chosen short against the time over which the channel changes.
 
-The taps start at each word's own first path, so an offset of the windows, a slip and a move of the whole channel never reach the average, and the pilot tracker and the timing loop see such offsets against the store's long-training reference as before. The tracked set follows only changes of the channel against its first path, such as a path that grows, fades or moves against the first path. A word whose first-path rule places the first path one sample from the true path, which its peak still confirms, adds its taps one tap off at the weight of one word. Every row of Settings keeps c <= w - 1, so one such word cannot send a change alone.
+The taps start at each word's own first path, so an offset of the windows, a slip and a move of the whole channel never reach the average, and the pilot tracker and the timing loop see such offsets against the store's long-training reference as before. The tracked set follows only changes of the channel against its first path, such as a path that grows, fades or moves against the first path. A word whose first path and peak both place the first path one sample from its true place adds its taps one tap off at the weight of one word. Every row of Settings keeps c <= w - 1, so one such word cannot send a change alone.
 
 The measurements below were made before the warm-up and the tracked set, with word 1 as the baseline, the taps kept at word 1 (the mask) and the taps taken from the planned place of the word. They are the basis of the thresholds in Settings.
 

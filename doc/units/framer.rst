@@ -175,7 +175,7 @@ The sets of later channel words can arrive while an earlier set waits for its sl
 
 A CIR set is 32 beats, tap 0 first and ``last`` on tap 31, with ``header.burst_id`` and ``header.symbol`` = w of its word. Tap t of antenna a is d_a(t) = (``value[a][0]``, ``value[a][1]``) as real and imaginary part. ``cir.ready`` is high while the framer holds no set. A set is kept when the plan half holds a burst with its ``burst_id`` and has not yet run the refresh of word w, and is dropped otherwise. A held set is also dropped once the last data job has been issued, and when the burst is aborted (after a refresh job that has started has been sent), so ``cir.ready`` rises again and neither the channel estimator nor the fine timing unit is left stalled.
 
-The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B - ``SYNC_PRE_TAPS`` + t) mod N for a tap t, with ``SYNC_PRE_TAPS`` = 2, and zero elsewhere. Tap t is the correlation at lag f - 2 + t for the word's first path f, so tap 2 sits where the first path lies in a data window and taps 0 and 1 carry a path up to two samples before it. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
+The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B - ``SYNC_PRE_TAPS`` + t) mod N for a tap t, with ``SYNC_PRE_TAPS`` = 2, and zero elsewhere. Tap t is the correlation at lag r - 2 + t for the word's reference lag r (its first path as confirmed by its peak), so tap 2 sits where the first path lies in a data window and taps 0 and 1 carry a path up to two samples before it. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
 
 A soft reset clears the framer with the rest of the datapath, so no half job is left on any port. An abort never cuts a job short either. A correlation job that has started is sent to its last beat, and a refresh job that has started is sent in full. A correlation or refresh job that has not started when the burst is aborted is dropped, and a CIR set that arrives for it later is dropped. A poisoned sync job does not abort the burst. The fine timing unit answers it as a word not found, so it changes neither the timing nor the channel and is counted as a missed word, and the data jobs before and after it are checked by their own reads. Whether a data job leaves clean therefore never depends on when the sync job was read. Whether a sync job is poisoned does depend on when it is read, as for every overrun, so a test that lets the ring overrun takes the missed words from the poisoned reads it sees on the correlator feeder's ring port.
 

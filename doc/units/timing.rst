@@ -185,14 +185,14 @@ The two rules work on different correlations, so on a static channel the word's 
 
    |q - d - f| \le 1
 
-so the peak places the search's first path within one sample of f. A word whose first path is not confirmed is treated as not found. It is reported as missed, sends no correlations and changes neither the timing nor the channel, because its first-path rule and the search's have picked different paths. For a found word the reported shift s is f - 16 when f - 16 is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise. A word that moves by one sample or less therefore leaves the timing alone, and a word whose first-path rule picks another tap than the search's while its peak stays in place is not used. A real move of the channel moves the first path and the peak together and is reported. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+so the peak places the search's first path within one sample of f. A word whose first path is not confirmed is treated as not found. It is reported as missed, sends no correlations and changes neither the timing nor the channel, because its first-path rule and the search's have picked different paths. A found word's reference lag r is the median of the nominal lag 16, its first path f and the place q - d that its peak gives the search's first path, so a move of one of them alone moves neither the windows nor the taps. The reported shift s is r - 16 when r - 16 is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise. A word that moves by one sample or less therefore leaves the timing alone, and a word whose first-path rule picks another tap than the search's while its peak stays in place is not used. A real move of the channel moves the first path and the peak together and is reported. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
 
-A static channel can still move the windows when the word's peak lies one sample off the search's and its first path two or more samples off the same way, which needs a sidelobe or a path between two samples. Two paths of nearly equal strength can also swap the peak, and the first path is then reported only when it moves by the same distance within one sample. Commit rule 15 keeps the first-path ratio of sync-word modes from 80 to 144, where no static channel moved the windows in the measurement that the interface chapter gives (Configuration banks).
+A static channel can still move the windows when the word's peak and its first path both lie two or more samples off the same way. Two paths of nearly equal strength can also swap the peak, and the first path is then reported only when it moves by the same distance within one sample. Commit rule 15 keeps the first-path ratio of sync-word modes from 80 to 144, where no static channel moved the windows in the measurement that the interface chapter gives (Configuration banks).
 
 Correlations to the channel estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag f - ``SYNC_PRE_TAPS`` + t for the word's first path f, unscaled, with ``SYNC_PRE_TAPS`` = 2, whatever the reported shift. The taps therefore cover two lags before the word's first path and 29 after it, so paths 30 and 31 samples after the first path are not refreshed. Because the taps are taken from the word's own first path, an offset of the windows, a loop slip or a move of the whole channel never reaches them.
+For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag r - ``SYNC_PRE_TAPS`` + t for the word's reference lag r, unscaled, with ``SYNC_PRE_TAPS`` = 2, whatever the reported shift. The taps therefore cover two lags before the word's first path and 29 after it, so paths 30 and 31 samples after the first path are not refreshed. Because the taps are taken from the word's own reference lag, an offset of the windows, a loop slip or a move of the whole channel never reaches them.
 
 .. list-table::
    :header-rows: 1
@@ -205,7 +205,7 @@ For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31
    * - tap
      - t
    * - value[a][0], value[a][1]
-     - Re z_a(f - 2 + t) and Im z_a(f - 2 + t), ``SYNC_CORR_W`` = 24 bits signed, zero when the lag lies outside 0 to 63. Taps 2 to 31 span the first path to 29 samples after it, and these are the paths that a refresh updates.
+     - Re z_a(r - 2 + t) and Im z_a(r - 2 + t), ``SYNC_CORR_W`` = 24 bits signed, zero when the lag lies outside 0 to 63. Taps 2 to 31 span the first path to 29 samples after it, and these are the paths that a refresh updates.
    * - last
      - 1 on tap 31
 
@@ -231,7 +231,7 @@ Sync result
    * - sync_shift
      - s, the reported shift, for a found word, otherwise 0
 
-For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 181 + f cycles after the cycle that carries the job's last beat, for the word's first path f, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word below the quality, or poisoned, is given 80 cycles after the last beat, and that of a word whose first path is not confirmed 148 cycles after it. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 181 + r cycles after the cycle that carries the job's last beat, for the word's reference lag r, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word below the quality, or poisoned, is given 80 cycles after the last beat, and that of a word whose first path is not confirmed 148 cycles after it. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
 
 Limits of the sync-word correlations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

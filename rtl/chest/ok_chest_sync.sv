@@ -133,6 +133,7 @@ module ok_chest_sync
   logic [STRENGTH_W-1:0] strongest;
   logic [STRENGTH_W-1:0] change_threshold;
   logic [CIR_TAPS-1:0] tracked;
+  logic [CIR_TAPS-1:0] moved;
   logic [CIR_TAPS-1:0] significant;
   logic [DECIDE_W-1:0] decide_count;
   logic decide_done;
@@ -483,13 +484,18 @@ module ok_chest_sync
     end
   end
 
-  // a tracked tap follows only a change of at least 2^-c of the strongest, because smaller
-  // changes on a static channel are the words' own estimation error
+  // the tracked taps are refreshed together once one of them has changed by 2^-c of the
+  // strongest, because smaller changes on a static channel are the words' own estimation error,
+  // and a channel that turns as a whole must keep its shape in the store
+  always_comb begin
+    for (int r = 0; r < CIR_TAPS; r++) begin
+      moved[r] = tracked[r] && tap_size[r] >= CHANGE_W'(change_threshold);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state == SYNC_DECIDE && decide_count == DECIDE_W'(3)) begin
-      for (int r = 0; r < CIR_TAPS; r++) begin
-        significant[r] <= !warm_up && tracked[r] && tap_size[r] >= CHANGE_W'(change_threshold);
-      end
+      significant <= !warm_up && moved != '0 ? tracked : '0;
     end
   end
 

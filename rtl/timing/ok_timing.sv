@@ -490,7 +490,12 @@ module ok_timing
 
   logic dead_zone;
   logic confirmed;
+  logic signed [CAND_W:0] path_lag;
   logic signed [CAND_W:0] departure;
+  logic signed [CAND_W:0] early;
+  logic signed [CAND_W:0] late;
+  logic signed [CAND_W:0] reference;
+  logic [LAG_W-1:0] reference_lag;
   logic [TURN_W-1:0] send_start;
   logic [TURN_W-1:0] send_offset;
   logic send_outside;
@@ -504,16 +509,31 @@ module ok_timing
   tap_t tap_head;
   tap_t tap_spare;
 
-  // a shift under two samples is reported as none, and the taps always start two lags before
-  // the first path. first_lag cannot change at the last lag of the pass, so the copies are ready
-  // for the send pass.
-  assign departure = anchor - $signed({1'b0, CAND_W'(first_lag)});
+  // the word's reference lag is the median of the nominal lag, its first path and the place its
+  // peak gives the search's first path, so one of them alone moves neither the windows nor the
+  // taps. first_lag cannot change at the last lag of the pass, so the copies are ready for the
+  // send pass.
+  assign path_lag = $signed({1'b0, CAND_W'(first_lag)});
+  assign departure = anchor - path_lag;
+  assign early = anchor < path_lag ? anchor : path_lag;
+  assign late = anchor < path_lag ? path_lag : anchor;
+
+  always_comb begin
+    if (early > (CAND_W + 1)'(NOMINAL_LAG)) begin
+      reference = early;
+    end else if (late < (CAND_W + 1)'(NOMINAL_LAG)) begin
+      reference = late;
+    end else begin
+      reference = (CAND_W + 1)'(NOMINAL_LAG);
+    end
+  end
 
   always_ff @(posedge clk) begin
-    dead_zone <= first_lag >= LAG_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
-        first_lag <= LAG_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1);
+    reference_lag <= LAG_W'(reference);
+    dead_zone <= reference >= (CAND_W + 1)'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
+        reference <= (CAND_W + 1)'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1);
     confirmed <= departure >= -1 && departure <= 1;
-    send_start <= {1'b0, first_lag};
+    send_start <= {1'b0, LAG_W'(reference)};
   end
 
   assign send_offset = turn - send_start;
@@ -697,7 +717,7 @@ module ok_timing
       timing.sync_word <= job_header.symbol;
       timing.sync_found <= send_done;
       timing.sync_shift <= send_done && !dead_zone ? 8'($signed(
-          {1'b0, first_lag}
+          {1'b0, reference_lag}
       ) - NOMINAL_LAG) : '0;
     end
   end

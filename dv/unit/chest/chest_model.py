@@ -271,13 +271,14 @@ class SyncWords:
             self.sent = [row[:] for row in self.average]
             return None if n == 1 else [[0] * 4 for _ in range(32)]
 
+        # the tracked taps go together once one of them has moved by 2^-c of the strongest
+        sizes = [sum(abs(self.average[r][p] - self.sent[r][p]) for p in range(4)) for r in range(32)]
+        moved = self.change_shift == 0 or any(
+            self.tracked[r] and (sizes[r] << self.change_shift) >= self.strongest for r in range(32))
         changes = []
         for r in range(32):
             row = []
-            # a change smaller than 2^-c of the strongest averaged tap waits in the average
-            size = sum(abs(self.average[r][p] - self.sent[r][p]) for p in range(4))
-            significant = self.tracked[r] and (self.change_shift == 0
-                                               or (size << self.change_shift) >= self.strongest)
+            significant = self.tracked[r] and moved
             if self.tracked[r]:
                 if significant:
                     self.followed += 1

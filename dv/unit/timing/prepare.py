@@ -188,12 +188,14 @@ def sync_model(samples, chips, two_ant, quality, ratio, span, poisoned, distance
     if distance is None:
         distance = q - f
     # a first path that the peak does not place within a sample of the search's is not used
-    if abs(q - distance - f) > 1:
+    anchor = q - distance
+    if abs(anchor - f) > 1:
         return (False, 0, [], UNCONFIRMED_CYCLES), magnitudes, f
-    shift = f - NOMINAL_LAG if abs(f - NOMINAL_LAG) >= DEAD_ZONE else 0
-    start = f - TAP_LEAD
+    reference = sorted([NOMINAL_LAG, f, anchor])[1]
+    shift = reference - NOMINAL_LAG if abs(reference - NOMINAL_LAG) >= DEAD_ZONE else 0
+    start = reference - TAP_LEAD
     taps = [lags[start + t] if 0 <= start + t < LAGS else [0, 0, 0, 0] for t in range(CIR_TAPS)]
-    return (True, shift, taps, FOUND_BASE_CYCLES + f), magnitudes, f
+    return (True, shift, taps, FOUND_BASE_CYCLES + reference), magnitudes, f
 
 
 def sync_samples(rng, chips, paths, arrival, amplitude, noise, data_level):
@@ -327,7 +329,9 @@ def confirmation_cases(rng):
     plans = [
         ("confirmed_exact255", 255, 1, [(0, 1.0)], 3, [0], 3),
         ("unconfirmed255", 255, 1, [(0, 1.0)], 3, [3], None),
-        ("confirmed_by_one127", 127, 1, [(0, 1.0)], 3, [1], 3),
+        ("confirmed_by_one127", 127, 1, [(0, 1.0)], 3, [1], 2),
+        ("median_in_dead_zone255", 255, 1, [(0, 0.7), (4, 1.0)], -2, [3], 0),
+        ("median_late127", 127, 1, [(0, 0.7), (4, 1.0)], 2, [5], 0),
         ("unconfirmed_by_two127", 127, 1, [(0, 1.0)], 3, [2], None),
         ("echo_by_one255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [3], 5),
         ("echo_by_two255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [2], None),

@@ -96,10 +96,10 @@ def scenario(seed, name, reset_words=()):
                 for t, row in enumerate(changes):
                     expect.append(f"C {burst} {symbol} {t} " + " ".join(str(v) for v in row))
     # both sides of the change threshold and a tap joining the tracked set must be reached, or the
-    # run proves nothing about them
-    if held == 0 or followed == 0 or caught_up == 0 or joined == 0:
-        sys.exit(f"{name}: {held} tracked-tap changes held, {followed} sent, {caught_up} sent after a hold "
-                 f"and {joined} taps joined after word 1, all must occur")
+    # run proves nothing about them. A held change sent later is worked by hand in the threshold run.
+    if held == 0 or followed == 0 or joined == 0:
+        sys.exit(f"{name}: {held} tracked-tap changes held, {followed} sent and {joined} taps joined after "
+                 "word 1, all must occur")
     Path(f"{name}_stim.txt").write_text("\n".join(stim) + "\n")
     Path(f"{name}_expect.txt").write_text("\n".join(expect) + "\n")
     print(f"{name}: {len(plans)} bursts, {len(expect) // 32} refresh sets, "
@@ -136,10 +136,12 @@ def threshold_scenario(name):
         if word == 2:
             taps[2][0] += limit - 1
         taps[3][0] += half
-        taps[3][1] -= limit - 1 - half + (1 if word >= 4 else 0)
+        taps[3][1] -= limit - 1 - half + (limit // 2 if word >= 4 else 0)
         for p, sign in enumerate((1, -1, 1, 1)):
             taps[4][p] += sign * (quarter_limit if p < 3 else limit - 3 * quarter_limit)
         taps[6][0] += limit - 1 + (1 if word >= 3 else 0)
+        if word >= 5:
+            taps[5][0] += limit
         taps[7][0] -= limit
         # tap 10 moves down while it is not tracked, then up past the tracking test
         taps[10][0] += -limit if word == 2 else 4 * limit
@@ -155,7 +157,7 @@ def threshold_scenario(name):
     for burst, bank, change in plans:
         stim.append(f"P {bank} 1 0 {change}")
         limit = -(-strongest // (1 << max(change, 4)))
-        for word in range(1, 5):
+        for word in range(1, 6):
             taps = baseline_taps() if word == 1 else moved(word, limit)
             if burst == 3 and word == 3:
                 # a new setting in the bank does not reach a burst that has latched its own
@@ -171,16 +173,20 @@ def threshold_scenario(name):
 
             # the chapter's rule worked by hand, which the model must agree with
             sent = {t for t, row in enumerate(changes) if any(row)}
+            # one tracked tap past the threshold sends every tracked tap's change
             if change == 0:
-                wanted = {2: {1, 2, 3, 4, 6, 7, 11}, 3: {2, 10}, 4: set()}[word]
+                wanted = {2: {1, 2, 3, 4, 6, 7, 11}, 3: {2, 10}, 4: {3}, 5: {5}}[word]
             else:
-                wanted = {2: {1, 4, 7, 11}, 3: {6, 10}, 4: {3}}[word]
+                wanted = {2: {1, 2, 3, 4, 6, 7, 11}, 3: {2, 10}, 4: set(), 5: {3, 5}}[word]
             if wanted is not None and sent != wanted:
                 sys.exit(f"{name}: burst {burst} word {word} sends taps {sorted(sent)}, the rule gives {sorted(wanted)}")
             if change != 0 and word == 2 and (changes[1][0] != rounded(limit) or changes[7][0] != rounded(-limit)):
                 sys.exit(f"{name}: burst {burst} word 2 sends {changes[1][0]} and {changes[7][0]}")
-            if change != 0 and word == 3 and changes[6][0] != rounded(limit):
-                sys.exit(f"{name}: burst {burst} word 3 sends {changes[6][0]} for a change of {limit} held once")
+            # tap 3's change of word 4, held alone, goes with tap 5's in word 5
+            if change != 0 and word == 5 and changes[3][1] != rounded(-(limit // 2)):
+                sys.exit(f"{name}: burst {burst} word 5 sends {changes[3][1]} for a held change of {-(limit // 2)}")
+            if word == 3 and changes[10][0] != rounded(4 * limit):
+                sys.exit(f"{name}: burst {burst} word 3 sends {changes[10][0]} for a tap that joined with {4 * limit}")
     Path(f"{name}_stim.txt").write_text("\n".join(stim) + "\n")
     Path(f"{name}_expect.txt").write_text("\n".join(expect) + "\n")
     print(f"{name}: {len(plans)} bursts, {len(expect) // 32} refresh sets on the threshold")
