@@ -346,8 +346,8 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - top.sync_random/abort_refresh_pending_k1_l31, top.sync/latency_n64_g0_k1_l31, unit.framer (sync_fault and sync_abort_held, whose timing model now answers a poisoned word as not found)
    * - A real move of one sample, or a timing-loop slip carried into a word's placement, lies inside the dead zone, so the word's taps show the path one tap away from where word 1's mask kept it, and the next refresh takes the path out of the store (bit error rates 0.06 to 0.31, N = 64, K = 1, one tap).
      - high
-     - Not built. The taps need the store's time reference (the placement without the slips), and the mask must let a path move by a tap. Found by the follow-up sync runs after the dead zone was built.
-     - top.sync/late_1_k1_one_tap, late_1p5_k1_one_tap, word_early_1_b0_time_loop (listed)
+     - The taps start at each word's own reference lag, its first path as confirmed by its peak, so no window offset or slip reaches them, and the tracked set is derived from the averaged taps at every channel word (rows below). Found by the follow-up sync runs after the dead zone was built.
+     - top.sync/late_1_k1_one_tap, late_1p5_k1_one_tap, word_early_1_b0_time_loop, move_late_1_k1_l255, move_early_1_k1_l255_time_loop
    * - A burst with no kept coarse term waited out the framer's 1,024-cycle coarse wait and was aborted where the reference model rejects it.
      - medium
      - The framer takes a coarse rejection with the burst's id as a rejection and ignores a stale id. A rejection in the same cycle as the fall, the timeout or the last cycle of the wait rejects the burst once.
@@ -372,3 +372,55 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - minor
      - Not built with the change above. A compare of the two estimates and an abort would be needed.
      - None
+   * - The word's and the search's first-path rules put a static channel's first path two or three samples apart in about one burst of 800, so a word moved the windows of a channel that had not moved.
+     - high
+     - A word is measured against its burst's search: its first path f must lie within one sample of q - d, where q is its peak and d the search's distance from first path to peak, or the word is missed. Its reference lag is the median of 16, f and q - d. Commit rule 15 takes the ratio from 80 to 144, where no static word moved the windows over 400 seeds (1 to 5 words of 1,600 did at 160 to 192).
+     - unit.timing (confirmed, unconfirmed, median, older-search and no-match cases), unit.regs (rule 15 at both bounds), top.sync/first_paths_static, refuse_ratio_above_ceiling, top.sync_static/first_paths_400_seeds
+   * - The tap mask was fixed at word 1, so a path that was weak at word 1 and grew later was never followed.
+     - high
+     - Every tap is averaged at every channel word, and a tap joins the tracked set at the first channel word at which its average reaches an eighth of the strongest.
+     - unit.chest.sync (a rising tap, the threshold run), top.sync/rising_path_k2_l255
+   * - A static channel with refreshes was 1.3 to 19 dB worse than the long training alone, and word 1's estimation error stayed in the store at full weight.
+     - high
+     - The first 2^w channel words form the baseline as a warm-up, the chest chapter gives w and c per word length and chip level, and AVG_WEIGHT resets to the row for 255-chip words at the data level. Not met in every case: with the frequency loop off the words' taps turn with the residual frequency, which the refresh cannot follow (row below).
+     - unit.chest.sync, top.sync/static_l31_chips_0db (passes), static_l127_chips_6db_one_antenna and static_l255_chips_0db_k2 (fail), top.sync_static
+   * - An abort caused by a poisoned sync-word read let a data job that was already issued leave clean or not, depending on scheduling.
+     - medium
+     - A poisoned sync read is a missed word and never aborts the burst. Each data job stands or falls by its own reads.
+     - unit.framer/sync_fault, top.sync/poison_sync_start_k1_l255, poison_sync_middle_k8_l127, poison_sync_end_k1_l31_one_antenna, poison_sync_k64_l255
+   * - top.sync/abort_with_sets_held never reached its precondition, a CIR set held by the framer and the next in the product.
+     - low
+     - None in the design. A hold of the output stream stops the sync jobs with the data jobs, so the ring overruns long after the last product. The test forces a poisoned data read while a set is held and the next product runs.
+     - unit.framer/sync_abort_held (overrun of data job 4 with a set held and the next offered), top.sync/abort_with_sets_held_forced
+   * - Review of the change: the tracked set followed a one-sample window offset and hid it from the timing loop (N = 64, G = 0, B = 0, time loop, K = 1, L = 255, w = 0, c = 0, one path one sample early from symbol 10: windows a sample off to symbol 119, EVM near -15 dB).
+     - high
+     - The taps start at the word's own reference lag, so a window offset never reaches them, and a word whose first path its peak does not confirm is missed.
+     - unit.timing, top.sync/move_early_1_k1_l255_time_loop, word_early_1_b0_time_loop
+   * - Review: a one-sample excursion of the taps left a permanent error in the store (-17.9 dB at w = 3, c = 3, -12 dB at w = 5, c = 2, a mix of two taps with the loop off).
+     - high
+     - As above, and every row of the chest chapter's settings keeps c <= w - 1, so one word a tap off cannot send a change alone.
+     - top.sync/move_late_1_k1_l255, late_1_k1_one_tap, late_1p5_k1_one_tap
+   * - Review: the warm-up discards a channel change made before its end (a second path rising from 1/16 to equal strength was held at 0.485 of the first path against 0.968).
+     - medium
+     - Not changed. Keeping word 1 as the baseline would bring its estimation error back. The chest chapter states that changes within the first 2^w K R data symbols are not followed.
+     - top.sync/rising_path_k2_l255 (EVM with refreshes against the long training alone)
+   * - Review: the settings had about 0.6 of a step of c in hand, and one change sent on a static channel costs about -6c dB in the store.
+     - low
+     - The settings were taken one step of c lower (1.6 steps in hand), and the static runs hold 50 or more channel words after the warm-up.
+     - top.sync/static_*, top.sync_static
+   * - Review: the unit keeps the distance of the last two searches only, which a third search could push out.
+     - low
+     - None. A rejected burst is handed to the plan half only when it is idle, so no later burst is searched before the last sync result of the burst in the plan half.
+     - unit.timing (older_search255, no_match255, rejected_latest127)
+   * - Review: the overrun rule put poison on every beat after the first poisoned beat of a burst, a poisoned sync beat included.
+     - low
+     - The rule names FFT beats after a poisoned FFT job.
+     - unit.framer/sync_fault
+   * - Review: whether a sync word is missed depends on when its read is made, which the reference model cannot know.
+     - low
+     - The framer chapter states it. Tests that let the ring overrun take the poisoned reads from the correlator ring port.
+     - top.sync/poison_sync_*
+   * - Static channel with the frequency loop off: the words' taps turn with the residual frequency (about half a turn over 66 data symbols at N = 64), the average of a turning tap shrinks, and the refresh writes a store too small (-5.4 dB against -28.3 dB for the long training alone, L = 255, chips at the data level, w = 3, c = 2). Changes sent tap by tap also bent the channel's shape (+4.9 dB at L = 127, chips 6 dB above).
+     - high
+     - The tracked taps are sent together, which brought the second case to +0.7 dB. Removing each word's common phase before the average is not built, and the chest chapter states the limit.
+     - top.sync/static_l255_chips_0db_k2, static_l127_chips_6db_one_antenna (both fail)
