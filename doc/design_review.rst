@@ -420,7 +420,7 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - low
      - The framer chapter states it. Tests that let the ring overrun take the poisoned reads from the correlator ring port.
      - top.sync/poison_sync_*
-   * - Static channel with the frequency loop off: the words' taps turn with the residual frequency (about half a turn over 66 data symbols at N = 64), the average of a turning tap shrinks, and the refresh writes a store too small (-5.4 dB against -28.3 dB for the long training alone, L = 255, chips at the data level, w = 3, c = 2). Changes sent tap by tap also bent the channel's shape (+4.9 dB at L = 127, chips 6 dB above).
+   * - Static channel with the frequency loop off: the words' taps turn with the residual frequency (about half a turn over 66 data symbols at N = 64), the average of a turning tap shrinks, and the refresh writes a store too small (-5.4 dB against -28.3 dB for the long training alone, L = 255, chips at the data level, w = 3, c = 2). Changes sent tap by tap also bent the channel's shape (+4.9 dB at L = 127 and +3.1 dB at L = 255, chips 6 dB above).
      - high
-     - The tracked taps are sent together, which brought the second case to +0.7 dB. Removing each word's common phase before the average is not built, and the chest chapter states the limit.
-     - top.sync/static_l255_chips_0db_k2, static_l127_chips_6db_one_antenna (both fail)
+     - The tracked taps are sent together, which brought these two cases to +0.7 dB and +0.1 dB. Removing each word's common phase before the average is not built, and the chest chapter states the limit.
+     - top.sync/static_l255_chips_0db_k2 and static_l127_chips_6db_one_antenna (fail), static_l255_chips_6db
