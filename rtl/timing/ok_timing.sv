@@ -422,7 +422,10 @@ module ok_timing
   burst_id_t kept_burst[KEPT];
   logic [CAND_W-1:0] kept_distance[KEPT];
   logic [CAND_W-1:0] distance;
-  logic signed [CAND_W:0] anchor;
+  localparam int NEAR_W = LAG_W + 2;
+
+  logic signed [  CAND_W:0] anchor_full;
+  logic signed [NEAR_W-1:0] anchor;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -452,9 +455,21 @@ module ok_timing
     end
   end
 
+  // an anchor more than a lag outside the bank confirms no first path, so it is kept in a few bits
+  function automatic logic signed [NEAR_W-1:0] anchor_near(logic signed [CAND_W:0] value);
+    if (value < -2) begin
+      return NEAR_W'(-2);
+    end else if (value > (CAND_W + 1)'(TAPS + 1)) begin
+      return NEAR_W'(TAPS + 1);
+    end
+    return NEAR_W'(value);
+  endfunction
+
+  assign anchor_full = $signed({1'b0, peak_candidate}) - $signed({1'b0, distance});
+
   always_ff @(posedge clk) begin
     if (quality_done) begin
-      anchor <= $signed({1'b0, peak_candidate}) - $signed({1'b0, distance});
+      anchor <= anchor_near(anchor_full);
     end
   end
 
@@ -490,11 +505,11 @@ module ok_timing
 
   logic dead_zone;
   logic confirmed;
-  logic signed [CAND_W:0] path_lag;
-  logic signed [CAND_W:0] departure;
-  logic signed [CAND_W:0] early;
-  logic signed [CAND_W:0] late;
-  logic signed [CAND_W:0] reference;
+  logic signed [NEAR_W-1:0] path_lag;
+  logic signed [NEAR_W-1:0] departure;
+  logic signed [NEAR_W-1:0] early;
+  logic signed [NEAR_W-1:0] late;
+  logic signed [NEAR_W-1:0] reference;
   logic [LAG_W-1:0] reference_lag;
   logic [TURN_W-1:0] send_start;
   logic [TURN_W-1:0] send_offset;
@@ -513,25 +528,25 @@ module ok_timing
   // peak gives the search's first path, so one of them alone moves neither the windows nor the
   // taps. first_lag cannot change at the last lag of the pass, so the copies are ready for the
   // send pass.
-  assign path_lag = $signed({1'b0, CAND_W'(first_lag)});
+  assign path_lag = $signed({2'b0, first_lag});
   assign departure = anchor - path_lag;
   assign early = anchor < path_lag ? anchor : path_lag;
   assign late = anchor < path_lag ? path_lag : anchor;
 
   always_comb begin
-    if (early > (CAND_W + 1)'(NOMINAL_LAG)) begin
+    if (early > NEAR_W'(NOMINAL_LAG)) begin
       reference = early;
-    end else if (late < (CAND_W + 1)'(NOMINAL_LAG)) begin
+    end else if (late < NEAR_W'(NOMINAL_LAG)) begin
       reference = late;
     end else begin
-      reference = (CAND_W + 1)'(NOMINAL_LAG);
+      reference = NEAR_W'(NOMINAL_LAG);
     end
   end
 
   always_ff @(posedge clk) begin
     reference_lag <= LAG_W'(reference);
-    dead_zone <= reference >= (CAND_W + 1)'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
-        reference <= (CAND_W + 1)'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1);
+    dead_zone <= reference >= NEAR_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
+        reference <= NEAR_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1);
     confirmed <= departure >= -1 && departure <= 1;
     send_start <= {1'b0, LAG_W'(reference)};
   end
