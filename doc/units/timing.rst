@@ -185,7 +185,7 @@ The two rules work on different correlations, so on a static channel the word's 
 
    |q - d - f| \le 1
 
-so the peak places the search's first path within one sample of f. A word whose first path is not confirmed is treated as not found. It is reported as missed, sends no correlations and changes neither the timing nor the channel, because its first-path rule and the search's have picked different paths. A found word's reference lag r is the median of the nominal lag 16, its first path f and the place q - d that its peak gives the search's first path, so a move of one of them alone moves neither the windows nor the taps. The reported shift s is r - 16 when r - 16 is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise. A word that moves by one sample or less therefore leaves the timing alone, and a word whose first-path rule picks another tap than the search's while its peak stays in place is not used. A real move of the channel moves the first path and the peak together and is reported. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+so the peak places the search's first path within one sample of f. A word whose first path is not confirmed is treated as not found. It is reported as missed, sends no correlations and changes neither the timing nor the channel, because its first-path rule and the search's have picked different paths. On static four-tap channels at 35 dB and ratios from 80 to 144, 2.6% to 3.0% of the words were missed this way (test top.sync_static, run first_paths_400_seeds), so SYNC_MISSED is raised on a good channel too. A found word's reference lag r is the median of the nominal lag 16, its first path f and the place q - d that its peak gives the search's first path, so a move of one of them alone moves neither the windows nor the taps. The reported shift s is r - 16 when r - 16 is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise. A word that moves by one sample or less therefore leaves the timing alone, and a word whose first-path rule picks another tap than the search's while its peak stays in place is not used. A real move of the channel moves the first path and the peak together and is reported. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
 
 A static channel can still move the windows when the word's peak and its first path both lie two or more samples off the same way. Two paths of nearly equal strength can also swap the peak, and the first path is then reported only when it moves by the same distance within one sample. Commit rule 15 keeps the first-path ratio of sync-word modes from 80 to 144, where no static channel moved the windows in the measurement that the interface chapter gives (Configuration banks).
 
