@@ -165,7 +165,7 @@ The fine timing unit answers every word with one ``timing.sync_valid`` whose ``b
 
 A word whose slot lies past the last data symbol (m_w + J > Nsym - 1) decides nothing. After the last data job the plan takes the results of these words in word order before it sends the end marker.
 
-A real move of the signal at word w is corrected only from symbol m_w + J, so symbols m_w + 1 to m_w + J - 1 are read with the move, up to five of them at N = 64. With the dead zone the words do not correct a move of one sample. When ``time_loop_en`` is clear, only the back-off then absorbs it, so a sync-word mode with the time loop off needs ``backoff`` >= 1, which the register file checks at commit. The word's first path and the search's are found by the same rule on different correlations and may still differ by two samples or more at a low first-path ratio. The windows and the word's changes are then off the stored estimate by that amount until the timing loop slips back (loop on), or for the rest of the burst (loop off).
+A real move of the signal at word w is corrected only from symbol m_w + J, so symbols m_w + 1 to m_w + J - 1 are read with the move, up to five of them at N = 64. With the dead zone the words do not correct a move of one sample. When ``time_loop_en`` is clear, only the back-off then absorbs it, so a sync-word mode with the time loop off needs ``backoff`` >= 1, which the register file checks at commit. The word's first path and the search's are found by the same rule on different correlations, so the fine timing unit reports a shift only when the word's peak confirms it against the search (fine timing chapter, First path and shift). A word that both place two samples or more off on a static channel still moves the windows, until the timing loop slips back (loop on), or for the rest of the burst (loop off). The word's taps are taken from its own reference lag, so they are not moved with it.
 
 The slip of update m_w + J - 1 still applies at data symbol m_w + J + 1 after a word was taken. When the loop saw the same movement as the word, that symbol is read one sample off and the loop then returns it. The word reference r_w is held per word from the word's sync job to its slot, and up to J of them are live at once (K = 1), so the correction register and eight references are kept. They are cleared at every hand-over and by reset.
 
