@@ -346,7 +346,7 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - top.sync_random/abort_refresh_pending_k1_l31, top.sync/latency_n64_g0_k1_l31, unit.framer (sync_fault and sync_abort_held, whose timing model now answers a poisoned word as not found)
    * - A real move of one sample, or a timing-loop slip carried into a word's placement, lies inside the dead zone, so the word's taps show the path one tap away from where word 1's mask kept it, and the next refresh takes the path out of the store (bit error rates 0.06 to 0.31, N = 64, K = 1, one tap).
      - high
-     - The taps start at each word's own reference lag, its first path as confirmed by its peak, so no window offset or slip reaches them, and the tracked set is derived from the averaged taps at every channel word (rows below). Found by the follow-up sync runs after the dead zone was built.
+     - The taps start at each word's own reference lag, the median of the nominal lag, its first path and its peak's place for the search's first path, so no window offset or slip reaches them, and the tracked set is derived from the averaged taps at every channel word (rows below). Found by the follow-up sync runs after the dead zone was built.
      - top.sync/late_1_k1_one_tap, late_1p5_k1_one_tap, word_early_1_b0_time_loop, move_late_1_k1_l255, move_early_1_k1_l255_time_loop
    * - A burst with no kept coarse term waited out the framer's 1,024-cycle coarse wait and was aborted where the reference model rejects it.
      - medium
@@ -374,8 +374,8 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - None
    * - The word's and the search's first-path rules put a static channel's first path two or three samples apart in about one burst of 800, so a word moved the windows of a channel that had not moved.
      - high
-     - A word is measured against its burst's search: its first path f must lie within one sample of q - d, where q is its peak and d the search's distance from first path to peak, or the word is missed. Its reference lag is the median of 16, f and q - d. Commit rule 15 takes the ratio from 80 to 144, where no static word moved the windows over 400 seeds (1 to 5 words of 1,600 did at 160 to 192).
-     - unit.timing (confirmed, unconfirmed, median, older-search and no-match cases), unit.regs (rule 15 at both bounds), top.sync/first_paths_static, refuse_ratio_above_ceiling, top.sync_static/first_paths_400_seeds
+     - A word is measured against its burst's search: q - d is the place its peak q gives the search's first path, d being the search's distance from first path to peak, and its reference lag is the median of 16, its first path f and q - d, so the windows move only when the first path and the peak move the same way. A first check that missed every word with |q - d - f| > 1 missed 2.6% to 3.0% of the words of static channels and every word of some bursts with two equal paths 100 samples apart, and was replaced by the median alone. Commit rule 15 takes the ratio from 80 to 144, where no static word moved the windows over 400 seeds under that check (1 to 5 words of 1,600 did at 160 to 192).
+     - unit.timing (agreeing, disagreeing, median, swapped-peak, older-search and no-match cases), unit.regs (rule 15 at both bounds), top.sync/first_paths_static, refuse_ratio_above_ceiling, top.sync_static/first_paths_400_seeds
    * - The tap mask was fixed at word 1, so a path that was weak at word 1 and grew later was never followed.
      - high
      - Every tap is averaged at every channel word, and a tap joins the tracked set at the first channel word at which its average reaches an eighth of the strongest.
@@ -394,7 +394,7 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - unit.framer/sync_abort_held (overrun of data job 4 with a set held and the next offered), top.sync/abort_with_sets_held_forced
    * - Review of the change: the tracked set followed a one-sample window offset and hid it from the timing loop (N = 64, G = 0, B = 0, time loop, K = 1, L = 255, w = 0, c = 0, one path one sample early from symbol 10: windows a sample off to symbol 119, EVM near -15 dB).
      - high
-     - The taps start at the word's own reference lag, so a window offset never reaches them, and a word whose first path its peak does not confirm is missed.
+     - The taps start at the word's own reference lag, so a window offset never reaches them.
      - unit.timing, top.sync/move_early_1_k1_l255_time_loop, word_early_1_b0_time_loop
    * - Review: a one-sample excursion of the taps left a permanent error in the store (-17.9 dB at w = 3, c = 3, -12 dB at w = 5, c = 2, a mix of two taps with the loop off).
      - high

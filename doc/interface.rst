@@ -417,7 +417,7 @@ Every status register is loaded when the unit behind it reports a new value, and
    * - BURST_SLIPS
      - Slips applied to the windows of the burst now in the symbol plan, or of the last one when none is. LATE counts slips of +1 (every later window starts one sample later) and EARLY slips of -1. Both fields restart from zero at the hand-over of the next accepted burst and stop at 0xFFFF.
    * - BURST_SYNC
-     - Sync words of that same burst that were found (read without overrun, peak at or above SYNC_QUALITY of the burst's bank, and first path confirmed by the peak, fine timing chapter) and missed. Both fields restart at the hand-over and stop at 0xFFFF. A missed word applies no timing correction.
+     - Sync words of that same burst that were found (read without overrun and peak at or above SYNC_QUALITY of the burst's bank) and missed. Both fields restart at the hand-over and stop at 0xFFFF. A missed word applies no timing correction.
    * - SYNC_LAST
      - Loaded at every sync word. SHIFT is the integer timing correction that the word applies, from -128 to 127 samples, and zero for a missed word. FOUND is set for a found word.
 
@@ -626,7 +626,7 @@ A write to a bank that is COMMITTED, ACTIVE or DRAINING, or that is being commit
    * - 16
      - BACKOFF >= 1 when L is not zero and TIME_LOOP_EN is clear
 
-Rules 15 and 16 follow from the dead zone of the sync-word shift (fine timing chapter, First path and shift). A word whose first path lies less than two samples from its nominal place corrects nothing, because the word's first-path rule and the long training's can pick neighbouring taps of the same channel. A word whose first path its peak does not confirm against the search's peak corrects nothing either. Without the timing loop a window that is one sample early must still read inside the guard. The bounds of rule 15 (the package constants ``SYNC_MIN_PATH_RATIO`` and ``SYNC_MAX_PATH_RATIO``) come from the reference model's two first-path searches on static four-tap channels at N = 64, G = 16, L = 255 and 35 dB (seeds 600 to 999, 1,600 words per ratio, test top.sync_static, run first_paths_400_seeds). With the peak confirmation no word moved the windows at ratios from 64 to 144. At 160, 176 and 192, 1, 3 and 5 words of the 1,600 were confirmed with a shift of -2, because the search's first path lay two samples after the earliest path and the word found that path, and below 64 3 to 5 words moved the windows.
+Rules 15 and 16 follow from the dead zone of the sync-word shift (fine timing chapter, First path and shift). A word whose first path lies less than two samples from its nominal place corrects nothing, because the word's first-path rule and the long training's can pick neighbouring taps of the same channel. A word whose peak, measured against the search's, does not move the same way corrects nothing either. Without the timing loop a window that is one sample early must still read inside the guard. The bounds of rule 15 (the package constants ``SYNC_MIN_PATH_RATIO`` and ``SYNC_MAX_PATH_RATIO``) come from the reference model's two first-path searches on static four-tap channels at N = 64, G = 16, L = 255 and 35 dB (seeds 600 to 999, 1,600 words per ratio, test top.sync_static, run first_paths_400_seeds). With the word's first path checked against its peak (a word missed when the two disagreed by more than a sample), no word moved the windows at ratios from 64 to 144. At 160, 176 and 192, 1, 3 and 5 words of the 1,600 moved them by -2, because the search's first path lay two samples after the earliest path and the word found that path, and below 64 3 to 5 words moved the windows. The median rule that replaced the check moves the windows only when both lie off the same way.
 
 The rate rule of sync-word mode is not checked at commit. Per group of K data symbols and one sync word the FFT needs 2NK cycles plus 2N for a refresh, against 4(K(N + G) + L) cycles of input at 20 MSps. A mode that breaks it overruns the ring buffer and aborts its bursts with an error, and never corrupts the output.
 
@@ -726,7 +726,7 @@ Errors
      - Detection rejected, REJECT_COUNT and BURST_REJECTED, gain released, back to search
    * - Ring buffer overrun at a job start or on any read
      - Burst aborted. Clean symbols already in the back end leave complete, poisoned symbols never leave, OVERRUN_COUNT and OVERRUN are set at the decision, and ABORT_INFO, ABORT_COUNT and BURST_ABORTED when the end marker leaves. The detector re-arms.
-   * - Sync word below SYNC_QUALITY, with a first path its peak does not confirm, or read from an overwritten ring position
+   * - Sync word below SYNC_QUALITY, or read from an overwritten ring position
      - No timing correction and no refresh, SYNC_MISSED_COUNT and SYNC_MISSED. The burst goes on, and OVERRUN is not set for a sync-word read.
    * - Invalid staged mode at commit
      - Commit refused, CFG_ERROR and COMMIT_REFUSED

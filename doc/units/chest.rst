@@ -237,7 +237,7 @@ When SMOOTH_EN is clear, F_j = G_j and p_k = 0, so both rotations are exact and 
 Sync words
 ----------
 
-Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag r_w - 2 + t of its correlation job, where r_w is the word's reference lag, its first path as confirmed by its peak (fine timing chapter, First path and shift), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Tap 2 is therefore the word's first path, and the taps reach from two lags before it to 29 lags after it. Antenna 1 is used as it arrives.
+Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag r_w - 2 + t of its correlation job, where r_w is the word's reference lag, the median of the nominal lag, its first path and its peak's place for the search's first path (fine timing chapter, First path and shift), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Tap 2 is therefore the word's first path, and the taps reach from two lags before it to 29 lags after it. Antenna 1 is used as it arrives.
 
 Words are counted per burst from the first word whose burst id differs from that of the word before. The refresh period R (SYNC), the weight w and the change threshold c (AVG_WEIGHT W and CHANGE) are latched from the bank of that first word. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
 

@@ -165,7 +165,7 @@ The fine timing unit answers every word with one ``timing.sync_valid`` whose ``b
 
 A word whose slot lies past the last data symbol (m_w + J > Nsym - 1) decides nothing. After the last data job the plan takes the results of these words in word order before it sends the end marker.
 
-A real move of the signal at word w is corrected only from symbol m_w + J, so symbols m_w + 1 to m_w + J - 1 are read with the move, up to five of them at N = 64. With the dead zone the words do not correct a move of one sample. When ``time_loop_en`` is clear, only the back-off then absorbs it, so a sync-word mode with the time loop off needs ``backoff`` >= 1, which the register file checks at commit. The word's first path and the search's are found by the same rule on different correlations, so the fine timing unit reports a shift only when the word's peak confirms it against the search (fine timing chapter, First path and shift). A word that both place two samples or more off on a static channel still moves the windows, until the timing loop slips back (loop on), or for the rest of the burst (loop off). The word's taps are taken from its own reference lag, so they are not moved with it.
+A real move of the signal at word w is corrected only from symbol m_w + J, so symbols m_w + 1 to m_w + J - 1 are read with the move, up to five of them at N = 64. With the dead zone the words do not correct a move of one sample. When ``time_loop_en`` is clear, only the back-off then absorbs it, so a sync-word mode with the time loop off needs ``backoff`` >= 1, which the register file checks at commit. The word's first path and the search's are found by the same rule on different correlations, so the fine timing unit reports a shift only when the word's peak, measured against the search, moves the same way (fine timing chapter, First path and shift). A word that both place two samples or more off on a static channel still moves the windows, until the timing loop slips back (loop on), or for the rest of the burst (loop off). The word's taps are taken from its own reference lag, so they are not moved with it.
 
 The slip of update m_w + J - 1 still applies at data symbol m_w + J + 1 after a word was taken. When the loop saw the same movement as the word, that symbol is read one sample off and the loop then returns it. The word reference r_w is held per word from the word's sync job to its slot, and up to J of them are live at once (K = 1), so the correction register and eight references are kept. They are cleared at every hand-over and by reset.
 
@@ -175,7 +175,7 @@ The sets of later channel words can arrive while an earlier set waits for its sl
 
 A CIR set is 32 beats, tap 0 first and ``last`` on tap 31, with ``header.burst_id`` and ``header.symbol`` = w of its word. Tap t of antenna a is d_a(t) = (``value[a][0]``, ``value[a][1]``) as real and imaginary part. ``cir.ready`` is high while the framer holds no set. A set is kept when the plan half holds a burst with its ``burst_id`` and has not yet run the refresh of word w, and is dropped otherwise. A held set is also dropped once the last data job has been issued, and when the burst is aborted (after a refresh job that has started has been sent), so ``cir.ready`` rises again and neither the channel estimator nor the fine timing unit is left stalled.
 
-The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B - ``SYNC_PRE_TAPS`` + t) mod N for a tap t, with ``SYNC_PRE_TAPS`` = 2, and zero elsewhere. Tap t is the correlation at lag r - 2 + t for the word's reference lag r (its first path as confirmed by its peak), so tap 2 sits where the first path lies in a data window and taps 0 and 1 carry a path up to two samples before it. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
+The refresh job is N samples of antenna 0 and then, when ``two_ant`` is set, N samples of antenna 1, neither read from the ring nor derotated. Position n (0 to N - 1) of antenna a carries d_a(t) when n = (B - ``SYNC_PRE_TAPS`` + t) mod N for a tap t, with ``SYNC_PRE_TAPS`` = 2, and zero elsewhere. Tap t is the correlation at lag r - 2 + t for the word's reference lag r (fine timing chapter, First path and shift), so tap 2 sits where the first path lies in a data window and taps 0 and 1 carry a path up to two samples before it. The beats carry ``header.job_type`` = JOB_SYNC_REFRESH, ``header.symbol`` = w, ``last`` = 0 and ``index`` = n.
 
 A soft reset clears the framer with the rest of the datapath, so no half job is left on any port. An abort never cuts a job short either. A correlation job that has started is sent to its last beat, and a refresh job that has started is sent in full. A correlation or refresh job that has not started when the burst is aborted is dropped, and a CIR set that arrives for it later is dropped. A poisoned sync job does not abort the burst. The fine timing unit answers it as a word not found, so it changes neither the timing nor the channel and is counted as a missed word, and the data jobs before and after it are checked by their own reads. Whether a data job leaves clean therefore never depends on when the sync job was read. Whether a sync job is poisoned does depend on when it is read, as for every overrun, so a test that lets the ring overrun takes the missed words from the poisoned reads it sees on the correlator feeder's ring port.
 

@@ -179,15 +179,15 @@ The first path of a found word is the earliest lag f from max(0, q - S) to q wit
 
 which is the rule of the search. A stronger later path does not move the timing.
 
-The two rules work on different correlations, so on a static channel the word's first path and the search's can lie two samples or more apart. The word is therefore also measured against the search's own reference. The unit keeps, for each of the last two search jobs, its burst id and the distance d from its first path to its peak, in candidates (d = 0 for a rejected search). With d taken from the later of the two searches whose burst id is the sync job's (d = 0 when neither is), the first path f of the word is confirmed when
+The two rules work on different correlations, so on a static channel the word's first path and the search's can lie two samples or more apart. The word is therefore also measured against the search's own reference. The unit keeps, for each of the last two search jobs, its burst id and the distance d from its first path to its peak, in candidates (d = 0 for a rejected search). With d taken from the later of the two searches whose burst id is the sync job's (d = 0 when neither is), q - d is the place that the word's peak gives the search's first path. The word's reference lag is the median
 
 .. math::
 
-   |q - d - f| \le 1
+   r = \mathrm{median}(16, f, q - d)
 
-so the peak places the search's first path within one sample of f. A word whose first path is not confirmed is treated as not found. It is reported as missed, sends no correlations and changes neither the timing nor the channel, because its first-path rule and the search's have picked different paths. On static four-tap channels at 35 dB and ratios from 80 to 144, 2.6% to 3.0% of the words were missed this way (test top.sync_static, run first_paths_400_seeds), so SYNC_MISSED is raised on a good channel too. A found word's reference lag r is the median of the nominal lag 16, its first path f and the place q - d that its peak gives the search's first path, so a move of one of them alone moves neither the windows nor the taps. The reported shift s is r - 16 when r - 16 is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise. A word that moves by one sample or less therefore leaves the timing alone, and a word whose first-path rule picks another tap than the search's while its peak stays in place is not used. A real move of the channel moves the first path and the peak together and is reported. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+so the first path and the peak move the word only when both lie on the same side of the nominal lag, and then by the smaller of the two moves. The reported shift s is r - 16 when r - 16 is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise. A word that moves by one sample or less therefore leaves the timing alone, and so does a word whose first-path rule picks another tap than the search's while its peak stays in place, or whose peak picks another of two paths of nearly equal strength while its first path stays in place. A real move of the channel moves the first path and the peak together and is reported. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
 
-A static channel can still move the windows when the word's peak and its first path both lie two or more samples off the same way. Two paths of nearly equal strength can also swap the peak, and the first path is then reported only when it moves by the same distance within one sample. Commit rule 15 keeps the first-path ratio of sync-word modes from 80 to 144, where no static channel moved the windows in the measurement that the interface chapter gives (Configuration banks).
+A static channel can still move the windows when the word's peak and its first path both lie two or more samples off the same way. Commit rule 15 keeps the first-path ratio of sync-word modes from 80 to 144, where no static channel moved the windows in the measurement that the interface chapter gives (Configuration banks).
 
 Correlations to the channel estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -231,7 +231,7 @@ Sync result
    * - sync_shift
      - s, the reported shift, for a found word, otherwise 0
 
-For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 181 + r cycles after the cycle that carries the job's last beat, for the word's reference lag r, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word below the quality, or poisoned, is given 80 cycles after the last beat, and that of a word whose first path is not confirmed 148 cycles after it. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 181 + r cycles after the cycle that carries the job's last beat, for the word's reference lag r, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
 
 Limits of the sync-word correlations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

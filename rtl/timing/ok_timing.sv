@@ -455,7 +455,7 @@ module ok_timing
     end
   end
 
-  // an anchor more than a lag outside the bank confirms no first path, so it is kept in a few bits
+  // an anchor outside the bank gives the same median as one just outside it, so it is kept in a few bits
   function automatic logic signed [NEAR_W-1:0] anchor_near(logic signed [CAND_W:0] value);
     if (value < -2) begin
       return NEAR_W'(-2);
@@ -504,9 +504,7 @@ module ok_timing
   } tap_t;
 
   logic dead_zone;
-  logic confirmed;
   logic signed [NEAR_W-1:0] path_lag;
-  logic signed [NEAR_W-1:0] departure;
   logic signed [NEAR_W-1:0] early;
   logic signed [NEAR_W-1:0] late;
   logic signed [NEAR_W-1:0] reference;
@@ -529,7 +527,6 @@ module ok_timing
   // taps. first_lag cannot change at the last lag of the pass, so the copies are ready for the
   // send pass.
   assign path_lag = $signed({2'b0, first_lag});
-  assign departure = anchor - path_lag;
   assign early = anchor < path_lag ? anchor : path_lag;
   assign late = anchor < path_lag ? path_lag : anchor;
 
@@ -547,7 +544,6 @@ module ok_timing
     reference_lag <= LAG_W'(reference);
     dead_zone <= reference >= NEAR_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
         reference <= NEAR_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1);
-    confirmed <= departure >= -1 && departure <= 1;
     send_start <= {1'b0, LAG_W'(reference)};
   end
 
@@ -635,7 +631,7 @@ module ok_timing
       end
       LAGS: begin
         if (magnitude_last) begin
-          state_next = confirmed ? SEND : IDLE;
+          state_next = SEND;
         end
       end
       SEND: begin
@@ -666,7 +662,7 @@ module ok_timing
 
   assign pass_next = !turn_next[LAG_W] && ((state == BEATS && sync_job && cell_last) ||
       ((state == READOUT || state == LAGS) && !magnitude_last));
-  assign send_next = ((state == LAGS && magnitude_last && confirmed) ||
+  assign send_next = ((state == LAGS && magnitude_last) ||
       (state == SEND && !send_done)) && held_next < HELD_W'(2);
   assign rotate_next = pass_next || send_next;
   assign shift_next = pass_next || (send_next && turn_next >= TURN_W'(SYNC_PRE_TAPS));
@@ -710,8 +706,7 @@ module ok_timing
   // sync result
   logic sync_report;
 
-  assign sync_report = send_done || (quality_done && sync_job && !accepted) ||
-      (state == LAGS && magnitude_last && !confirmed);
+  assign sync_report = send_done || (quality_done && sync_job && !accepted);
 
   always_ff @(posedge clk) begin
     if (state == REPORT || sync_report) begin

@@ -11,11 +11,10 @@ DEAD_ZONE = 2
 TAP_LEAD = 2
 FIRST = 0
 LAST = 1
-# result times after the last beat with ready high: a found word, a word below the quality or
-# poisoned, and a word whose first path the peak does not confirm
+# result times after the last beat with ready high: a found word and a word below the quality or
+# poisoned
 FOUND_BASE_CYCLES = 181
 MISSING_CYCLES = 80
-UNCONFIRMED_CYCLES = 148
 
 
 def reference_codes(lts):
@@ -187,11 +186,8 @@ def sync_model(samples, chips, two_ant, quality, ratio, span, poisoned, distance
     f = next(lag for lag in range(max(0, q - span), q + 1) if 256 * magnitudes[lag] >= ratio * peak)
     if distance is None:
         distance = q - f
-    # a first path that the peak does not place within a sample of the search's is not used
-    anchor = q - distance
-    if abs(anchor - f) > 1:
-        return (False, 0, [], UNCONFIRMED_CYCLES), magnitudes, f
-    reference = sorted([NOMINAL_LAG, f, anchor])[1]
+    # the first path and the peak's place for the search's first path move the word only together
+    reference = sorted([NOMINAL_LAG, f, q - distance])[1]
     shift = reference - NOMINAL_LAG if abs(reference - NOMINAL_LAG) >= DEAD_ZONE else 0
     start = reference - TAP_LEAD
     taps = [lags[start + t] if 0 <= start + t < LAGS else [0, 0, 0, 0] for t in range(CIR_TAPS)]
@@ -320,29 +316,29 @@ def own_distance(magnitudes, f):
 
 
 def confirmation_cases(rng):
-    """Words measured against searches whose distance confirms the first path or not."""
+    """Words measured against searches whose distance agrees with the word's first path or not."""
     cases = []
     quality = 8 * 256
     # name, L, two_ant, channel, arrival, searches before the word (distance, or None for a
-    # poisoned search, with the word's burst id unless marked other), expected shift (None for a
-    # word that is not used)
+    # poisoned search, with the word's burst id unless marked other), expected shift
     plans = [
-        ("confirmed_exact255", 255, 1, [(0, 1.0)], 3, [0], 3),
-        ("unconfirmed255", 255, 1, [(0, 1.0)], 3, [3], None),
-        ("confirmed_by_one127", 127, 1, [(0, 1.0)], 3, [1], 2),
+        ("agree_exact255", 255, 1, [(0, 1.0)], 3, [0], 3),
+        ("peak_in_place255", 255, 1, [(0, 1.0)], 3, [3], 0),
+        ("peak_one_short127", 127, 1, [(0, 1.0)], 3, [1], 2),
+        ("peak_two_short127", 127, 1, [(0, 1.0)], 3, [2], 0),
         ("median_in_dead_zone255", 255, 1, [(0, 0.7), (4, 1.0)], -2, [3], 0),
         ("median_late127", 127, 1, [(0, 0.7), (4, 1.0)], 2, [5], 0),
-        ("unconfirmed_by_two127", 127, 1, [(0, 1.0)], 3, [2], None),
         ("echo_by_one255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [3], 5),
-        ("echo_by_two255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [2], None),
-        ("unconfirmed_early31", 31, 1, [(0, 1.0)], -4, [2], None),
-        ("negative_anchor127", 127, 0, [(0, 1.0)], -5, [12], None),
-        ("echo_confirmed255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [4], 5),
-        ("echo_unconfirmed255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [0], None),
-        ("older_search255", 255, 1, [(0, 1.0)], 3, [3, ("other", 0)], None),
-        ("no_match255", 255, 1, [(0, 0.7), (4, 1.0)], 3, [("other", 4), ("other", 4)], None),
+        ("echo_by_two255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [2], 5),
+        ("early_peak_short31", 31, 1, [(0, 1.0)], -4, [2], -4),
+        ("anchor_below_bank127", 127, 0, [(0, 1.0)], -5, [12], -5),
+        ("echo_agree255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [4], 5),
+        ("echo_peak_early255", 255, 1, [(0, 0.7), (4, 1.0)], 5, [0], 5),
+        ("older_search255", 255, 1, [(0, 1.0)], 3, [3, ("other", 0)], 0),
+        ("no_match255", 255, 1, [(0, 0.7), (4, 1.0)], 3, [("other", 4), ("other", 4)], 3),
         ("no_match_single255", 255, 1, [(0, 1.0)], 3, [("other", 3), ("other", 3)], 3),
         ("rejected_latest127", 127, 1, [(0, 1.0)], 3, [3, None], 3),
+        ("swapped_peak255", 255, 1, [(0, 1.0), (10, 0.9)], 0, [10], 0),
     ]
     for name, length, two_ant, channel, arrival, searches, expected in plans:
         chips = [int(c) for c in 1 - 2 * rng.integers(0, 2, length)]
@@ -526,8 +522,8 @@ def main():
         if case["result"] is not None:
             assert result == case["result"], case["name"]
         else:
-            assert result[0] == (case["expected_shift"] is not None), case["name"]
-            assert result[1] == (case["expected_shift"] or 0), (case["name"], result[1])
+            assert result[0], case["name"]
+            assert result[1] == case["expected_shift"], (case["name"], result[1])
             case["result"] = result
 
     with open("timing_cases.txt", "w") as out:
