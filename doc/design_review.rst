@@ -379,7 +379,7 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
    * - The tap mask was fixed at word 1, so a path that was weak at word 1 and grew later was never followed.
      - high
      - Every tap is averaged at every channel word, and a tap joins the tracked set at the first channel word at which its average reaches an eighth of the strongest.
-     - unit.chest.sync (a rising tap, the threshold run), top.sync/rising_path_k2_l255 (equalized EVM -1.43 dB with refreshes against +0.36 dB for the long training alone, seed of the run, design equal to the model)
+     - unit.chest.sync (a rising tap, the threshold run), top.sync/rising_path_k2_l255 (equalized EVM -1.43 dB with refreshes against +0.36 dB for the long training alone, seed 562, design equal to the model)
    * - A static channel with refreshes was 1.3 to 19 dB worse than the long training alone, and word 1's estimation error stayed in the store at full weight.
      - high
      - The first 2^w channel words form the baseline as a warm-up, the chest chapter gives w and c per word length and chip level, and AVG_WEIGHT resets to the row for 255-chip words at the data level. Not met in every case: with the frequency loop off the words' taps turn with the residual frequency, which the refresh cannot follow (row below).
