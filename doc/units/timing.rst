@@ -124,12 +124,12 @@ Limits of the search
 
 The search finds copy 1 only when its start c1 lies among the candidates, c0 <= c1 <= c0 + N - 1. The starts of the two copies are N apart, so the window never holds both, and the copies look alike to the correlator. When the framer's c0 lies after c1 (a late plateau fall), the peak is the start of copy 2 and the plan runs one LTS period late. Nothing in the unit can tell the two cases apart, so the placement of c0 must keep c1 in the window. The framer's rule for c0, and its rejection of a first path too late in the window, are given in the framer chapter (Search window).
 
-The first-path rule compares magnitudes only, so a correlation sidelobe just before the earliest path passes it when it reaches R/256 of the peak. Against a noise-like LTS with one path, the candidate one sample early reaches 2.4% of the peak on average and 11% in one search of a hundred (R = 28), and weaker first paths of a multipath channel make this more likely. The first path can then lie a sample or two before the earliest path at low ratio settings, which the FFT back-off absorbs.
+The first-path rule compares magnitudes only, so a correlation sidelobe just before the earliest path passes it when it reaches R/256 of the peak. Against a noise-like LTS with one path, the candidate one sample early reaches 2.4% of the peak on average and 11% in one search of a hundred (R = 28), and weaker first paths of a multipath channel make this more likely. The first path can then lie a sample or two before the earliest path, which the FFT back-off absorbs. This is not confined to low ratios: at R = 128 with one antenna and a four-tap channel the first path lay one sample early in one burst (top.range_extended/size_pairs_backpressure, seed 502, burst 22).
 
 Sync words
 ----------
 
-A sync word of L chips follows every K-th data symbol. The framer sends one sync job for each word, and the unit correlates both antennas against the word over 64 lags, decides whether the word was found, measures its first path and hands the correlations from the first path on to the channel estimator. A word that is not found is reported and sends no correlations. It never stops the burst.
+A sync word of L chips follows every K-th data symbol. The framer sends one sync job for each word, and the unit correlates both antennas against the word over 64 lags, decides whether the word was found, measures its first path and hands the correlations from the first path on to the channel estimator. A word that is not found is reported and sends no correlations. It never stops the burst, and neither does a poisoned sync job, which is answered as a word not found.
 
 The settings are read from ``cfg.mode[header.bank]`` of the job: ``sync_len`` (L, 31 to 255), ``sync_chips``, ``sync_quality`` (Q, unsigned U8.8), ``first_path_ratio`` (R, U0.8) and ``first_path_span`` (S). Chip k, for k = 0 to L - 1, is c_k = -1 when bit k of ``sync_chips`` is set and +1 otherwise.
 
@@ -177,14 +177,22 @@ The first path of a found word is the earliest lag f from max(0, q - S) to q wit
 
    256 \cdot M_s(f) \ge R \cdot P_s
 
-which is the rule of the search, so the word is measured the way the plan was anchored. A stronger later path does not move the timing. The reported shift s is f - 16 when it is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise, so a word that moves by one sample or less leaves the timing alone. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+which is the rule of the search. A stronger later path does not move the timing.
 
-The two rules work on different correlations, so on a static channel the word's first path and the search's can still lie two samples or more apart, and that difference is then applied as a timing correction. Low ratios make it likely (a ratio of 16/256 gave a shift of +3 in top.sync cfo_step_k64, seed 517). Commit rule 15 (interface chapter, Configuration banks) sets the minimum ratio for bursts with sync words, and the interface chapter gives the rate of such shifts measured at and above it.
+The two rules work on different correlations, so on a static channel the word's first path and the search's can lie two samples or more apart. The word is therefore also measured against the search's own reference. The unit keeps, for each of the last two search jobs, its burst id and the distance d from its first path to its peak, in candidates (d = 0 for a rejected search). With d taken from the later of the two searches whose burst id is the sync job's (d = 0 when neither is), q - d is the place that the word's peak gives the search's first path. The word's reference lag is the median
+
+.. math::
+
+   r = \mathrm{median}(16, f, q - d)
+
+so the first path and the peak move the word only when both lie on the same side of the nominal lag, and then by the smaller of the two moves. The reported shift s is r - 16 when r - 16 is ``SYNC_DEAD_ZONE`` = 2 or more in size (from -16 to -2 and from +2 to +47), and 0 otherwise. A word that moves by one sample or less therefore leaves the timing alone, and so does a word whose first-path rule picks another tap than the search's while its peak stays in place, or whose peak picks another of two paths of nearly equal strength while its first path stays in place. A real move of the channel moves the first path and the peak together and is reported. A positive shift means the word arrived later than planned. The framer applies it as the timing correction. For a word that is not found the shift reads 0.
+
+A static channel can still move the windows when the word's peak and its first path both lie two or more samples off the same way. Commit rule 15 keeps the first-path ratio of sync-word modes from 80 to 144, where no static channel moved the windows in the measurement that the interface chapter gives (Configuration banks).
 
 Correlations to the channel estimator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag 16 + s - ``SYNC_PRE_TAPS`` + t for the reported shift s, unscaled, with ``SYNC_PRE_TAPS`` = 2. The taps therefore cover two lags before the word's reference lag and 29 after it, so paths 30 and 31 samples after the first path are not refreshed.
+For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31 in order with ``last`` on tap 31. Tap t holds the correlation at lag r - ``SYNC_PRE_TAPS`` + t for the word's reference lag r, unscaled, with ``SYNC_PRE_TAPS`` = 2, whatever the reported shift. The taps therefore cover two lags before the word's first path and 29 after it, so paths 30 and 31 samples after the first path are not refreshed. Because the taps are taken from the word's own reference lag, an offset of the windows, a loop slip or a move of the whole channel never reaches them.
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +205,7 @@ For a found word, ``sync_taps`` carries ``CIR_TAPS`` = 32 beats, tap t = 0 to 31
    * - tap
      - t
    * - value[a][0], value[a][1]
-     - Re z_a(14 + s + t) and Im z_a(14 + s + t), ``SYNC_CORR_W`` = 24 bits signed, zero when the lag lies outside 0 to 63. Taps 2 to 31 span the first path to 29 samples after it, and these are the paths that a refresh updates.
+     - Re z_a(r - 2 + t) and Im z_a(r - 2 + t), ``SYNC_CORR_W`` = 24 bits signed, zero when the lag lies outside 0 to 63. Taps 2 to 31 span the first path to 29 samples after it, and these are the paths that a refresh updates.
    * - last
      - 1 on tap 31
 
@@ -223,12 +231,12 @@ Sync result
    * - sync_shift
      - s, the reported shift, for a found word, otherwise 0
 
-For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 197 + s cycles after the cycle that carries the job's last beat, for a reported shift s, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 181 + r cycles after the cycle that carries the job's last beat, for the word's reference lag r, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
 
 Limits of the sync-word correlations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Tap t sums L samples starting t - 2 samples after the word's reference lag, so for t > 2 its last t - 2 samples lie past the word's end through the first path, in the guard of the next data symbol, and for t < 2 its first samples lie in the previous data symbol. The word has no guard of its own either, so delayed paths of the previous data symbol overlap the word's first chips. Neither is part of the word's aperiodic autocorrelation, so both reach the channel estimate as interference that grows with t and with the data power relative to the chip power. The refresh is accurate only when L times the chip power is well above t times the data power for the taps that matter, which favours long words (L = 255) and chips at or above the data level.
+Tap t sums L samples starting t - 2 samples after the word's first path, so for t > 2 its last t - 2 samples lie past the word's end through the first path, in the guard of the next data symbol, and for t < 2 its first samples lie in the previous data symbol. The word has no guard of its own either, so delayed paths of the previous data symbol overlap the word's first chips. Neither is part of the word's aperiodic autocorrelation, so both reach the channel estimate as interference that grows with t and with the data power relative to the chip power. The refresh is accurate only when L times the chip power is well above t times the data power for the taps that matter, which favours long words (L = 255) and chips at or above the data level.
 
 Implementation
 --------------
@@ -238,7 +246,7 @@ Each cell keeps its own registered copy of the clear, the beat strobe, the job t
 Reset
 -----
 
-Reset returns the unit to idle with ``lts_valid``, ``sync_valid`` and ``sync_taps.valid`` low. A job in progress is dropped with no result, and a set of correlations that was partly sent is not completed. The magnitude buffer and the cells are not cleared. Every search writes all N candidates before it reads any of them, and every job clears the cells at its first beat. A job may start in the first cycle after reset.
+Reset returns the unit to idle with ``lts_valid``, ``sync_valid`` and ``sync_taps.valid`` low, and forgets the distances kept from earlier searches. A job in progress is dropped with no result, and a set of correlations that was partly sent is not completed. The magnitude buffer and the cells are not cleared. Every search writes all N candidates before it reads any of them, and every job clears the cells at its first beat. A job may start in the first cycle after reset.
 
 Checker
 -------

@@ -411,6 +411,68 @@ module ok_timing
     end
   end
 
+  logic [CAND_W-1:0] report_candidate;
+
+  assign report_candidate = decision && path_hit ? {1'b0, path_candidate} : peak_candidate;
+
+  // distance from first path to peak of the last two searches, for the words of their bursts
+  localparam int KEPT = 2;
+
+  logic [KEPT-1:0] kept_valid;
+  burst_id_t kept_burst[KEPT];
+  logic [CAND_W-1:0] kept_distance[KEPT];
+  logic [CAND_W-1:0] distance;
+  localparam int NEAR_W = LAG_W + 2;
+
+  logic signed [  CAND_W:0] anchor_full;
+  logic signed [NEAR_W-1:0] anchor;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kept_valid <= '0;
+    end else if (state == REPORT) begin
+      kept_valid <= {kept_valid[0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == REPORT) begin
+      kept_burst[1] <= kept_burst[0];
+      kept_distance[1] <= kept_distance[0];
+      kept_burst[0] <= job_header.burst_id;
+      kept_distance[0] <= decision ? peak_candidate - report_candidate : '0;
+    end
+  end
+
+  // the later search of the word's burst wins
+  always_comb begin
+    distance = '0;
+    if (kept_valid[1] && kept_burst[1] == job_header.burst_id) begin
+      distance = kept_distance[1];
+    end
+    if (kept_valid[0] && kept_burst[0] == job_header.burst_id) begin
+      distance = kept_distance[0];
+    end
+  end
+
+  // an anchor outside the bank gives the same median as one just outside it, so it is kept in a few bits
+  function automatic logic signed [NEAR_W-1:0] anchor_near(logic signed [CAND_W:0] value);
+    if (value < -2) begin
+      return NEAR_W'(-2);
+    end else if (value > (CAND_W + 1)'(TAPS + 1)) begin
+      return NEAR_W'(TAPS + 1);
+    end
+    return NEAR_W'(value);
+  endfunction
+
+  assign anchor_full = $signed({1'b0, peak_candidate}) - $signed({1'b0, distance});
+
+  always_ff @(posedge clk) begin
+    if (quality_done) begin
+      anchor <= anchor_near(anchor_full);
+    end
+  end
+
   // sync first path on the second pass over the lags
   logic [MAG_W-1:0] lag_limit;
   logic [LAG_W-1:0] lag_start;
@@ -442,6 +504,11 @@ module ok_timing
   } tap_t;
 
   logic dead_zone;
+  logic signed [NEAR_W-1:0] path_lag;
+  logic signed [NEAR_W-1:0] early;
+  logic signed [NEAR_W-1:0] late;
+  logic signed [NEAR_W-1:0] reference;
+  logic [LAG_W-1:0] reference_lag;
   logic [TURN_W-1:0] send_start;
   logic [TURN_W-1:0] send_offset;
   logic send_outside;
@@ -455,13 +522,29 @@ module ok_timing
   tap_t tap_head;
   tap_t tap_spare;
 
-  // a shift under two samples is reported as none, and the taps then start at lag 14
-  // first_lag cannot change at the last lag of the pass, so the copies are ready for the send pass
+  // the word's reference lag is the median of the nominal lag, its first path and the place its
+  // peak gives the search's first path, so one of them alone moves neither the windows nor the
+  // taps. first_lag cannot change at the last lag of the pass, so the copies are ready for the
+  // send pass.
+  assign path_lag = $signed({2'b0, first_lag});
+  assign early = anchor < path_lag ? anchor : path_lag;
+  assign late = anchor < path_lag ? path_lag : anchor;
+
+  always_comb begin
+    if (early > NEAR_W'(NOMINAL_LAG)) begin
+      reference = early;
+    end else if (late < NEAR_W'(NOMINAL_LAG)) begin
+      reference = late;
+    end else begin
+      reference = NEAR_W'(NOMINAL_LAG);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    dead_zone <= first_lag >= LAG_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
-        first_lag <= LAG_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1);
-    send_start <= first_lag >= LAG_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
-        first_lag <= LAG_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1) ? TURN_W'(NOMINAL_LAG) : {1'b0, first_lag};
+    reference_lag <= LAG_W'(reference);
+    dead_zone <= reference >= NEAR_W'(NOMINAL_LAG - SYNC_DEAD_ZONE + 1) &&
+        reference <= NEAR_W'(NOMINAL_LAG + SYNC_DEAD_ZONE - 1);
+    send_start <= {1'b0, LAG_W'(reference)};
   end
 
   assign send_offset = turn - send_start;
@@ -579,8 +662,8 @@ module ok_timing
 
   assign pass_next = !turn_next[LAG_W] && ((state == BEATS && sync_job && cell_last) ||
       ((state == READOUT || state == LAGS) && !magnitude_last));
-  assign send_next = ((state == LAGS && magnitude_last) || (state == SEND && !send_done)) &&
-      held_next < HELD_W'(2);
+  assign send_next = ((state == LAGS && magnitude_last) ||
+      (state == SEND && !send_done)) && held_next < HELD_W'(2);
   assign rotate_next = pass_next || send_next;
   assign shift_next = pass_next || (send_next && turn_next >= TURN_W'(SYNC_PRE_TAPS));
 
@@ -603,10 +686,6 @@ module ok_timing
   end
 
   // LTS result
-  logic [CAND_W-1:0] report_candidate;
-
-  assign report_candidate = decision && path_hit ? {1'b0, path_candidate} : peak_candidate;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       timing.lts_valid <= 1'b0;
@@ -648,7 +727,7 @@ module ok_timing
       timing.sync_word <= job_header.symbol;
       timing.sync_found <= send_done;
       timing.sync_shift <= send_done && !dead_zone ? 8'($signed(
-          {1'b0, first_lag}
+          {1'b0, reference_lag}
       ) - NOMINAL_LAG) : '0;
     end
   end
