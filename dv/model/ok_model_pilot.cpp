@@ -15,86 +15,64 @@ int64_t wrap(int64_t value, int bits) {
 
 int64_t clamp(int64_t value, int64_t limit) { return value > limit ? limit : value < -limit ? -limit : value; }
 
-// the equalizer's table, round(2^14 sin(2 pi i / 1024)) over a quarter turn
-struct SineTable {
-  int64_t quarter[257];
-  SineTable() {
-    const double pi = std::acos(-1.0);
-    for (int i = 0; i <= 256; i++) quarter[i] = static_cast<int64_t>(std::floor(16384.0 * std::sin(2.0 * pi * i / 1024.0) + 0.5));
-  }
-  int64_t sine(int phase) const {
-    int index = phase & 255;
-    switch (phase >> 8) {
-      case 0: return quarter[index];
-      case 1: return quarter[256 - index];
-      case 2: return -quarter[index];
-      default: return -quarter[256 - index];
-    }
-  }
-  int64_t cosine(int phase) const { return sine((phase + 256) & 1023); }
-};
+// z(x) puts x 2^z in [2^36, 2^37), and R(x) = floor(2^61 / (x 2^z))
+int normal_shift(int64_t value) { return 36 - msb(static_cast<uint64_t>(value)); }
+
+int64_t reciprocal61(int64_t value) {
+  return static_cast<int64_t>((static_cast<unsigned __int128>(1) << 61) /
+                              (static_cast<unsigned __int128>(value) << normal_shift(value)));
+}
+
+int64_t shift_product(int64_t a, int64_t b, int shift) {
+  __int128 product = static_cast<__int128>(a) * b;
+  return static_cast<int64_t>(product >> shift);
+}
 
 }  // namespace
 
-Correction track_pilots(const std::vector<Pilot> &pilots, int log2n) {
+Correction track_pilots(const std::vector<Pilot> &pilots) {
   Correction correction;
   if (pilots.empty()) return correction;
 
-  // plain sum, band sums, offset sum and neighbour products
-  const int bands = 8;
-  int band_shift = log2n - 3;
+  // unwrapped phases against pilot 0 and the sums of the fit
   int64_t count = static_cast<int64_t>(pilots.size());
-  Cint sum;
-  Cint band_sum[bands];
-  Cint lag;
-  int64_t offset_sum = 0;
+  int64_t first_angle = 0;
+  int64_t previous = 0;
+  int64_t unwrapped = 0;
+  int64_t k_sum = 0;
+  int64_t k_square = 0;
+  int64_t f_sum = 0;
+  int64_t kf_sum = 0;
+  bool any = false;
   for (size_t p = 0; p < pilots.size(); p++) {
     const Cint &v = pilots[p].value;
-    int bin = pilots[p].freq + (1 << (log2n - 1));
-    int band = bin >> band_shift;
-    sum.re += v.re;
-    sum.im += v.im;
-    band_sum[band].re += v.re;
-    band_sum[band].im += v.im;
-    offset_sum += (bin & ((1 << band_shift) - 1)) - (1 << (band_shift - 1));
-    if (p >= 1) {
-      const Cint &u = pilots[p - 1].value;
-      lag.re += floor_shift(v.re * u.re + v.im * u.im + 2048, 12);
-      lag.im += floor_shift(v.im * u.re - v.re * u.im + 2048, 12);
+    any = any || v.re != 0 || v.im != 0;
+    int64_t angle = cordic(v.re, v.im, 16, 16, 16).angle;
+    if (p == 0) {
+      first_angle = angle;
+    } else {
+      unwrapped += wrap(angle - previous, 16);
     }
+    previous = angle;
+    int64_t k = pilots[p].freq;
+    k_sum += k;
+    k_square += k * k;
+    f_sum += unwrapped;
+    kf_sum += k * unwrapped;
   }
-  int64_t spread = pilots.back().freq - pilots.front().freq;
-  if (count < 2 || spread == 0) {
-    correction.cpe = static_cast<int32_t>(cordic(sum.re, sum.im, 30, 16, 16).angle);
-    return correction;
+  int64_t den = count * k_square - k_sum * k_sum;
+  int64_t num = count * kf_sum - k_sum * f_sum;
+
+  // slope from num / den, common phase from the fitted line at k = 0
+  int64_t slope = 0;
+  if (den != 0) {
+    slope = clamp(shift_product(num, reciprocal61(den), 53 - normal_shift(den)), (int64_t(1) << 19) - 1);
   }
-
-  // slope
-  int64_t gain = (count - 1) * (int64_t(1) << 24) / spread;
-  int64_t angle_lag = cordic(lag.re, lag.im, 30, 16, 16).angle;
-  int64_t slope = clamp(angle_lag * gain / (int64_t(1) << 16), (int64_t(1) << 19) - 1);
-
-  // bands 4 + p and 3 - p turned to k = 0 together
-  static const SineTable table;
-  Cint turned;
-  for (int p = 0; p < bands / 2; p++) {
-    int64_t turn = wrap(slope * (2 * p + 1), 24) * (int64_t(1) << (log2n - 4));
-    int phase = static_cast<int>(((turn + (1 << 13)) >> 14) & 1023);
-    int64_t c = table.cosine(phase);
-    int64_t s = table.sine(phase);
-    const Cint &upper = band_sum[bands / 2 + p];
-    const Cint &lower = band_sum[bands / 2 - 1 - p];
-    Cint fold{upper.re + lower.re, upper.im + lower.im};
-    Cint difference{upper.re - lower.re, upper.im - lower.im};
-    turned.re += floor_shift(fold.re * c + difference.im * s + (1 << 13), 14);
-    turned.im += floor_shift(fold.im * c - difference.re * s + (1 << 13), 14);
-  }
-
-  int64_t angle_turned = cordic(turned.re, turned.im, 30, 16, 16).angle;
-  correction.reliable = (turned.re != 0 || turned.im != 0) && (lag.re != 0 || lag.im != 0);
-  int64_t shift = slope * offset_sum / (256 * count);
+  int64_t intercept = f_sum * 256 - slope * k_sum;
+  int64_t c = shift_product(intercept, reciprocal61(count), 69 - normal_shift(count));
   correction.slope = static_cast<int32_t>(slope);
-  correction.cpe = static_cast<int16_t>(static_cast<uint16_t>((angle_turned - shift) & 0xFFFF));
+  correction.cpe = static_cast<int16_t>(static_cast<uint16_t>((first_angle + c) & 0xFFFF));
+  correction.reliable = den != 0 && any;
   return correction;
 }
 

@@ -134,16 +134,17 @@ def receive(rx, mode, search_start, search_stop):
             begin += (m // mode.sync_period) * mode.sync_len
         y = np.fft.fft(rotated[:, begin:begin + n], axis=1)
 
-        # common phase and slope from the equalized pilots, neighbours in list order
+        # common phase and slope from a least-squares line through the pilot phases, each unwrapped
+        # against its list neighbour and weighted equally
         pb = mode.pilot_bins
         pilots = combine(h, y, pb) * mode.pilot_values
         cpe = slope = 0.0
         if len(pb):
-            cpe = np.angle(np.sum(pilots))
-        if len(pb) >= 2 and mode.freq(pb[-1]) != mode.freq(pb[0]):
-            neighbours = np.sum(pilots[1:] * np.conj(pilots[:-1]))
-            slope = np.angle(neighbours) * (len(pb) - 1) / (mode.freq(pb[-1]) - mode.freq(pb[0]))
-            cpe -= slope * np.mean(mode.freq(pb))
+            phases = np.unwrap(np.angle(pilots))
+            k = mode.freq(pb)
+            cpe = np.mean(phases)
+            if np.ptp(k) != 0:
+                slope, cpe = np.polyfit(k, phases, 1)
 
         db = mode.data_bins
         out.append(combine(h, y, db) * np.exp(-1j * (cpe + slope * mode.freq(db))))

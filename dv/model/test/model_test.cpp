@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -528,6 +529,143 @@ Result run_burst(const Setup &setup) {
 
 // term 0 at a quarter turn, the others real but for a large term j at minus a quarter turn, D = 16 and
 // F = 8: term j enters the sum exactly when jD + F + D <= the age of the fall and its check passed
+// pilots on a line of phase and slope, with unequal magnitudes and noise of the given SNR per pilot
+std::vector<okm::Pilot> line_pilots(Random &random, const std::vector<int> &freqs, double phase, double slope,
+                                    double snr_db, bool unequal) {
+  auto uniform = [&]() { return static_cast<double>(random.next() >> 11) * std::ldexp(1.0, -53); };
+  auto normal = [&]() { return std::sqrt(-2.0 * std::log(1.0 - uniform())) * std::cos(2.0 * kPi * uniform()); };
+  double sigma = std::sqrt(0.5 * std::pow(10.0, -snr_db / 10.0));
+  std::vector<okm::Pilot> pilots;
+  for (int k : freqs) {
+    double magnitude = unequal ? 0.3 + 1.2 * uniform() : 1.0;
+    cd value = std::polar(magnitude, 2.0 * kPi * (phase + slope * k));
+    if (snr_db < 100.0) value += cd(sigma * normal(), sigma * normal());
+    okm::Pilot pilot;
+    pilot.freq = k;
+    pilot.value.re = std::lround(std::clamp(value.real() * 4096.0, -32768.0, 32767.0));
+    pilot.value.im = std::lround(std::clamp(value.imag() * 4096.0, -32768.0, 32767.0));
+    pilots.push_back(pilot);
+  }
+  return pilots;
+}
+
+// the least-squares line of the pilot chapter in long double on the same CORDIC angles: slope in 2^24
+// per turn before any clamp, and cpe in 2^16 per turn at the slope the tracker gave
+void exact_line(const std::vector<okm::Pilot> &pilots, int32_t given_slope, long double &slope, long double &cpe) {
+  long double n = pilots.size();
+  long double k_sum = 0, k_square = 0, f_sum = 0, kf_sum = 0;
+  int64_t first = 0, previous = 0, unwrapped = 0;
+  for (size_t p = 0; p < pilots.size(); p++) {
+    int64_t angle = okm::cordic(pilots[p].value.re, pilots[p].value.im, 16, 16, 16).angle;
+    if (p == 0) first = angle;
+    if (p > 0) unwrapped += ((angle - previous + 32768) & 0xFFFF) - 32768;
+    previous = angle;
+    k_sum += pilots[p].freq;
+    k_square += static_cast<long double>(pilots[p].freq) * pilots[p].freq;
+    f_sum += unwrapped;
+    kf_sum += static_cast<long double>(pilots[p].freq) * unwrapped;
+  }
+  long double den = n * k_square - k_sum * k_sum;
+  slope = den == 0 ? 0.0L : 256.0L * (n * kf_sum - k_sum * f_sum) / den;
+  cpe = first + f_sum / n - given_slope * k_sum / (256.0L * n);
+}
+
+long double turn_difference(long double a, long double b, long double turn) {
+  long double d = std::fmod(a - b, turn);
+  if (d > turn / 2) d -= turn;
+  if (d < -turn / 2) d += turn;
+  return d;
+}
+
+// the tracker's fit against the exact line, the bias of unequal magnitudes, the degenerate lists,
+// and the slope error at 10 dB per pilot with 128 pilots at N = 2,048
+bool check_pilot_fit() {
+  Random random(77);
+  bool ok = true;
+  long double worst_slope = 0, worst_cpe = 0;
+  long tried = 0;
+  auto uniform = [&]() { return static_cast<double>(random.next() >> 11) * std::ldexp(1.0, -53); };
+  const int sizes[4] = {4, 16, 128, 256};
+  for (int size : sizes) {
+    for (int log2n = 6; log2n <= 11; log2n++) {
+      int n = 1 << log2n;
+      if (size > n / 2) continue;
+      std::vector<int> freqs;
+      for (int p = 0; p < size; p++) freqs.push_back(-n / 2 + (p * n) / size + (p >= size / 2 ? 1 : 0));
+      if (size == 4 && log2n == 6) freqs = {-20, -7, 7, 20};
+      for (int trial = 0; trial < 40; trial++) {
+        double reach = 0.4 / (static_cast<double>(n) / size);
+        double slope = (2.0 * uniform() - 1.0) * reach;
+        double phase = uniform();
+        std::vector<okm::Pilot> pilots = line_pilots(random, freqs, phase, slope, trial % 2 ? 10.0 : 200.0, trial % 4 >= 2);
+        okm::Correction got = okm::track_pilots(pilots);
+        long double exact_slope, exact_cpe;
+        exact_line(pilots, got.slope, exact_slope, exact_cpe);
+        long double limit = (1 << 19) - 1;
+        long double clamped = std::max(-limit, std::min(limit, exact_slope));
+        worst_slope = std::max(worst_slope, std::fabs(got.slope - clamped));
+        worst_cpe = std::max(worst_cpe, std::fabs(turn_difference(got.cpe, exact_cpe, 65536.0L)));
+        ok &= got.reliable;
+        tried++;
+      }
+    }
+  }
+  bool exact = worst_slope < 2.0L && worst_cpe < 2.0L && ok;
+  std::printf("%s pilot_fit: %ld lists of 4 to 256 pilots, slope within %.2Lf and cpe within %.2Lf LSB of the exact "
+              "line (limits 2 and 2)\n",
+              exact ? "ok  " : "ERROR", tried, worst_slope, worst_cpe);
+
+  // the same line with equal and with unequal magnitudes, no noise
+  long double bias_slope = 0, bias_cpe = 0;
+  std::vector<int> freqs;
+  for (int p = 0; p < 128; p++) freqs.push_back(-1024 + 16 * p + (p >= 64 ? 1 : 0));
+  for (int trial = 0; trial < 40; trial++) {
+    double slope = (2.0 * uniform() - 1.0) * 0.02;
+    double phase = uniform();
+    Random first(1000 + trial), second(1000 + trial);
+    okm::Correction equal = okm::track_pilots(line_pilots(first, freqs, phase, slope, 200.0, false));
+    okm::Correction unequal = okm::track_pilots(line_pilots(second, freqs, phase, slope, 200.0, true));
+    bias_slope = std::max(bias_slope, static_cast<long double>(std::abs(equal.slope - unequal.slope)));
+    bias_cpe = std::max(bias_cpe, std::fabs(turn_difference(equal.cpe, unequal.cpe, 65536.0L)));
+  }
+  bool unbiased = bias_slope <= 4 && bias_cpe <= 4;
+  std::printf("%s pilot_fit: magnitudes 0.3 to 1.5 move the slope by at most %.0Lf and the cpe by at most %.0Lf LSB "
+              "(limits 4 and 4)\n",
+              unbiased ? "ok  " : "ERROR", bias_slope, bias_cpe);
+
+  // one pilot, one shared frequency, zero pilots: no slope and an unreliable symbol where den is 0
+  std::vector<okm::Pilot> one = line_pilots(random, {9}, 0.1, 0.0, 200.0, false);
+  std::vector<okm::Pilot> shared = line_pilots(random, {5, 5, 5}, 0.2, 0.0, 200.0, false);
+  std::vector<okm::Pilot> zeros = line_pilots(random, {-3, 3}, 0.0, 0.0, 200.0, false);
+  for (auto &pilot : zeros) pilot.value = okm::Cint{};
+  okm::Correction c_one = okm::track_pilots(one);
+  okm::Correction c_shared = okm::track_pilots(shared);
+  okm::Correction c_zeros = okm::track_pilots(zeros);
+  okm::Correction c_none = okm::track_pilots({});
+  int64_t angle_one = okm::cordic(one[0].value.re, one[0].value.im, 16, 16, 16).angle;
+  bool degenerate = c_one.slope == 0 && !c_one.reliable && ((c_one.cpe - angle_one) & 0xFFFF) == 0 &&
+                    c_shared.slope == 0 && !c_shared.reliable && !c_zeros.reliable && c_zeros.cpe == 0 &&
+                    c_none.cpe == 0 && c_none.slope == 0 && !c_none.reliable;
+  std::printf("%s pilot_fit: one pilot, a shared frequency, zero pilots and no pilots\n", degenerate ? "ok  " : "ERROR");
+
+  // slope error in samples at 10 dB per pilot, N = 2,048, 128 evenly spaced pilots
+  double square = 0;
+  const int symbols = 2000;
+  for (int trial = 0; trial < symbols; trial++) {
+    double delay = 2.0 * uniform() - 1.0;
+    double slope = -delay / 2048.0;
+    okm::Correction got = okm::track_pilots(line_pilots(random, freqs, uniform(), slope, 10.0, false));
+    double error = (std::ldexp(static_cast<double>(got.slope), -24) - slope) * 2048.0;
+    square += error * error;
+  }
+  double rms = std::sqrt(square / symbols);
+  std::printf("MEASURE pilot_slope_rms_samples_10db_n2048_p128 %.4f\n", rms);
+  bool accurate = rms < 0.02;
+  std::printf("%s pilot_fit: slope error %.4f sample RMS at 10 dB per pilot, 128 pilots at N = 2,048 (limit 0.02)\n",
+              accurate ? "ok  " : "ERROR", rms);
+  return exact && unbiased && degenerate && accurate;
+}
+
 bool check_term_edge() {
   const int repeat = 16;
   const int dwell = 8;
@@ -790,6 +928,9 @@ int main(int argc, char **argv) {
           ok &= check(setup, "coarse_terms");
           runs++;
         }
+      } else if (which == "pilot_fit") {
+        if (constellation == 0) ok &= check_pilot_fit();
+        runs++;
       } else if (which == "index_preset") {
         // a count started near its wrap moves the index status by the start and nothing else
         setup.log2n = constellation < 3 ? 6 : 11;
