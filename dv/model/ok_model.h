@@ -30,6 +30,8 @@ class Receiver {
 
   // index of the next accepted pair, given before the first pair after a reset and a multiple of 4
   void preset_sample_index(uint32_t index);
+  // the sync job of word `word` (counted from 0 in the burst) of burst burst_id reads an overwritten sample
+  void poison_sync_word(uint8_t burst_id, int word);
   bool pop_beat(Beat &beat);
   bool pop_symbol(std::vector<std::complex<double>> &equalized);
 

@@ -231,57 +231,64 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
     }
   }
 
-  // first word is the baseline and picks the taps within an eighth of its strongest
-  bool first = word_count == 1;
-  if (first) {
-    int64_t strength[32];
-    strongest = 0;
+  // every tap averaged, with weights 1, 1/2, 1/2, 1/4 and so on up to 2^-w
+  int n = (word_count - 1) / refresh_period + 1;
+  int v = std::min(average_shift, msb(static_cast<uint64_t>(n)));
+  for (int a = 0; a < 2; a++) {
     for (int r = 0; r < 32; r++) {
-      strength[r] = 0;
-      for (int a = 0; a < 2; a++) {
-        for (int part = 0; part < 2; part++) strength[r] += std::llabs(h[a][r][part]);
+      for (int part = 0; part < 2; part++) {
+        int64_t &avg = average[a][r][part];
+        avg = wrap32(avg + floor_shift(h[a][r][part] - avg, v));
       }
-      strongest = std::max(strongest, strength[r]);
     }
-    for (int r = 0; r < 32; r++) keep[r] = 8 * strength[r] >= strongest;
   }
 
-  // later channel words send the change of the average of the kept taps, once it reaches
-  // 2^-c of word 1's strongest tap, or at once when c is zero
-  bool significant[32];
+  // strengths of the averaged taps, and the tracked set grows with every tap within an eighth of the strongest
+  int64_t strength[32];
+  int64_t strongest = 0;
+  for (int r = 0; r < 32; r++) {
+    strength[r] = 0;
+    for (int a = 0; a < 2; a++) {
+      for (int part = 0; part < 2; part++) strength[r] += std::llabs(average[a][r][part]);
+    }
+    strongest = std::max(strongest, strength[r]);
+  }
+  for (int r = 0; r < 32; r++) {
+    if (n == 1) tracked[r] = false;
+    if (8 * strength[r] >= strongest) tracked[r] = true;
+  }
+
+  // the warm-up sets the level and sends zeros from its second word on
+  if (n <= (1 << average_shift)) {
+    for (int a = 0; a < 2; a++) {
+      for (int r = 0; r < 32; r++) {
+        for (int part = 0; part < 2; part++) sent[a][r][part] = average[a][r][part];
+        change[a][r] = Cint{};
+      }
+    }
+    return n >= 2;
+  }
+
+  // tracked taps send their change once it reaches 2^-c of the strongest tap, or at once when c is zero
   for (int r = 0; r < 32; r++) {
     int64_t size = 0;
     for (int a = 0; a < 2; a++) {
-      for (int part = 0; part < 2; part++) {
-        int64_t avg = average[a][r][part];
-        if (!first && keep[r]) avg = wrap32(avg + floor_shift(h[a][r][part] - avg, average_shift));
-        size += std::llabs(avg - sent[a][r][part]);
-      }
+      for (int part = 0; part < 2; part++) size += std::llabs(average[a][r][part] - sent[a][r][part]);
     }
-    significant[r] = change_shift == 0 || (size << change_shift) >= strongest;
-  }
-  for (int a = 0; a < 2; a++) {
-    for (int r = 0; r < 32; r++) {
+    bool send = tracked[r] && (change_shift == 0 || (size << change_shift) >= strongest);
+    for (int a = 0; a < 2; a++) {
       int64_t d[2];
       for (int part = 0; part < 2; part++) {
-        int64_t &avg = average[a][r][part];
         int64_t &level = sent[a][r][part];
-        if (first) {
-          avg = h[a][r][part];
-          level = h[a][r][part];
-          d[part] = 0;
-          continue;
-        }
-        if (keep[r]) avg = wrap32(avg + floor_shift(h[a][r][part] - avg, average_shift));
-        int64_t step = avg - level + 128;
+        int64_t step = average[a][r][part] - level + 128;
         step = std::min(std::max(step, -(int64_t(1) << 23)), (int64_t(1) << 23) - 1);
-        d[part] = significant[r] ? floor_shift(step, 8) : 0;
+        d[part] = send ? floor_shift(step, 8) : 0;
         level = wrap32(level + 256 * d[part]);
       }
       change[a][r] = {d[0], d[1]};
     }
   }
-  return !first;
+  return true;
 }
 
 void ChannelEstimator::refresh(const std::vector<Cint> bins[2]) {

@@ -96,7 +96,7 @@ uint32_t search_offset(const Mode &mode) {
 // smallest j >= 2 whose data symbol m + j ends after the word's correlation, product, set and refresh job
 int sync_slot(const Mode &mode) {
   if (!mode.sync_on()) return 2;
-  int needed = 182 + (1024 / kSyncLanes + 41) / 4 + mode.sync_len / 4 + (mode.n() << (mode.two_ant ? 1 : 0)) / 4;
+  int needed = 182 + (1024 / kSyncLanes + 46) / 4 + mode.sync_len / 4 + (mode.n() << (mode.two_ant ? 1 : 0)) / 4;
   int j = 2;
   while (j * (mode.n() + mode.guard) + (j - 1) / mode.sync_period * mode.sync_len < needed) j++;
   return j;
@@ -139,6 +139,7 @@ void State::advance_plan(uint32_t n) {
       return;
     }
     plan.first_path = result.first_path;
+    plan.search_distance = static_cast<int>(result.peak_index - result.first_path);
     regs.first_path = result.first_path;
     regs.peak_index = result.peak_index;
     regs.peak_magnitude = static_cast<uint32_t>(result.peak_magnitude);
@@ -244,7 +245,16 @@ void State::run_sync(uint32_t start) {
       phase += plan.anchor_freq;
     }
   }
-  SyncResult result = sync_search(samples, mode);
+  int word = (plan.sync_symbol + 1) / mode.sync_period - 1;
+  bool poisoned = false;
+  for (auto entry = poisoned_words.begin(); entry != poisoned_words.end(); ++entry) {
+    if (entry->first == plan.id && entry->second == word) {
+      poisoned = true;
+      poisoned_words.erase(entry);
+      break;
+    }
+  }
+  SyncResult result = sync_search(samples, mode, plan.search_distance, poisoned);
 
   // the word is decided at data symbol m + J, or after the last data job when there is none
   int slot = plan.sync_symbol + plan.slot;

@@ -132,6 +132,7 @@ struct BurstPlan {
   std::vector<bool> checks;
   int32_t coarse = 0;
   uint32_t first_path = 0;
+  int search_distance = 0;
   bool fine_done = false;
   int32_t fine = 0;
   int next_job = 0;
@@ -172,6 +173,7 @@ struct State {
   Equalizer eq;
   std::deque<Beat> beats;
   std::deque<std::vector<std::complex<double>>> symbols;
+  std::vector<std::pair<uint8_t, int>> poisoned_words;  // sync words read from an overwritten ring position
 
   // register file
   void write(uint32_t addr, uint32_t data);

@@ -65,7 +65,7 @@ SearchResult lts_search(const std::vector<Cint> samples[2], uint32_t c0, const M
   return result;
 }
 
-SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode) {
+SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode, int distance, bool poisoned) {
   int length = mode.sync_len;
   if (static_cast<int>(samples[0].size()) != length + 63) unsupported("sync job length");
 
@@ -103,7 +103,7 @@ SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode) {
   SyncResult result;
   uint64_t mean = sum >> 6;
   uint64_t quality = mode.sync_quality & 0xFFFF;
-  result.found = peak != 0 && 256 * peak >= quality * mean;
+  result.found = !poisoned && peak != 0 && 256 * peak >= quality * mean;
   result.peak_lag = peak_lag;
   result.peak_magnitude = peak;
   if (!result.found) return result;
@@ -116,10 +116,11 @@ SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode) {
       break;
     }
   }
-  // a shift under two samples is reported as none, and the taps start two lags before the
-  // reported shift
+  // the shift counts only when the peak puts the search's first path within one sample of the word's,
+  // and a shift under two samples is reported as none; the taps start two lags before the reported shift
   result.first = first;
-  result.shift = std::abs(first - 16) >= kSyncDeadZone ? first - 16 : 0;
+  result.confirmed = std::abs(peak_lag - distance - first) <= 1;
+  result.shift = result.confirmed && std::abs(first - 16) >= kSyncDeadZone ? first - 16 : 0;
   int start = 16 + result.shift - kSyncPreTaps;
   for (int a = 0; a < 2; a++) {
     for (int t = 0; t < 32; t++) {

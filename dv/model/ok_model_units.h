@@ -111,13 +111,16 @@ constexpr int kSyncPreTaps = 2;
 constexpr int kSyncLanes = 4;
 struct SyncResult {
   bool found = false;
+  bool confirmed = false;
   int shift = 0;
   int first = 0;
   int peak_lag = 0;
   uint64_t peak_magnitude = 0;
   Cint taps[2][32];
 };
-SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode);
+// distance is the search's peak less its first path for the word's burst (0 for none), and a poisoned
+// job is answered as a word not found
+SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode, int distance, bool poisoned = false);
 
 // coarse frequency
 bool coarse_frequency(const std::vector<Cint> &taken, const std::vector<bool> &checks, uint32_t span,
@@ -144,8 +147,7 @@ struct ChannelEstimator {
   int change_shift = 0;
   int64_t average[2][32][2] = {};
   int64_t sent[2][32][2] = {};
-  bool keep[32] = {};
-  int64_t strongest = 0;
+  bool tracked[32] = {};
   bool sync_word(const Cint taps[2][32], uint8_t burst_id, const Mode &mode, Cint change[2][32]);
   void refresh(const std::vector<Cint> bins[2]);
 };

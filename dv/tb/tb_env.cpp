@@ -824,3 +824,8 @@ extern "C" void tb_sync_event(int kind, int burst_id, int word) {
   if (!tb::active_env) return;
   tb::active_env->sync_events.push_back({kind, burst_id, word, tb::active_env->cycle});
 }
+
+extern "C" void tb_poison_applied(int port) {
+  if (!tb::active_env) return;
+  tb::active_env->poisoned_reads.push_back({port, tb::active_env->cycle});
+}

@@ -245,6 +245,7 @@ class Env {
   Scoreboard scoreboard;
   std::vector<SymbolBeat> symbol_beats;
   std::vector<SyncEvent> sync_events;
+  std::vector<std::pair<int, uint64_t>> poisoned_reads;  // ring port (0 FFT, 1 correlator) and cycle of a forced overrun
   std::vector<size_t> freeze_rises;  // stream position at each rising edge of gain_freeze
   size_t symbol_beats_model_start = 0;
   size_t symbols_compared = 0;

@@ -323,7 +323,14 @@ void Stream::add_burst(const Burst &burst, size_t start, Rng &rng, double cfo) {
     if (spec_.drift != 0.0) target = draw();
     std::vector<cd> rx(burst.tx.size() + length - 1);
     double span = static_cast<double>(std::max<size_t>(1, burst.tx.size()));
+    bool rising = spec_.rise_from >= 0.0 && length > 1;
     for (size_t i = 0; i < burst.tx.size(); i++) {
+      if (rising) {
+        double share = spec_.rise_from + (1.0 - spec_.rise_from) * static_cast<double>(i) / span;
+        for (int t = 0; t < length - 1; t++) rx[i + t] += burst.tx[i] * taps[t];
+        rx[i + length - 1] += burst.tx[i] * taps[length - 1] * share;
+        continue;
+      }
       if (spec_.drift == 0.0) {
         for (int t = 0; t < length; t++) rx[i + t] += burst.tx[i] * taps[t];
         continue;

@@ -99,6 +99,7 @@ struct ChannelSpec {
   std::vector<cd> fixed_taps;  // used on both antennas, each with its own phase, instead of a draw
   double cfo_step = 0.0;     // subcarrier spacings added from sample cfo_step_at of each burst on
   long cfo_step_at = -1;     // -1: from the end of the second LTS copy
+  double rise_from = -1.0;   // the last fixed tap grows from this share of itself to all of it over a burst
 };
 
 // received stream of both antennas at the ADC input, before gain

@@ -6,6 +6,9 @@
 #include <cstdlib>
 #include <string>
 
+#include "Vok_ofdm_rx__Dpi.h"
+#include "svdpi.h"
+
 namespace tb {
 
 namespace {
@@ -57,7 +60,7 @@ std::vector<uint16_t> sync_matrix(const SyncWord &word, const BurstMode &mode) {
 // j >= 2 with j (N + G) + floor((j - 1) / K) L >= T_R
 int refresh_offset(int n, int guard, int length, int period, bool two_ant) {
   period = std::max(1, period);
-  long ready = 182 + (1024 / kSyncLanes + 41) / 4 + length / 4 + (two_ant ? 2L : 1L) * n / 4;
+  long ready = 182 + (1024 / kSyncLanes + 46) / 4 + length / 4 + (two_ant ? 2L : 1L) * n / 4;
   for (int j = 2;; j++) {
     long arrival = static_cast<long>(j) * (n + guard) + static_cast<long>((j - 1) / period) * length;
     if (arrival >= ready) return j;
@@ -67,6 +70,16 @@ int refresh_offset(int n, int guard, int length, int period, bool two_ant) {
 int refresh_offset(const BurstMode &mode) {
   return refresh_offset(mode.n(), mode.guard, static_cast<int>(mode.sync_chips.size()), mode.sync_period,
                         mode.two_ant);
+}
+
+bool arm_ring_poison(Env &env, int port, int count, int delay) {
+  std::string path = std::string(env.top->name()) + ".ok_ofdm_rx.u_frontend.u_tb_ring_poison";
+  svScope scope = svGetScopeFromName(path.c_str());
+  env.check(scope != nullptr, "no scope " + path + " for the ring overrun");
+  if (!scope) return false;
+  svSetScope(scope);
+  tb_poison_read(port, count, delay);
+  return true;
 }
 
 // refresh jobs into the FFT: every found channel word but a burst's first, counted over found words,

@@ -20,6 +20,9 @@ std::vector<uint16_t> sync_matrix(const SyncWord &word, const BurstMode &mode);
 
 int refresh_offset(int n, int guard, int length, int period, bool two_ant);
 int refresh_offset(const BurstMode &mode);
+// rsp_overwritten of a ring read port forced for a few cycles, delay cycles into the next request of
+// count samples (0 for any) on port 0 (FFT feeder) or 1 (correlator feeder)
+bool arm_ring_poison(Env &env, int port, int count, int delay);
 void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs);
 
 }  // namespace tb

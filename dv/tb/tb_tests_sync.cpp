@@ -56,15 +56,33 @@ struct SyncSetup {
   int change = 4;
 };
 
+// the channel estimator chapter's recommended w and c for a word length and chip level, the chip
+// amplitude given against the RMS amplitude of the data
+void recommended(int length, double amplitude, int &weight, int &change) {
+  bool above = amplitude > 1.5;
+  if (length < 127) {
+    weight = 5;
+    change = above ? 3 : 2;
+  } else if (length < 255) {
+    weight = 4;
+    change = above ? 4 : 3;
+  } else {
+    weight = 3;
+    change = above ? 4 : 3;
+  }
+}
+
+// a run names w and c only when it is about them, and takes the recommendation otherwise
 SyncSetup read_setup(Env &env, const std::string &suffix = "") {
   SyncSetup setup;
   setup.length = static_cast<int>(env.plusarg("sync_len" + suffix, 255));
   setup.period = static_cast<int>(env.plusarg("sync_period" + suffix, 1));
   setup.refresh = static_cast<int>(env.plusarg("refresh" + suffix, 1));
-  setup.weight = static_cast<int>(env.plusarg("weight" + suffix, 0));
   setup.quality = static_cast<uint32_t>(env.plusarg("quality" + suffix, 0x0400));
   setup.amplitude = env.plusarg_double("chip_amp" + suffix, 2.0);
-  setup.change = static_cast<int>(env.plusarg("change" + suffix, 4));
+  recommended(setup.length, setup.amplitude, setup.weight, setup.change);
+  setup.weight = static_cast<int>(env.plusarg("weight" + suffix, setup.weight));
+  setup.change = static_cast<int>(env.plusarg("change" + suffix, setup.change));
   return setup;
 }
 
@@ -228,6 +246,10 @@ void check_word_shifts(Env &env, const std::vector<BurstMode> &modes, const std:
       expected.push_back(missed ? kMissedWord : w == mode.sync_jump_word ? applied_shift(mode.sync_jump) : 0);
     }
   }
+  // with the time loop on, a word only applies what the loop's slips have not already taken, so the
+  // model alone knows the split
+  bool time_loop = std::any_of(configs.begin(), configs.end(), [](const RxConfig &rx) { return rx.time_loop; });
+  if (time_loop && !fractional) return;
   if (!fractional) {
     WordLog sent;
     sent.shifts = expected;
@@ -266,7 +288,8 @@ SyncState sync_state(const Env &env, uint64_t cycle) {
   SyncState state;
   for (const auto &event : env.sync_events) {
     if (event.cycle > cycle) break;
-    if (event.kind == 0) state = SyncState{true, false};
+    // a word's job can start while the previous word's product runs, since its result was given with its last tap
+    if (event.kind == 0) state.correlating = true;
     if (event.kind == 1) state.correlating = false;
     if (event.kind == 2) state.product = true;
     if (event.kind == 3) state.product = false;
@@ -361,7 +384,7 @@ int test_sync(Env &env) {
     apply_setup(env, words, read_setup(env, "_b"), second, second_rx);
     for (int b = 1; b < count; b++) traffic.modes[b] = second;
   }
-  bool resets = event == "soft_reset" || event == "hard_reset" || event == "abort";
+  bool resets = event == "soft_reset" || event == "hard_reset" || event == "abort" || event == "poison_data";
   if (resets) traffic.gaps[std::min(2, count - 1)] = 6000;
   if (event == "free_in_product") traffic.lead = 2000;  // room to stage bank 1 first
   bench.build(traffic);
@@ -486,6 +509,32 @@ int test_sync(Env &env) {
     env.program_bank(1, mode, limit);
     env.commit(1);
     for (int b = 1; b < count; b++) configs[b] = limit;
+  } else if (event == "poison_sync") {
+    // one read of burst 1's word is overwritten, delay cycles into its job, and the word counts as missed
+    const PlacedBurst &placed = bench.bursts[1];
+    int word = static_cast<int>(env.plusarg("word", 1));
+    env.check(word < static_cast<int>(placed.burst.sync_start.size()), "burst 1 has no such word");
+    env.run_until_position(placed.start + placed.burst.sync_start[word]);
+    int length = static_cast<int>(mode.sync_chips.size());
+    arm_ring_poison(env, 1, length + 63, static_cast<int>(env.plusarg("delay", 0)));
+#ifdef TB_MODEL
+    env.model->poison_sync_word(1, word);
+#endif
+    modes[1].sync_blank_word = word;
+    auto last_beat = [&]() {
+      for (const auto &sync : env.sync_events) {
+        if (sync.kind == 1 && sync.burst_id == 1 && sync.word == word) return true;
+      }
+      return false;
+    };
+    env.check(wait_for(env, last_beat, 4000), "correlation job of burst 1 word " + std::to_string(word) + " never ended");
+    uint64_t ended = env.cycle;
+    bool inside = !env.poisoned_reads.empty() && env.poisoned_reads.front().first == 1 &&
+                  env.poisoned_reads.front().second <= ended;
+    std::printf("word %d read overwritten at cycle %llu, its job ended by %llu\n", word,
+                static_cast<unsigned long long>(env.poisoned_reads.empty() ? 0 : env.poisoned_reads.front().second),
+                static_cast<unsigned long long>(ended));
+    env.check(inside, "the forced overrun did not fall in the word's correlation job");
   } else if (resets) {
     // burst 1: a word's correlation job is issued once its last sample plus 47 has arrived
     const PlacedBurst &placed = bench.bursts[1];
@@ -500,13 +549,58 @@ int test_sync(Env &env) {
       return false;
     };
     env.check(wait_for(env, issued, 4000), "correlation job of burst 1 word " + std::to_string(word) + " never issued");
-    env.run(env.plusarg("delay", 40));
-    env.check(env.top->gain_freeze == 1, "burst 1 not in progress at the sync job");
-    SyncState state = sync_state(env, env.cycle);
-    std::string expect = env.plusarg_string("expect", "correlation");
-    env.check(expect == "correlation" ? state.correlating : state.product,
-              event + " not placed in the " + expect + " of a word");
-    if (event == "soft_reset") {
+    if (event != "poison_data") {
+      env.run(env.plusarg("delay", 40));
+      env.check(env.top->gain_freeze == 1, "burst 1 not in progress at the sync job");
+      SyncState state = sync_state(env, env.cycle);
+      std::string expect = env.plusarg_string("expect", "correlation");
+      env.check(expect == "correlation" ? state.correlating : state.product,
+                event + " not placed in the " + expect + " of a word");
+    }
+    if (event == "poison_data") {
+      // the next data job's read is overwritten once the framer holds a CIR set of burst 1 and the
+      // channel estimator has taken the next word's taps
+      env.scoreboard.allow_model_resync = true;
+      auto held = [&]() {
+        int sets = 0;
+        int refreshes = 0;
+        uint64_t begin = 0;
+        for (const auto &sync : env.sync_events) {
+          if (sync.kind == 0 && sync.burst_id == 1 && begin == 0) begin = sync.cycle;
+          if (begin == 0) continue;
+          if (sync.kind == 3) sets++;
+          if (sync.kind == 4 && sync.burst_id == 1) refreshes++;
+        }
+        return begin != 0 && sets > refreshes && sync_state(env, env.cycle).product;
+      };
+      env.check(wait_for(env, held, 20000), "burst 1 never held a CIR set with the next word's taps taken");
+      std::printf("set held and the next taps taken by cycle %llu\n", static_cast<unsigned long long>(env.cycle));
+      arm_ring_poison(env, 0, 0, static_cast<int>(env.plusarg("delay", 0)));
+      uint32_t overruns = bench.read(OK_RX_OVERRUN_COUNT);
+      bool seen = false;
+      uint64_t limit = env.cycle + 20000;
+      while (env.cycle < limit && !seen) {
+        env.run(8);
+        seen = bench.read(OK_RX_OVERRUN_COUNT) != overruns;
+      }
+      env.check(seen, "no overrun within 20,000 cycles of the forced read");
+      env.check(!env.poisoned_reads.empty(), "the forced read never came");
+      if (!env.poisoned_reads.empty()) {
+        uint64_t at = env.poisoned_reads.front().second;
+        SyncState state = sync_state(env, at);
+        int sets = 0;
+        int refreshes = 0;
+        for (const auto &sync : env.sync_events) {
+          if (sync.cycle > at) break;
+          if (sync.kind == 3) sets++;
+          if (sync.kind == 4 && sync.burst_id == 1) refreshes++;
+        }
+        std::printf("data read overwritten at cycle %llu, overrun seen by %llu, %s\n",
+                    static_cast<unsigned long long>(at), static_cast<unsigned long long>(env.cycle),
+                    state.product ? "the next word's taps taken and its set not sent" : "no set waiting");
+        env.check(state.product, "the forced read came after the next word's set was sent");
+      }
+    } else if (event == "soft_reset") {
       env.scoreboard.allow_close_out = true;
       env.check(env.apb.write(OK_RX_CTRL, OK_RX_CTRL_SOFT_RESET_MASK), "CTRL write");
       env.run(60);
@@ -635,13 +729,18 @@ int test_sync(Env &env) {
     env.check(ber <= ber_limit, text);
     ber_limit = 1.0;
   }
+  if (event == "poison_sync") {
+    env.check(bench.read(OK_RX_OVERRUN_COUNT) == 0 && bench.read(OK_RX_ABORT_COUNT) == 0,
+              "an overwritten sync-word read aborted the burst or counted an overrun");
+  }
   if (!resets) {
     bench.check_all_received(ber_limit);
     check_sync_counts(env, modes, configs, count);
     check_refresh_jobs(env, modes, configs);
     check_refresh_slots(env, bench, modes, configs);
-    bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, modes[count - 1].nsym, event.empty() ? 0 : 1);
-    if (!event.empty() && results.size() >= 2) {
+    bool committed = event == "commit" || event == "free_in_product" || event == "refuse";
+    bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, modes[count - 1].nsym, committed ? 1 : 0);
+    if (committed && results.size() >= 2) {
       env.check(results[0].constellation == mode.constellation && results[0].symbols == mode.nsym,
                 "burst 0 did not keep the mode it started with");
       env.check(results[1].constellation == second.constellation && results[1].symbols == second.nsym,
@@ -747,6 +846,7 @@ int test_sync_evm(Env &env) {
   bench.spec.snr_db = env.plusarg_double("snr", 30.0);
   bench.spec.taps = static_cast<int>(env.plusarg("taps", 4));
   bench.spec.drift = env.plusarg_double("drift", 0.0);
+  bench.spec.rise_from = env.plusarg_double("rise_from", -1.0);
   bench.rx.first_path_span = static_cast<int>(env.plusarg("span", 8));
   int echo = static_cast<int>(env.plusarg("echo", 0));
   if (echo > 0) {
@@ -833,6 +933,12 @@ int test_sync_evm(Env &env) {
                   refreshed.db(), lts_only.db(), within);
     env.check(std::fabs(difference) <= within, text);
   }
+  if (env.has_plusarg("not_worse")) {
+    double limit = env.plusarg_double("not_worse", 0.5);
+    std::snprintf(text, sizeof(text), "EVM with refresh %.2f dB is more than %.2f dB above long training only %.2f dB",
+                  refreshed.db(), limit, lts_only.db());
+    env.check(difference <= limit, text);
+  }
   if (env.has_plusarg("better")) {
     double better = env.plusarg_double("better", 1.0);
     std::snprintf(text, sizeof(text), "EVM with refresh %.2f dB is not %.2f dB below long training only %.2f dB",
@@ -850,11 +956,14 @@ struct PathSpread {
   long words = 0;
   long one = 0;
   long more = 0;
+  long moved = 0;  // words whose shift the peak confirmed, which move the windows
+  int largest_shift = 0;
 };
 
 // both searches of the reference model on the ADC samples at unity gain, with no derotation, since
 // these channels carry no carrier offset before a step; each word is read where the plan puts it
-// from the LTS first path, so the difference is the word's measured shift
+// from the LTS first path, so the difference is the word's first path against the search's, and a
+// word marked * has its shift confirmed by its peak
 void measure_first_paths(Env &env, const Bench &bench, const BurstMode &mode, const RxConfig &rx,
                          const std::vector<int> &ratios, std::map<int, PathSpread> &spread) {
   okm::Mode model;
@@ -901,17 +1010,21 @@ void measure_first_paths(Env &env, const Bench &bench, const BurstMode &mode, co
       for (int start : placed.burst.sync_start) {
         std::vector<okm::Cint> word[2];
         samples(static_cast<size_t>(static_cast<long>(placed.start + start) + offset - 16), model.sync_len + 63, word);
-        okm::SyncResult result = okm::sync_search(word, model);
+        int distance = static_cast<int>(lts_result.peak_index - lts_result.first_path);
+        okm::SyncResult result = okm::sync_search(word, model, distance);
         PathSpread &entry = spread[ratio];
         if (!result.found) {
           line += " missed";
           continue;
         }
-        line += " " + std::to_string(result.shift);
+        int apart = result.first - 16;
+        line += " " + std::to_string(apart) + (result.shift != 0 ? "*" : "");
         entry.words++;
-        entry.largest = std::max(entry.largest, std::abs(result.shift));
-        if (std::abs(result.shift) == 1) entry.one++;
-        if (std::abs(result.shift) > 1) entry.more++;
+        entry.largest = std::max(entry.largest, std::abs(apart));
+        if (std::abs(apart) == 1) entry.one++;
+        if (std::abs(apart) > 1) entry.more++;
+        if (result.shift != 0) entry.moved++;
+        entry.largest_shift = std::max(entry.largest_shift, std::abs(result.shift));
       }
       line += ",";
     }
@@ -946,15 +1059,18 @@ int test_sync_paths(Env &env) {
   env.test = name;
   for (int ratio : ratios) {
     const PathSpread &entry = spread[ratio];
-    std::printf("ratio %3d/256: %ld words, %ld one sample apart, %ld more, largest %d\n", ratio, entry.words,
-                entry.one, entry.more, entry.largest);
+    std::printf("ratio %3d/256: %ld words, first paths %ld one sample apart and %ld more (largest %d), %ld words "
+                "shift the windows (largest %d)\n",
+                ratio, entry.words, entry.one, entry.more, entry.largest, entry.moved, entry.largest_shift);
     env.measures.push_back("sync_first_path_spread_ratio" + std::to_string(ratio) + " " +
                            std::to_string(entry.largest));
+    env.measures.push_back("sync_static_words_moving_windows_ratio" + std::to_string(ratio) + " " +
+                           std::to_string(entry.moved) + " of " + std::to_string(entry.words));
     env.check(entry.words > 0, "no word found at ratio " + std::to_string(ratio));
-    // commit rule 15 lets words run at this ratio, so the dead zone must cover what it leaves
+    // commit rule 15 lets words run at this ratio, and a static channel must never move the windows
     if (ratio >= static_cast<int>(OK_RX_SYNC_MIN_PATH_RATIO)) {
-      env.check(entry.largest <= 1, "first paths " + std::to_string(entry.largest) + " samples apart at ratio " +
-                                        std::to_string(ratio) + ", outside the dead zone");
+      env.check(entry.moved == 0, std::to_string(entry.moved) + " words of a static channel shift the windows at ratio " +
+                                      std::to_string(ratio) + ", by up to " + std::to_string(entry.largest_shift));
     }
   }
   return 0;

@@ -5,6 +5,7 @@
 -F ../../rtl/ok_ofdm_rx_sim.f
 ok_tb_symbol_tap.sv
 ok_tb_sync_tap.sv
+ok_tb_ring_poison.sv
 tb_tests.cpp
 tb_tests_range.cpp
 tb_tests_regs.cpp

@@ -126,7 +126,7 @@ int bits_of(int constellation) { return constellation == 0 ? 1 : 2 * constellati
 // chip to the end of data symbol m + j against the correlation, product, set and refresh time, four lanes
 int word_slot(const Setup &setup) {
   int n = 1 << setup.log2n;
-  int needed = 256 + setup.sync_len / 4 + (setup.two_ant ? n / 2 : n / 4);
+  int needed = 257 + setup.sync_len / 4 + (setup.two_ant ? n / 2 : n / 4);
   int reach = 2 * (n + setup.guard) + (setup.sync_period == 1 ? setup.sync_len : 0);
   int j = 2;
   while (reach < needed) {
