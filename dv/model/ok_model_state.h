@@ -26,6 +26,7 @@ struct BankStore {
   std::vector<uint16_t> sync_matrix = std::vector<uint16_t>(1024, 0);
   int state = kFree;
   int open = 0;
+  BankStore() { regs[OK_RX_BANK_AVG_WEIGHT / 4] = OK_RX_BANK_AVG_WEIGHT_RESET; }
   Mode decode() const;
 };
 

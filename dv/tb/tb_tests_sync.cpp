@@ -390,6 +390,20 @@ int test_sync(Env &env) {
   bench.build(traffic);
   env.scoreboard.measure_latency = env.has_plusarg("latency");
   bench.start(mode);
+
+  // bank 1 is untouched since rst_n, and its AVG_WEIGHT must hold the setting for 255-chip words at the data level
+  int reset_weight = 0;
+  int reset_change = 0;
+  recommended(255, 1.0, reset_weight, reset_change);
+  uint32_t avg_weight = env.apb.read(OK_RX_BANK_BASE(1) + OK_RX_BANK_AVG_WEIGHT);
+  uint32_t expected_weight = OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_W, reset_weight) |
+                             OK_RX_FIELD_PUT(OK_RX_BANK_AVG_WEIGHT_CHANGE, reset_change);
+  env.check(avg_weight == expected_weight && avg_weight == OK_RX_BANK_AVG_WEIGHT_RESET,
+            "bank 1 AVG_WEIGHT after reset " + std::to_string(avg_weight) + ", expected " + std::to_string(expected_weight));
+#ifdef TB_MODEL
+  env.check(env.model->apb_read(OK_RX_BANK_BASE(1) + OK_RX_BANK_AVG_WEIGHT) == avg_weight,
+            "bank 1 AVG_WEIGHT after reset differs from the reference model");
+#endif
   for (size_t a = 0; a < bench.stream->last_taps.size(); a++) {
     std::printf("channel of the last burst, antenna %zu tap powers:", a);
     for (const cd &tap : bench.stream->last_taps[a]) std::printf(" %.3f", std::norm(tap));

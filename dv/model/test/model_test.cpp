@@ -666,6 +666,119 @@ bool check_pilot_fit() {
   return exact && unbiased && degenerate && accurate;
 }
 
+// a word's samples over the 64 lags of its job, with paths at the given lags and gains
+std::vector<okm::Cint> word_samples(const std::vector<int> &chips, const std::vector<std::pair<int, double>> &paths) {
+  std::vector<okm::Cint> samples(chips.size() + 63);
+  for (const auto &path : paths) {
+    for (size_t k = 0; k < chips.size(); k++) {
+      size_t at = static_cast<size_t>(path.first) + k;
+      if (at < samples.size()) samples[at].re += std::lround(chips[k] * path.second);
+    }
+  }
+  return samples;
+}
+
+// the peak confirmation of a word's shift, a poisoned job, and the averaging, warm-up, tracked set and
+// threshold of the channel words, each against the fine timing and channel estimator chapters
+bool check_sync_rules() {
+  bool ok = true;
+  Random random(91);
+  okm::Mode mode;
+  mode.sync_len = 127;
+  mode.two_ant = false;
+  mode.sync_quality = 0x0400;
+  mode.first_path_ratio = 80;
+  mode.first_path_span = 8;
+  std::vector<int> chips(mode.sync_len);
+  for (int k = 0; k < mode.sync_len; k++) {
+    chips[k] = random.sign();
+    if (chips[k] < 0) mode.sync_chips[k / 32] |= 1u << (k % 32);
+  }
+  struct Case {
+    const char *name;
+    std::vector<std::pair<int, double>> paths;
+    int distance;
+    bool poisoned;
+    bool found;
+    int shift;
+  };
+  const Case cases[] = {
+      {"path moved 3 late", {{19, 800.0}}, 0, false, true, 3},
+      {"path moved 2 early", {{14, 800.0}}, 0, false, true, -2},
+      {"path moved 1 late", {{17, 800.0}}, 0, false, true, 0},
+      {"weak early path the search did not see", {{13, 400.0}, {16, 800.0}}, 0, false, true, 0},
+      {"early path 3 before a peak the search saw 3 after its first path", {{13, 400.0}, {16, 800.0}}, 3, false, true, -3},
+      {"peak 2 after the first path, as in the search", {{16, 400.0}, {18, 800.0}}, 2, false, true, 0},
+      {"poisoned", {{19, 800.0}}, 0, true, false, 0},
+  };
+  for (const Case &test : cases) {
+    std::vector<okm::Cint> samples[2] = {word_samples(chips, test.paths), std::vector<okm::Cint>(chips.size() + 63)};
+    okm::SyncResult result = okm::sync_search(samples, mode, test.distance, test.poisoned);
+    bool right = result.found == test.found && result.shift == test.shift;
+    std::printf("%s sync_rules: %s, found %d shift %d first %d peak %d (expected found %d shift %d)\n",
+                right ? "ok  " : "ERROR", test.name, result.found, result.shift, result.first, result.peak_lag,
+                test.found, test.shift);
+    ok &= right;
+  }
+
+  // channel words through a unit matrix, so h is the taps, with w = 2 and c = 3
+  okm::ChannelEstimator chest;
+  mode.sync_refresh = 1;
+  mode.avg_weight = 2;
+  mode.sync_change_shift = 3;
+  mode.sync_matrix.assign(1024, 0);
+  for (int r = 0; r < 32; r++) mode.sync_matrix[33 * r] = 0x3C00;
+  int64_t average[32] = {};
+  int64_t level[32] = {};
+  bool tracked[32] = {};
+  for (int n = 1; n <= 9; n++) {
+    okm::Cint taps[2][32] = {};
+    // tap 2 strong, tap 9 rising from under a sixth of it to above it, tap 20 below an eighth throughout
+    int64_t values[32] = {};
+    values[2] = 4096 + static_cast<int64_t>(random.next() % 64);
+    values[9] = 400 * n - 100;
+    values[20] = 300 + static_cast<int64_t>(random.next() % 100);
+    for (int r = 0; r < 32; r++) taps[0][r].re = values[r];
+    okm::Cint change[2][32];
+    bool sent = chest.sync_word(taps, 3, mode, change);
+
+    // the chapter's steps on the real part of antenna 0 alone, since every other part is zero, and h is
+    // the tap with 8 fraction bits
+    int v = std::min(2, n >= 4 ? 2 : n >= 2 ? 1 : 0);
+    int64_t strongest = 0;
+    for (int r = 0; r < 32; r++) {
+      int64_t diff = 256 * values[r] - average[r];
+      average[r] += diff >= 0 ? diff >> v : -((-diff + (1 << v) - 1) >> v);
+      strongest = std::max<int64_t>(strongest, std::llabs(average[r]));
+    }
+    for (int r = 0; r < 32; r++) {
+      if (n == 1) tracked[r] = false;
+      if (8 * std::llabs(average[r]) >= strongest) tracked[r] = true;
+    }
+    bool warm = n <= 4;
+    bool right = sent == (n >= 2);
+    for (int r = 0; r < 32; r++) {
+      int64_t expected = 0;
+      if (warm) {
+        level[r] = average[r];
+      } else {
+        int64_t size = std::llabs(average[r] - level[r]);
+        if (tracked[r] && 8 * size >= strongest) {
+          expected = static_cast<int64_t>(std::floor((average[r] - level[r] + 128) / 256.0));
+          level[r] += 256 * expected;
+        }
+      }
+      right &= change[0][r].re == expected && change[0][r].im == 0 && change[1][r].re == 0;
+    }
+    std::printf("%s sync_rules: channel word %d %s, tap 9 %s, changes of taps 2, 9 and 20: %lld %lld %lld\n",
+                right ? "ok  " : "ERROR", n, warm ? "in the warm-up" : "refreshes", tracked[9] ? "tracked" : "not tracked",
+                static_cast<long long>(change[0][2].re), static_cast<long long>(change[0][9].re),
+                static_cast<long long>(change[0][20].re));
+    ok &= right;
+  }
+  return ok;
+}
+
 bool check_term_edge() {
   const int repeat = 16;
   const int dwell = 8;
@@ -928,6 +1041,9 @@ int main(int argc, char **argv) {
           ok &= check(setup, "coarse_terms");
           runs++;
         }
+      } else if (which == "sync_rules") {
+        if (constellation == 0) ok &= check_sync_rules();
+        runs++;
       } else if (which == "pilot_fit") {
         if (constellation == 0) ok &= check_pilot_fit();
         runs++;
