@@ -34,11 +34,10 @@ Correction track_pilots(const std::vector<Pilot> &pilots) {
   Correction correction;
   if (pilots.empty()) return correction;
 
-  // unwrapped phases against pilot 0 and the sums of the fit
+  // phases unwrapped against a reference that follows them with a gain of 3/4, and the sums of the fit
   int64_t count = static_cast<int64_t>(pilots.size());
   int64_t first_angle = 0;
-  int64_t previous = 0;
-  int64_t unwrapped = 0;
+  int64_t reference = 0;
   int64_t k_sum = 0;
   int64_t k_square = 0;
   int64_t f_sum = 0;
@@ -48,12 +47,14 @@ Correction track_pilots(const std::vector<Pilot> &pilots) {
     const Cint &v = pilots[p].value;
     any = any || v.re != 0 || v.im != 0;
     int64_t angle = cordic(v.re, v.im, 16, 16, 16).angle;
+    int64_t unwrapped = 0;
     if (p == 0) {
       first_angle = angle;
     } else {
-      unwrapped += wrap(angle - previous, 16);
+      int64_t error = wrap(angle - first_angle - reference, 16);
+      unwrapped = reference + error;
+      reference += error - floor_shift(error, 2);
     }
-    previous = angle;
     int64_t k = pilots[p].freq;
     k_sum += k;
     k_square += k * k;

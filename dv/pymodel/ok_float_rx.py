@@ -81,6 +81,17 @@ def coarse_terms(plateau, passed, mode):
     return plateau[ages]
 
 
+def unwrap_tracked(angles):
+    """Phases against the first, each unwrapped to the turn nearest a reference with a gain of 3/4."""
+    unwrapped = np.zeros(len(angles))
+    reference = 0.0
+    for p in range(1, len(angles)):
+        error = np.angle(np.exp(1j * (angles[p] - angles[0] - reference)))
+        unwrapped[p] = reference + error
+        reference += 0.75 * error
+    return unwrapped + angles[0]
+
+
 def receive(rx, mode, search_start, search_stop):
     """Return the equalized data subcarriers of one burst, shape (nsym, ndata)."""
     n, g, d = mode.n, mode.guard, mode.repeat
@@ -134,13 +145,13 @@ def receive(rx, mode, search_start, search_stop):
             begin += (m // mode.sync_period) * mode.sync_len
         y = np.fft.fft(rotated[:, begin:begin + n], axis=1)
 
-        # common phase and slope from a least-squares line through the pilot phases, each unwrapped
-        # against its list neighbour and weighted equally
+        # common phase and slope from a least-squares line through the pilot phases, weighted equally,
+        # each unwrapped against a reference that follows them with a gain of 3/4
         pb = mode.pilot_bins
         pilots = combine(h, y, pb) * mode.pilot_values
         cpe = slope = 0.0
         if len(pb):
-            phases = np.unwrap(np.angle(pilots))
+            phases = unwrap_tracked(np.angle(pilots))
             k = mode.freq(pb)
             cpe = np.mean(phases)
             if np.ptp(k) != 0:

@@ -913,8 +913,11 @@ int test_sync_evm(Env &env) {
   check_refresh_jobs(env, modes, configs);
   check_refresh_slots(env, bench, modes, configs);
 
-  // symbols whose estimate has had its first refresh, that of word 1 at its slot 2K - 1 + J, unless given
-  int first = static_cast<int>(env.plusarg("evm_from", 2 * mode.sync_period - 1 + refresh_offset(mode)));
+  // symbols whose estimate has had the first refresh after the warm-up of 2^w channel words, unless given
+  int first_refresh = (1 << setup.weight) * std::max(1, setup.refresh);
+  int first = static_cast<int>(
+      env.plusarg("evm_from", (first_refresh + 1) * mode.sync_period - 1 + refresh_offset(mode)));
+  env.check(first < mode.nsym, "no symbol left after the first refresh at symbol " + std::to_string(first));
   Evm refreshed;
   Evm lts_only;
   for (int b = 0; b < count; b++) add_evm(env, bench, b, first, b % 2 == 0 ? refreshed : lts_only);

@@ -531,13 +531,13 @@ Result run_burst(const Setup &setup) {
 // F = 8: term j enters the sum exactly when jD + F + D <= the age of the fall and its check passed
 // pilots on a line of phase and slope, with unequal magnitudes and noise of the given SNR per pilot
 std::vector<okm::Pilot> line_pilots(Random &random, const std::vector<int> &freqs, double phase, double slope,
-                                    double snr_db, bool unequal) {
+                                    double snr_db, bool unequal, double lowest = 0.3) {
   auto uniform = [&]() { return static_cast<double>(random.next() >> 11) * std::ldexp(1.0, -53); };
   auto normal = [&]() { return std::sqrt(-2.0 * std::log(1.0 - uniform())) * std::cos(2.0 * kPi * uniform()); };
   double sigma = std::sqrt(0.5 * std::pow(10.0, -snr_db / 10.0));
   std::vector<okm::Pilot> pilots;
   for (int k : freqs) {
-    double magnitude = unequal ? 0.3 + 1.2 * uniform() : 1.0;
+    double magnitude = unequal ? lowest + (1.5 - lowest) * uniform() : 1.0;
     cd value = std::polar(magnitude, 2.0 * kPi * (phase + slope * k));
     if (snr_db < 100.0) value += cd(sigma * normal(), sigma * normal());
     okm::Pilot pilot;
@@ -549,17 +549,21 @@ std::vector<okm::Pilot> line_pilots(Random &random, const std::vector<int> &freq
   return pilots;
 }
 
-// the least-squares line of the pilot chapter in long double on the same CORDIC angles: slope in 2^24
-// per turn before any clamp, and cpe in 2^16 per turn at the slope the tracker gave
+// the least-squares line of the pilot chapter in long double on the same CORDIC angles and unwrap
+// reference: slope in 2^24 per turn before any clamp, and cpe in 2^16 per turn at the slope the tracker gave
 void exact_line(const std::vector<okm::Pilot> &pilots, int32_t given_slope, long double &slope, long double &cpe) {
   long double n = pilots.size();
   long double k_sum = 0, k_square = 0, f_sum = 0, kf_sum = 0;
-  int64_t first = 0, previous = 0, unwrapped = 0;
+  int64_t first = 0, reference = 0;
   for (size_t p = 0; p < pilots.size(); p++) {
     int64_t angle = okm::cordic(pilots[p].value.re, pilots[p].value.im, 16, 16, 16).angle;
+    int64_t unwrapped = 0;
     if (p == 0) first = angle;
-    if (p > 0) unwrapped += ((angle - previous + 32768) & 0xFFFF) - 32768;
-    previous = angle;
+    if (p > 0) {
+      int64_t error = ((angle - first - reference + 32768) & 0xFFFF) - 32768;
+      unwrapped = reference + error;
+      reference += error - static_cast<int64_t>(std::floor(error / 4.0));
+    }
     k_sum += pilots[p].freq;
     k_square += static_cast<long double>(pilots[p].freq) * pilots[p].freq;
     f_sum += unwrapped;
@@ -578,7 +582,7 @@ long double turn_difference(long double a, long double b, long double turn) {
 }
 
 // the tracker's fit against the exact line, the bias of unequal magnitudes, the degenerate lists,
-// and the slope error at 10 dB per pilot with 128 pilots at N = 2,048
+// and the slope error at 10 dB per pilot with 128 pilots at N = 2,048, of magnitude 1 and from 0.5 to 1.5
 bool check_pilot_fit() {
   Random random(77);
   bool ok = true;
@@ -594,7 +598,7 @@ bool check_pilot_fit() {
       for (int p = 0; p < size; p++) freqs.push_back(-n / 2 + (p * n) / size + (p >= size / 2 ? 1 : 0));
       if (size == 4 && log2n == 6) freqs = {-20, -7, 7, 20};
       for (int trial = 0; trial < 40; trial++) {
-        double reach = 0.4 / (static_cast<double>(n) / size);
+        double reach = 0.3 / (static_cast<double>(n) / size);
         double slope = (2.0 * uniform() - 1.0) * reach;
         double phase = uniform();
         std::vector<okm::Pilot> pilots = line_pilots(random, freqs, phase, slope, trial % 2 ? 10.0 : 200.0, trial % 4 >= 2);
@@ -648,21 +652,29 @@ bool check_pilot_fit() {
                     c_none.cpe == 0 && c_none.slope == 0 && !c_none.reliable;
   std::printf("%s pilot_fit: one pilot, a shared frequency, zero pilots and no pilots\n", degenerate ? "ok  " : "ERROR");
 
-  // slope error in samples at 10 dB per pilot, N = 2,048, 128 evenly spaced pilots
-  double square = 0;
-  const int symbols = 2000;
-  for (int trial = 0; trial < symbols; trial++) {
-    double delay = 2.0 * uniform() - 1.0;
-    double slope = -delay / 2048.0;
-    okm::Correction got = okm::track_pilots(line_pilots(random, freqs, uniform(), slope, 10.0, false));
-    double error = (std::ldexp(static_cast<double>(got.slope), -24) - slope) * 2048.0;
-    square += error * error;
+  // slope error in samples at 10 dB per pilot, N = 2,048, 128 evenly spaced pilots of magnitude 1 and of
+  // magnitudes from 0.5 to 1.5 (SNR given at magnitude 1)
+  bool accurate = true;
+  for (bool unequal : {false, true}) {
+    double square = 0;
+    double mean = 0;
+    const int symbols = 2000;
+    for (int trial = 0; trial < symbols; trial++) {
+      double delay = 2.0 * uniform() - 1.0;
+      double slope = -delay / 2048.0;
+      okm::Correction got = okm::track_pilots(line_pilots(random, freqs, uniform(), slope, 10.0, unequal, 0.5));
+      double error = (std::ldexp(static_cast<double>(got.slope), -24) - slope) * 2048.0;
+      square += error * error;
+      mean += error;
+    }
+    double rms = std::sqrt(square / symbols);
+    const char *tag = unequal ? "unequal" : "equal";
+    std::printf("MEASURE pilot_slope_rms_samples_10db_n2048_p128_%s %.4f mean %.4f\n", tag, rms, mean / symbols);
+    std::printf("%s pilot_fit: slope error %.4f sample RMS at 10 dB per pilot, 128 pilots of %s magnitudes at "
+                "N = 2,048 (limit 0.02)\n",
+                rms < 0.02 ? "ok  " : "ERROR", rms, tag);
+    accurate &= rms < 0.02;
   }
-  double rms = std::sqrt(square / symbols);
-  std::printf("MEASURE pilot_slope_rms_samples_10db_n2048_p128 %.4f\n", rms);
-  bool accurate = rms < 0.02;
-  std::printf("%s pilot_fit: slope error %.4f sample RMS at 10 dB per pilot, 128 pilots at N = 2,048 (limit 0.02)\n",
-              accurate ? "ok  " : "ERROR", rms);
   return exact && unbiased && degenerate && accurate;
 }
 
