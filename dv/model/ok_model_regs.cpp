@@ -328,7 +328,9 @@ void State::commit(int bank) {
   if ((dwell & 0x3FF) < 1 || ((dwell >> 16) & 0x3FF) < 1 || timeout < 1) broken |= OK_RX_RULE_DWELL;
   uint32_t ratio = r[OK_RX_BANK_FIRST_PATH / 4] & 0xFF;
   bool time_loop = (r[0] >> 14) & 1;
-  if (length != 0 && ratio < OK_RX_SYNC_MIN_PATH_RATIO) broken |= OK_RX_RULE_SYNC_PATH_RATIO;
+  if (length != 0 && (ratio < OK_RX_SYNC_MIN_PATH_RATIO || ratio > OK_RX_SYNC_MAX_PATH_RATIO)) {
+    broken |= OK_RX_RULE_SYNC_PATH_RATIO;
+  }
   if (length != 0 && !time_loop && backoff == 0) broken |= OK_RX_RULE_SYNC_BACKOFF;
 
   if (broken) {

@@ -478,6 +478,9 @@ int test_sync(Env &env) {
     if (rule == "ratio") {
       refused.first_path_ratio_u8 = static_cast<int>(OK_RX_SYNC_MIN_PATH_RATIO) - 1;
       limit.first_path_ratio_u8 = static_cast<int>(OK_RX_SYNC_MIN_PATH_RATIO);
+    } else if (rule == "ratio_high") {
+      refused.first_path_ratio_u8 = static_cast<int>(OK_RX_SYNC_MAX_PATH_RATIO) + 1;
+      limit.first_path_ratio_u8 = static_cast<int>(OK_RX_SYNC_MAX_PATH_RATIO);
     } else {
       expected_rule = OK_RX_RULE_SYNC_BACKOFF;
       refused.backoff = 0;
@@ -1085,7 +1088,7 @@ int test_sync_paths(Env &env) {
                            std::to_string(entry.moved) + " of " + std::to_string(entry.words));
     env.check(entry.words > 0, "no word found at ratio " + std::to_string(ratio));
     // commit rule 15 lets words run at this ratio, and a static channel must never move the windows
-    if (ratio >= static_cast<int>(OK_RX_SYNC_MIN_PATH_RATIO)) {
+    if (ratio >= static_cast<int>(OK_RX_SYNC_MIN_PATH_RATIO) && ratio <= static_cast<int>(OK_RX_SYNC_MAX_PATH_RATIO)) {
       env.check(entry.moved == 0, std::to_string(entry.moved) + " words of a static channel shift the windows at ratio " +
                                       std::to_string(ratio) + ", by up to " + std::to_string(entry.largest_shift));
     }

@@ -123,7 +123,8 @@ Draw draw_mode(Env &env, Rng &rng, Rng &layout_rng) {
   rx.avg_weight = pick(env, "weight", rng.below(6));
   rx.sync_change_shift = pick(env, "change", rng.below(9));
   rx.sync_quality = 0x0400;
-  rx.first_path_ratio_u8 = pick(env, "ratio", OK_RX_SYNC_MIN_PATH_RATIO + rng.below(193 - OK_RX_SYNC_MIN_PATH_RATIO));
+  rx.first_path_ratio_u8 =
+      pick(env, "ratio", OK_RX_SYNC_MIN_PATH_RATIO + rng.below(OK_RX_SYNC_MAX_PATH_RATIO + 1 - OK_RX_SYNC_MIN_PATH_RATIO));
   rx.timeout = std::max(rx.timeout, (mode.sts_repeats + 4) * mode.repeat);
 
   // the channel stays inside the guard left after the back-off
