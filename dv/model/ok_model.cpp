@@ -36,6 +36,8 @@ void Receiver::preset_sample_index(uint32_t index) {
 
 void Receiver::poison_sync_word(uint8_t burst_id, int word) { state_->poisoned_words.emplace_back(burst_id, word); }
 
+long Receiver::sync_changes_sent() const { return state_->chest.changes_sent; }
+
 bool Receiver::pop_beat(Beat &beat) {
   if (state_->beats.empty()) return false;
   beat = state_->beats.front();

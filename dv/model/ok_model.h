@@ -32,6 +32,8 @@ class Receiver {
   void preset_sample_index(uint32_t index);
   // the sync job of word `word` (counted from 0 in the burst) of burst burst_id reads an overwritten sample
   void poison_sync_word(uint8_t burst_id, int word);
+  // tap changes sent on cir with a nonzero value since construction, a measure of what reached the store
+  long sync_changes_sent() const;
   bool pop_beat(Beat &beat);
   bool pop_symbol(std::vector<std::complex<double>> &equalized);
 

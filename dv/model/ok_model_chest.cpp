@@ -286,6 +286,7 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
         level = wrap32(level + 256 * d[part]);
       }
       change[a][r] = {d[0], d[1]};
+      if (d[0] != 0 || d[1] != 0) changes_sent++;
     }
   }
   return true;

@@ -116,12 +116,16 @@ SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode, int
       break;
     }
   }
-  // the shift counts only when the peak puts the search's first path within one sample of the word's,
-  // and a shift under two samples is reported as none; the taps start two lags before the reported shift
+  // a word counts only when its peak puts the search's first path within one sample of the word's, a
+  // shift under two samples is reported as none, and the taps start two lags before the first path
   result.first = first;
   result.confirmed = std::abs(peak_lag - distance - first) <= 1;
-  result.shift = result.confirmed && std::abs(first - 16) >= kSyncDeadZone ? first - 16 : 0;
-  int start = 16 + result.shift - kSyncPreTaps;
+  if (!result.confirmed) {
+    result.found = false;
+    return result;
+  }
+  result.shift = std::abs(first - 16) >= kSyncDeadZone ? first - 16 : 0;
+  int start = first - kSyncPreTaps;
   for (int a = 0; a < 2; a++) {
     for (int t = 0; t < 32; t++) {
       int lag = start + t;

@@ -148,6 +148,7 @@ struct ChannelEstimator {
   int64_t average[2][32][2] = {};
   int64_t sent[2][32][2] = {};
   bool tracked[32] = {};
+  long changes_sent = 0;
   bool sync_word(const Cint taps[2][32], uint8_t burst_id, const Mode &mode, Cint change[2][32]);
   void refresh(const std::vector<Cint> bins[2]);
 };

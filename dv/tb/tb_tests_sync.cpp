@@ -62,13 +62,13 @@ void recommended(int length, double amplitude, int &weight, int &change) {
   bool above = amplitude > 1.5;
   if (length < 127) {
     weight = 5;
-    change = above ? 3 : 2;
+    change = above ? 2 : 1;
   } else if (length < 255) {
     weight = 4;
-    change = above ? 4 : 3;
+    change = above ? 3 : 2;
   } else {
     weight = 3;
-    change = above ? 4 : 3;
+    change = above ? 3 : 2;
   }
 }
 
@@ -959,6 +959,13 @@ int test_sync_evm(Env &env) {
                   refreshed.db(), limit, lts_only.db());
     env.check(difference <= limit, text);
   }
+#ifdef TB_MODEL
+  // a static channel must send no change at all, so the store keeps the long-training estimate
+  long sent = env.model->sync_changes_sent();
+  env.measures.push_back("sync_changes_sent_" + tag + " " + std::to_string(sent));
+  std::printf("tap changes sent by the reference model: %ld\n", sent);
+  if (env.has_plusarg("no_changes")) env.check(sent == 0, std::to_string(sent) + " tap changes sent on a static channel");
+#endif
   if (env.has_plusarg("better")) {
     double better = env.plusarg_double("better", 1.0);
     std::snprintf(text, sizeof(text), "EVM with refresh %.2f dB is not %.2f dB below long training only %.2f dB",

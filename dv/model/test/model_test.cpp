@@ -718,15 +718,17 @@ bool check_sync_rules() {
       {"path moved 3 late", {{19, 800.0}}, 0, false, true, 3},
       {"path moved 2 early", {{14, 800.0}}, 0, false, true, -2},
       {"path moved 1 late", {{17, 800.0}}, 0, false, true, 0},
-      {"weak early path the search did not see", {{13, 400.0}, {16, 800.0}}, 0, false, true, 0},
+      {"weak early path the search did not see", {{13, 400.0}, {16, 800.0}}, 0, false, false, 0},
       {"early path 3 before a peak the search saw 3 after its first path", {{13, 400.0}, {16, 800.0}}, 3, false, true, -3},
-      {"peak 2 after the first path, as in the search", {{16, 400.0}, {18, 800.0}}, 2, false, true, 0},
+      {"peak 2 after the first path, as in the search", {{16, 600.0}, {18, 800.0}}, 2, false, true, 0},
       {"poisoned", {{19, 800.0}}, 0, true, false, 0},
   };
   for (const Case &test : cases) {
     std::vector<okm::Cint> samples[2] = {word_samples(chips, test.paths), std::vector<okm::Cint>(chips.size() + 63)};
     okm::SyncResult result = okm::sync_search(samples, mode, test.distance, test.poisoned);
     bool right = result.found == test.found && result.shift == test.shift;
+    // tap 2 is the word's first path, whatever the shift
+    if (result.found) right &= result.taps[0][2].re != 0 && result.first - 2 + 31 <= 63;
     std::printf("%s sync_rules: %s, found %d shift %d first %d peak %d (expected found %d shift %d)\n",
                 right ? "ok  " : "ERROR", test.name, result.found, result.shift, result.first, result.peak_lag,
                 test.found, test.shift);
