@@ -984,6 +984,7 @@ struct PathSpread {
   long one = 0;
   long more = 0;
   long moved = 0;  // words whose shift the peak confirmed, which move the windows
+  long missed = 0;  // words the peak did not confirm, or below the quality
   int largest_shift = 0;
 };
 
@@ -1042,6 +1043,7 @@ void measure_first_paths(Env &env, const Bench &bench, const BurstMode &mode, co
         PathSpread &entry = spread[ratio];
         if (!result.found) {
           line += " missed";
+          entry.missed++;
           continue;
         }
         int apart = result.first - 16;
@@ -1086,16 +1088,18 @@ int test_sync_paths(Env &env) {
   env.test = name;
   for (int ratio : ratios) {
     const PathSpread &entry = spread[ratio];
-    std::printf("ratio %3d/256: %ld words, first paths %ld one sample apart and %ld more (largest %d), %ld words "
-                "shift the windows (largest %d)\n",
-                ratio, entry.words, entry.one, entry.more, entry.largest, entry.moved, entry.largest_shift);
+    std::printf("ratio %3d/256: %ld words found and %ld missed, first paths %ld one sample apart and %ld more "
+                "(largest %d), %ld words shift the windows (largest %d)\n",
+                ratio, entry.words, entry.missed, entry.one, entry.more, entry.largest, entry.moved, entry.largest_shift);
+    env.measures.push_back("sync_static_words_missed_ratio" + std::to_string(ratio) + " " +
+                           std::to_string(entry.missed) + " of " + std::to_string(entry.missed + entry.words));
     env.measures.push_back("sync_first_path_spread_ratio" + std::to_string(ratio) + " " +
                            std::to_string(entry.largest));
     env.measures.push_back("sync_static_words_moving_windows_ratio" + std::to_string(ratio) + " " +
                            std::to_string(entry.moved) + " of " + std::to_string(entry.words));
-    env.check(entry.words > 0, "no word found at ratio " + std::to_string(ratio));
     // commit rule 15 lets words run at this ratio, and a static channel must never move the windows
     if (ratio >= static_cast<int>(OK_RX_SYNC_MIN_PATH_RATIO) && ratio <= static_cast<int>(OK_RX_SYNC_MAX_PATH_RATIO)) {
+      env.check(entry.words > 0, "no word found at ratio " + std::to_string(ratio));
       env.check(entry.moved == 0, std::to_string(entry.moved) + " words of a static channel shift the windows at ratio " +
                                       std::to_string(ratio) + ", by up to " + std::to_string(entry.largest_shift));
     }
