@@ -363,7 +363,7 @@ void State::run_job(int job, uint32_t window) {
     }
     pilots.push_back({frequency(bin), x});
   }
-  Correction correction = track_pilots(pilots);
+  Correction correction = track_pilots(pilots, mode.log2n);
   plan.updates.push_back(plan.loops.update(correction, mode));
   regs.loop_freq = static_cast<uint32_t>(plan.loops.freq);
 

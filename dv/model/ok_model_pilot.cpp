@@ -1,4 +1,5 @@
 #include <cmath>
+#include <cstdlib>
 
 #include "ok_model_units.h"
 
@@ -30,37 +31,40 @@ int64_t shift_product(int64_t a, int64_t b, int shift) {
 
 }  // namespace
 
-Correction track_pilots(const std::vector<Pilot> &pilots) {
+Correction track_pilots(const std::vector<Pilot> &pilots, int log2n) {
   Correction correction;
-  if (pilots.empty()) return correction;
 
-  // phases unwrapped against a reference that follows them with a gain of 3/4, and the sums of the fit
-  int64_t count = static_cast<int64_t>(pilots.size());
+  // pilots of zero value carry no phase and are left out; each phase is unwrapped against a reference
+  // that follows with a gain of 1/2 from N = 256 on and is the previous phase below
+  int64_t count = 0;
   int64_t first_angle = 0;
   int64_t reference = 0;
   int64_t k_sum = 0;
   int64_t k_square = 0;
   int64_t f_sum = 0;
   int64_t kf_sum = 0;
-  bool any = false;
-  for (size_t p = 0; p < pilots.size(); p++) {
-    const Cint &v = pilots[p].value;
-    any = any || v.re != 0 || v.im != 0;
+  bool steady = true;
+  for (const Pilot &pilot : pilots) {
+    const Cint &v = pilot.value;
+    if (v.re == 0 && v.im == 0) continue;
     int64_t angle = cordic(v.re, v.im, 16, 16, 16).angle;
     int64_t unwrapped = 0;
-    if (p == 0) {
+    if (count == 0) {
       first_angle = angle;
     } else {
       int64_t error = wrap(angle - first_angle - reference, 16);
       unwrapped = reference + error;
-      reference += error - floor_shift(error, 2);
+      reference += log2n >= 8 ? floor_shift(error, 1) : error;
+      steady = steady && std::llabs(error) < 3 * (int64_t(1) << 13);
     }
-    int64_t k = pilots[p].freq;
+    count++;
+    int64_t k = pilot.freq;
     k_sum += k;
     k_square += k * k;
     f_sum += unwrapped;
     kf_sum += k * unwrapped;
   }
+  if (count == 0) return correction;
   int64_t den = count * k_square - k_sum * k_sum;
   int64_t num = count * kf_sum - k_sum * f_sum;
 
@@ -73,7 +77,7 @@ Correction track_pilots(const std::vector<Pilot> &pilots) {
   int64_t c = shift_product(intercept, reciprocal61(count), 69 - normal_shift(count));
   correction.slope = static_cast<int32_t>(slope);
   correction.cpe = static_cast<int16_t>(static_cast<uint16_t>((first_angle + c) & 0xFFFF));
-  correction.reliable = den != 0 && any;
+  correction.reliable = den != 0 && steady;
   return correction;
 }
 

@@ -164,7 +164,7 @@ struct Pilot {
   int freq;
   Cint value;
 };
-Correction track_pilots(const std::vector<Pilot> &pilots);
+Correction track_pilots(const std::vector<Pilot> &pilots, int log2n);
 struct LoopUpdate {
   uint32_t step = 0;
   int slip = 0;

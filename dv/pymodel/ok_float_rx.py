@@ -81,14 +81,16 @@ def coarse_terms(plateau, passed, mode):
     return plateau[ages]
 
 
-def unwrap_tracked(angles):
-    """Phases against the first, each unwrapped to the turn nearest a reference with a gain of 3/4."""
+def unwrap_tracked(angles, log2n):
+    """Phases against the first, each unwrapped to the turn nearest a reference that follows them with a
+    gain of 1/2 from N = 256 on and is the previous phase below."""
+    gain = 0.5 if log2n >= 8 else 1.0
     unwrapped = np.zeros(len(angles))
     reference = 0.0
     for p in range(1, len(angles)):
         error = np.angle(np.exp(1j * (angles[p] - angles[0] - reference)))
         unwrapped[p] = reference + error
-        reference += 0.75 * error
+        reference += gain * error
     return unwrapped + angles[0]
 
 
@@ -146,12 +148,14 @@ def receive(rx, mode, search_start, search_stop):
         y = np.fft.fft(rotated[:, begin:begin + n], axis=1)
 
         # common phase and slope from a least-squares line through the pilot phases, weighted equally,
-        # each unwrapped against a reference that follows them with a gain of 3/4
-        pb = mode.pilot_bins
-        pilots = combine(h, y, pb) * mode.pilot_values
+        # each unwrapped against a reference, with pilots of zero value left out
+        pilots = combine(h, y, mode.pilot_bins) * mode.pilot_values
+        carried = pilots != 0
+        pilots = pilots[carried]
+        pb = mode.pilot_bins[carried]
         cpe = slope = 0.0
         if len(pb):
-            phases = unwrap_tracked(np.angle(pilots))
+            phases = unwrap_tracked(np.angle(pilots), mode.log2n)
             k = mode.freq(pb)
             cpe = np.mean(phases)
             if np.ptp(k) != 0:

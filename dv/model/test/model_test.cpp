@@ -550,28 +550,40 @@ std::vector<okm::Pilot> line_pilots(Random &random, const std::vector<int> &freq
 }
 
 // the least-squares line of the pilot chapter in long double on the same CORDIC angles and unwrap
-// reference: slope in 2^24 per turn before any clamp, and cpe in 2^16 per turn at the slope the tracker gave
-void exact_line(const std::vector<okm::Pilot> &pilots, int32_t given_slope, long double &slope, long double &cpe) {
-  long double n = pilots.size();
+// reference: slope in 2^24 per turn before any clamp, cpe in 2^16 per turn at the slope the tracker gave,
+// and whether the symbol is reliable
+bool exact_line(const std::vector<okm::Pilot> &pilots, int log2n, int32_t given_slope, long double &slope,
+                long double &cpe) {
+  long double n = 0;
   long double k_sum = 0, k_square = 0, f_sum = 0, kf_sum = 0;
   int64_t first = 0, reference = 0;
-  for (size_t p = 0; p < pilots.size(); p++) {
-    int64_t angle = okm::cordic(pilots[p].value.re, pilots[p].value.im, 16, 16, 16).angle;
+  bool steady = true;
+  for (const okm::Pilot &pilot : pilots) {
+    if (pilot.value.re == 0 && pilot.value.im == 0) continue;
+    int64_t angle = okm::cordic(pilot.value.re, pilot.value.im, 16, 16, 16).angle;
     int64_t unwrapped = 0;
-    if (p == 0) first = angle;
-    if (p > 0) {
+    if (n == 0) {
+      first = angle;
+    } else {
       int64_t error = ((angle - first - reference + 32768) & 0xFFFF) - 32768;
       unwrapped = reference + error;
-      reference += error - static_cast<int64_t>(std::floor(error / 4.0));
+      reference += log2n >= 8 ? static_cast<int64_t>(std::floor(error / 2.0)) : error;
+      steady = steady && std::abs(error) < 3 * 8192;
     }
-    k_sum += pilots[p].freq;
-    k_square += static_cast<long double>(pilots[p].freq) * pilots[p].freq;
+    n += 1;
+    k_sum += pilot.freq;
+    k_square += static_cast<long double>(pilot.freq) * pilot.freq;
     f_sum += unwrapped;
-    kf_sum += static_cast<long double>(pilots[p].freq) * unwrapped;
+    kf_sum += static_cast<long double>(pilot.freq) * unwrapped;
+  }
+  if (n == 0) {
+    slope = cpe = 0;
+    return false;
   }
   long double den = n * k_square - k_sum * k_sum;
   slope = den == 0 ? 0.0L : 256.0L * (n * kf_sum - k_sum * f_sum) / den;
   cpe = first + f_sum / n - given_slope * k_sum / (256.0L * n);
+  return den != 0 && steady;
 }
 
 long double turn_difference(long double a, long double b, long double turn) {
@@ -598,25 +610,26 @@ bool check_pilot_fit() {
       for (int p = 0; p < size; p++) freqs.push_back(-n / 2 + (p * n) / size + (p >= size / 2 ? 1 : 0));
       if (size == 4 && log2n == 6) freqs = {-20, -7, 7, 20};
       for (int trial = 0; trial < 40; trial++) {
-        double reach = 0.3 / (static_cast<double>(n) / size);
+        double reach = (log2n >= 8 ? 0.15 : 0.3) / (static_cast<double>(n) / size);
         double slope = (2.0 * uniform() - 1.0) * reach;
         double phase = uniform();
         std::vector<okm::Pilot> pilots = line_pilots(random, freqs, phase, slope, trial % 2 ? 10.0 : 200.0, trial % 4 >= 2);
-        okm::Correction got = okm::track_pilots(pilots);
+        if (trial % 8 == 5) pilots[pilots.size() / 2].value = okm::Cint{};
+        okm::Correction got = okm::track_pilots(pilots, log2n);
         long double exact_slope, exact_cpe;
-        exact_line(pilots, got.slope, exact_slope, exact_cpe);
+        bool reliable = exact_line(pilots, log2n, got.slope, exact_slope, exact_cpe);
         long double limit = (1 << 19) - 1;
         long double clamped = std::max(-limit, std::min(limit, exact_slope));
         worst_slope = std::max(worst_slope, std::fabs(got.slope - clamped));
         worst_cpe = std::max(worst_cpe, std::fabs(turn_difference(got.cpe, exact_cpe, 65536.0L)));
-        ok &= got.reliable;
+        ok &= got.reliable == reliable;
         tried++;
       }
     }
   }
   bool exact = worst_slope < 2.0L && worst_cpe < 2.0L && ok;
-  std::printf("%s pilot_fit: %ld lists of 4 to 256 pilots, slope within %.2Lf and cpe within %.2Lf LSB of the exact "
-              "line (limits 2 and 2)\n",
+  std::printf("%s pilot_fit: %ld lists of 4 to 256 pilots, some with a zero pilot, slope within %.2Lf and cpe within "
+              "%.2Lf LSB of the exact line (limits 2 and 2), reliability as the chapter gives it\n",
               exact ? "ok  " : "ERROR", tried, worst_slope, worst_cpe);
 
   // the same line with equal and with unequal magnitudes, no noise
@@ -627,8 +640,8 @@ bool check_pilot_fit() {
     double slope = (2.0 * uniform() - 1.0) * 0.02;
     double phase = uniform();
     Random first(1000 + trial), second(1000 + trial);
-    okm::Correction equal = okm::track_pilots(line_pilots(first, freqs, phase, slope, 200.0, false));
-    okm::Correction unequal = okm::track_pilots(line_pilots(second, freqs, phase, slope, 200.0, true));
+    okm::Correction equal = okm::track_pilots(line_pilots(first, freqs, phase, slope, 200.0, false), 11);
+    okm::Correction unequal = okm::track_pilots(line_pilots(second, freqs, phase, slope, 200.0, true), 11);
     bias_slope = std::max(bias_slope, static_cast<long double>(std::abs(equal.slope - unequal.slope)));
     bias_cpe = std::max(bias_cpe, std::fabs(turn_difference(equal.cpe, unequal.cpe, 65536.0L)));
   }
@@ -642,10 +655,10 @@ bool check_pilot_fit() {
   std::vector<okm::Pilot> shared = line_pilots(random, {5, 5, 5}, 0.2, 0.0, 200.0, false);
   std::vector<okm::Pilot> zeros = line_pilots(random, {-3, 3}, 0.0, 0.0, 200.0, false);
   for (auto &pilot : zeros) pilot.value = okm::Cint{};
-  okm::Correction c_one = okm::track_pilots(one);
-  okm::Correction c_shared = okm::track_pilots(shared);
-  okm::Correction c_zeros = okm::track_pilots(zeros);
-  okm::Correction c_none = okm::track_pilots({});
+  okm::Correction c_one = okm::track_pilots(one, 6);
+  okm::Correction c_shared = okm::track_pilots(shared, 6);
+  okm::Correction c_zeros = okm::track_pilots(zeros, 6);
+  okm::Correction c_none = okm::track_pilots({}, 6);
   int64_t angle_one = okm::cordic(one[0].value.re, one[0].value.im, 16, 16, 16).angle;
   bool degenerate = c_one.slope == 0 && !c_one.reliable && ((c_one.cpe - angle_one) & 0xFFFF) == 0 &&
                     c_shared.slope == 0 && !c_shared.reliable && !c_zeros.reliable && c_zeros.cpe == 0 &&
@@ -662,7 +675,7 @@ bool check_pilot_fit() {
     for (int trial = 0; trial < symbols; trial++) {
       double delay = 2.0 * uniform() - 1.0;
       double slope = -delay / 2048.0;
-      okm::Correction got = okm::track_pilots(line_pilots(random, freqs, uniform(), slope, 10.0, unequal, 0.5));
+      okm::Correction got = okm::track_pilots(line_pilots(random, freqs, uniform(), slope, 10.0, unequal, 0.5), 11);
       double error = (std::ldexp(static_cast<double>(got.slope), -24) - slope) * 2048.0;
       square += error * error;
       mean += error;
