@@ -149,41 +149,43 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
      - Result
      - Note
    * - evm_n2048_echo100
-     - -14.22 dB with and without refreshes
-     - Passes. Both bursts of the pair give the same EVM to 0.01 dB, so the refreshes changed nothing measurable.
-   * - top.sync_static, L = 255, chips 6 dB above the data
-     - 0.00 dB in six seeds, -0.12 dB (seed 545)
-     - Pass
-   * - top.sync_static, L = 255, chips at the data level
-     - +0.0 to +5.2 dB
-     - Fail in six of seven seeds, seed 540 also on bit errors
-   * - top.sync_static, L = 31
-     - +14.7 to +19.2 dB, bit error rate 0.11 to 0.15
-     - Fail. A 31-chip word is shorter than the 100-sample echo.
+     - -14.28 dB with and without refreshes
+     - Passes. No tap change was sent.
    * - evm_slow_channel, evm_slow_channel_4taps
-     - -11.15 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -20.53 against -8.56 dB (four taps, 0.5 rad)
+     - -7.42 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -17.11 against -7.98 dB (four taps, 0.5 rad)
+     - Pass. The first two channel words only warm up at w = 2.
+   * - rising_path_k2_l255
+     - -1.27 dB with refreshes against +0.36 dB with the long training alone, from symbol 30
+     - Passes by 1.62 dB. The change made during the warm-up of 8 channel words is never sent, so the store stays far from the channel.
+   * - static_l31_chips_0db, static_l31_chips_6db
+     - 0.00 dB, no change sent
      - Pass
+   * - static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_6db, static_l255_chips_0db_k2
+     - +0.31, +4.88, +3.05 and +22.62 dB, with 2, 4, 8 and 64 tap changes sent
+     - Fail. The recommended settings send changes on a static four-tap channel at N = 64.
+   * - move runs
+     - Every word of a 2- or 3-sample move applies it at its slot, and no 1-sample move moves the windows
+     - Pass, but move_late_2_k1_l255_time_loop_one_antenna loses 21 bits in symbols 3 to 8 after the correction (BER 0.0052).
+   * - poison_sync_*, abort_with_sets_held_forced
+     - The overwritten word is missed with no overrun or abort, and the forced data read aborts the burst with a set held and the next word's taps taken
+     - Pass
+   * - abort_with_sets_held
+     - The held stream overruns the ring at cycle 37,411 with no product under way
+     - Fails its precondition, which a held stream cannot reach.
    * - latency runs
-     - Symbol 0: 561 to 648 cycles. Later symbols: 441 (K = 1, L = 255), 753 (K = 1, L = 31), 870 to 1,104 (K = 4 and 64). Every worst case is a symbol m + 2 to m + J of a refreshed word.
-     - Fail against 512, but for the later symbols of K = 1, L = 255. The refresh is still ordered before data job m + 2, as the rule with J is not built.
-   * - k1_l31_16qam
-     - Bit error rate 0.0256
-     - Fails. The refreshes of a 31-chip word corrupt a one-tap static channel.
-   * - cfo_step_k64
-     - First word shifts by -1, bit error rate 0.0061 in symbols 129 to 192
-     - Fails. The dead zone is not built.
-   * - commit_words_on, word_early_1_b1, late_1p5_k1_one_tap
-     - A word moves the windows by -1 or +1
-     - Fail. The dead zone is not built. No bit errors.
-   * - first_paths_static
-     - Largest difference 8, 3, 1, 2, 1, 1 and 2 samples at ratios 16, 32, 48, 64, 96, 128 and 192
-     - Fails at 64 and 192. Over seeds 600 to 999, ratios 80 to 128 leave two samples in about one burst of 800, and ratios of 144 and above three.
-   * - first_paths_cfo_step_k64
-     - 3 at ratio 16, 0 at 32 to 64, 1 at 96 and 128, 0 at 192
-     - Passes
+     - Symbol 0: 548 to 635 cycles. Later symbols, refreshed ones included: 428 to 469 cycles.
+     - Fail against 512 for symbol 0 only, for the reason of top.latency/g0.
+   * - cfo_step_k64, cfo_step_k64_one_tap
+     - Carrier followed to 0.01007 and 0.01016 spacing after a step of 0.01
+     - Pass
+   * - first_paths_static, first_paths_cfo_step_k64, top.sync_static/first_paths_400_seeds
+     - No word of a static channel moves the windows at ratios 80 to 144. Over seeds 600 to 999, 42 to 48 of 1,600 words are missed because their peak does not confirm their first path.
+     - Pass. At ratios 160 to 192, outside rule 15, 1 to 5 words still move the windows.
    * - bank_free_in_product
      - Bank 0 FREE 728 cycles before a 1,032-cycle product from the last tap would end
      - Passes with the time loop on
+
+The figures above were measured on the reviewed sync path and the least-squares pilot tracker, and the design equaled the reference model beat for beat in every run.
 
 Targets
 ~~~~~~~
