@@ -120,7 +120,7 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
      - The rest of the burst moved at one word by 1, 2 and 3 samples, late (silence inserted) and early (the symbol before the word cut short), each with the timing loop off (B = 2) and on (B = 0), over K = 1, 8 and 64, L = 31, 127 and 255 and one and two antennas. A move of 2 or 3 must be applied by its word at slot m + J, and every move must leave the later symbols within the bit error bound, so a one-sample move must be followed by the tracked set of the refreshes. Symbols m + 1 to m + J - 1 and the one cut short are left out of the bound.
    * - rising_path_k2_l255
      - A second path 5 samples after the first, growing linearly from 0.05 of it to equal strength over a 60-symbol burst at N = 64, K = 2, L = 255, received twice as in evm_n2048_echo100. From symbol 30 the EVM with refreshes must beat the long training alone by 1 dB.
-   * - static_l31_chips_0db to static_l255_chips_6db
+   * - static_l31_chips_6db, static_l255_chips_6db (and in ``top.sync_full`` static_l31_chips_0db, static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_0db_k2)
      - A static four-tap channel at N = 64, G = 16, 30 dB and 256-QAM, received twice (with its words, then with every word missed), at L = 31, 127 and 255 with chips at the data level and 6 dB above, K = 1 (K = 2 for one run), one antenna in one run, each with 50 or more channel words after the warm-up. From the first symbol after the first refresh that follows the warm-up, the EVM with refreshes may exceed the long training alone by at most 0.5 dB, and the reference model, which the design equals beat for beat, must have sent no tap change (a single change of 2^-c of the strongest tap would stay in the store for the rest of the burst).
    * - poison_sync_start_k1_l255, poison_sync_middle_k8_l127, poison_sync_end_k1_l31_one_antenna, poison_sync_k64_l255
      - One read of a word of burst 1 overwritten at the start of its job, 90 cycles in, at its last response and 150 cycles in. The overwritten response must fall before the job's last beat, the word must count as missed with no shift and no refresh, OVERRUN_COUNT and ABORT_COUNT must stay 0, and every burst must leave whole and equal to the model.
@@ -139,7 +139,7 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
    * - first_paths_static, first_paths_cfo_step_k64
      - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path and measured against the search's distance from first path to peak. The run reports how far the two first paths lie apart and how many words the peak confirms. From the floor of rule 15 (ratio 80) on no word of these static channels may shift the windows.
 
-The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-extended``. ``top.sync_static`` repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, w = 0, CHANGE = 4 and seeds 518 and 540 to 545, the same pairs at the recommended settings for L = 31, 127 and 255 (runs rec_*, seed 518, with 50 or more channel words after the warm-up, at most 0.5 dB worse with refreshes and no tap change sent), and the first-path measurement over seeds 600 to 999. ``top.sync_full`` moves the rest of a burst by 1, 2 and 3 samples at N = 2,048 as the move runs do at 64 points, and grows a second path 20 samples after the first at N = 2,048 (rising_path_n2048_k1_l255, EVM from symbol 12 at least 0.5 dB better with refreshes).
+The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-extended``. ``top.sync_static`` repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, w = 0, CHANGE = 4 and seeds 518 and 540 to 545, the same pairs at the recommended settings for L = 31, 127 and 255 (runs rec_*, seed 518, with 50 or more channel words after the warm-up, at most 0.5 dB worse with refreshes and no tap change sent), and the first-path measurement over seeds 600 to 999. ``top.sync_full`` moves the rest of a burst by 1, 2 and 3 samples at N = 2,048 as the move runs do at 64 points, grows a second path 20 samples after the first at N = 2,048 (rising_path_n2048_k1_l255, EVM from symbol 12 at least 0.5 dB better with refreshes), and holds the four longest static runs at 64 points.
 
 .. list-table:: Sync-word runs that measure a figure or fail
    :header-rows: 1
@@ -160,7 +160,7 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
    * - static_l31_chips_0db, static_l31_chips_6db
      - 0.00 dB, no change sent
      - Pass
-   * - static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_6db, static_l255_chips_0db_k2
+   * - static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_6db, static_l255_chips_0db_k2 (three of them in ``top.sync_full``)
      - +0.31, +4.88, +3.05 and +22.62 dB, with 2, 4, 8 and 64 tap changes sent
      - Fail. The recommended settings send changes on a static four-tap channel at N = 64.
    * - move runs
