@@ -266,9 +266,14 @@ void check_word_shifts(Env &env, const std::vector<BurstMode> &modes, const std:
   // model alone knows the split
   bool time_loop = std::any_of(configs.begin(), configs.end(), [](const RxConfig &rx) { return rx.time_loop; });
   if (time_loop && !fractional) return;
-  // a word the model's peak confirmation missed on a good channel is missed at the port as well
+  // a word the model's peak confirmation missed on a good channel is missed at the port as well, and a
+  // moved word's own first-path rule may place the path one sample off the move, which its peak confirms
   for (size_t i = 0; i < expected.size() && i < model.shifts.size(); i++) {
     if (expected[i] == 0 && model.shifts[i] == kMissedWord) expected[i] = kMissedWord;
+    bool moved = expected[i] != 0 && expected[i] != kMissedWord && model.shifts[i] != kMissedWord;
+    if (moved && std::abs(model.shifts[i] - expected[i]) <= 1 && applied_shift(model.shifts[i]) == model.shifts[i]) {
+      expected[i] = model.shifts[i];
+    }
   }
   if (!fractional) {
     WordLog sent;
