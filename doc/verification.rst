@@ -86,7 +86,7 @@ Sync words
 
 The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips and SYNC_MATRIX of each bank. The test folder's ``prepare.py`` draws one word of each length (31, 63, 127 and 255 chips, the best-conditioned of 64 draws on a fixed seed) and inverts the word's aperiodic autocorrelation over 32 lags with NumPy in float64. The run scales the inverse by N / (A sqrt(U)), where A is the chip amplitude and 1 / sqrt(U) the time-domain scale of a unit LTS entry over U used bins, so the product gives the CIR in FFT input units for a unit LTS entry, and rounds it to binary16. It also checks that the inverse times the autocorrelation of its own chips is the identity. Chips are sent at twice the data amplitude unless a run says otherwise. Every run compares the stream, the equalized subcarriers and all status registers with the reference model, and checks the sync counters, BURST_SYNC and SYNC_LAST against the words sent, and the refresh jobs seen at the FFT input against the found channel words after each burst's first.
 
-A mode with words needs a back-off or the timing loop (commit rule 16), so every run with a guard of 2 or more and the timing loop off reads its windows with a back-off of 2, and the runs with G = 0 or a ``time_loop`` in their name turn the timing loop on (kp = 3, ki = 8) with a back-off of 0. The first-path ratio is 128 unless a run says otherwise. A run that does not name w and CHANGE takes the row of the channel estimator chapter's Settings table for its word length and chip level, so the first 2^w channel words of a burst only warm up. Every sync run also reads AVG_WEIGHT of the untouched bank 1 after ``rst_n`` and requires the row for 255-chip words at the data level, equal to the model. A word's expected shift is the move sent, taken as none inside the dead zone (under two samples). Runs marked ``+word_shifts`` read SYNC_LAST from the port and from the model after every word decision and require both sequences to be equal and, with the timing loop off, to match the moves sent. With the loop on, a word applies only what the loop's slips have not already taken, so only the model is compared. A run with a fractional delay may move its windows once, by a whole sample next to the delay, and never back.
+A mode with words needs a back-off or the timing loop (commit rule 16), so every run with a guard of 2 or more and the timing loop off reads its windows with a back-off of 2, and the runs with G = 0 or a ``time_loop`` in their name turn the timing loop on (kp = 3, ki = 8) with a back-off of 0. The first-path ratio is 128 unless a run says otherwise. A run that does not name w and CHANGE takes the row of the channel estimator chapter's Settings table for its word length and chip level, so the first 2^w channel words of a burst only warm up. Every sync run also reads AVG_WEIGHT of the untouched bank 1 after ``rst_n`` and requires the row for 255-chip words at the data level, equal to the model. A word's expected shift is the move sent, taken as none inside the dead zone (under two samples). Runs marked ``+word_shifts`` read SYNC_LAST from the port and from the model after every word decision and require both sequences to be equal and, with the timing loop off, to match the moves sent. A moved word may apply its move one sample off, because its own first-path rule may place the path one sample from the move, which its peak still confirms, and a word of a good channel that the model misses for want of confirmation must be missed at the port too. With the loop on, a word applies only what the loop's slips have not already taken, so only the model is compared. A run with a fractional delay may move its windows once, by a whole sample next to the delay, and never back.
 
 Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok_tb_sync_tap.sv``) reports each correlation job's first and last beats, the last tap to the channel estimator, the last CIR change accepted by the framer and the first beat of each refresh job. The overrun module (``dv/tb/ok_tb_ring_poison.sv``, bound into ``ok_frontend``) forces ``rsp_overwritten`` of the ``fft_ring`` or ``corr_ring`` port high for 12 cycles, starting a given number of cycles after the first response of the next request can come, and for the correlator port only on a request of L + 63 samples, which is a sync job. The reference model has no overruns, so a run that poisons a sync read names the word to the model (``poison_sync_word``), which then misses it.
 
