@@ -187,6 +187,29 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
 
 The figures above were measured on the reviewed sync path and the least-squares pilot tracker, and the design equaled the reference model beat for beat in every run.
 
+.. list-table:: Sync-word runs of the extended folders
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Run
+     - Result
+     - Note
+   * - top.sync_static rec_l31, rec_l127 and rec_l255, chips at the data level and 6 dB above
+     - 0.00 dB in all six, no tap change sent
+     - Pass. -14.50, -14.08 and -14.66 dB for both bursts of each pair.
+   * - top.sync_static l31_chips_*, l255_chips_0db (w = 0, CHANGE = 4)
+     - +17.2 to +17.7 dB (L = 31 at the data level), +14.5 to +15.6 dB (L = 31, 6 dB above) and +3.45 to +4.27 dB (L = 255 at the data level) in seeds 518, 542 and 543
+     - Fail. In seeds 540, 541, 544 and 545 every word of the refreshed burst is missed for want of confirmation, because the two equal paths split the search's peak and the words' peaks, so those pairs are equal without any refresh.
+   * - top.sync_static l255_chips_6db (w = 0, CHANGE = 4)
+     - +2.15 dB in seed 518 with 4 changes sent, 0.00 dB in the other six
+     - Seed 518 fails, after passing with the mask fixed at word 1.
+   * - top.sync_full move runs at N = 2,048
+     - Every move of 2 or 3 samples applied at its slot, a 3-sample early move at L = 127 by -2 (one sample off, as its first-path rule allows), no bit error
+     - Pass
+   * - top.sync_full/rising_path_n2048_k1_l255
+     - -4.99 dB with refreshes against -3.00 dB with the long training alone
+     - Passes by 1.99 dB
+
 Targets
 ~~~~~~~
 
