@@ -269,13 +269,18 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
     return n >= 2;
   }
 
-  // tracked taps send their change once it reaches 2^-c of the strongest tap, or at once when c is zero
+  // once one tracked tap's change reaches 2^-c of the strongest tap, or at once when c is zero, every
+  // tracked tap sends its change together
+  bool moves = change_shift == 0;
   for (int r = 0; r < 32; r++) {
     int64_t size = 0;
     for (int a = 0; a < 2; a++) {
       for (int part = 0; part < 2; part++) size += std::llabs(average[a][r][part] - sent[a][r][part]);
     }
-    bool send = tracked[r] && (change_shift == 0 || (size << change_shift) >= strongest);
+    if (tracked[r] && (size << change_shift) >= strongest) moves = true;
+  }
+  for (int r = 0; r < 32; r++) {
+    bool send = tracked[r] && moves;
     for (int a = 0; a < 2; a++) {
       int64_t d[2];
       for (int part = 0; part < 2; part++) {

@@ -117,15 +117,20 @@ SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode, int
     }
   }
   // a word counts only when its peak puts the search's first path within one sample of the word's, a
-  // shift under two samples is reported as none, and the taps start two lags before the first path
+  // shift under two samples is reported as none, and the taps start two lags before the reference lag
   result.first = first;
   result.confirmed = std::abs(peak_lag - distance - first) <= 1;
   if (!result.confirmed) {
     result.found = false;
     return result;
   }
-  result.shift = std::abs(first - 16) >= kSyncDeadZone ? first - 16 : 0;
-  int start = first - kSyncPreTaps;
+  // the reference lag is the median of the nominal lag, the first path and the peak's place for the
+  // search's first path, so one of them moving alone moves nothing
+  int placed = peak_lag - distance;
+  int reference = std::max(std::min(16, first), std::min(std::max(16, first), placed));
+  result.reference = reference;
+  result.shift = std::abs(reference - 16) >= kSyncDeadZone ? reference - 16 : 0;
+  int start = reference - kSyncPreTaps;
   for (int a = 0; a < 2; a++) {
     for (int t = 0; t < 32; t++) {
       int lag = start + t;

@@ -114,6 +114,7 @@ struct SyncResult {
   bool confirmed = false;
   int shift = 0;
   int first = 0;
+  int reference = 0;
   int peak_lag = 0;
   uint64_t peak_magnitude = 0;
   Cint taps[2][32];

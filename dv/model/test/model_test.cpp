@@ -733,6 +733,7 @@ bool check_sync_rules() {
       {"path moved 1 late", {{17, 800.0}}, 0, false, true, 0},
       {"weak early path the search did not see", {{13, 400.0}, {16, 800.0}}, 0, false, false, 0},
       {"early path 3 before a peak the search saw 3 after its first path", {{13, 400.0}, {16, 800.0}}, 3, false, true, -3},
+      {"first path 2 early with the peak in place one sample early", {{14, 600.0}, {16, 800.0}}, 1, false, true, 0},
       {"peak 2 after the first path, as in the search", {{16, 600.0}, {18, 800.0}}, 2, false, true, 0},
       {"poisoned", {{19, 800.0}}, 0, true, false, 0},
   };
@@ -740,8 +741,9 @@ bool check_sync_rules() {
     std::vector<okm::Cint> samples[2] = {word_samples(chips, test.paths), std::vector<okm::Cint>(chips.size() + 63)};
     okm::SyncResult result = okm::sync_search(samples, mode, test.distance, test.poisoned);
     bool right = result.found == test.found && result.shift == test.shift;
-    // tap 2 is the word's first path, whatever the shift
-    if (result.found) right &= result.taps[0][2].re != 0 && result.first - 2 + 31 <= 63;
+    // the reference lag is the median of 16, the first path and the peak less the search's distance
+    int median = std::max(std::min(16, result.first), std::min(std::max(16, result.first), result.peak_lag - test.distance));
+    if (result.found) right &= result.reference == median;
     std::printf("%s sync_rules: %s, found %d shift %d first %d peak %d (expected found %d shift %d)\n",
                 right ? "ok  " : "ERROR", test.name, result.found, result.shift, result.first, result.peak_lag,
                 test.found, test.shift);
@@ -784,16 +786,15 @@ bool check_sync_rules() {
     }
     bool warm = n <= 4;
     bool right = sent == (n >= 2);
+    bool moves = false;
+    for (int r = 0; r < 32; r++) moves = moves || (tracked[r] && 8 * std::llabs(average[r] - level[r]) >= strongest);
     for (int r = 0; r < 32; r++) {
       int64_t expected = 0;
       if (warm) {
         level[r] = average[r];
-      } else {
-        int64_t size = std::llabs(average[r] - level[r]);
-        if (tracked[r] && 8 * size >= strongest) {
-          expected = static_cast<int64_t>(std::floor((average[r] - level[r] + 128) / 256.0));
-          level[r] += 256 * expected;
-        }
+      } else if (tracked[r] && moves) {
+        expected = static_cast<int64_t>(std::floor((average[r] - level[r] + 128) / 256.0));
+        level[r] += 256 * expected;
       }
       right &= change[0][r].re == expected && change[0][r].im == 0 && change[1][r].re == 0;
     }
