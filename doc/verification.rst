@@ -155,17 +155,17 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
      - -7.42 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -17.11 against -7.98 dB (four taps, 0.5 rad)
      - Pass. The first two channel words only warm up at w = 2.
    * - rising_path_k2_l255
-     - -1.27 dB with refreshes against +0.36 dB with the long training alone, from symbol 30
-     - Passes by 1.62 dB. The change made during the warm-up of 8 channel words is never sent, so the store stays far from the channel.
+     - -1.43 dB with refreshes against +0.36 dB with the long training alone, from symbol 30
+     - Passes by 1.79 dB. The change made during the warm-up of 8 channel words is never sent, so the store stays far from the channel.
    * - static_l31_chips_0db, static_l31_chips_6db
      - 0.00 dB, no change sent
      - Pass
    * - static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_6db, static_l255_chips_0db_k2 (three of them in ``top.sync_full``)
-     - +0.31, +4.88, +3.05 and +22.62 dB, with 2, 4, 8 and 64 tap changes sent
-     - Fail. The recommended settings send changes on a static four-tap channel at N = 64.
+     - +0.04, +0.72, +0.13 and +22.89 dB, with 10, 6, 16 and 96 tap changes sent
+     - Fail. The recommended settings send changes on a static four-tap channel at N = 64, and the K = 2 run turns its taps with the residual frequency error (channel estimator chapter, Limits).
    * - move runs
      - Every word of a 2- or 3-sample move applies it at its slot, and no 1-sample move moves the windows
-     - Pass, but move_late_2_k1_l255_time_loop_one_antenna loses 21 bits in symbols 3 to 8 after the correction (BER 0.0052).
+     - Pass
    * - poison_sync_*, abort_with_sets_held_forced
      - The overwritten word is missed with no overrun or abort, and the forced data read aborts the burst with a set held and the next word's taps taken
      - Pass
@@ -196,12 +196,12 @@ The figures above were measured on the reviewed sync path and the least-squares 
      - Note
    * - top.sync_static rec_l31, rec_l127 and rec_l255, chips at the data level and 6 dB above
      - 0.00 dB in all six, no tap change sent
-     - Pass. -14.50, -14.08 and -14.66 dB for both bursts of each pair.
+     - Pass. -14.50, -14.08 and -14.66 dB for both bursts of each pair, measured before the median reference lag and the joint send of the tracked taps.
    * - top.sync_static l31_chips_*, l255_chips_0db (w = 0, CHANGE = 4)
-     - +17.2 to +17.7 dB (L = 31 at the data level), +14.5 to +15.6 dB (L = 31, 6 dB above) and +3.45 to +4.27 dB (L = 255 at the data level) in seeds 518, 542 and 543
+     - +17.5 to +17.9 dB (L = 31 at the data level), +14.9 to +15.7 dB (L = 31, 6 dB above) and +3.35 to +4.72 dB (L = 255 at the data level) in seeds 518, 542 and 543
      - Fail. In seeds 540, 541, 544 and 545 every word of the refreshed burst is missed for want of confirmation, because the two equal paths split the search's peak and the words' peaks, so those pairs are equal without any refresh.
    * - top.sync_static l255_chips_6db (w = 0, CHANGE = 4)
-     - +2.15 dB in seed 518 with 4 changes sent, 0.00 dB in the other six
+     - +3.97 dB in seed 518 with 10 changes sent, 0.00 dB in the other six
      - Seed 518 fails, after passing with the mask fixed at word 1.
    * - top.sync_full move runs at N = 2,048
      - Every move of 2 or 3 samples applied at its slot, a 3-sample early move at L = 127 by -2 (one sample off, as its first-path rule allows), no bit error
