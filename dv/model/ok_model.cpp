@@ -38,8 +38,6 @@ void Receiver::poison_sync_word(uint8_t burst_id, int word) { state_->poisoned_w
 
 long Receiver::sync_changes_sent() const { return state_->chest.changes_sent; }
 
-std::vector<std::pair<int, int>> Receiver::sync_refresh_jobs() const { return state_->refresh_jobs; }
-
 bool Receiver::pop_beat(Beat &beat) {
   if (state_->beats.empty()) return false;
   beat = state_->beats.front();

@@ -3,7 +3,6 @@
 #include <complex>
 #include <cstdint>
 #include <memory>
-#include <utility>
 #include <vector>
 
 namespace okm {
@@ -35,8 +34,6 @@ class Receiver {
   void poison_sync_word(uint8_t burst_id, int word);
   // tap changes sent on cir with a nonzero value since construction, a measure of what reached the store
   long sync_changes_sent() const;
-  // burst id and word of every refresh job the plan has taken so far, in order
-  std::vector<std::pair<int, int>> sync_refresh_jobs() const;
   bool pop_beat(Beat &beat);
   bool pop_symbol(std::vector<std::complex<double>> &equalized);
 

@@ -175,7 +175,6 @@ struct State {
   std::deque<Beat> beats;
   std::deque<std::vector<std::complex<double>>> symbols;
   std::vector<std::pair<uint8_t, int>> poisoned_words;  // sync words read from an overwritten ring position
-  std::vector<std::pair<int, int>> refresh_jobs;        // burst id and word of every refresh job planned
 
   // register file
   void write(uint32_t addr, uint32_t data);

@@ -116,14 +116,9 @@ SyncResult sync_search(const std::vector<Cint> samples[2], const Mode &mode, int
       break;
     }
   }
-  // a word counts only when its peak puts the search's first path within one sample of the word's, a
-  // shift under two samples is reported as none, and the taps start two lags before the reference lag
+  // a shift under two samples is reported as none, and the taps start two lags before the reference lag
   result.first = first;
-  result.confirmed = std::abs(peak_lag - distance - first) <= 1;
-  if (!result.confirmed) {
-    result.found = false;
-    return result;
-  }
+
   // the reference lag is the median of the nominal lag, the first path and the peak's place for the
   // search's first path, so one of them moving alone moves nothing
   int placed = peak_lag - distance;

@@ -111,7 +111,6 @@ constexpr int kSyncPreTaps = 2;
 constexpr int kSyncLanes = 4;
 struct SyncResult {
   bool found = false;
-  bool confirmed = false;
   int shift = 0;
   int first = 0;
   int reference = 0;

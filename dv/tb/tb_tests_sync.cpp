@@ -133,25 +133,16 @@ void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std:
   uint32_t found_count = env.apb.read(OK_RX_SYNC_FOUND_COUNT);
   uint32_t missed_count = env.apb.read(OK_RX_SYNC_MISSED_COUNT);
   char text[200];
-  // a word whose peak does not confirm its first path is missed on a good channel too, which only the
-  // model can tell, so the counts must equal the model's and may miss more words than were sent blank
-  bool unconfirmed = false;
 #ifdef TB_MODEL
   uint32_t model_found = env.model->apb_read(OK_RX_SYNC_FOUND_COUNT);
   uint32_t model_missed = env.model->apb_read(OK_RX_SYNC_MISSED_COUNT);
   std::snprintf(text, sizeof(text), "SYNC_FOUND_COUNT %u SYNC_MISSED_COUNT %u, reference model %u and %u", found_count,
                 missed_count, model_found, model_missed);
   env.check(found_count == model_found && missed_count == model_missed, text);
-  unconfirmed = model_found < found && model_found + model_missed == found + missed;
-  if (unconfirmed) {
-    std::printf("%u words sent to be found were missed by the model's confirmation rule\n", found - model_found);
-    env.measures.push_back("sync_words_unconfirmed " + std::to_string(found - model_found));
-  }
 #endif
   std::snprintf(text, sizeof(text), "SYNC_FOUND_COUNT %u SYNC_MISSED_COUNT %u, words sent %u found and %u missed",
                 found_count, missed_count, found, missed);
-  env.check(unconfirmed || (found_count == found && missed_count == missed), text);
-  if (unconfirmed) return;
+  env.check(found_count == found && missed_count == missed, text);
 
   const BurstMode &last = modes[bursts_counted - 1];
   uint32_t last_found = found_words(last, configs[bursts_counted - 1]);
@@ -266,10 +257,8 @@ void check_word_shifts(Env &env, const std::vector<BurstMode> &modes, const std:
   // model alone knows the split
   bool time_loop = std::any_of(configs.begin(), configs.end(), [](const RxConfig &rx) { return rx.time_loop; });
   if (time_loop && !fractional) return;
-  // a word the model's peak confirmation missed on a good channel is missed at the port as well, and a
-  // moved word's own first-path rule may place the path one sample off the move, which its peak confirms
+  // a moved word's own first-path rule may place the path one sample off the move, which its peak confirms
   for (size_t i = 0; i < expected.size() && i < model.shifts.size(); i++) {
-    if (expected[i] == 0 && model.shifts[i] == kMissedWord) expected[i] = kMissedWord;
     bool moved = expected[i] != 0 && expected[i] != kMissedWord && model.shifts[i] != kMissedWord;
     if (moved && std::abs(model.shifts[i] - expected[i]) <= 1 && applied_shift(model.shifts[i]) == model.shifts[i]) {
       expected[i] = model.shifts[i];
@@ -1008,15 +997,15 @@ struct PathSpread {
   long words = 0;
   long one = 0;
   long more = 0;
-  long moved = 0;  // words whose shift the peak confirmed, which move the windows
-  long missed = 0;  // words the peak did not confirm, or below the quality
+  long moved = 0;  // words whose shift moves the windows
+  long missed = 0;  // words below the quality
   int largest_shift = 0;
 };
 
 // both searches of the reference model on the ADC samples at unity gain, with no derotation, since
 // these channels carry no carrier offset before a step; each word is read where the plan puts it
 // from the LTS first path, so the difference is the word's first path against the search's, and a
-// word marked * has its shift confirmed by its peak
+// word marked * moves the windows
 void measure_first_paths(Env &env, const Bench &bench, const BurstMode &mode, const RxConfig &rx,
                          const std::vector<int> &ratios, std::map<int, PathSpread> &spread) {
   okm::Mode model;

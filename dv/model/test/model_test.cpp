@@ -731,7 +731,7 @@ bool check_sync_rules() {
       {"path moved 3 late", {{19, 800.0}}, 0, false, true, 3},
       {"path moved 2 early", {{14, 800.0}}, 0, false, true, -2},
       {"path moved 1 late", {{17, 800.0}}, 0, false, true, 0},
-      {"weak early path the search did not see", {{13, 400.0}, {16, 800.0}}, 0, false, false, 0},
+      {"weak early path the search did not see", {{13, 400.0}, {16, 800.0}}, 0, false, true, 0},
       {"early path 3 before a peak the search saw 3 after its first path", {{13, 400.0}, {16, 800.0}}, 3, false, true, -3},
       {"first path 2 early with the peak in place one sample early", {{14, 600.0}, {16, 800.0}}, 1, false, true, 0},
       {"peak 2 after the first path, as in the search", {{16, 600.0}, {18, 800.0}}, 2, false, true, 0},
