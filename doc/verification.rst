@@ -198,10 +198,10 @@ The figures above were measured on the reviewed sync path and the least-squares 
      - 0.00 dB in all six, no tap change sent
      - Pass. -14.50, -14.08 and -14.66 dB for both bursts of each pair, measured before the median reference lag and the joint send of the tracked taps.
    * - top.sync_static l31_chips_*, l255_chips_0db (w = 0, CHANGE = 4)
-     - +17.5 to +17.9 dB (L = 31 at the data level), +14.9 to +15.7 dB (L = 31, 6 dB above) and +3.35 to +4.72 dB (L = 255 at the data level) in seeds 518, 542 and 543
-     - Fail. In seeds 540, 541, 544 and 545 every word of the refreshed burst is missed for want of confirmation, because the two equal paths split the search's peak and the words' peaks, so those pairs are equal without any refresh.
+     - +16.3 to +18.4 dB (L = 31 at the data level), +14.3 to +16.7 dB (L = 31, 6 dB above) and +3.35 to +5.67 dB (L = 255 at the data level) in all seven seeds
+     - Fail. These runs keep w = 0 and CHANGE = 4, against the recommended settings, which send no change on the same pairs.
    * - top.sync_static l255_chips_6db (w = 0, CHANGE = 4)
-     - +3.97 dB in seed 518 with 10 changes sent, 0.00 dB in the other six
+     - +3.97 dB in seed 518 with 10 changes sent, +0.17 dB in seed 545, 0.00 dB in the other five
      - Seed 518 fails, after passing with the mask fixed at word 1.
    * - top.sync_full move runs at N = 2,048
      - Every move of 2 or 3 samples applied at its slot, a 3-sample early move at L = 127 by -2 (one sample off, as its first-path rule allows), no bit error
