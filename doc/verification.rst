@@ -88,7 +88,7 @@ Sync words
 
 The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips and SYNC_MATRIX of each bank. The test folder's ``prepare.py`` draws one word of each length (31, 63, 127 and 255 chips, the best-conditioned of 64 draws on a fixed seed) and inverts the word's aperiodic autocorrelation over 32 lags with NumPy in float64. The run scales the inverse by N / (A sqrt(U)), where A is the chip amplitude and 1 / sqrt(U) the time-domain scale of a unit LTS entry over U used bins, so the product gives the CIR in FFT input units for a unit LTS entry, and rounds it to binary16. It also checks that the inverse times the autocorrelation of its own chips is the identity. Chips are sent at twice the data amplitude unless a run says otherwise. Every run compares the stream, the equalized subcarriers and all status registers with the reference model, and checks the sync counters, BURST_SYNC and SYNC_LAST against the words sent, and the refresh jobs seen at the FFT input against the found channel words after each burst's first.
 
-A mode with words needs a back-off or the timing loop (commit rule 16), so every run with a guard of 2 or more and the timing loop off reads its windows with a back-off of 2, and the runs with G = 0 or a ``time_loop`` in their name turn the timing loop on (kp = 3, ki = 8) with a back-off of 0. The first-path ratio is 128 unless a run says otherwise. A run that does not name w and CHANGE takes the row of the channel estimator chapter's Settings table for its word length and chip level, so the first 2^w channel words of a burst only warm up. Every sync run also reads AVG_WEIGHT of the untouched bank 1 after ``rst_n`` and requires the row for 255-chip words at the data level, equal to the model. A word's expected shift is the move sent, taken as none inside the dead zone (under two samples). Runs marked ``+word_shifts`` read SYNC_LAST from the port and from the model after every word decision and require both sequences to be equal and, with the timing loop off, to match the moves sent. With the loop on, a word applies only what the loop's slips have not already taken, so only the model is compared. A run with a fractional delay may move its windows once, by a whole sample next to the delay, and never back.
+A mode with words needs a back-off or the timing loop (commit rule 16), so every run with a guard of 2 or more and the timing loop off reads its windows with a back-off of 2, and the runs with G = 0 or a ``time_loop`` in their name turn the timing loop on (kp = 3, ki = 8) with a back-off of 0. The first-path ratio is 128 unless a run says otherwise. A run that does not name w and CHANGE takes the row of the channel estimator chapter's Settings table for its word length and chip level, so the first 2^w channel words of a burst only warm up. Every sync run also reads AVG_WEIGHT of the untouched bank 1 after ``rst_n`` and requires the row for 255-chip words at the data level, equal to the model. A word's expected shift is the move sent, taken as none inside the dead zone (under two samples). Runs marked ``+word_shifts`` read SYNC_LAST from the port and from the model after every word decision and require both sequences to be equal and, with the timing loop off, to match the moves sent. A moved word may apply its move one sample off, because its reference lag is the median of the nominal lag, its first path and its peak's place, and either may lie one sample from the move. With the loop on, a word applies only what the loop's slips have not already taken, so only the model is compared. A run with a fractional delay may move its windows once, by a whole sample next to the delay, and never back.
 
 Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok_tb_sync_tap.sv``) reports each correlation job's first and last beats, the last tap to the channel estimator, the last CIR change accepted by the framer and the first beat of each refresh job. The overrun module (``dv/tb/ok_tb_ring_poison.sv``, bound into ``ok_frontend``) forces ``rsp_overwritten`` of the ``fft_ring`` or ``corr_ring`` port high for 12 cycles, starting a given number of cycles after the first response of the next request can come, and for the correlator port only on a request of L + 63 samples, which is a sync job. The reference model has no overruns, so a run that poisons a sync read names the word to the model (``poison_sync_word``), which then misses it.
 
@@ -122,7 +122,7 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
      - The rest of the burst moved at one word by 1, 2 and 3 samples, late (silence inserted) and early (the symbol before the word cut short), each with the timing loop off (B = 2) and on (B = 0), over K = 1, 8 and 64, L = 31, 127 and 255 and one and two antennas. A move of 2 or 3 must be applied by its word at slot m + J, and every move must leave the later symbols within the bit error bound, so a one-sample move must be followed by the tracked set of the refreshes. Symbols m + 1 to m + J - 1 and the one cut short are left out of the bound.
    * - rising_path_k2_l255
      - A second path 5 samples after the first, growing linearly from 0.05 of it to equal strength over a 60-symbol burst at N = 64, K = 2, L = 255, received twice as in evm_n2048_echo100. From symbol 30 the EVM with refreshes must beat the long training alone by 1 dB.
-   * - static_l31_chips_0db to static_l255_chips_6db
+   * - static_l31_chips_6db, static_l255_chips_6db (and in ``top.sync_full`` static_l31_chips_0db, static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_0db_k2)
      - A static four-tap channel at N = 64, G = 16, 30 dB and 256-QAM, received twice (with its words, then with every word missed), at L = 31, 127 and 255 with chips at the data level and 6 dB above, K = 1 (K = 2 for one run), one antenna in one run, each with 50 or more channel words after the warm-up. From the first symbol after the first refresh that follows the warm-up, the EVM with refreshes may exceed the long training alone by at most 0.5 dB, and the reference model, which the design equals beat for beat, must have sent no tap change (a single change of 2^-c of the strongest tap would stay in the store for the rest of the burst).
    * - poison_sync_start_k1_l255, poison_sync_middle_k8_l127, poison_sync_end_k1_l31_one_antenna, poison_sync_k64_l255
      - One read of a word of burst 1 overwritten at the start of its job, 90 cycles in, at its last response and 150 cycles in. The overwritten response must fall before the job's last beat, the word must count as missed with no shift and no refresh, OVERRUN_COUNT and ABORT_COUNT must stay 0, and every burst must leave whole and equal to the model.
@@ -143,9 +143,9 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
    * - evm_n2048_echo100, evm_slow_channel, evm_slow_channel_4taps
      - Equalized EVM with the words used (even bursts) against the same words all missed through SYNC_QUALITY 0xFFFF on the other bank (odd bursts), from the first refreshed symbol or from symbol 30. In evm_n2048_echo100 each odd burst repeats the received samples of the burst before it, noise included, so the pair differs only in the refresh. Two equal paths 100 samples apart at N = 2,048 must give the same EVM within 0.2 dB, and a channel turning over a 60-symbol burst must gain at least 1 dB.
    * - first_paths_static, first_paths_cfo_step_k64
-     - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path and measured against the search's distance from first path to peak. The run reports how far the two first paths lie apart and how many words the peak confirms. From the floor of rule 15 (ratio 80) on no word of these static channels may shift the windows.
+     - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path and measured against the search's distance from first path to peak. The run reports how far the two first paths lie apart and how many words move the windows. From the floor of rule 15 (ratio 80) on no word of these static channels may shift the windows.
 
-The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-extended``. ``top.sync_static`` repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, w = 0, CHANGE = 4 and seeds 518 and 540 to 545, the same pairs at the recommended settings for L = 31, 127 and 255 (runs rec_*, seed 518, with 50 or more channel words after the warm-up, at most 0.5 dB worse with refreshes and no tap change sent), and the first-path measurement over seeds 600 to 999. ``top.sync_full`` moves the rest of a burst by 1, 2 and 3 samples at N = 2,048 as the move runs do at 64 points, and grows a second path 20 samples after the first at N = 2,048 (rising_path_n2048_k1_l255, EVM from symbol 12 at least 0.5 dB better with refreshes).
+The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-extended``. ``top.sync_static`` repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, w = 0, CHANGE = 4 and seeds 518 and 540 to 545, the same pairs at the recommended settings for L = 31, 127 and 255 (runs rec_*, seed 518, with 50 or more channel words after the warm-up, at most 0.5 dB worse with refreshes and no tap change sent), and the first-path measurement over seeds 600 to 999. ``top.sync_full`` moves the rest of a burst by 1, 2 and 3 samples at N = 2,048 as the move runs do at 64 points, grows a second path 20 samples after the first at N = 2,048 (rising_path_n2048_k1_l255, EVM from symbol 12 at least 0.5 dB better with refreshes), and holds the four longest static runs at 64 points.
 
 .. list-table:: Sync-word runs that measure a figure or fail
    :header-rows: 1
@@ -155,41 +155,66 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
      - Result
      - Note
    * - evm_n2048_echo100
-     - -14.22 dB with and without refreshes
-     - Passes. Both bursts of the pair give the same EVM to 0.01 dB, so the refreshes changed nothing measurable.
-   * - top.sync_static, L = 255, chips 6 dB above the data
-     - 0.00 dB in six seeds, -0.12 dB (seed 545)
-     - Pass
-   * - top.sync_static, L = 255, chips at the data level
-     - +0.0 to +5.2 dB
-     - Fail in six of seven seeds, seed 540 also on bit errors
-   * - top.sync_static, L = 31
-     - +14.7 to +19.2 dB, bit error rate 0.11 to 0.15
-     - Fail. A 31-chip word is shorter than the 100-sample echo.
+     - -14.28 dB with and without refreshes
+     - Passes. No tap change was sent.
    * - evm_slow_channel, evm_slow_channel_4taps
-     - -11.15 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -20.53 against -8.56 dB (four taps, 0.5 rad)
+     - -7.42 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -17.11 against -7.98 dB (four taps, 0.5 rad)
+     - Pass. The first two channel words only warm up at w = 2.
+   * - rising_path_k2_l255
+     - -1.43 dB with refreshes against +0.36 dB with the long training alone, from symbol 30
+     - Passes by 1.79 dB. The change made during the warm-up of 8 channel words is never sent, so the store stays far from the channel.
+   * - static_l31_chips_0db, static_l31_chips_6db
+     - 0.00 dB, no change sent
      - Pass
+   * - static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_6db, static_l255_chips_0db_k2 (three of them in ``top.sync_full``)
+     - +0.04, +0.72, +0.13 and +22.89 dB, with 10, 6, 16 and 96 tap changes sent
+     - Fail. The recommended settings send changes on a static four-tap channel at N = 64, and the K = 2 run turns its taps with the residual frequency error (channel estimator chapter, Limits).
+   * - move runs
+     - Every word of a 2- or 3-sample move applies it at its slot, and no 1-sample move moves the windows
+     - Pass
+   * - poison_sync_*, abort_with_sets_held_forced
+     - The overwritten word is missed with no overrun or abort, and the forced data read aborts the burst with a set held and the next word's taps taken
+     - Pass
+   * - abort_with_sets_held
+     - The held stream overruns the ring at cycle 37,411 with no product under way
+     - Fails its precondition, which a held stream cannot reach.
    * - latency runs
-     - Symbol 0: 561 to 648 cycles. Later symbols: 441 (K = 1, L = 255), 753 (K = 1, L = 31), 870 to 1,104 (K = 4 and 64). Every worst case is a symbol m + 2 to m + J of a refreshed word.
-     - Fail against 512, but for the later symbols of K = 1, L = 255. The refresh is still ordered before data job m + 2, as the rule with J is not built.
-   * - k1_l31_16qam
-     - Bit error rate 0.0256
-     - Fails. The refreshes of a 31-chip word corrupt a one-tap static channel.
-   * - cfo_step_k64
-     - First word shifts by -1, bit error rate 0.0061 in symbols 129 to 192
-     - Fails. The dead zone is not built.
-   * - commit_words_on, word_early_1_b1, late_1p5_k1_one_tap
-     - A word moves the windows by -1 or +1
-     - Fail. The dead zone is not built. No bit errors.
-   * - first_paths_static
-     - Largest difference 8, 3, 1, 2, 1, 1 and 2 samples at ratios 16, 32, 48, 64, 96, 128 and 192
-     - Fails at 64 and 192. Over seeds 600 to 999, ratios 80 to 128 leave two samples in about one burst of 800, and ratios of 144 and above three.
-   * - first_paths_cfo_step_k64
-     - 3 at ratio 16, 0 at 32 to 64, 1 at 96 and 128, 0 at 192
-     - Passes
+     - Symbol 0: 548 to 635 cycles. Later symbols, refreshed ones included: 428 to 469 cycles.
+     - Fail against 512 for symbol 0 only, for the reason of top.latency/g0.
+   * - cfo_step_k64, cfo_step_k64_one_tap
+     - Carrier followed to 0.01007 and 0.01016 spacing after a step of 0.01
+     - Pass
+   * - first_paths_static, first_paths_cfo_step_k64, top.sync_static/first_paths_400_seeds
+     - No word of a static channel moves the windows at ratios 80 to 144, and every word is found (seeds 600 to 999, 1,600 words per ratio).
+     - Pass. At ratios 160 to 192, outside rule 15, 1 to 5 words still move the windows.
    * - bank_free_in_product
      - Bank 0 FREE 728 cycles before a 1,032-cycle product from the last tap would end
      - Passes with the time loop on
+
+The figures above were measured on the reviewed sync path and the least-squares pilot tracker, and the design equaled the reference model beat for beat in every run.
+
+.. list-table:: Sync-word runs of the extended folders
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Run
+     - Result
+     - Note
+   * - top.sync_static rec_l31, rec_l127 and rec_l255, chips at the data level and 6 dB above
+     - 0.00 dB in all six, no tap change sent
+     - Pass. -14.50, -14.08 and -14.66 dB for both bursts of each pair, measured before the median reference lag and the joint send of the tracked taps.
+   * - top.sync_static l31_chips_*, l255_chips_0db (w = 0, CHANGE = 4)
+     - +16.3 to +18.4 dB (L = 31 at the data level), +14.3 to +16.7 dB (L = 31, 6 dB above) and +3.35 to +5.67 dB (L = 255 at the data level) in all seven seeds
+     - Fail. These runs keep w = 0 and CHANGE = 4, against the recommended settings, which send no change on the same pairs.
+   * - top.sync_static l255_chips_6db (w = 0, CHANGE = 4)
+     - +3.97 dB in seed 518 with 10 changes sent, +0.17 dB in seed 545, 0.00 dB in the other five
+     - Seed 518 fails, after passing with the mask fixed at word 1.
+   * - top.sync_full move runs at N = 2,048
+     - Every move of 2 or 3 samples applied at its slot, a 3-sample early move at L = 127 by -2 (one sample off, as its first-path rule allows), no bit error
+     - Pass
+   * - top.sync_full/rising_path_n2048_k1_l255
+     - -4.99 dB with refreshes against -3.00 dB with the long training alone
+     - Passes by 1.99 dB
 
 Targets
 ~~~~~~~
