@@ -305,74 +305,74 @@ The runs are top.evm/qam256_30db and qam256_30db_backoff8 at 64 points, n<N>_qam
    :widths: 34 14 14 20 18
 
    * - Run (loops on, loops off)
-     - Slips (drift)
+     - Slips
      - Float model, own loops
      - Loops on
      - Loops off
    * - top.loops_full/sco_p50_n64, N = 64, B = 4, +50 ppm, 2,000 symbols
-     - 8 early (8.01)
-     - -30.26
-     - -30.23, 428 of 768,000 bits
-     - +1.73, 257,054 bits
+     - 8 early
+     - -30.24
+     - -30.21, 424 of 768,000 bits
+     - +1.74, 257,004 bits
    * - top.loops_full/sco_m50_n64, -50 ppm
-     - 8 late (8.01)
-     - -30.00
-     - -29.97, 643 bits
-     - +1.76, 256,327 bits
+     - 8 late
+     - -30.04
+     - -30.04, 586 bits
+     - +1.79, 257,767 bits
    * - top.loops_full/sco_p50_n2048, N = 2,048, G = 512, B = 64, +50 ppm, 100 symbols
-     - 13 early (13.00)
-     - -22.47
-     - -22.49, 40,047 of 1,228,800 bits
-     - +2.14, 175,250 bits
+     - 13 early
+     - -23.20
+     - -23.19, 33,536 of 1,228,800 bits
+     - -23.07, 34,114 bits
    * - top.loops_full/sco_m50_n2048, -50 ppm
-     - 13 late (13.00)
-     - -22.26
-     - -21.96, 44,946 bits
-     - +2.27, 187,078 bits
+     - 13 late
+     - -23.07
+     - -23.04, 35,901 bits
+     - -22.80, 37,528 bits
    * - top.loops_full/sco_p50_n2048_d64, as above with D = 64, B = 256
-     - 13 early (13.00)
-     - -22.69
-     - -22.48, 45,902 bits
+     - 13 early
+     - -23.15
+     - -23.14, 40,270 bits
      - not run
    * - top.loops_full/sco_m50_n2048_d64
-     - 13 late (13.00)
-     - -22.97
-     - -22.96, 34,758 bits
+     - 13 late
+     - -23.44
+     - -23.44, 30,873 bits
      - not run
    * - top.loops/residual_p2pct_n64, N = 64, +2% step, 2 bursts of 200 symbols
      - none
-     - -26.42
-     - -26.41, 1,428 of 153,600 bits
-     - -24.07, 2,714 bits
+     - -26.46
+     - -26.45, 1,430 of 153,600 bits
+     - -24.12, 2,621 bits
    * - top.loops/residual_m2pct_n64, -2% step
      - none
-     - -28.20
-     - -28.18, 650 bits
-     - -25.19, 1,960 bits
+     - -28.22
+     - -28.21, 651 bits
+     - -25.26, 1,903 bits
    * - top.loops_full/residual_p2pct_n2048, N = 2,048, G = 512, D = 16, B = 64, +2% step, 200 symbols
      - none
-     - -27.61
-     - -27.08 (fails), 17,178 of 2,457,600 bits
-     - -24.74, 34,571 bits
+     - -27.79
+     - -27.78, 15,129 of 2,457,600 bits
+     - -25.28, 27,468 bits
    * - top.loops_full/residual_none_n2048, the same burst without the step
      - none
-     - -27.69
-     - -27.16 (fails), 16,886 bits
+     - -27.87
+     - -27.87, 14,932 bits
      - not run
    * - top.loops_full/residual_p2pct_n2048_d64, D = 64, B = 256, +2% step
      - none
-     - -31.03
-     - -30.61, 1,360 bits
-     - -26.50, 14,632 bits
+     - -31.55
+     - -31.50, 550 bits
+     - -27.07, 9,613 bits
    * - top.loops_full/residual_m2pct_n2048_d64, -2% step
      - none
-     - -28.60
-     - -28.52, 9,053 bits
+     - -29.65
+     - -29.62, 5,586 bits
      - not run
    * - top.loops_full/residual_none_n2048_d64, the same burst as the +2% step without it
      - none
-     - -31.22
-     - -30.76, 1,134 bits
+     - -31.76
+     - -31.73, 379 bits
      - not run
 
 The slip counts equal the model's and the drift from LTS copy 1 to the last data symbol in every run, and every run with the loops on meets the 0.5 dB target against the float model running its own loops on the same samples. The error of about -23 dB at 2,048 points and 50 ppm is shared by both receivers, because a clock offset moves subcarrier k by k times the offset within every symbol and no loop removes that. With the loops off the 64-point runs decode about a third of their bits wrong in both receivers, because the windows drift past the back-off, while at 2,048 points the guard of 512 samples absorbs the drift of 13 samples and the pilot line fit follows the slope. The D = 16 runs at 2,048 points, which missed by 0.53 dB while the LTS copies were derotated by the coarse word only, are within 0.01 dB. The figures in the table were measured on the merge of the design branches.
