@@ -33,7 +33,7 @@ Simulation tests
    * - model.test
      - The reference model alone on noise-free bursts against the transmitted bits
    * - model.agc
-     - The reference model's front end and detector alone on 252 bursts 15 to 45 dB above a settled gain, with the short-training AGC settings of the front-end chapter: the settling flag must clear and the burst be detected within the chapter's bounds, and every burst must complete
+     - The reference model's front end and detector alone on 252 bursts 15 to 45 dB above a settled gain, with the register reset values but HYSTERESIS 0: the settling flag must clear and the burst be detected within the front-end chapter's bounds, and every burst must complete. With HYSTERESIS at its reset value of 2 (the runs ending in ``_hysteresis``) the flag must also not be set again before the detection. The run ``deadband_edge`` holds a constant level 3.25 dB below the target and moves it to 3.75 dB below three blocks at a time, where the gain must step with HYSTERESIS 0 and not with 2, and then to 6.5 dB below, where it must step with both
 
 Top-level testbench
 -------------------
@@ -53,7 +53,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.range
      - N = 64 to 2,048, each with G = 0, N/8 and N/4, D = 16, 64 and 512 where D + G < N, BPSK to 256-QAM changed from burst to burst, LTS with every bin used at N = 64 and 2,048, one and two antennas mixed. Carrier offsets at 0.97 and 1.03 of the coarse limit N / (2D), both signs, at 64 points with D = 16 and 32 and at 2,048 points with D = 16, 64 and 512: COARSE_CFO must read the offset inside the limit, and outside it the alias one full range N / D away, within 5% of the limit. An aliased word can put the first path more than a thousand samples late and the plan end E after the burst, so each burst's status is compared with the model once it must have closed, 2(N + G) + 400 samples after the later of its last sample and E (computed from the model's FIRST_PATH), and the gaps and the tail leave room for that. An early path 3 samples before a stronger one, with 0.65 and 0.35 of its power against a first-path ratio of 0.5, and 40 samples before at 2,048 points: FIRST_PATH must land exactly on the early path when it reaches the ratio and on the strong one otherwise.
    * - top.range_mix
-     - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles
+     - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles, with the register reset values and with other loop settings (agc_*), every kind of APB transfer that the map refuses with bursts in flight (apb_refusals), and smoothing at 64, 512 and 2,048 points with a back-off of 8 (smoothing)
    * - top.range_extended
      - Every ordered pair of FFT sizes (37 bursts) with and without backpressure, 2,048 points at 1.25 MSps, 60 bursts of random modes (``make test-extended``). A range run raises its watchdog to its own length, every sample at the widest spacing plus the first staging and the drain and an eighth more, since two 2,048-point bursts at 1.25 MSps take about 3.2 million cycles
    * - top.back_to_back, top.backpressure, top.overrun
@@ -89,6 +89,7 @@ Sync words
 The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips and SYNC_MATRIX of each bank. The test folder's ``prepare.py`` draws one word of each length (31, 63, 127 and 255 chips, the best-conditioned of 64 draws on a fixed seed) and inverts the word's aperiodic autocorrelation over 32 lags with NumPy in float64. The run scales the inverse by N / (A sqrt(U)), where A is the chip amplitude and 1 / sqrt(U) the time-domain scale of a unit LTS entry over U used bins, so the product gives the CIR in FFT input units for a unit LTS entry, and rounds it to binary16. It also checks that the inverse times the autocorrelation of its own chips is the identity. Chips are sent at twice the data amplitude unless a run says otherwise. Every run compares the stream, the equalized subcarriers and all status registers with the reference model, and checks the sync counters, BURST_SYNC and SYNC_LAST against the words sent, and the refresh jobs seen at the FFT input against the found channel words after each burst's first.
 
 A mode with words needs a back-off or the timing loop (commit rule 16), so every run with a guard of 2 or more and the timing loop off reads its windows with a back-off of 2, and the runs with G = 0 or a ``time_loop`` in their name turn the timing loop on (kp = 3, ki = 8) with a back-off of 0. The first-path ratio is 128 unless a run says otherwise. A run that does not name w and CHANGE takes the row of the channel estimator chapter's Settings table for its word length and chip level, so the first 2^w channel words of a burst only warm up. Every sync run also reads AVG_WEIGHT of the untouched bank 1 after ``rst_n`` and requires the row for 255-chip words at the data level, equal to the model. A word's expected shift is the move sent, taken as none inside the dead zone (under two samples). Runs marked ``+word_shifts`` read SYNC_LAST from the port and from the model after every word decision and require both sequences to be equal and, with the timing loop off, to match the moves sent. With the loop on, a word applies only what the loop's slips have not already taken, so only the model is compared. A run with a fractional delay may move its windows once, by a whole sample next to the delay, and never back.
+A mode with words needs a back-off or the timing loop (commit rule 16), so every run with a guard of 2 or more and the timing loop off reads its windows with a back-off of 2, and the runs with G = 0 or a ``time_loop`` in their name turn the timing loop on (kp = 3, ki = 8) with a back-off of 0. The first-path ratio is 128 unless a run says otherwise. A run that does not name w and CHANGE takes the row of the channel estimator chapter's Settings table for its word length and chip level, so the first 2^w channel words of a burst only warm up. Every sync run also reads AVG_WEIGHT of the untouched bank 1 after ``rst_n`` and requires the row for 255-chip words at the data level, equal to the model. A word's expected shift is the move sent, taken as none inside the dead zone (under two samples). Runs marked ``+word_shifts`` read SYNC_LAST from the port and from the model after every word decision and require both sequences to be equal and, with the timing loop off, to match the moves sent. A moved word may apply its move one sample off, because its reference lag is the median of the nominal lag, its first path and its peak's place, and either may lie one sample from the move. With the loop on, a word applies only what the loop's slips have not already taken, so only the model is compared. A run with a fractional delay may move its windows once, by a whole sample next to the delay, and never back.
 
 Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok_tb_sync_tap.sv``) reports each correlation job's first and last beats, the last tap to the channel estimator, the last CIR change accepted by the framer and the first beat of each refresh job. The overrun module (``dv/tb/ok_tb_ring_poison.sv``, bound into ``ok_frontend``) forces ``rsp_overwritten`` of the ``fft_ring`` or ``corr_ring`` port high for 12 cycles, starting a given number of cycles after the first response of the next request can come, and for the correlator port only on a request of L + 63 samples, which is a sync job. The reference model has no overruns, so a run that poisons a sync read names the word to the model (``poison_sync_word``), which then misses it.
 
@@ -123,6 +124,7 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
    * - rising_path_k2_l255
      - A second path 5 samples after the first, growing linearly from 0.05 of it to equal strength over a 60-symbol burst at N = 64, K = 2, L = 255, received twice as in evm_n2048_echo100. From symbol 30 the EVM with refreshes must beat the long training alone by 1 dB.
    * - static_l31_chips_0db to static_l255_chips_6db
+   * - static_l31_chips_6db, static_l255_chips_6db (and in ``top.sync_full`` static_l31_chips_0db, static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_0db_k2)
      - A static four-tap channel at N = 64, G = 16, 30 dB and 256-QAM, received twice (with its words, then with every word missed), at L = 31, 127 and 255 with chips at the data level and 6 dB above, K = 1 (K = 2 for one run), one antenna in one run, each with 50 or more channel words after the warm-up. From the first symbol after the first refresh that follows the warm-up, the EVM with refreshes may exceed the long training alone by at most 0.5 dB, and the reference model, which the design equals beat for beat, must have sent no tap change (a single change of 2^-c of the strongest tap would stay in the store for the rest of the burst).
    * - poison_sync_start_k1_l255, poison_sync_middle_k8_l127, poison_sync_end_k1_l31_one_antenna, poison_sync_k64_l255
      - One read of a word of burst 1 overwritten at the start of its job, 90 cycles in, at its last response and 150 cycles in. The overwritten response must fall before the job's last beat, the word must count as missed with no shift and no refresh, OVERRUN_COUNT and ABORT_COUNT must stay 0, and every burst must leave whole and equal to the model.
@@ -146,6 +148,8 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
      - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path and measured against the search's distance from first path to peak. The run reports how far the two first paths lie apart and how many words the peak confirms. From the floor of rule 15 (ratio 80) on no word of these static channels may shift the windows.
 
 The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-extended``. ``top.sync_static`` repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, w = 0, CHANGE = 4 and seeds 518 and 540 to 545, the same pairs at the recommended settings for L = 31, 127 and 255 (runs rec_*, seed 518, with 50 or more channel words after the warm-up, at most 0.5 dB worse with refreshes and no tap change sent), and the first-path measurement over seeds 600 to 999. ``top.sync_full`` moves the rest of a burst by 1, 2 and 3 samples at N = 2,048 as the move runs do at 64 points, and grows a second path 20 samples after the first at N = 2,048 (rising_path_n2048_k1_l255, EVM from symbol 12 at least 0.5 dB better with refreshes).
+     - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path and measured against the search's distance from first path to peak. The run reports how far the two first paths lie apart and how many words move the windows. From the floor of rule 15 (ratio 80) on no word of these static channels may shift the windows.
+The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-extended``. ``top.sync_static`` repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, w = 0, CHANGE = 4 and seeds 518 and 540 to 545, the same pairs at the recommended settings for L = 31, 127 and 255 (runs rec_*, seed 518, with 50 or more channel words after the warm-up, at most 0.5 dB worse with refreshes and no tap change sent), and the first-path measurement over seeds 600 to 999. ``top.sync_full`` moves the rest of a burst by 1, 2 and 3 samples at N = 2,048 as the move runs do at 64 points, grows a second path 20 samples after the first at N = 2,048 (rising_path_n2048_k1_l255, EVM from symbol 12 at least 0.5 dB better with refreshes), and holds the four longest static runs at 64 points.
 
 .. list-table:: Sync-word runs that measure a figure or fail
    :header-rows: 1
@@ -155,41 +159,66 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
      - Result
      - Note
    * - evm_n2048_echo100
-     - -14.22 dB with and without refreshes
-     - Passes. Both bursts of the pair give the same EVM to 0.01 dB, so the refreshes changed nothing measurable.
-   * - top.sync_static, L = 255, chips 6 dB above the data
-     - 0.00 dB in six seeds, -0.12 dB (seed 545)
-     - Pass
-   * - top.sync_static, L = 255, chips at the data level
-     - +0.0 to +5.2 dB
-     - Fail in six of seven seeds, seed 540 also on bit errors
-   * - top.sync_static, L = 31
-     - +14.7 to +19.2 dB, bit error rate 0.11 to 0.15
-     - Fail. A 31-chip word is shorter than the 100-sample echo.
+     - -14.28 dB with and without refreshes
+     - Passes. No tap change was sent.
    * - evm_slow_channel, evm_slow_channel_4taps
-     - -11.15 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -20.53 against -8.56 dB (four taps, 0.5 rad)
+     - -7.42 against -5.24 dB (one tap, 1.5 rad over the burst, w = 2), -17.11 against -7.98 dB (four taps, 0.5 rad)
+     - Pass. The first two channel words only warm up at w = 2.
+   * - rising_path_k2_l255
+     - -1.43 dB with refreshes against +0.36 dB with the long training alone, from symbol 30
+     - Passes by 1.79 dB. The change made during the warm-up of 8 channel words is never sent, so the store stays far from the channel.
+   * - static_l31_chips_0db, static_l31_chips_6db
+     - 0.00 dB, no change sent
      - Pass
+   * - static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_6db, static_l255_chips_0db_k2 (three of them in ``top.sync_full``)
+     - +0.04, +0.72, +0.13 and +22.89 dB, with 10, 6, 16 and 96 tap changes sent
+     - Fail. The recommended settings send changes on a static four-tap channel at N = 64, and the K = 2 run turns its taps with the residual frequency error (channel estimator chapter, Limits).
+   * - move runs
+     - Every word of a 2- or 3-sample move applies it at its slot, and no 1-sample move moves the windows
+     - Pass
+   * - poison_sync_*, abort_with_sets_held_forced
+     - The overwritten word is missed with no overrun or abort, and the forced data read aborts the burst with a set held and the next word's taps taken
+     - Pass
+   * - abort_with_sets_held
+     - The held stream overruns the ring at cycle 37,411 with no product under way
+     - Fails its precondition, which a held stream cannot reach.
    * - latency runs
-     - Symbol 0: 561 to 648 cycles. Later symbols: 441 (K = 1, L = 255), 753 (K = 1, L = 31), 870 to 1,104 (K = 4 and 64). Every worst case is a symbol m + 2 to m + J of a refreshed word.
-     - Fail against 512, but for the later symbols of K = 1, L = 255. The refresh is still ordered before data job m + 2, as the rule with J is not built.
-   * - k1_l31_16qam
-     - Bit error rate 0.0256
-     - Fails. The refreshes of a 31-chip word corrupt a one-tap static channel.
-   * - cfo_step_k64
-     - First word shifts by -1, bit error rate 0.0061 in symbols 129 to 192
-     - Fails. The dead zone is not built.
-   * - commit_words_on, word_early_1_b1, late_1p5_k1_one_tap
-     - A word moves the windows by -1 or +1
-     - Fail. The dead zone is not built. No bit errors.
-   * - first_paths_static
-     - Largest difference 8, 3, 1, 2, 1, 1 and 2 samples at ratios 16, 32, 48, 64, 96, 128 and 192
-     - Fails at 64 and 192. Over seeds 600 to 999, ratios 80 to 128 leave two samples in about one burst of 800, and ratios of 144 and above three.
-   * - first_paths_cfo_step_k64
-     - 3 at ratio 16, 0 at 32 to 64, 1 at 96 and 128, 0 at 192
-     - Passes
+     - Symbol 0: 548 to 635 cycles. Later symbols, refreshed ones included: 428 to 469 cycles.
+     - Fail against 512 for symbol 0 only, for the reason of top.latency/g0.
+   * - cfo_step_k64, cfo_step_k64_one_tap
+     - Carrier followed to 0.01007 and 0.01016 spacing after a step of 0.01
+     - Pass
+   * - first_paths_static, first_paths_cfo_step_k64, top.sync_static/first_paths_400_seeds
+     - No word of a static channel moves the windows at ratios 80 to 144, and every word is found (seeds 600 to 999, 1,600 words per ratio).
+     - Pass. At ratios 160 to 192, outside rule 15, 1 to 5 words still move the windows.
    * - bank_free_in_product
      - Bank 0 FREE 728 cycles before a 1,032-cycle product from the last tap would end
      - Passes with the time loop on
+
+The figures above were measured on the reviewed sync path and the least-squares pilot tracker, and the design equaled the reference model beat for beat in every run.
+
+.. list-table:: Sync-word runs of the extended folders
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Run
+     - Result
+     - Note
+   * - top.sync_static rec_l31, rec_l127 and rec_l255, chips at the data level and 6 dB above
+     - 0.00 dB in all six, no tap change sent
+     - Pass. -14.50, -14.08 and -14.66 dB for both bursts of each pair, measured before the median reference lag and the joint send of the tracked taps.
+   * - top.sync_static l31_chips_*, l255_chips_0db (w = 0, CHANGE = 4)
+     - +17.5 to +17.9 dB (L = 31 at the data level), +14.9 to +15.7 dB (L = 31, 6 dB above) and +3.35 to +4.72 dB (L = 255 at the data level) in seeds 518, 542 and 543
+     - Fail. In seeds 540, 541, 544 and 545 every word of the refreshed burst is missed for want of confirmation, because the two equal paths split the search's peak and the words' peaks, so those pairs are equal without any refresh.
+   * - top.sync_static l255_chips_6db (w = 0, CHANGE = 4)
+     - +3.97 dB in seed 518 with 10 changes sent, 0.00 dB in the other six
+     - Seed 518 fails, after passing with the mask fixed at word 1.
+   * - top.sync_full move runs at N = 2,048
+     - Every move of 2 or 3 samples applied at its slot, a 3-sample early move at L = 127 by -2 (one sample off, as its first-path rule allows), no bit error
+     - Pass
+   * - top.sync_full/rising_path_n2048_k1_l255
+     - -4.99 dB with refreshes against -3.00 dB with the long training alone
+     - Passes by 1.99 dB
 
 Targets
 ~~~~~~~
@@ -544,8 +573,8 @@ Every second burst arrives complete and equal to the model, and at the gap of th
      - top.range_mix/tail_same_size, tail_two_sizes
      - Passes, every burst complete and equal to the model
    * - ADC clipping while the AGC settles
-     - top.range_mix/agc_clip
-     - Fails. The detection freezes the gain 12 to 23 dB above the value that puts the burst at the target, so the data symbols clip (BER 0.089).
+     - top.range_mix/agc_sts10_7db to agc_sts10_30db, agc_sts24_reset_values_12db, agc_clip
+     - Passes. With the register reset values and a 10-repeat training every burst 7 to 30 dB above the gain's starting point is detected and received, with 98 to 137 clipped samples before each detection and none after it. The 24-repeat runs pass with the reset values and with the long-training settings of agc_clip.
    * - Carrier offset just inside and outside the coarse limit
      - top.range/cfo_wrap_*
      - The coarse word reads the offset inside and the alias outside at every size and D. Outside the limit most bursts whose first path lands late are now rejected by the search window rule, and one at 2,048 points and D = 64 still completes with its plan ending 492 samples after its last sample, before its status is read. Fails at 2,048 points and D = 16 outside the limit, where two bursts that the model rejects are aborted.
@@ -649,40 +678,145 @@ The packer close proof fails at step 6. A marker reaches the head of the buffer 
 Coverage
 --------
 
-``make coverage`` runs ``dv/coverage/run.py``. It builds and runs the whole test suite through ``dv/run_tests.py`` with ``--coverage-line --coverage-user`` added, in ``build/coverage``. Tests that share a ``sources.f`` share one build, as in ``make test``. Testbenches with their own C++ main never write the coverage data, so a small module bound to ``ok_regs`` writes it from a final block. The data of all runs are merged with ``verilator_coverage`` and counted per unit folder under ``rtl/``. Checkers, bind files and testbenches are not counted. Verilator line points count as lines and its branch points (each arm of an ``if`` or ``case``) as branches. The target is 90% of lines and 90% of branches over the whole RTL. A run that leaves no coverage data fails the target.
+``make test COVERAGE=1`` builds every test that contains RTL with Verilator's line, branch and user coverage, and every run keeps its data beside its log in ``build/tests``. ``make coverage`` then merges and checks that data. Data missing for a run, or older than its run's log, fails the target. When the folder holds no coverage data at all, ``make coverage`` first runs the suite with coverage itself, and then also fails on a run that fails outside ``dv/known_issues.txt``. CI calls ``make -k test coverage mutants COVERAGE=1``, so the suite runs once. The model's own tests (``model.test`` and ``model.agc``) contain no RTL and run without coverage.
+
+The coverage builds split generated functions at 1,000 statements (``--output-split-cfuncs``). Without the split, the top level's coverage set-up is one function of about 22,500 statements, which gcc had not finished at -O1 after 18 minutes, while the split build of the same test took 226 s.
+
+Testbenches with their own C++ main never write the coverage data, so a small module bound to ``ok_regs`` writes it from a final block. The data of all runs are merged with ``verilator_coverage`` and counted per unit folder under ``rtl/``. Checkers, bind files and testbenches are not counted. Verilator line points count as lines and its branch points (each arm of an ``if`` or ``case``) as branches. The target is 90% of lines and 90% of branches over the whole RTL. A run that leaves no coverage data fails the target. The points never reached are listed per file in ``build/tests/uncovered.txt``.
 
 Exclusions are read only from ``dv/coverage/exclusions.txt``, one a line, as a path under the repository with an optional line or line range, followed by the reason. A line without a reason fails the target.
 
-The test plan's cover points are SVA cover properties in checkers under ``dv/coverage``, bound by module name into ``ok_regs``, ``ok_regs_state``, ``ok_fft`` and ``ok_packer`` in every test that contains them. A cover point counts as hit if any run hits it. The target fails if any of them is never hit.
+Cover points
+~~~~~~~~~~~~
 
-.. list-table::
+The test plan's cover points are checked at the ports of ``ok_ofdm_rx`` by ``ok_cover_top``, which is bound to the top level in every top-level test, and at a few internal events by checkers bound into ``ok_regs``, ``ok_regs_state``, ``ok_fft`` and ``ok_packer``. Every bin and every cover property must be hit by at least one run, or the target fails.
+
+``ok_cover_top`` keeps a copy of each bank's registers from the APB writes that complete without PSLVERR and takes a snapshot of it at every COMMIT of that bank. It learns how a burst ended from the testbench's reads of LAST_BURST, and counts the burst once, at the first read that shows its BURST_ID, in the mode of the last snapshot of the bank that LAST_BURST names. A bank cannot be staged again before its bursts have closed, so the snapshot is the burst's mode as long as LAST_BURST is read before the bank is committed again, as the testbench does after every burst whose status it checks. A completed burst needs SYMBOLS of at least 1. The testbench checks an aborted burst through ABORT_INFO, so an abort is also counted at every read of ABORT_INFO that differs from the value read before. Tests that never read LAST_BURST add no burst points.
+
+.. list-table:: Covergroups of ``ok_cover_top``
    :header-rows: 1
-   :widths: 30 70
+   :widths: 20 26 54
+
+   * - Group
+     - Sampled at
+     - Bins and crosses
+   * - burst_done_modes
+     - Every completed burst
+     - Size (64 to 2,048) crossed with antennas (one, two), with constellation (BPSK to 256-QAM) and with guard (0, between, N/4). Repeat length (16, between, 512), back-off (0, other), smoothing (off, on), loops (off, frequency only, timing only, both), sync words (off, on)
+   * - burst_done_words
+     - Every completed burst with sync words
+     - Word length (31, between, 255) crossed with K (1, between, 64). R (1, between, 16), w (0 to 5), antennas (one, two) and size (64, 2,048)
+   * - burst_ends
+     - Every burst, and every change of ABORT_INFO
+     - Completed, aborted, rejected
+   * - irq_status_read
+     - Every IRQ_STATUS read
+     - Each of the eight sources read as set
+   * - stream_last_symbol
+     - The last beat of every burst
+     - Each constellation
+
+.. list-table:: Cover properties
+   :header-rows: 1
+   :widths: 34 66
 
    * - Cover point
      - Event
-   * - detection_rejected
-     - ``status.reject``, a detection rejected by the LTS quality check
-   * - overrun_abort
-     - ``status.overrun``, a burst aborted by a ring overrun
+   * - detection_rejected, overrun_abort
+     - ``status.reject`` and ``status.overrun`` in ``ok_regs``
    * - done_marker_at_packer, abort_marker_at_packer, reject_marker_at_packer
      - An end marker of each kind closes its burst at the packer
+   * - commit_refused
+     - A COMMIT that fails the mode rules
+   * - bank0_drained_to_free, bank1_drained_to_free
+     - A DRAINING bank becoming FREE
    * - size_change_drained
      - ``clear`` in ``ok_fft``, the engine cleared after a drain for a new size
    * - soft_reset_mid_symbol, close_out_sent
      - A soft reset with a symbol half sent, and the close-out beat that follows
-   * - commit_refused
-     - A COMMIT that fails the mode rules
-   * - bank_drained_to_free[0], [1]
-     - A DRAINING bank becoming FREE
+   * - refused_bank_write, refused_table_write, refused_table_strobes, refused_table_read, refused_commit, refused_unmapped
+     - PSLVERR on a bank register write, a table write with all strobes, a table write with other strobes, a table read, a COMMIT, and an address outside the map
+   * - commit_in_burst
+     - A COMMIT completing while ``gain_freeze`` is high
+   * - strobes_out_of_step, strobe_too_close
+     - ``ant0_valid`` and ``ant1_valid`` in different cycles, and a strobe less than four cycles after the last
+   * - rate_20msps_in_burst, rate_1m25_in_burst
+     - A strobe four cycles, and 64 cycles or more, after the last one while ``gain_freeze`` is high
+   * - clip_attack_then_detection
+     - A sample at either rail, then a lower ``gain_index``, then a detection, with ``gain_freeze`` low until the detection
+   * - stream_stalled, stream_stalled_long
+     - ``m_axis_tvalid`` high with ``m_axis_tready`` low, for one cycle and for 511 cycles in a row
+   * - irq_pin
+     - ``irq`` high
+   * - hard_reset_in_burst, hard_reset_beat_stalled, hard_reset_apb_access
+     - ``rst_n`` falling while ``gain_freeze`` is high, while a stream beat was stalled in the cycle before, and during an APB access phase
+   * - apb_after_hard_reset, strobe_after_hard_reset
+     - ``psel`` and ``ant0_valid`` in the first cycle after ``rst_n`` rises
+   * - soft_reset_in_burst, soft_reset_beat_stalled, close_out_beat
+     - A write that sets SOFT_RESET while ``gain_freeze`` is high and while a stream beat is stalled, and a beat with ABORTED accepted
+   * - apb_after_soft_reset, strobe_after_soft_reset
+     - ``psel`` and ``ant0_valid`` in the first cycle after the write that clears SOFT_RESET
 
-The full ``make coverage`` run has not yet completed, so no suite-wide figure is given here. Its build of the top level alone took more than 15 minutes on a shared machine. A run of three tests (``python3 dv/coverage/run.py -j 2 unit.fifo unit.regs top.single_burst``, 15 min 3 s) measured 77.9% of lines and 90.4% of branches, with one of the ten cover points (done_marker_at_packer) hit, so that run failed the target.
+Results
+~~~~~~~
 
-Results of ``python3 dv/coverage/run.py -j 4`` over the whole suite (18 min 25 s): lines 96.1% (1,448 of 1,506), branches 97.4% (1,360 of 1,396), with no exclusions, and 9 of the 10 cover points hit. The point ``detection_rejected`` was never hit, because no top-level test makes the LTS quality check reject a detection, and the ``model.test`` build fails with the coverage flags because it has no RTL (``model.agc``, added later, is the same). ``make coverage`` is not part of CI yet, because a full run takes about 18 minutes on four jobs.
+The full run below was made with ``make coverage JOBS=3`` on a machine shared with other builds, on the design before the APB refusal and smoothing runs were added. It passed 338 runs, failed the 33 runs that ``dv/known_issues.txt`` lists and no other, and took 2,192 s. No exclusion is used.
+
+.. list-table:: Line and branch coverage per unit folder
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - cfo_coarse
+     - 50 of 50 (100.0%)
+     - 75 of 76 (98.7%)
+   * - chest
+     - 197 of 211 (93.4%)
+     - 187 of 198 (94.4%)
+   * - common
+     - 75 of 82 (91.5%)
+     - 166 of 172 (96.5%)
+   * - demap
+     - 57 of 72 (79.2%)
+     - 55 of 56 (98.2%)
+   * - detect
+     - 54 of 54 (100.0%)
+     - 94 of 96 (97.9%)
+   * - eq
+     - 76 of 81 (93.8%)
+     - 81 of 84 (96.4%)
+   * - fft
+     - 347 of 348 (99.7%)
+     - 167 of 168 (99.4%)
+   * - framer
+     - 483 of 492 (98.2%)
+     - 385 of 394 (97.7%)
+   * - frontend
+     - 83 of 83 (100.0%)
+     - 123 of 124 (99.2%)
+   * - packer
+     - 9 of 9 (100.0%)
+     - 20 of 20 (100.0%)
+   * - pilot
+     - 49 of 49 (100.0%)
+     - 106 of 106 (100.0%)
+   * - regs
+     - 131 of 131 (100.0%)
+     - 88 of 88 (100.0%)
+   * - timing
+     - 76 of 76 (100.0%)
+     - 148 of 148 (100.0%)
+   * - Total
+     - 1,687 of 1,738 (97.1%)
+     - 1,695 of 1,730 (98.0%)
+
+163 of the 169 cover points were hit. The six missed were the completed burst with smoothing, the aborted burst (read only through ABORT_INFO), and four APB refusals (COMMIT, table write with all strobes and with fewer, unmapped address). The runs top.range_mix/apb_refusals and top.range_mix/smoothing and the ABORT_INFO sampling were added for them, and a run of top.range_mix, top.acquisition and top.overrun with coverage hit all six.
 
 Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn once by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the units' RTL, 15 by its control-logic rule and 15 others, each with its old text, new text and the unit test that must catch it. A fault is applied to a copy of the tree, never to the product, by ``dv/mutants/run.py``. A mutant is killed when its test fails through a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. A mutant's runs stop at its first killing run, and a survivor has run every run of its test. ``make mutants`` runs the rows of the units listed in ``dv/mutants/ci_units.txt`` and fails on a survivor that ``dv/mutants/waivers.tsv`` does not explain.
 
-Of the 30 first drawn, 26 were killed on the first run. M09 later left the table when the packer's burst-close register was renamed, and M31 was drawn to replace it. M10 and M31 are killed. M13 survived because the correlator feeder started on its own condition instead of the handshake; the new checker ``ok_framer_feeder_checker`` now kills it. M30 is proved equivalent by eqy (``make mutant-proofs``). M19 and M29 are waived with the reasons given in the waiver file.
+Of the 30 first drawn, 26 were killed on the first run. M09 later left the table when the packer's burst-close register was renamed, and M31 was drawn to replace it. M10 and M31 are killed. M13 survived because the correlator feeder started on its own condition instead of the handshake; the new checker ``ok_framer_feeder_checker`` now kills it. M30 is proved equivalent by eqy and M29 by a SymbiYosys miter under the input rule that accepted pairs are at least 4 cycles apart (``make mutant-proofs``). M19 is waived with the reason given in the waiver file.

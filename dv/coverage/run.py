@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
-"""Run the test suite with Verilator line, branch and user coverage and report
-the coverage of rtl/ against the target, and which cover points were hit.
-
+"""Report the coverage of rtl/ against the target, and which cover points were
+hit, from the data that make test COVERAGE=1 leaves in the build folder
+(dv/run_tests.py --coverage, which calls install below). With no data there,
+run the test suite with coverage first; the target then also fails when a run
+fails that known_issues.txt does not list. Data older than its run's log fails.
+Tests whose sources name no RTL (the model's own tests) run without coverage.
 Exclusions come only from exclusions.txt beside this script, one a line:
 a path under the repository, optionally :LINE or :FIRST-LAST, then the reason.
 """
@@ -17,12 +20,14 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 HERE = Path(__file__).resolve().parent
 TARGET = 90.0
+STALE_SECONDS = 30
 COVER_PREFIX = "dv/coverage/ok_cover_"
 
 
 def load_runner():
     spec = importlib.util.spec_from_file_location("run_tests", ROOT / "dv" / "run_tests.py")
     module = importlib.util.module_from_spec(spec)
+    sys.modules["run_tests"] = module
     spec.loader.exec_module(module)
     return module
 
@@ -68,11 +73,27 @@ def parse(merged):
         except ValueError:
             relative = file.as_posix()
         kind = keys.get("t", "")
-        hierarchy = keys.get("h", "") if kind == "user" else ""
+        hierarchy = keys.get("h", "") if kind in ("user", "covergroup") else ""
         point = (relative, int(keys.get("l", 0)), keys.get("n", ""), kind, keys.get("o", ""),
                  hierarchy)
         points[point] += int(match.group(2))
     return points
+
+
+def test_folder(name):
+    return ROOT / "dv" / name.replace(".", "/")
+
+
+def expanded_sources(folder):
+    sources = (folder / "sources.f").read_text()
+    for line in sources.splitlines():
+        if line.startswith("-F ") and (folder / line[3:].strip()).exists():
+            sources += (folder / line[3:].strip()).read_text()
+    return sources
+
+
+def has_rtl(folder):
+    return "rtl/" in expanded_sources(folder)
 
 
 def in_scope(path):
@@ -80,14 +101,46 @@ def in_scope(path):
             and not path.endswith("_bind.sv"))
 
 
+def install(runner):
+    """Make the runner build RTL tests with coverage and keep each run's data beside its log."""
+    plain_build = runner.build
+    plain_run = runner.run
+
+    # the runner shares one build among folders with the same sources.f; the dump is added
+    # where the test bench has a C++ main of the whole block or the register file
+    def build(name, folder, root, extra):
+        if not has_rtl(folder):
+            return plain_build(name, folder, root, extra)
+        sources = expanded_sources(folder)
+        # the checkers are found by module name, so they are read after the packages
+        added = ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000", "-y", str(HERE),
+                 "+libext+.sv", str(HERE / "ok_cover_bind.sv")]
+        if "--exe" in sources and ("ok_ofdm_rx" in sources or "regs.f" in sources):
+            added += [str(HERE / "ok_coverage_dump_bind.sv"), str(HERE / "ok_coverage_dump.cpp")]
+        return plain_build(name, folder, root, [*extra, *added])
+
+    def run(name, out, run_name, plusargs, timeout):
+        if not has_rtl(test_folder(name)):
+            return plain_run(name, out, run_name, plusargs, timeout)
+        data = out / f"coverage_{run_name}.dat"
+        dump = runner.run_folder(out, run_name) / "coverage_dump.dat"
+        data.unlink(missing_ok=True)
+        dump.unlink(missing_ok=True)
+        result = plain_run(name, out, run_name, [*plusargs, f"+verilator+coverage+file+{data}"], timeout)
+        if dump.exists():
+            dump.rename(data)
+        return result
+
+    runner.build = build
+    runner.run = run
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("tests", nargs="*")
-    parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("--report-only", action="store_true",
-                        help="report from the data of the previous run")
     args = parser.parse_args()
 
     build_root = Path(args.build).resolve()
@@ -98,48 +151,21 @@ def main():
         return 1
 
     tests_failed = 0
-    if not args.report_only:
+    if not any(build_root.glob("*/coverage_*.dat")):
+        print(f"no coverage data in {build_root}, so the suite runs with coverage first")
         runner = load_runner()
-        runner.VERILATOR_FLAGS.extend(["--coverage-line", "--coverage-user"])
-        plain_build = runner.build
-        plain_run = runner.run
-
-        # the runner shares one build among folders with the same sources.f; the dump is added
-        # where the test bench has a C++ main of the whole block or the register file
-        def build(name, folder, root, extra):
-            sources = (folder / "sources.f").read_text()
-            for line in sources.splitlines():
-                if line.startswith("-F ") and (folder / line[3:].strip()).exists():
-                    sources += (folder / line[3:].strip()).read_text()
-            # the checkers are found by module name, so they are read after the packages
-            added = ["-y", str(HERE), "+libext+.sv", str(HERE / "ok_cover_bind.sv")]
-            if "--exe" in sources and ("ok_ofdm_rx" in sources or "regs.f" in sources):
-                added += [str(HERE / "ok_coverage_dump_bind.sv"), str(HERE / "ok_coverage_dump.cpp")]
-            return plain_build(name, folder, root, [*extra, *added])
-
-        def run(name, out, run_name, plusargs, timeout):
-            data = out / f"coverage_{run_name}.dat"
-            dump = runner.run_folder(out, run_name) / "coverage_dump.dat"
-            data.unlink(missing_ok=True)
-            dump.unlink(missing_ok=True)
-            result = plain_run(name, out, run_name, [*plusargs, f"+verilator+coverage+file+{data}"],
-                               timeout)
-            if dump.exists():
-                dump.rename(data)
-            return result
-
-        runner.build = build
-        runner.run = run
         sys.argv = ["run_tests.py", "--build", str(build_root), "-j", str(args.jobs),
-                    "--timeout", str(args.timeout), *args.tests]
+                    "--timeout", str(args.timeout), "--coverage", *args.tests]
         tests_failed = runner.main()
 
     # every run must have left its data
     missing = []
     for log in sorted(build_root.glob("*/*.log")):
-        if log.name == "build.log":
+        if log.name == "build.log" or not has_rtl(test_folder(log.parent.name)):
             continue
-        if not (log.parent / f"coverage_{log.stem}.dat").exists():
+        data = log.parent / f"coverage_{log.stem}.dat"
+        # the data is written as the run ends, so data well before the end of its log is stale
+        if not data.exists() or data.stat().st_mtime < log.stat().st_mtime - STALE_SECONDS:
             missing.append(f"{log.parent.name}/{log.stem}")
     files = sorted(build_root.glob("*/coverage_*.dat"))
     if not files:
@@ -152,6 +178,7 @@ def main():
 
     # line and branch coverage per unit
     table = collections.defaultdict(lambda: collections.Counter())
+    uncovered = collections.defaultdict(list)
     skipped = 0
     for (path, line, _, kind, _, _), count in points.items():
         if kind not in ("line", "branch") or not in_scope(path):
@@ -163,6 +190,17 @@ def main():
         for key in (unit, "total"):
             table[key][kind] += 1
             table[key][kind + "_hit"] += count > 0
+        if not count:
+            uncovered[path].append((line, kind))
+
+    # the points never reached, for the exclusion decisions
+    with open(build_root / "uncovered.txt", "w") as handle:
+        for path in sorted(uncovered):
+            rows = sorted(set(uncovered[path]))
+            lines = sum(1 for _, kind in rows if kind == "line")
+            branches = sum(1 for _, kind in rows if kind == "branch")
+            where = " ".join(f"{line}{'b' if kind == 'branch' else ''}" for line, kind in rows)
+            handle.write(f"{path} lines {lines} branches {branches}: {where}\n")
 
     def percent(counter, kind):
         return 100.0 * counter[kind + "_hit"] / counter[kind] if counter[kind] else 0.0
@@ -174,19 +212,19 @@ def main():
               f" {counter['branch_hit']:6}/{counter['branch']:<6} {percent(counter, 'branch'):5.1f}%")
     print(f"excluded points: {skipped} ({len(entries)} exclusions)")
 
-    # cover points of the test plan
-    covers = sorted((hierarchy, comment, count) for (path, _, _, kind, comment, hierarchy), count
-                    in points.items() if kind == "user" and path.startswith(COVER_PREFIX))
+    # cover points of the test plan: cover properties by label, covergroup bins by group,
+    # coverpoint or cross, and bin
     named = collections.defaultdict(int)
-    for hierarchy, comment, count in covers:
-        label = comment
-        bank = re.search(r"g_bank(?:\[|__BRA__)(\d+)", hierarchy)
-        if bank:
-            label += f"[{bank.group(1)}]"
-        named[label] += count
+    for (path, _, _, kind, comment, hierarchy), count in points.items():
+        if not path.startswith(COVER_PREFIX):
+            continue
+        if kind == "user":
+            named[comment] += count
+        elif kind == "covergroup":
+            named[hierarchy] += count
     print()
     for label, count in sorted(named.items()):
-        print(f"{'HIT ' if count else 'MISS'} {label:28} {count}")
+        print(f"{'HIT ' if count else 'MISS'} {label:44} {count}")
     unhit = [label for label, count in named.items() if not count]
 
     total = table["total"]
@@ -194,13 +232,14 @@ def main():
     branch_ok = percent(total, "branch") >= TARGET
     print()
     for run_name in missing:
-        print(f"FAIL no coverage data from {run_name}")
+        print(f"FAIL no coverage data from {run_name}, or data older than its run")
     if not named:
         print("FAIL no cover point data")
     print(f"coverage: lines {percent(total, 'line'):.1f}%, branches {percent(total, 'branch'):.1f}%"
           f" (target {TARGET:.0f}%), cover points {len(named) - len(unhit)} of {len(named)} hit,"
           f" test runs failed: {'yes' if tests_failed else 'no'}")
-    ok = line_ok and branch_ok and not unhit and named and not missing
+    print(f"points never reached: {build_root / 'uncovered.txt'}")
+    ok = line_ok and branch_ok and not unhit and named and not missing and not tests_failed
     print("coverage: PASS" if ok else "coverage: FAIL")
     return 0 if ok else 1
 

@@ -35,11 +35,11 @@ struct Registers {
   uint32_t cfg_error = 0;
   uint32_t irq_status = 0;
   uint32_t irq_enable = 0;
-  uint32_t dc_cfg = 0;
-  uint32_t agc_cfg = 0;
-  uint32_t agc_target = 0;
-  uint32_t agc_gain = 0;
-  uint32_t clip_cfg = 0;
+  uint32_t dc_cfg = OK_RX_DC_CFG_RESET;
+  uint32_t agc_cfg = OK_RX_AGC_CFG_RESET;
+  uint32_t agc_target = OK_RX_AGC_TARGET_RESET;
+  uint32_t agc_gain = OK_RX_AGC_GAIN_RESET;
+  uint32_t clip_cfg = OK_RX_CLIP_CFG_RESET;
   uint32_t detect_count = 0;
   uint32_t reject_count = 0;
   uint32_t done_count = 0;
@@ -177,7 +177,6 @@ struct State {
   std::deque<Beat> beats;
   std::deque<std::vector<std::complex<double>>> symbols;
   std::vector<std::pair<uint8_t, int>> poisoned_words;  // sync words read from an overwritten ring position
-  std::vector<std::pair<int, int>> refresh_jobs;        // burst id and word of every refresh job planned
 
   // register file
   void write(uint32_t addr, uint32_t data);

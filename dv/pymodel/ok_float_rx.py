@@ -237,14 +237,6 @@ def receive(rx, mode, search_start, search_stop):
         if mode.sync_len and mode.sync_period:
             begin += (m // mode.sync_period) * mode.sync_len
 
-        # loop frequency on top of coarse plus fine, continuous in phase from window to window
-        if previous_begin is not None:
-            loop_phase += loop_freq * (begin - previous_begin)
-        previous_begin = begin
-        loop_freq += step
-        turns = loop_phase + loop_freq * np.arange(n)
-        y = np.fft.fft(rotated[:, begin:begin + n] * np.exp(-2j * np.pi * turns), axis=1)
-
         # common phase and slope from a least-squares line through the pilot phases, weighted equally,
         # each unwrapped against a reference, with pilots of zero value left out
         pilots = combine(h, y, mode.pilot_bins) * mode.pilot_values
