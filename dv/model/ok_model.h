@@ -3,7 +3,6 @@
 #include <complex>
 #include <cstdint>
 #include <memory>
-#include <utility>
 #include <vector>
 
 namespace okm {

@@ -289,7 +289,6 @@ void State::run_sync(uint32_t start) {
   if (chest.sync_word(result.taps, plan.id, mode, plan.change) && slot < mode.nsym) {
     BurstPlan::Refresh refresh;
     refresh.before = slot;
-    refresh_jobs.emplace_back(plan.id, word);
     for (int a = 0; a < 2; a++) {
       for (int t = 0; t < 32; t++) refresh.change[a][t] = plan.change[a][t];
     }

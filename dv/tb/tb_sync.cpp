@@ -100,18 +100,6 @@ void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std
     for (const auto &event : env.sync_events) {
       if (event.kind == 4 && event.burst_id == static_cast<int>(b & 0xFF)) seen.push_back(event.word);
     }
-#ifdef TB_MODEL
-    // a word the model's confirmation rule missed renumbers the channel words after it, so the
-    // model's own jobs replace the count from the words sent
-    std::vector<int> planned;
-    for (const auto &job : env.model->sync_refresh_jobs()) {
-      if (job.first == static_cast<int>(b & 0xFF)) planned.push_back(job.second);
-    }
-    if (planned != expected) {
-      std::printf("burst %zu: the model plans other refresh jobs than the words sent give, as it missed a word\n", b);
-      expected = planned;
-    }
-#endif
     std::string text = "burst " + std::to_string(b) + " refresh jobs for words";
     for (int w : seen) text += " " + std::to_string(w);
     text += ", expected";

@@ -142,8 +142,7 @@ void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std:
 #endif
   std::snprintf(text, sizeof(text), "SYNC_FOUND_COUNT %u SYNC_MISSED_COUNT %u, words sent %u found and %u missed",
                 found_count, missed_count, found, missed);
-  env.check(unconfirmed || (found_count == found && missed_count == missed), text);
-  if (unconfirmed) return;
+  env.check(found_count == found && missed_count == missed, text);
 
   const BurstMode &last = modes[bursts_counted - 1];
   uint32_t last_found = found_words(last, configs[bursts_counted - 1]);
