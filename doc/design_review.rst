@@ -426,5 +426,5 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - top.sync/static_l255_chips_0db_k2 and static_l127_chips_6db_one_antenna (fail), static_l255_chips_6db
    * - A 2-sample late move with the timing loop on: the word's correction replaces the loop's slip, but the timing loop adds back only its own slips, so its timing error jumps by the word's change and it slips against the word (word 1 applied +3 after a loop slip of -1, and symbols 5 to 8 lost bits at 16-QAM).
      - medium
-     - Not built. The loop needs the framer's applied correction of each symbol, which is an interface change between the framer and the pilot tracker.
-     - top.sync/move_late_2_k1_l255_time_loop_one_antenna (fails)
+     - Not built. The loop needs the framer's applied correction of each symbol, which is an interface change between the framer and the pilot tracker. The run passes since the median rule, which did not remove the cause.
+     - top.sync/move_late_2_k1_l255_time_loop_one_antenna
