@@ -644,7 +644,7 @@ The test plan's cover points are checked at the ports of ``ok_ofdm_rx`` by ``ok_
 Results
 ~~~~~~~
 
-The full run below was made with ``make coverage JOBS=3`` on a machine shared with other builds, on the design before the APB refusal and smoothing runs were added. It passed 338 runs, failed the 33 runs that ``dv/known_issues.txt`` lists and no other, and took 2,192 s. No exclusion is used.
+The last full run was made with ``make coverage JOBS=3`` on a machine shared with other builds (load 10 to 30), on this branch merged with the front-end changes of this round. It took 3,358 s, of which the three top-level coverage builds took about 1,250 s each in parallel. 334 runs passed, the 29 listed runs failed, and 14 runs failed that are not listed: nine seeds and four aimed runs of top.sync_random, which draw a first-path ratio above the new limit of 144 of commit rule 15 and are refused, and top.evm/n2048_qam256_30db at 0.50 dB (-30.66 dB against -31.16 dB). The target failed on those runs alone. No exclusion is used, and all 169 cover points were hit.
 
 .. list-table:: Line and branch coverage per unit folder
    :header-rows: 1
@@ -679,7 +679,7 @@ The full run below was made with ``make coverage JOBS=3`` on a machine shared wi
      - 385 of 394 (97.7%)
    * - frontend
      - 83 of 83 (100.0%)
-     - 123 of 124 (99.2%)
+     - 125 of 126 (99.2%)
    * - packer
      - 9 of 9 (100.0%)
      - 20 of 20 (100.0%)
@@ -694,9 +694,11 @@ The full run below was made with ``make coverage JOBS=3`` on a machine shared wi
      - 148 of 148 (100.0%)
    * - Total
      - 1,687 of 1,738 (97.1%)
-     - 1,695 of 1,730 (98.0%)
+     - 1,697 of 1,732 (98.0%)
 
-163 of the 169 cover points were hit. The six missed were the completed burst with smoothing, the aborted burst (read only through ABORT_INFO), and four APB refusals (COMMIT, table write with all strobes and with fewer, unmapped address). The runs top.range_mix/apb_refusals and top.range_mix/smoothing and the ABORT_INFO sampling were added for them, and a run of top.range_mix, top.acquisition and top.overrun with coverage hit all six.
+An earlier full run, before the APB refusal and smoothing runs and the ABORT_INFO sampling were added, took 2,192 s at a load of about 10 and hit 163 of the 169 points. The six it missed were the completed burst with smoothing, the aborted burst, and the refused COMMIT, table write with all strobes and with fewer, and unmapped address.
+
+The CI line ``make -k test coverage mutants COVERAGE=1`` was not timed on an idle machine, so no CI time is given for it here. Without ``--output-split-cfuncs`` the top-level coverage build did not finish in 18 minutes, and with it the same build took 226 s at a load of about 8.
 
 Mutants
 -------
