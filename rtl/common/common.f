@@ -3,7 +3,6 @@ ok_sample_if.sv
 ok_ring_rd_if.sv
 ok_acq_if.sv
 ok_phase_if.sv
-ok_fine_if.sv
 ok_corr_if.sv
 ok_timing_if.sv
 ok_tap_if.sv

@@ -26,7 +26,6 @@ opt -fast
 ../../../rtl/common/ok_ring_rd_if.sv
 ../../../rtl/common/ok_acq_if.sv
 ../../../rtl/common/ok_phase_if.sv
-../../../rtl/common/ok_fine_if.sv
 ../../../rtl/common/ok_corr_if.sv
 ../../../rtl/common/ok_timing_if.sv
 ../../../rtl/common/ok_tap_if.sv
