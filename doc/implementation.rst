@@ -417,6 +417,93 @@ The pilot tracker was rebuilt around the least-squares fit of its chapter after 
 
 The unit shares one 51 x 27-bit multiplier among the eight products that it forms once per symbol, and the two reciprocals run on their own small units. The longest path after the change lies in the loop filters, which did not change. The multipliers reduce their rows with full adders and add the last two words in a stage of their own, and the wide sums use ``ok_segmented_adder``. Alone, the shared multiplier measures 32 gates in its deepest stage and the reciprocal unit 27.
 
+Placement of six units
+~~~~~~~~~~~~~~~~~~~~~~
+
+Six units that had never been placed, or whose RTL had changed, were taken through ``make place-unit`` one at a time with ``NUM_CORES=2``, on the RTL of commit ab2b1ae, before the changes of this manual to the front end, the coarse unit, the pilot tracker, the framer, the fine timing unit and the channel estimator. The hold figures are the worst hold slack at the fast corner with the ideal clock of a placed unit, before clock tree synthesis and hold repair, which the flow's later stages would do.
+
+.. list-table:: Units placed on ab2b1ae (``make place-unit``)
+   :header-rows: 1
+   :widths: 16 13 13 22 18 18
+
+   * - Unit
+     - Standard cells
+     - Cell area (mm2)
+     - Setup after placement, any path / register to register (ns)
+     - Hold, fast corner (ns)
+     - Worst setup path
+   * - ``ok_regs``
+     - 79,365
+     - 1.22
+     - -1.161 / 3.244
+     - -0.090
+     - ``penable`` to a PILOT_LIST read register
+   * - ``ok_frontend``
+     - 31,275
+     - 0.50
+     - 1.476 / 1.595
+     - -0.242
+     - a global setting into the DC integrator
+   * - ``ok_detect``
+     - 36,535
+     - 0.55
+     - 1.049 / 3.777
+     - -0.070
+     - ``cfg.active_bank`` to the ``status.detector_deciding`` output
+   * - ``ok_cfo_coarse``
+     - 36,505
+     - 0.60
+     - 3.870 / 6.392
+     - -0.064
+     - ``acq.corr_valid`` into a term register
+   * - ``ok_pilot`` (banded sums)
+     - 128,550
+     - 1.42
+     - -0.243 / 0.243
+     - -0.069
+     - ``pilots.pilot_value`` into a neighbour product
+   * - ``ok_eq``
+     - 152,406
+     - 1.65
+     - 1.293 / 1.293
+     - -0.072
+     - ``u_unpack.h`` into the first stage of a complex multiplier, 36 cells
+
+The register file's path from ``penable`` is gone from the RTL of this manual: the table strobes now come from the registered transfer state, and in the access phase the protocol holds ``psel`` and ``penable`` high. The placed netlist was timed again in OpenSTA with ``psel`` and ``penable`` as false paths, as a stand-in for that change, and its worst paths are then the ``prdata`` outputs at -0.17 to -0.05 ns, through 13 cells of the read multiplexer against the 6.25 ns output delay of the APB bridge. That change was not placed again. The pilot tracker that misses here was replaced by the least-squares fit above, which registers ``pilot_value`` at the port and was not placed. The worst hold paths end at SRAM data inputs or start at input ports, and no clock tree was built. ``ok_fft``, ``ok_timing``, ``ok_framer`` and ``ok_chest`` were not placed in this round.
+
+The equalizer's unpack-to-numerator path meets the clock after placement, so it was not split. The complex multiplier's sum stage and the FFT's twiddle products were reworked on segmented adders with the same latency and results, and the first FFT stage, whose twiddle is one of four values, multiplies by shifts and adds. Generic-gate counts of a Yosys synthesis of each unit alone (``synth -flatten`` with the SRAM models as black boxes) before and after:
+
+.. list-table:: Generic gates (Yosys ``synth -flatten``), before and after
+   :header-rows: 1
+   :widths: 14 20 14 12 16 24
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - Multipliers
+     - Deepest path (gates)
+     - What dominates
+   * - ``ok_fft``
+     - 75,482 to 70,758
+     - 13,183 to 13,050
+     - 40 to 32
+     - 74 to 63
+     - the four general twiddle multipliers and about 6,300 flip-flops of register delay lines, beside 48 macros
+   * - ``ok_eq``
+     - 68,329 to 69,232
+     - 7,570
+     - 27
+     - 69 to 67
+     - 27 multipliers and the 32-entry output buffer in flip-flops
+   * - ``ok_demap``
+     - 35,747
+     - 1,985
+     - 18 (+24 by a constant)
+     - 66
+     - the metric and weight products of a subcarrier and 30 threshold comparators
+
+The complex multiplier's deepest stage after the products fell from 52 to 67 generic gates to at most 25 in the four configurations of its unit test, and the FFT twiddle stages from 57 to 69 to 25 to 27 (29 in the first stage), measured by ``dv/unit/cmul/depth.tcl`` and ``dv/unit/fft/depth.tcl``.
+
 Latency
 -------
 

@@ -756,7 +756,7 @@ The test plan's cover points are checked at the ports of ``ok_ofdm_rx`` by ``ok_
 Results
 ~~~~~~~
 
-The last full run was made with ``make coverage JOBS=3`` on a machine shared with other builds (load 10 to 30), on this branch merged with the front-end changes of this round. It took 3,358 s, of which the three top-level coverage builds took about 1,250 s each in parallel. 334 runs passed, the 29 listed runs failed, and 14 runs failed that are not listed: nine seeds and four aimed runs of top.sync_random, which draw a first-path ratio above the new limit of 144 of commit rule 15 and are refused, and top.evm/n2048_qam256_30db at 0.50 dB (-30.66 dB against -31.16 dB). The target failed on those runs alone. No exclusion is used, and all 169 cover points were hit.
+The figures below come from ``make test COVERAGE=1 JOBS=7`` and ``make coverage`` on the merged tree of this round, on a machine shared with a placement run (917 s for the tests, 43 s for the merge and check). 426 runs passed, the 6 listed runs failed, and no run failed that is not listed. Every one of the 169 cover points was hit, and no line or branch is excluded.
 
 .. list-table:: Line and branch coverage per unit folder
    :header-rows: 1
@@ -769,11 +769,11 @@ The last full run was made with ``make coverage JOBS=3`` on a machine shared wit
      - 50 of 50 (100.0%)
      - 75 of 76 (98.7%)
    * - chest
-     - 197 of 211 (93.4%)
-     - 187 of 198 (94.4%)
+     - 198 of 212 (93.4%)
+     - 189 of 200 (94.5%)
    * - common
-     - 75 of 82 (91.5%)
-     - 166 of 172 (96.5%)
+     - 80 of 89 (89.9%)
+     - 168 of 174 (96.6%)
    * - demap
      - 57 of 72 (79.2%)
      - 55 of 56 (98.2%)
@@ -781,14 +781,14 @@ The last full run was made with ``make coverage JOBS=3`` on a machine shared wit
      - 54 of 54 (100.0%)
      - 94 of 96 (97.9%)
    * - eq
-     - 76 of 81 (93.8%)
+     - 73 of 76 (96.1%)
      - 81 of 84 (96.4%)
    * - fft
-     - 347 of 348 (99.7%)
-     - 167 of 168 (99.4%)
+     - 357 of 358 (99.7%)
+     - 179 of 180 (99.4%)
    * - framer
-     - 483 of 492 (98.2%)
-     - 385 of 394 (97.7%)
+     - 507 of 517 (98.1%)
+     - 434 of 442 (98.2%)
    * - frontend
      - 83 of 83 (100.0%)
      - 125 of 126 (99.2%)
@@ -796,25 +796,23 @@ The last full run was made with ``make coverage JOBS=3`` on a machine shared wit
      - 9 of 9 (100.0%)
      - 20 of 20 (100.0%)
    * - pilot
-     - 49 of 49 (100.0%)
-     - 106 of 106 (100.0%)
+     - 80 of 82 (97.6%)
+     - 118 of 118 (100.0%)
    * - regs
      - 131 of 131 (100.0%)
      - 88 of 88 (100.0%)
    * - timing
-     - 76 of 76 (100.0%)
-     - 148 of 148 (100.0%)
+     - 86 of 87 (98.9%)
+     - 163 of 164 (99.4%)
    * - Total
-     - 1,687 of 1,738 (97.1%)
-     - 1,697 of 1,732 (98.0%)
+     - 1,765 of 1,820 (97.0%)
+     - 1,789 of 1,824 (98.1%)
 
-An earlier full run, before the APB refusal and smoothing runs and the ABORT_INFO sampling were added, took 2,192 s at a load of about 10 and hit 163 of the 169 points. The six it missed were the completed burst with smoothing, the aborted burst, and the refused COMMIT, table write with all strobes and with fewer, and unmapped address.
-
-The CI line ``make -k test coverage mutants COVERAGE=1`` was not timed on an idle machine, so no CI time is given for it here. Without ``--output-split-cfuncs`` the top-level coverage build did not finish in 18 minutes, and with it the same build took 226 s at a load of about 8.
+Without ``--output-split-cfuncs`` the top-level coverage build did not finish in 18 minutes, and with it the same build took 226 s at a load of about 8. The CI time of ``.ci/run`` is given in the README.
 
 Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn once by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the units' RTL, 15 by its control-logic rule and 15 others, each with its old text, new text and the unit test that must catch it. A fault is applied to a copy of the tree, never to the product, by ``dv/mutants/run.py``. A mutant is killed when its test fails through a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. A mutant's runs stop at its first killing run, and a survivor has run every run of its test. ``make mutants`` runs the rows of the units listed in ``dv/mutants/ci_units.txt`` and fails on a survivor that ``dv/mutants/waivers.tsv`` does not explain.
 
-Of the 30 first drawn, 26 were killed on the first run. M09 later left the table when the packer's burst-close register was renamed, and M31 was drawn to replace it. M10 and M31 are killed. M13 survived because the correlator feeder started on its own condition instead of the handshake; the new checker ``ok_framer_feeder_checker`` now kills it. M30 is proved equivalent by eqy and M29 by a SymbiYosys miter under the input rule that accepted pairs are at least 4 cycles apart (``make mutant-proofs``). M19 is waived with the reason given in the waiver file.
+Of the 30 first drawn, 26 were killed on the first run. M09 left the table when the packer's burst-close register was renamed and M31 was drawn in its place, and M19 left when its framer line was rewritten and M32 was drawn. M08 left with the framer's acquisition rewrite and M24, M25 and M28 with the pilot tracker's, and M33 to M36 were drawn in their place by the same script. M13 survived once because the correlator feeder started on its own condition instead of the handshake, and the checker ``ok_framer_feeder_checker`` now kills it. On the tree of this manual 28 mutants are killed. M30 is proved equivalent by eqy and M29 by a SymbiYosys miter under the input rule that accepted pairs are at least 4 cycles apart (``make mutant-proofs``), and both are waived with that reason in ``dv/mutants/waivers.tsv``.
