@@ -43,6 +43,16 @@ def search_end(start, sts_length, mode):
     return start + sts_length + 2 * mode.repeat + mode.fall + 256
 
 
+def receive_burst(rx, record, loops):
+    """The sent points of one burst and the float model's equalized symbols, or None if it misses it."""
+    mode = ok_float_rx.Mode(record)
+    mode.loops = loops
+    points = np.array(record["points_re"]) + 1j * np.array(record["points_im"])
+    start = record["start"]
+    sts_length = mode.repeat * record["sts_repeats"]
+    return points, ok_float_rx.receive(rx, mode, max(0, start - 64), search_end(start, sts_length, mode))
+
+
 def kept(folder, loops):
     """Print KEPT or LOST and the sign error rate of every burst. The signs of I and Q are the
     bits of BPSK and Gray QPSK, so a burst is kept below the testbench's match limit of 0.25."""
@@ -50,12 +60,7 @@ def kept(folder, loops):
     raw = np.fromfile(folder / "samples.i16", dtype=np.int16).reshape(-1, 4).astype(float)
     rx = np.stack([raw[:, 0] + 1j * raw[:, 1], raw[:, 2] + 1j * raw[:, 3]])
     for number, record in enumerate(bursts):
-        mode = ok_float_rx.Mode(record)
-        mode.loops = loops
-        points = np.array(record["points_re"]) + 1j * np.array(record["points_im"])
-        start = record["start"]
-        sts_length = mode.repeat * record["sts_repeats"]
-        result = ok_float_rx.receive(rx, mode, max(0, start - 64), search_end(start, sts_length, mode))
+        points, result = receive_burst(rx, record, loops)
         rate = 1.0
         if result is not None:
             wrong = np.sign(result.real) != np.sign(points.real)
@@ -93,18 +98,13 @@ def main():
     float_error = rtl_error = energy = 0.0
     count = 0
     for number, record in enumerate(bursts):
-        mode = ok_float_rx.Mode(record)
-        mode.loops = loops
-        points = np.array(record["points_re"]) + 1j * np.array(record["points_im"])
-        start = record["start"]
-        sts_length = mode.repeat * record["sts_repeats"]
-        result = ok_float_rx.receive(rx, mode, max(0, start - 64), search_end(start, sts_length, mode))
+        points, result = receive_burst(rx, record, loops)
         if result is None:
             print(f"FAIL evm: float model missed burst {number}")
             return 1
         symbols = rtl[order[number]]
         got = np.zeros_like(points)
-        for m in range(mode.nsym):
+        for m in range(points.shape[0]):
             if m not in symbols or len(symbols[m]) != points.shape[1]:
                 print(f"FAIL evm: burst {number} symbol {m} incomplete at the equalizer")
                 return 1
