@@ -502,7 +502,7 @@ The equalizer's unpack-to-numerator path meets the clock after placement, so it 
      - 66
      - the metric and weight products of a subcarrier and 30 threshold comparators
 
-The complex multiplier's deepest stage after the products fell from 52 to 67 generic gates to at most 25 in the four configurations of its unit test, and the FFT twiddle stages from 57 to 69 to 25 to 27 (29 in the first stage), measured by ``dv/unit/cmul/depth.tcl`` and ``dv/unit/fft/depth.tcl``.
+The complex multiplier's deepest stage after the products fell from 52 to 67 generic gates to at most 25 in the four configurations of its unit test, and the FFT twiddle stages from 57 to 69 to 24 to 27 (29 in the first stage), measured by ``dv/unit/cmul/depth.tcl`` and ``dv/unit/fft/depth.tcl``.
 
 Latency
 -------

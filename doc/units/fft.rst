@@ -154,7 +154,7 @@ H(k1,k2) replaces the block value at position k1 M/2 + k2 M/4 + n3. When M > 4 i
    p_im = H_re W_im + H_im W_re
    result = saturate_w((p + 8192) >>> 14)       for each part
 
-The product and sum are exact, >>> is an arithmetic shift (floor), so the rounding is half up, and saturate_w clamps to the range of a w-bit two's complement number. The width w depends only on M. Each real product is formed in two pipeline stages, as the sum of the data times the signed upper byte of the twiddle and the data times its unsigned lower byte, because a 27 x 16 multiply in one stage misses 12.5 ns at the slow corner. The split does not change the result. The joins, the sum and difference and the rounding go through ``ok_segmented_adder``, so no stage after the products holds a carry chain wider than 8 bits. ``dv/unit/fft/depth.tcl`` measures the stages after the products in generic gates: 25 to 27 in the four general multipliers (57 to 69 with plain adders) and 29 in that of P0.
+The product and sum are exact, >>> is an arithmetic shift (floor), so the rounding is half up, and saturate_w clamps to the range of a w-bit two's complement number. The width w depends only on M. Each real product is formed in two pipeline stages, as the sum of the data times the signed upper byte of the twiddle and the data times its unsigned lower byte, because a 27 x 16 multiply in one stage misses 12.5 ns at the slow corner. The split does not change the result. The joins, the sum and difference and the rounding go through ``ok_segmented_adder``, and both multipliers share their rounding and saturation stage (``ok_fft_round``), so no stage after the products holds a carry chain wider than 8 bits. ``dv/unit/fft/depth.tcl`` measures the stages after the products in generic gates: 24 to 27 in the four general multipliers (57 to 69 with plain adders) and 29 in that of P0.
 
 The multiplier of P0 (M = 8) is ``ok_fft_eighth_multiply``, because its twiddle can only be W^0, W^256, W^512 or W^768 of the 2,048-point table, that is 16384, 11585 - 11585j, -16384j or -11585 - 11585j. It forms the same exact products from the sum and difference of the parts and the constant 11585 = 5 (2^11 + 2^8) + 65, in shifts and adds, with the same latency of four stages and the same rounding and saturation. It replaces eight of the engine's 40 multipliers, the widest ones.
 

@@ -1,5 +1,6 @@
 ok_fft_pkg.sv
 ok_fft_twiddle_rom.sv
+ok_fft_round.sv
 ok_fft_multiply.sv
 ok_fft_eighth_multiply.sv
 ok_fft_twiddle.sv

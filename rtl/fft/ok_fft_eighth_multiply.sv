@@ -14,23 +14,6 @@ module ok_fft_eighth_multiply #(
   localparam int X_W = WIDTH + 1;
   localparam int FIVE_W = X_W + 3;
   localparam int PRODUCT_W = X_W + SHIFT;
-  localparam int ROUND_W = PRODUCT_W + 1;
-  localparam int SHIFTED_W = ROUND_W - SHIFT;
-  localparam logic [ROUND_W-1:0] HALF = ROUND_W'(1) << (SHIFT - 1);
-  localparam int CLAMP_W = (WIDTH > SHIFTED_W ? WIDTH : SHIFTED_W) + 1;
-  localparam logic signed [CLAMP_W-1:0] OUT_MAX = CLAMP_W'({1'b0, {(WIDTH - 1) {1'b1}}});
-  localparam logic signed [CLAMP_W-1:0] OUT_MIN = -OUT_MAX - 1;
-
-  function automatic logic signed [WIDTH-1:0] saturate(logic signed [SHIFTED_W-1:0] value);
-    logic signed [CLAMP_W-1:0] wide;
-    wide = CLAMP_W'(value);
-    if (wide > OUT_MAX) begin
-      wide = OUT_MAX;
-    end else if (wide < OUT_MIN) begin
-      wide = OUT_MIN;
-    end
-    return wide[WIDTH-1:0];
-  endfunction
 
   // sum and difference of the parts
   logic [X_W-1:0] sum0;
@@ -196,38 +179,19 @@ module ok_fft_eighth_multiply #(
     end
   end
 
-  // round half up and saturate, a negated part as ~x + 1 inside the rounding sum
-  logic [ROUND_W-1:0] rounded_re;
-  logic [ROUND_W-1:0] rounded_im;
-  logic signed [SHIFTED_W-1:0] shifted_re;
-  logic signed [SHIFTED_W-1:0] shifted_im;
-
-  ok_segmented_adder #(
-      .WIDTH(ROUND_W)
-  ) u_round_re (
-      .a(ROUND_W'(product_re3)),
-      .b(HALF),
-      .carry_in(1'b0),
-      .sum(rounded_re)
+  // round half up and saturate
+  ok_fft_round #(
+      .IN_W (PRODUCT_W),
+      .OUT_W(WIDTH),
+      .SHIFT(SHIFT)
+  ) u_round (
+      .clk(clk),
+      .en(en),
+      .in_re(product_re3),
+      .in_im(product_im3),
+      .negate_im(negate3),
+      .p_re(p_re),
+      .p_im(p_im)
   );
-
-  ok_segmented_adder #(
-      .WIDTH(ROUND_W)
-  ) u_round_im (
-      .a(negate3 ? ~ROUND_W'(product_im3) : ROUND_W'(product_im3)),
-      .b(HALF),
-      .carry_in(negate3),
-      .sum(rounded_im)
-  );
-
-  assign shifted_re = SHIFTED_W'($signed(rounded_re) >>> SHIFT);
-  assign shifted_im = SHIFTED_W'($signed(rounded_im) >>> SHIFT);
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      p_re <= saturate(shifted_re);
-      p_im <= saturate(shifted_im);
-    end
-  end
 
 endmodule

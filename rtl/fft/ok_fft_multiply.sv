@@ -20,12 +20,6 @@ module ok_fft_multiply #(
   localparam int LOW_PRODUCT_W = A_W + LOW_W + 1;
   localparam int PRODUCT_W = A_W + B_W;
   localparam int SUM_W = PRODUCT_W + 1;
-  localparam int ROUND_W = SUM_W + 1;
-  localparam int SHIFTED_W = ROUND_W - SHIFT;
-  localparam logic signed [ROUND_W-1:0] HALF = ROUND_W'(1) <<< (SHIFT - 1);
-  localparam int CLAMP_W = (OUT_W > SHIFTED_W ? OUT_W : SHIFTED_W) + 1;
-  localparam logic signed [CLAMP_W-1:0] OUT_MAX = CLAMP_W'({1'b0, {(OUT_W - 1) {1'b1}}});
-  localparam logic signed [CLAMP_W-1:0] OUT_MIN = -OUT_MAX - 1;
 
   typedef struct packed {
     logic signed [HIGH_PRODUCT_W-1:0] high;
@@ -42,27 +36,12 @@ module ok_fft_multiply #(
   logic signed [PRODUCT_W-1:0] full_im_re;
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
-  logic signed [ROUND_W-1:0] rounded_re;
-  logic signed [ROUND_W-1:0] rounded_im;
-  logic signed [SHIFTED_W-1:0] shifted_re;
-  logic signed [SHIFTED_W-1:0] shifted_im;
 
   function automatic partial_t split(logic signed [A_W-1:0] a, logic signed [B_W-1:0] b);
     partial_t result;
     result.high = a * $signed(b[B_W-1:LOW_W]);
     result.low  = a * $signed({1'b0, b[LOW_W-1:0]});
     return result;
-  endfunction
-
-  function automatic logic signed [OUT_W-1:0] saturate(logic signed [SHIFTED_W-1:0] value);
-    logic signed [CLAMP_W-1:0] wide;
-    wide = CLAMP_W'(value);
-    if (wide > OUT_MAX) begin
-      wide = OUT_MAX;
-    end else if (wide < OUT_MIN) begin
-      wide = OUT_MIN;
-    end
-    return wide[OUT_W-1:0];
   endfunction
 
   // the wide products are split across two stages to meet the clock at the slow corner
@@ -132,32 +111,18 @@ module ok_fft_multiply #(
   end
 
   // round half up and saturate
-  ok_segmented_adder #(
-      .WIDTH(ROUND_W)
-  ) u_round_re (
-      .a(ROUND_W'(sum_re)),
-      .b(HALF),
-      .carry_in(1'b0),
-      .sum(rounded_re)
+  ok_fft_round #(
+      .IN_W (SUM_W),
+      .OUT_W(OUT_W),
+      .SHIFT(SHIFT)
+  ) u_round (
+      .clk(clk),
+      .en(en),
+      .in_re(sum_re),
+      .in_im(sum_im),
+      .negate_im(1'b0),
+      .p_re(p_re),
+      .p_im(p_im)
   );
-
-  ok_segmented_adder #(
-      .WIDTH(ROUND_W)
-  ) u_round_im (
-      .a(ROUND_W'(sum_im)),
-      .b(HALF),
-      .carry_in(1'b0),
-      .sum(rounded_im)
-  );
-
-  assign shifted_re = SHIFTED_W'(rounded_re >>> SHIFT);
-  assign shifted_im = SHIFTED_W'(rounded_im >>> SHIFT);
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      p_re <= saturate(shifted_re);
-      p_im <= saturate(shifted_im);
-    end
-  end
 
 endmodule

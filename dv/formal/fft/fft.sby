@@ -59,6 +59,7 @@ opt -fast
 ../../../rtl/fft/ok_fft_delay_reg.sv
 ../../../rtl/fft/ok_fft_delay_ram.sv
 ../../../rtl/fft/ok_fft_butterfly.sv
+../../../rtl/fft/ok_fft_round.sv
 ../../../rtl/fft/ok_fft_multiply.sv
 ../../../rtl/fft/ok_fft_eighth_multiply.sv
 ../../../rtl/fft/ok_fft_pair.sv
