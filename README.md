@@ -46,7 +46,7 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 
 ## Use
 
-The test command is `make lint test elab coverage formal mutants COVERAGE=1`. `.ci/run` installs what it needs and runs these targets in two make calls, `make -k lint elab formal` on two jobs beside `make -k test coverage mutants COVERAGE=1` on every core. With `COVERAGE=1` the tests are built with line, branch and user coverage and keep their data, and `make coverage` then merges and checks that data, so the suite runs once. A clean clone of commit d7fa445 ran `.ci/run` with an empty HOME in 26.3 minutes (1,579 s) on eight cores, beside a placement run on two of them: 426 runs passed with the 6 listed failures, coverage and formal (15 of 15) passed, and 28 mutants were killed with M29 and M30 waived as proved equivalent. The tools are Verilator 5.052 with `verilator_coverage`, slang, Verible, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and ml-dtypes, ccache for the Verilator builds, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
+The test command is `make lint test elab coverage formal mutants COVERAGE=1`. `.ci/run` installs what it needs and runs these targets in two make calls, `make -k lint elab formal` on two jobs beside `make -k test coverage mutants COVERAGE=1` on every core. With `COVERAGE=1` the tests are built with line, branch and user coverage and keep their data, and `make coverage` then merges and checks that data, so the suite runs once. A clean clone of commit 28f8bca ran `.ci/run` with an empty HOME in 20.6 minutes (1,237 s) on eight cores with no other work on the machine: 426 runs passed with the 6 listed failures, coverage and formal (15 of 15) passed, and 28 mutants were killed with M29 and M30 waived as proved equivalent. The tools are Verilator 5.052 with `verilator_coverage`, slang, Verible, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and ml-dtypes, ccache for the Verilator builds, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
 
 | Target | What it does |
 |---|---|
