@@ -1,7 +1,7 @@
 Library
 =======
 
-The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its ``ok_segmented_adder``, the sine and cosine table ``ok_sincos``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their shared rounding stages ``ok_fp16_round_pipe`` and their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
+The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its ``ok_segmented_adder``, the multiplier on radix-4 digits ``ok_booth_rows``, the sine and cosine table ``ok_sincos``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their shared rounding stages ``ok_fp16_round_pipe`` and their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
 
 Every clocked module samples on the rising edge of ``clk``. A latency of n cycles means that inputs sampled at one edge (with the enable high, where there is one) appear on the outputs after the n-th such edge, counting the sampling edge as the first.
 
@@ -189,9 +189,9 @@ The real and imaginary parts are computed exactly,
    CONJ_B = 0:  re = a_re*b_re - a_im*b_im    im = a_im*b_re + a_re*b_im
    CONJ_B = 1:  re = a_re*b_re + a_im*b_im    im = a_im*b_re - a_re*b_im
 
-then each part x becomes floor((x + 2^(SHIFT-1)) / 2^SHIFT), which is rounding half up (no rounding when SHIFT is 0), and is saturated to the range -2^(OUT_W-1) to 2^(OUT_W-1) - 1. The outputs are undefined until three enabled cycles have passed after reset.
+then each part x becomes floor((x + 2^(SHIFT-1)) / 2^SHIFT), which is rounding half up (no rounding when SHIFT is 0), and is saturated to the range -2^(OUT_W-1) to 2^(OUT_W-1) - 1. The outputs are undefined until three enabled cycles have passed after reset. The clamp is ``saturate`` of ``ok_pkg``, which takes a value of up to SATURATE_W = 64 bits and the output width, so OUT_W and the width after the shift must not exceed 64. The FFT's rounding stage (``ok_fft_round``) and the channel estimator's rotation (``ok_chest_rotate``) use the same function.
 
-The sum and difference go through two ``ok_segmented_adder`` instances (a difference is the sum with the inverted operand and a carry in), so the second stage has no carry chain wider than 8 bits. ``dv/unit/cmul/depth.tcl`` measures the stages after the products, with the multipliers cut out, in four configurations (A_W/B_W/OUT_W/SHIFT of 16/16/16/15, and 18/16/35/0, 16/16/33/0 and 16/16/16/14 with CONJ_B). The deepest stage has 25 generic gates, against 52 to 67 with plain adders. Synthesis keeps the products of a part that no user reads, because the propagate flags of the segments carry the ``keep`` attribute, so a user that needs one part (such as an energy |h|^2) must not use ``ok_cmul``.
+The sum and difference go through two ``ok_segmented_adder`` instances (a difference is the sum with the inverted operand and a carry in), so the second stage has no carry chain wider than 8 bits. ``dv/unit/cmul/depth.tcl`` measures the stages after the products, with the multipliers cut out, in four configurations (A_W/B_W/OUT_W/SHIFT of 16/16/16/15, and 18/16/35/0, 16/16/33/0 and 16/16/16/14 with CONJ_B). The deepest stage, the sum stage of the 18/16/35/0 configuration, has 26 generic gates, against 52 to 67 with plain adders. Synthesis keeps the products of a part that no user reads, because the propagate flags of the segments carry the ``keep`` attribute, so a user that needs one part (such as an energy |h|^2) must not use ``ok_cmul``.
 
 FIFO
 ----
@@ -467,7 +467,7 @@ The angle error comes from the residual rotation after N steps, the rounding of 
 Timing
 ~~~~~~
 
-Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 24 gates in the coarse frequency configuration (20/18/18/4/4), 25 in the fine frequency one (18/16/16/4/4) and 27 in the 30/16/16/4/4 one. With plain adders the deepest stages had 47, 52 and 75 gates.
+Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 24 gates in the coarse frequency configuration (20/18/18/4/4), 25 in the 18/16/16/4/4 one and 27 in the 30/16/16/4/4 one. The framer's fine angle runs the 18/16/16/4/4 iterations on one stage of its own (framer chapter, Fine frequency). With plain adders the deepest stages had 47, 52 and 75 gates.
 
 Sine and cosine table
 ---------------------
@@ -529,6 +529,11 @@ Segmented adder
 
 ``ok_segmented_adder`` is a combinational adder with parameters WIDTH (16) and SEGMENT_W (8). It returns ``sum`` = (a + b + carry_in) mod 2^WIDTH on WIDTH-bit ports ``a``, ``b`` and ``sum``. Each segment of SEGMENT_W bits (the top one may be narrower) forms its sum without a carry in, and the sum plus one with a log-depth increment (``below_all`` in ``ok_fp16_pkg``). The carry into the segment selects one of them. A segment's carry out is its own carry out, or its carry in when every bit propagates (``a`` XOR ``b`` all ones). The propagate flag carries a ``keep`` attribute, because Yosys otherwise merges the carry into the AND tree of the flag and the carry again crosses every bit.
 
+
+Products on radix-4 digits
+--------------------------
+
+``ok_booth_rows`` is a combinational multiplier with parameters X_W (19) and DIGITS (9). It returns ``product`` = x times the sum over i of d_i 4^i, exact on X_W + 2 DIGITS bits, where x is a signed X_W-bit input and each digit d_i from -2 to 2 is given by the bits ``negative[i]``, ``one[i]`` and ``two[i]`` (|d_i| = 1 or 2, 0 when both are low). The radix-4 digits of a signed value v of 2 DIGITS bits come from the bit triples (v[2i+1], v[2i], v[2i-1]) with v[-1] = 0: 000 and 111 give 0, 001 and 010 give +1, 011 gives +2, 100 gives -2, and 101 and 110 give -1. An unsigned value takes one more digit. Inverting every ``negative`` bit negates the product, a zero digit included. Each row is x or 2x on X_W + 1 bits, inverted for a negative digit with the digit's one added at its weight, and its sign bit is inverted and paid back by one constant, so no row is sign extended. The users encode the digits where they cost least, each triple through ``booth_digit`` of ``ok_pkg``: the FFT in the table stage of each twiddle, the demapper once per subcarrier for the shared weight, the equalizer from the reciprocal and the table values, and the channel estimator from the smoothing weights and rotation phasors.
 
 Checkers
 --------

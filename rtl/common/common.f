@@ -28,5 +28,6 @@ ok_fp16_from_fixed_pipe.sv
 ok_fp16_to_fixed_pipe.sv
 ok_fp16_compare_pipe.sv
 ok_segmented_adder.sv
+ok_booth_rows.sv
 ok_cordic.sv
 ok_sincos.sv

@@ -13,10 +13,7 @@ interface ok_acq_if;
 
   // combined repeat correlation P0 + P1, one value per sample
   logic corr_valid;
-  // the index lets a checker align the correlation with the live stream; no unit reads it
-  /* verilator lint_off UNUSEDSIGNAL */
   index_t corr_index;
-  /* verilator lint_on UNUSEDSIGNAL */
   corr_t corr;
   // plateau test of the sample, with corr_valid
   logic corr_pass;
@@ -28,18 +25,19 @@ interface ok_acq_if;
   // front end: AGC gain not yet settled
   logic settling;
 
-  // framer: plan end, abort or rejection
+  // framer: plan end, abort or rejection, and the first sample decided after it
   logic rearm;
+  index_t rearm_index;
 
   modport detector(
       output detect, detect_index, burst_id, bank, fall, fall_index, timeout, busy,
       output corr_valid, corr_index, corr, corr_pass,
-      input rearm, settling
+      input rearm, rearm_index, settling
   );
   modport framer(
       input detect, detect_index, burst_id, bank, fall, fall_index, timeout, busy,
-      input coarse_reject, coarse_reject_id,
-      output rearm
+      input corr_index, coarse_reject, coarse_reject_id,
+      output rearm, rearm_index
   );
   modport coarse(
       input detect, detect_index, burst_id, bank, fall, fall_index, timeout, busy,

@@ -20,9 +20,6 @@ module ok_cmul #(
   localparam int ROUND_W = SUM_W + 1;
   localparam int SHIFTED_W = ROUND_W - SHIFT;
   localparam logic signed [ROUND_W-1:0] HALF = SHIFT > 0 ? ROUND_W'(1) <<< (SHIFT - 1) : '0;
-  localparam int CLAMP_W = (OUT_W > SHIFTED_W ? OUT_W : SHIFTED_W) + 1;
-  localparam logic signed [CLAMP_W-1:0] OUT_MAX = CLAMP_W'({1'b0, {(OUT_W - 1) {1'b1}}});
-  localparam logic signed [CLAMP_W-1:0] OUT_MIN = -OUT_MAX - 1;
 
   logic signed [PRODUCT_W-1:0] re_re;
   logic signed [PRODUCT_W-1:0] im_im;
@@ -35,16 +32,9 @@ module ok_cmul #(
   logic signed [SHIFTED_W-1:0] shifted_re;
   logic signed [SHIFTED_W-1:0] shifted_im;
 
-  function automatic logic signed [OUT_W-1:0] saturate(logic signed [SHIFTED_W-1:0] value);
-    logic signed [CLAMP_W-1:0] wide;
-    wide = CLAMP_W'(value);
-    if (wide > OUT_MAX) begin
-      wide = OUT_MAX;
-    end else if (wide < OUT_MIN) begin
-      wide = OUT_MIN;
-    end
-    return wide[OUT_W-1:0];
-  endfunction
+  if (SHIFTED_W > ok_pkg::SATURATE_W || OUT_W > ok_pkg::SATURATE_W) begin : g_width_error
+    $error("ok_cmul saturates values and outputs of at most ok_pkg::SATURATE_W bits");
+  end
 
   // partial products
   always_ff @(posedge clk) begin
@@ -103,8 +93,8 @@ module ok_cmul #(
 
   always_ff @(posedge clk) begin
     if (en) begin
-      p_re <= saturate(shifted_re);
-      p_im <= saturate(shifted_im);
+      p_re <= OUT_W'(ok_pkg::saturate(ok_pkg::SATURATE_W'(shifted_re), OUT_W));
+      p_im <= OUT_W'(ok_pkg::saturate(ok_pkg::SATURATE_W'(shifted_im), OUT_W));
     end
   end
 

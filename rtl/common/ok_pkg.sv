@@ -226,4 +226,34 @@ package ok_pkg;
     endcase
   endfunction
 
+  // radix-4 digit of a signed operand from its bits 2i+1, 2i and 2i-1, each -2 .. 2
+  typedef struct packed {
+    logic negative;
+    logic one;
+    logic two;
+  } booth_digit_t;
+
+  function automatic booth_digit_t booth_digit(logic [2:0] triple);
+    booth_digit_t digit;
+    digit.negative = triple[2] && !(triple[1] && triple[0]);
+    digit.one = triple[1] ^ triple[0];
+    digit.two = triple == 3'b100 || triple == 3'b011;
+    return digit;
+  endfunction
+
+  // signed clamp to the range of a width-bit number, on values up to SATURATE_W bits
+  localparam int unsigned SATURATE_W = 64;
+
+  function automatic logic signed [SATURATE_W-1:0] saturate(logic signed [SATURATE_W-1:0] value,
+                                                            int unsigned width);
+    logic signed [SATURATE_W-1:0] high;
+    logic signed [SATURATE_W-1:0] above;
+    high  = (SATURATE_W'(1) << (width - 1)) - 1;
+    above = value >>> (width - 1);
+    if (above != '0 && above != '1) begin
+      return value[SATURATE_W-1] ? -high - 1 : high;
+    end
+    return value;
+  endfunction
+
 endpackage

@@ -10,8 +10,8 @@ set configurations {
 
 foreach parameters $configurations {
   design -reset
-  read_slang rtl/common/ok_fp16_pkg.sv rtl/common/ok_segmented_adder.sv rtl/common/ok_cmul.sv \
-    {*}$parameters --top ok_cmul
+  read_slang rtl/common/ok_pkg.sv rtl/common/ok_fp16_pkg.sv rtl/common/ok_segmented_adder.sv \
+    rtl/common/ok_cmul.sv {*}$parameters --top ok_cmul
   hierarchy -top ok_cmul
   yosys proc
   flatten
