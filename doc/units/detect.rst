@@ -26,7 +26,7 @@ Ports
      - Live samples with their lag-D and lag-2D taps
    * - acq
      - ok_acq_if.detector
-     - Detection, fall and timeout events, ``busy``, the combined correlation with its plateau test (``corr_pass``), and ``rearm`` from the framer and ``settling`` from the front end
+     - Detection, fall and timeout events, ``busy``, the combined correlation with its plateau test (``corr_pass``), and ``rearm`` with ``rearm_index`` from the framer and ``settling`` from the front end
    * - status
      - ok_status_if.detector
      - ``burst_open`` with bank and burst id, ``detector_busy`` and ``detector_deciding``
@@ -101,7 +101,7 @@ Measured the same way on the whole unit, through a temporary wrapper that is not
 Decision
 --------
 
-The decision runs in sample order in one of three states. After reset it is in SEARCH with both dwell counts zero.
+The decision runs in sample order in one of four states. After reset it is in SEARCH with both dwell counts zero.
 
 .. list-table::
    :header-rows: 1
@@ -115,19 +115,34 @@ The decision runs in sample order in one of three states. After reset it is in S
      - The age (samples since the detection) goes up by one. A failing sample adds one to the fall count and a passing one clears it. When the count reaches ``fall_dwell`` the sample is the fall: ``acq.fall`` pulses, ``fall_index`` is the index of this sample, and the state becomes HOLD. Otherwise, when the age reaches ``fall_timeout``, ``acq.timeout`` pulses and the state becomes HOLD.
    * - HOLD
      - Nothing
+   * - WAIT
+     - Nothing. The state becomes SEARCH at the live stage (Re-arm).
    * - any
-     - In a cycle with ``acq.rearm`` high the state becomes SEARCH and the rise count is cleared. A sample decided in that cycle changes nothing else.
+     - In a cycle with ``acq.rearm`` high the state becomes WAIT, the rise count is cleared and ``acq.rearm_index`` is kept as the resume index r. A sample decided in that cycle changes nothing else.
 
 The dwells and ``fall_timeout`` are those of the decided sample's bank. A dwell of 0 acts as 1, and a ``fall_timeout`` of 0 acts as 1 (the commit rules refuse all three), so without a fall the timeout comes with the sample at ``detect_index`` + max(``fall_timeout``, 1). A fall and a timeout on the same sample give the fall. The counts saturate at their register widths (10 bits for the dwells, 16 bits for the age).
 
-``acq.busy`` is high in every state but SEARCH, so it rises with the detection pulse and falls in the cycle after ``acq.rearm``. No detection is made while it is high.
+``status.detector_busy`` is high in every state but SEARCH, so it rises with the detection pulse and falls in the cycle after the wait ends. No detection is made while it is high. ``acq.busy``, which freezes the front end's DC estimate and gain, is high in PLATEAU and HOLD only and falls in the cycle after ``acq.rearm``, so the freeze does not take in the samples of the wait, which belong to the next burst's short training when bursts follow closely.
+
+Re-arm
+------
+
+The wait after a re-arm ends at the live stage, not at the decision, so that neither the first sample decided nor the sample at which a new bank takes effect depends on the sample rate. The state changes from WAIT to SEARCH at the end of the first cycle, from the cycle of ``acq.rearm`` on, in which the live beat of that cycle, or else the last live beat before it, has an index of r - 1 or later. Positions are compared as signed 32-bit differences. In SEARCH a sample whose index lies before r is not decided and changes nothing, as in HOLD. The index is compared only until the first sample at or after r has been decided, so the rule holds across the index wrap.
+
+The register file activates a COMMITTED bank in the first cycle in which ``status.detector_busy`` is low, and ``cfg.active_bank`` names it from the next cycle (register file chapter). When the wait ends on the live beat of r - 1, the new bank is therefore in force from two cycles after that beat, which is before the live beat of r at every sample rate because live beats are at least four cycles apart. A bank that changes D or the antenna count then makes r the restart sample (Restart), and its plateau test can pass from r + 2D on. Samples in flight at the activation lie before r and become stale. A bank that keeps D and the antenna count leaves the sums running, and its first decision is at r.
+
+The framer gives r 16 samples after the sample that fixes the re-arm, which keeps its pulse ahead of the live beat of r - 1 in normal operation (framer chapter, End of a burst, names the cases in which it comes later). When the pulse comes after the live beat of r - 1, the wait ends in the cycle of the pulse itself and a new bank is in force from two cycles after the pulse, so the restart sample is the first live sample from then on. The first sample decided is r when the pulse comes before the decision of r, which is 33 cycles after its live beat, and otherwise the first sample whose decision comes after the pulse. In these cases both samples depend on when the back end lets the framer re-arm, which the reference model takes from the testbench.
+
+The wait needs live beats. When the input stops before sample r - 1 has arrived, the unit stays in WAIT, ``status.detector_busy`` stays high, and a COMMITTED bank becomes ACTIVE only once the input resumes or a soft reset is applied.
+
+Reset, which the soft reset also applies to the unit, returns it to SEARCH with no resume index. A re-arm in a cycle of reset is lost with the burst it closes, and the first sample after reset is a restart sample.
 
 Bank changes
 ------------
 
 Each sample records ``active_bank`` and ``active_valid`` of the cycle of its live beat. The sample is stale when, in any cycle after that one up to and including its decision cycle, ``bank_activate`` is high or ``active_bank`` or ``active_valid`` differs from its value in the cycle before. A stale sample fails the test, like a sample that is still warming up. Without this rule a sample in flight across an activation would be compared with the new bank's threshold and counted with the new bank's dwells, and its detection could open a burst on a bank that is no longer active. With it, every decision uses the bank the sample started with, and a detection is always made on that bank. Because a decision comes 33 cycles after the live beat, the samples of up to the last nine beats at the highest sample rate fail after an activation, which is well inside the 2D samples of a short training field.
 
-The detection is decided in the cycle before ``acq.detect`` is high, and ``acq.bank`` is loaded with the bank of the detection sample, which equals ``active_bank`` of that cycle. ``status.detector_deciding`` is high in exactly that cycle, and the register file holds activation off while it, ``status.burst_open`` or ``status.detector_busy`` is high. The active bank therefore changes only while the unit is in SEARCH and not deciding, so the settings of a burst (D, the antenna count, the threshold, the dwells and the timeout) stay fixed from its deciding cycle until the re-arm. The front end takes D from the same bank, so its lag taps also change only between bursts. A change of D or of the antenna count restarts the sums as described above.
+The detection is decided in the cycle before ``acq.detect`` is high, and ``acq.bank`` is loaded with the bank of the detection sample, which equals ``active_bank`` of that cycle. ``status.detector_deciding`` is high in exactly that cycle, and the register file holds activation off while it, ``status.burst_open`` or ``status.detector_busy`` is high. The active bank therefore changes only while the unit is in SEARCH and not deciding, so the settings of a burst (D, the antenna count, the threshold, the dwells and the timeout) stay fixed from its deciding cycle until the wait after its re-arm ends. The front end takes D from the same bank, so its lag taps also change only between bursts. A change of D or of the antenna count restarts the sums as described above.
 
 Outputs
 -------
@@ -150,8 +165,10 @@ Outputs
      - Pulse in the same cycle as ``corr_valid`` of the fall sample, index held
    * - acq.timeout
      - Pulse in the same cycle as ``corr_valid`` of the timeout sample
-   * - acq.busy, status.detector_busy
-     - As above
+   * - acq.busy
+     - High in PLATEAU and HOLD
+   * - status.detector_busy
+     - High in every state but SEARCH
    * - status.burst_open, burst_open_bank, burst_open_id
      - Equal to ``acq.detect``, ``acq.bank`` and ``acq.burst_id``
    * - status.detector_deciding
@@ -163,3 +180,5 @@ Verification
 ------------
 
 ``unit.detect`` and ``unit.detect.inflight`` drive the unit from stimulus files with one live beat every 5 cycles and compare every decision, bit for bit, with a sample-level model written from this chapter (``dv/unit/detect/detect_model.py``). The model marks a sample stale when the bank or the valid flag of any of the next seven beats differs from its own, since the testbench applies a beat's settings 2 cycles ahead of it and a decision comes 33 cycles after the beat. ``unit.detect`` also holds ``acq.settling`` high through a whole training (no detection), until the middle of one (a later detection) and from the middle of a plateau on (no effect). ``unit.detect.inflight`` gives the two banks the same D and antenna count, a threshold no sample passes on bank 0 and a low one on bank 1, and changes the bank or the valid flag while samples are in flight: bank 0 to bank 1 and the flag rising in the middle of a plateau, and bank 1 to bank 0 and back, and the flag falling and rising, each for one beat just before a plateau reaches the rise count.
+
+Every re-arm in these runs names its resume index 16, 3 or 0 samples after the sample at which the model re-arms, so the pulse comes before the live beat of the sample before the index, after it, or after the index itself was decided. ``unit.detect.rearm`` runs one stimulus at 4, 16 and 64 cycles a beat (20, 5 and 1.25 MSps) against the same expected results. Each short training already passes when the unit resumes, so the rise count starts on the resume index, and three re-arms bring in a bank with another D (16 to 64, 64 to 16, and after a timeout inside a training), which the testbench activates as the register file does, in the first cycle in which ``status.detector_busy`` is low. A restart anywhere but on the index moves the detection and fails the run. ``unit.detect.bank`` runs the unit with the register file's bank state machine. Its case C re-arms 6 samples ahead of the index with a bank of another D committed in the burst, and checks that ``status.detector_busy`` stays high to the live beat of the sample before the index, that the new D is in force on the index and that the sums restart there and nowhere else.

@@ -26,7 +26,8 @@ module ok_detect
   typedef enum logic [1:0] {
     SEARCH,
     PLATEAU,
-    HOLD
+    HOLD,
+    WAIT
   } state_e;
 
   typedef struct packed {
@@ -86,6 +87,16 @@ module ok_detect
   logic deciding;
   logic falling;
   burst_id_t next_id;
+
+  index_t resume_index;
+  index_t resume_from;
+  index_t live_last;
+  logic live_seen;
+  index_t resume_distance;
+  logic resume_reached;
+  logic resume_gate;
+  logic before_resume;
+  logic held;
 
   assign repeat_len = cfg.mode[cfg.active_bank].repeat_len;
   assign two_antennas = cfg.mode[cfg.active_bank].two_ant;
@@ -243,6 +254,39 @@ module ok_detect
       .pass(pass)
   );
 
+  // re-arm wait, ended at the live stage by the beat of the sample before the resume index
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_seen <= 1'b0;
+    end else if (live.valid) begin
+      live_seen <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (live.valid) begin
+      live_last <= live.index;
+    end
+  end
+
+  assign resume_from = acq.rearm ? acq.rearm_index : resume_index;
+  assign resume_distance = (live.valid ? live.index : live_last) - resume_from;
+  assign resume_reached = (live.valid || live_seen)
+      && (!resume_distance[INDEX_W-1] || resume_distance == '1);
+
+  // Samples before the resume index are not decided. The comparison is registered a cycle ahead,
+  // which holds because the decided sample's metadata settles two cycles before its decision, and
+  // it stops with the first sample decided, so the index wrap cannot reopen it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      before_resume <= 1'b0;
+    end else begin
+      before_resume <= (acq.rearm || resume_gate) && $signed(meta_decide.index - resume_from) < 0;
+    end
+  end
+
+  assign held = before_resume && !acq.rearm;
+
   // rise dwell, fall dwell and timeout
   assign test = pass && meta_decide.decide && meta_decide.active && !meta_decide.stale
       && !bank_change;
@@ -264,7 +308,8 @@ module ok_detect
   assign rise_reached = run >= rise_last[meta_decide.bank];
   assign fall_reached = run >= fall_last[meta_decide.bank];
   assign timed_out = age >= timeout_last[meta_decide.bank];
-  assign deciding = metric_valid && state == SEARCH && rising && rise_reached && !acq.rearm;
+  assign deciding = metric_valid && state == SEARCH && !held && rising && rise_reached
+      && !acq.rearm;
   assign falling = metric_valid && state == PLATEAU && !test && fall_reached && !acq.rearm;
 
   always_ff @(posedge clk) begin
@@ -283,9 +328,13 @@ module ok_detect
       acq.timeout <= 1'b0;
       acq.corr_valid <= metric_valid;
       if (acq.rearm) begin
-        state <= SEARCH;
+        state <= resume_reached ? SEARCH : WAIT;
         run   <= '0;
-      end else if (metric_valid) begin
+      end else if (state == WAIT) begin
+        if (resume_reached) begin
+          state <= SEARCH;
+        end
+      end else if (metric_valid && !held) begin
         unique case (state)
           SEARCH: begin
             run <= rising ? run_next : '0;
@@ -331,12 +380,29 @@ module ok_detect
     end
   end
 
-  assign acq.busy = state != SEARCH;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resume_gate <= 1'b0;
+    end else if (acq.rearm) begin
+      resume_gate <= 1'b1;
+    end else if (metric_valid && state == SEARCH && !held) begin
+      resume_gate <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acq.rearm) begin
+      resume_index <= acq.rearm_index;
+    end
+  end
+
+  // the front end's freeze ends with the pulse, and the register file waits for the resume
+  assign acq.busy = state == PLATEAU || state == HOLD;
 
   assign status.burst_open = acq.detect;
   assign status.burst_open_bank = acq.bank;
   assign status.burst_open_id = acq.burst_id;
-  assign status.detector_busy = acq.busy;
+  assign status.detector_busy = state != SEARCH;
   assign status.detector_deciding = deciding;
 
 endmodule

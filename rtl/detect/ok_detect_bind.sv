@@ -6,6 +6,7 @@ bind ok_detect ok_detect_checker u_ok_detect_checker (
     .fall(acq.fall),
     .timeout(acq.timeout),
     .busy(acq.busy),
+    .waiting(state == WAIT),
     .rearm(acq.rearm),
     .corr_valid(acq.corr_valid),
     .burst_id(acq.burst_id),

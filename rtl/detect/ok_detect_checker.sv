@@ -8,6 +8,7 @@ module ok_detect_checker
     input logic      fall,
     input logic      timeout,
     input logic      busy,
+    input logic      waiting,
     input logic      rearm,
     input logic      corr_valid,
     input burst_id_t burst_id,
@@ -34,13 +35,19 @@ module ok_detect_checker
 
   // burst lifetime
   detect_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) detect |-> !$past(busy));
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> !$past(detector_busy));
 
   busy_rises_with_detect :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(busy) |-> detect);
 
   busy_falls_after_rearm :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> $past(rearm));
+
+  wait_after_rearm :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(waiting) |-> $past(rearm));
+
+  wait_not_in_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) !(waiting && busy));
 
   end_only_in_burst :
   assert property (@(posedge clk) disable iff (!rst_n) fall || timeout |-> $past(busy) && busy);
@@ -80,6 +87,6 @@ module ok_detect_checker
 
   status_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      burst_open == detect && detector_busy == busy);
+      burst_open == detect && detector_busy == (busy || waiting));
 
 endmodule

@@ -42,9 +42,11 @@ class Detector:
         self.age = 0
         self.next_id = 0
 
-    def rearm(self):
-        self.state = "SEARCH"
+    def rearm(self, resume):
+        """The framer's re-arm: nothing is decided before sample `resume`."""
+        self.state = "WAIT"
         self.run = 0
+        self.resume = resume
 
     def sample(self, n, repeat, two, current, lag_one, lag_two, active, bank, stale, settling=0):
         """Decide one sample with the settings of the bank it started with. A sample that is
@@ -77,6 +79,8 @@ class Detector:
         p_im = sum(self.corr[a][1] for a in range(antennas))
         r = sum(self.power[a] for a in range(antennas))
 
+        if self.state == "WAIT" and n >= self.resume:
+            self.state = "SEARCH"
         m = self.modes[bank]
         test = (w >= 2 * repeat and active and not stale and r != 0 and r >= m["min_power"]
                 and metric_pass(p_re, p_im, r, m["threshold"]))

@@ -1,7 +1,6 @@
 module ok_detect_tb;
   import ok_pkg::*;
 
-  localparam int SPACING = 5;
   localparam int REARM_OFFSET = 35;
   localparam int WATCHDOG = 400_000;
   localparam int RESET_AT = 2100;
@@ -41,6 +40,10 @@ module ok_detect_tb;
   int falls = 0;
   int timeouts = 0;
   longint rearm_cycle[$];
+  index_t rearm_resume[$];
+  int rearm_activate[$];
+  int spacing = 5;
+  int activation = -1;
   bit reset_done = 1'b0;
   bit replay_first = 1'b0;
 
@@ -135,7 +138,7 @@ module ok_detect_tb;
     end else if (rst_n && (acq.detect || acq.fall || acq.timeout)) begin
       fail("event outside a corr beat");
     end
-    if (rst_n && status.detector_busy != acq.busy) fail("detector_busy differs from busy");
+    if (rst_n && acq.busy && !status.detector_busy) fail("busy without detector_busy");
   end
 
   initial begin
@@ -144,6 +147,8 @@ module ok_detect_tb;
     cfg.bank_activate = 1'b0;
     cfg.soft_reset = 1'b0;
     cfg.global_cfg = '0;
+    void'($value$plusargs("spacing=%d", spacing));
+    if (spacing < 4) $fatal(1, "FAIL live beats closer than four cycles");
     modes_file = $fopen("modes.txt", "r");
     if (modes_file == 0) $fatal(1, "FAIL modes.txt missing");
     for (int bank = 0; bank < 2; bank++) begin
@@ -152,8 +157,13 @@ module ok_detect_tb;
       int fall;
       int min_power;
       int timeout;
-      if ($fscanf(modes_file, "%h %d %d %d %d", threshold, rise, fall, min_power, timeout) != 5)
+      int repeat_len;
+      if ($fscanf(
+              modes_file, "%h %d %d %d %d %d", threshold, rise, fall, min_power, timeout, repeat_len
+          ) != 6)
         $fatal(1, "FAIL modes.txt has no line for bank %0d", bank);
+      cfg.mode[bank].repeat_len = 10'(repeat_len);
+      cfg.mode[bank].two_ant = 1'b1;
       cfg.mode[bank].det_threshold = 16'(threshold);
       cfg.mode[bank].rise_dwell = 10'(rise);
       cfg.mode[bank].fall_dwell = 10'(fall);
@@ -183,17 +193,21 @@ module ok_detect_tb;
       int two;
       int active;
       int rearm;
+      longint resume;
+      int activate;
       int settling;
       int values[12];
       if ($fscanf(
               stimulus_file,
-              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               index,
               bank,
               repeat_len,
               two,
               active,
               rearm,
+              resume,
+              activate,
               settling,
               values[0],
               values[1],
@@ -207,7 +221,7 @@ module ok_detect_tb;
               values[9],
               values[10],
               values[11]
-          ) != 19)
+          ) != 21)
         break;
       // reset in mid-burst once, then replay from the start in the first cycle after it
       if (beats_sent == RESET_AT && !reset_done) begin
@@ -216,6 +230,12 @@ module ok_detect_tb;
         repeat (2) @(negedge clk);
         reset_done = 1'b1;
         rearm_cycle.delete();
+        rearm_resume.delete();
+        rearm_activate.delete();
+        activation = -1;
+        // every stimulus starts on bank 0 with D = 16, and the replay's first beat is sent in
+        // the first cycle after reset
+        set_mode(0, 16, 1);
         void'($fseek(stimulus_file, 0, 0));
         void'($fseek(expected_file, 0, 0));
         beats_checked = 0;
@@ -230,7 +250,7 @@ module ok_detect_tb;
       if (replay_first) begin
         replay_first = 1'b0;
       end else begin
-        repeat (SPACING - 3) @(negedge clk);
+        repeat (spacing - 3) @(negedge clk);
         if (bank != cfg.active_bank || repeat_len != cfg.mode[bank].repeat_len
             || two != cfg.mode[bank].two_ant)
           set_mode(bank, repeat_len, two);
@@ -245,7 +265,11 @@ module ok_detect_tb;
         live.lag_one[a] = '{re: 12'(values[4+2*a]), im: 12'(values[4+2*a+1])};
         live.lag_two[a] = '{re: 12'(values[8+2*a]), im: 12'(values[8+2*a+1])};
       end
-      if (rearm != 0) rearm_cycle.push_back(cycle + REARM_OFFSET);
+      if (rearm != 0) begin
+        rearm_cycle.push_back(cycle + REARM_OFFSET);
+        rearm_resume.push_back(32'(resume));
+        rearm_activate.push_back(activate);
+      end
       beats_sent++;
       @(negedge clk);
       live.valid = 1'b0;
@@ -265,7 +289,23 @@ module ok_detect_tb;
   // rearm pulses between the decisions of two samples
   always @(negedge clk) begin
     acq.rearm = rearm_cycle.size() > 0 && rearm_cycle[0] == cycle;
-    if (acq.rearm) void'(rearm_cycle.pop_front());
+    acq.rearm_index = 'x;
+    if (acq.rearm) begin
+      void'(rearm_cycle.pop_front());
+      acq.rearm_index = rearm_resume.pop_front();
+      activation = rearm_activate.pop_front();
+    end
+  end
+
+  // a bank named with a re-arm becomes active as the register file makes it, in the first cycle
+  // in which busy is low, and is seen from the next
+  always @(posedge clk) begin
+    cfg.bank_activate <= 1'b0;
+    if (rst_n && activation >= 0 && !status.detector_busy) begin
+      cfg.active_bank   <= 1'(activation);
+      cfg.bank_activate <= 1'b1;
+      activation = -1;
+    end
   end
 
   always @(posedge clk) begin

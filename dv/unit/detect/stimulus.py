@@ -6,6 +6,10 @@ from detect_model import Detector
 
 START_INDEX = 0xFFFFF000
 REARM_DELAY = 100
+# The first sample decided after a re-arm lies this many samples after the re-arm sample. With 16
+# the pulse comes ahead of the live beat of the sample before it at every spacing, with 3 it comes
+# later at four or five cycles a beat, and with 0 the re-arm sample itself was decided before it.
+LEADS = (16, 3, 0)
 # live beats are SPACING cycles apart and the testbench applies a beat's bank two cycles ahead
 # of it. A decision comes DECISION_CYCLES after the beat, so a bank change in that span reaches
 # the samples of the preceding STALE_BEATS beats while they are in flight.
@@ -43,8 +47,11 @@ class Stimulus:
     def add(self, signal, bank, repeat, two, active=1, settling=0):
         self.segments.append((signal, bank, repeat, two, active, settling))
 
-    def write(self, modes):
-        """Runs the model over the segments and writes the files the testbench reads."""
+    def write(self, modes, activations=None, rearm_delay=REARM_DELAY):
+        """Runs the model over the segments and writes the files the testbench reads. With
+        activations, the k-th re-arm makes bank activations[k] active (None keeps the bank),
+        as the register file does once the detector's wait ends, and every beat from the first
+        sample decided after it carries that bank and its D, whatever its segment says."""
         rng = self.rng
         beats = []
         for signal, bank, repeat, two, active, settling in self.segments:
@@ -58,9 +65,17 @@ class Stimulus:
         restart_at = 0
         used = None
         rearm_at = None
+        rearms = 0
+        override = None
+        switch_at = None
+        pending = None
         events = {"detect": 0, "fall": 0, "timeout": 0}
         with open("stimulus.txt", "w") as stim, open("expected.txt", "w") as expect:
             for n, (bank, repeat, two, active, current, settling) in enumerate(beats):
+                if switch_at == n:
+                    override = pending
+                if override is not None:
+                    bank, repeat, two = override, modes[override]["repeat"], 1
                 if not two:
                     current = [current[0], (0, 0)]
                 if (repeat, two) != used:
@@ -80,10 +95,21 @@ class Stimulus:
                 p_re, p_im, r, test, event = detector.sample(n, repeat, two, current, lag_one, lag_two,
                                                              active, bank, stale, settling)
                 rearm = 0
+                resume = 0
+                activate = -1
                 if rearm_at == n:
-                    detector.rearm()
+                    if activations is not None and activations[rearms] is not None:
+                        activate = activations[rearms]
+                    # a new bank is in force from the index only when the pulse comes early
+                    lead = LEADS[0] if activate >= 0 else LEADS[rearms % len(LEADS)]
+                    resume = n + lead
+                    detector.rearm(resume)
                     rearm = 1
                     rearm_at = None
+                    if activate >= 0:
+                        pending = activate
+                        switch_at = resume
+                    rearms += 1
                 flags = [0, 0, 0]
                 burst_id = -1
                 if event:
@@ -93,17 +119,18 @@ class Stimulus:
                         burst_id = event[1]
                     else:
                         flags[1 if event[0] == "fall" else 2] = 1
-                        rearm_at = n + REARM_DELAY
+                        rearm_at = n + rearm_delay
                 index = (START_INDEX + n) % (1 << 32)
                 values = [v for s in (current, lag_one, lag_two) for pair in s for v in pair]
-                stim.write(f"{index} {bank} {repeat} {two} {active} {rearm} {settling} "
+                resume_index = (START_INDEX + resume) % (1 << 32)
+                stim.write(f"{index} {bank} {repeat} {two} {active} {rearm} {resume_index} {activate} {settling} "
                            + " ".join(map(str, values)) + "\n")
                 expect.write(f"{index} {p_re} {p_im} {flags[0]} {flags[1]} {flags[2]} {burst_id} {bank}\n")
 
         with open("modes.txt", "w") as handle:
             for mode in modes:
                 handle.write(f"{mode['threshold']:04x} {mode['rise_dwell']} {mode['fall_dwell']} "
-                             f"{mode['min_power']} {mode['fall_timeout']}\n")
+                             f"{mode['min_power']} {mode['fall_timeout']} {mode.get('repeat', 16)}\n")
 
         with open("summary.txt", "w") as handle:
             handle.write(f"{len(beats)} {events['detect']} {events['fall']} {events['timeout']}\n")

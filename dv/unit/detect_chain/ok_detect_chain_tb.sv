@@ -207,7 +207,8 @@ module ok_detect_chain_tb;
     if (rst_n) begin
       if (rearm_at >= 0 && sample_index >= rearm_at) begin
         acq.rearm = 1'b1;
-        rearm_at  = -1;
+        acq.rearm_index = index_t'(sample_index + 16);
+        rearm_at = -1;
       end
       if (acq.detect) begin
         longint index;

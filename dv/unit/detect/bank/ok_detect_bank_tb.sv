@@ -120,6 +120,26 @@ module ok_detect_bank_tb;
     end
   end
 
+  // from the re-arm of case C to the live beat of its index
+  index_t resume_index;
+  logic   watching = 1'b0;
+  logic   restart_on_index = 1'b0;
+
+  always @(posedge clk) begin
+    if (watching && live.valid) begin
+      if ($signed(live.index - resume_index) < 0) begin
+        if (!status.detector_busy)
+          fail($sformatf("case C: detector_busy low at the live beat of %0d", live.index));
+        if (u_dut.restart_sample) fail("case C: sums restarted before the index");
+      end else begin
+        if (status.detector_busy) fail("case C: still busy at the index");
+        if (u_dut.used_repeat != 10'd32) fail("case C: D of bank 1 not in force at the index");
+        restart_on_index <= u_dut.restart_sample;
+        watching <= 1'b0;
+      end
+    end
+  end
+
   task automatic wait_samples(int count);
     repeat (count * CYCLES_PER_SAMPLE) @(negedge clk);
   endtask
@@ -129,6 +149,15 @@ module ok_detect_bank_tb;
     commit_done = 1'b1;
     @(negedge clk);
     commit_done = 1'b0;
+  endtask
+
+  // re-arm with the first sample to decide after it
+  task automatic rearm(index_t first);
+    acq.rearm = 1'b1;
+    acq.rearm_index = first;
+    @(negedge clk);
+    acq.rearm = 1'b0;
+    acq.rearm_index = 'x;
   endtask
 
   task automatic close_burst(logic bank);
@@ -160,6 +189,7 @@ module ok_detect_bank_tb;
 
   initial begin
     bit hit;
+    index_t first;
     cfg.mode = '0;
     cfg.soft_reset = 1'b0;
     cfg.global_cfg = '0;
@@ -176,6 +206,7 @@ module ok_detect_bank_tb;
     cfg.mode[1].rise_dwell = 10'd1;
     cfg.mode[1].fall_timeout = 16'd50;
     acq.rearm = 1'b0;
+    acq.rearm_index = '0;
     acq.settling = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -208,9 +239,7 @@ module ok_detect_bank_tb;
     wait_idle_end();
     expect_state(1, BANK_COMMITTED, "case A: bank 1 waits through the burst");
     wait_samples(10);
-    acq.rearm = 1'b1;
-    @(negedge clk);
-    acq.rearm = 1'b0;
+    rearm(index_t'(sample_count));
     @(negedge clk);
     @(negedge clk);
     expect_state(1, BANK_ACTIVE, "case A: bank 1 active after the re-arm");
@@ -234,10 +263,9 @@ module ok_detect_bank_tb;
     wait_samples(4);
     // re-arm three cycles after a decision, so the next decision falls in the first idle cycle
     while (!acq.corr_valid) @(negedge clk);
+    first = acq.corr_index + 1'b1;
     repeat (2) @(negedge clk);
-    acq.rearm = 1'b1;
-    @(negedge clk);
-    acq.rearm = 1'b0;
+    rearm(first);
     #1;
     if (acq.busy || !status.detector_deciding) fail("case B: decision missed the first idle cycle");
     if (active_bank != 1'b1) fail("case B: bank changed before the decision");
@@ -250,9 +278,7 @@ module ok_detect_bank_tb;
     level = 1'b0;
     wait_idle_end();
     wait_samples(4);
-    acq.rearm = 1'b1;
-    @(negedge clk);
-    acq.rearm = 1'b0;
+    rearm(index_t'(sample_count));
     @(negedge clk);
     @(negedge clk);
     expect_state(0, BANK_ACTIVE, "case B: bank 0 active after the next re-arm");
@@ -263,8 +289,25 @@ module ok_detect_bank_tb;
     @(negedge clk);
     if (u_dut.used_repeat != 10'd16) fail("case B: detector did not take D of bank 0");
 
+    // case C: a re-arm well ahead of its index, with bank 1 (new D) committed in the burst
+    level = 1'b1;
+    wait_detect();
+    if (acq.bank != 1'b0) fail("case C: detection not on bank 0");
+    wait_samples(4);
+    commit(1'b1);
+    level = 1'b0;
+    wait_idle_end();
+    wait_samples(4);
+    resume_index = index_t'(sample_count + 6);
+    watching = 1'b1;
+    rearm(resume_index);
+    while (watching) @(negedge clk);
+    expect_state(1, BANK_ACTIVE, "case C: bank 1 active from the index");
+    if (!restart_on_index) fail("case C: sums did not restart on the index");
+    close_burst(1'b0);
+
     $display("detections %0d", detections);
-    if (detections != 3) fail("expected three detections");
+    if (detections != 4) fail("expected four detections");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL %0d errors", errors);
     $finish;
