@@ -23,7 +23,7 @@ Ports
      - Mode of the burst's bank, latched at detection
    * - acq
      - ok_acq_if.framer
-     - Detection, plateau fall, timeout and coarse rejection in, ``rearm`` out
+     - Detection, plateau fall, timeout with ``corr_index`` and coarse rejection in, ``rearm`` and ``rearm_index`` out
    * - coarse
      - ok_phase_if.sink
      - Coarse frequency word of the burst
@@ -112,7 +112,7 @@ The plan ends at E = W + B + N for the last data symbol's window W, one past the
 
    E = S1 + 2N + N_{sym}(N + G) + \lfloor (N_{sym} - 1) / K \rfloor L + \Sigma
 
-where the sync term is zero when Nsym, L or K is zero and Σ is the correction decided so far. A found word with a nonzero shift counts from the cycle its result is taken until the correction of its data symbol is decided, and a slip from the cycle it is applied. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent. The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
+where the sync term is zero when Nsym, L or K is zero and Σ is the correction decided so far. A found word with a nonzero shift counts from the cycle its result is taken until the correction of its data symbol is decided, and a slip from the cycle it is applied. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent, with ``acq.rearm_index`` = E + 16 (End of a burst). The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
 
 Sync words
 ----------
@@ -126,9 +126,9 @@ Word w takes effect at data symbol m_w + J, its slot. J depends on the mode alon
 .. math::
 
    A_j = j(N + G) + \lfloor (j - 1) / K \rfloor L \ge T_R, \quad
-   T_R = 182 + \lfloor (1024 / \mathtt{SYNC\_LANES} + 46) / 4 \rfloor + \lfloor L / 4 \rfloor + \lfloor 2^a N / 4 \rfloor
+   T_R = 182 + \lfloor (1024 / \mathtt{SYNC\_LANES} + 110) / 4 \rfloor + \lfloor L / 4 \rfloor + \lfloor 2^a N / 4 \rfloor
 
-with a = 1 when ``two_ant`` is set and 0 otherwise. A_j is the number of samples from the word's last chip to the last sample of data symbol m_w + j, and T_R bounds, in samples at the highest input rate, the time from the word's last chip to the end of its refresh job's FFT input (correlation, product and CIR set in the channel estimator, refresh job). With ``SYNC_LANES`` = 4 the first two terms of T_R are 257. J is at most 4 for K = 1 and at most 6 in every mode, and it is 2 in every mode at N >= 256. Some values at N = 64, G = 0 with two antennas:
+with a = 1 when ``two_ant`` is set and 0 otherwise. A_j is the number of samples from the word's last chip to the last sample of data symbol m_w + j, and T_R bounds, in samples at the highest input rate, the time from the word's last chip to the end of its refresh job's FFT input (correlation, product and CIR set in the channel estimator, refresh job). With ``SYNC_LANES`` = 4 the first two terms of T_R are 273. The second term counts the matrix product, the word phase and the decisions of the channel estimator (channel estimator chapter, Sync words). J is at most 4 for K = 1 and at most 6 in every mode, and it is 2 in every mode at N >= 256. Some values at N = 64, G = 0 with two antennas:
 
 .. list-table::
    :header-rows: 1
@@ -164,7 +164,7 @@ A word whose slot lies past the last data symbol (m_w + J > Nsym - 1) decides no
 
 A real move of the signal at word w is corrected only from symbol m_w + J, so symbols m_w + 1 to m_w + J - 1 are read with the move, up to five of them at N = 64. With the dead zone the words do not correct a move of one sample. When ``time_loop_en`` is clear, only the back-off then absorbs it, so a sync-word mode with the time loop off needs ``backoff`` >= 1, which the register file checks at commit. The word's first path and the search's are found by the same rule on different correlations, so the fine timing unit reports a shift only when the word's peak, measured against the search, moves the same way (fine timing chapter, First path and shift). A word that both place two samples or more off on a static channel still moves the windows, until the timing loop slips back (loop on), or for the rest of the burst (loop off). The word's taps are taken from its own reference lag, so they are not moved with it.
 
-The slip of update m_w + J - 1 still applies at data symbol m_w + J + 1 after a word was taken. When the loop saw the same movement as the word, that symbol is read one sample off and the loop then returns it. The word reference r_w is held per word from the word's sync job to its slot, and up to J of them are live at once (K = 1), so the correction register and eight references are kept. They are cleared at every hand-over and by reset.
+After a word was taken at its slot, the slip of update m_w + J - 1, which is due at data symbol m_w + J + 1, is dropped when it has the sign of the word's change of the windows (the SHIFT it reports). Such a slip answers the movement that the word has already corrected, and applied it would read symbol m_w + J + 1 one sample late. A dropped slip moves no window, counts as zero when a word whose slot is that data symbol is compared with the loop's correction, and is not counted in the slip status. A slip of the other sign is applied. The loop is not told of the drop, so it can still send one slip the other way and return it two updates later, which reads one symbol one sample early, inside the guard. The word reference r_w is held per word from the word's sync job to its slot, and up to J of them are live at once (K = 1), so the correction register and eight references are kept. They are cleared at every hand-over and by reset.
 
 Found words are counted per burst (f = 1, 2, ...). Found word f is a channel word when (f - 1) mod R = 0. The first channel word is the baseline of the channel estimator's averaging and gets no refresh. Every later channel word whose slot is a data symbol gets one refresh job, which runs after data job m_w + J - 1 and before data job m_w + J. The job waits for the word's CIR set on ``cir`` and then, like every FFT job, for a reorder bank, so no symbol is dropped while it waits. The following data jobs wait behind it, and a wait long enough to push their windows out of the ring aborts the burst by the rules in Overrun. When the slot lies past the last data symbol, the framer takes the word's CIR set and drops it, and no refresh job is run.
 
@@ -290,7 +290,7 @@ with a = 1 when ``two_ant`` is set and 0 otherwise. Z is exact, and its parts fi
      - 1,024
      - 768
 
-Z is scaled for the CORDIC by an arithmetic right shift of both parts by s bits. Let h be the position of the highest set bit of (Re Z or its complement when negative) OR (Im Z or its complement when negative). Then s = h - 14 when h >= 15 and s = 0 otherwise. The shifted parts are the 18-bit inputs x and y of ``ok_cordic`` (IN_W = 18, ANGLE_W = 16, other parameters at their defaults), which returns the angle a in units of 2^-16 turn. Then, modulo 2^32,
+Z is scaled for the CORDIC by an arithmetic right shift of both parts by s bits. Let h be the position of the highest set bit of (Re Z or its complement when negative) OR (Im Z or its complement when negative). Then s = h - 14 when h >= 15 and s = 0 otherwise. The shifted parts are the 18-bit inputs x and y of ``ok_cordic`` (IN_W = 18, ANGLE_W = 16, other parameters at their defaults), which returns the angle a in units of 2^-16 turn. The estimate is formed once per burst, so the framer runs the 16 vectoring iterations of ``ok_cordic`` on one iteration stage, one iteration a cycle (``ok_framer_angle``). The pre-rotation, the iterations and the rounding are those of ``ok_cordic``, so the angle and its latency of 18 cycles are the same. An input of x = y = 0 gives the angle 0, as in ``ok_cordic``. A new input is not taken while an angle is being formed, which never happens because the next estimate belongs to the next burst, and the acquisition half waits for the angle once it has started one, so no angle is left without its burst. Reset clears the angle in progress. Then, modulo 2^32,
 
 .. math::
 
@@ -324,7 +324,7 @@ The header of a job carries ``burst_id``, ``bank``, ``job_type``, ``symbol`` (ze
 Ring reads
 ----------
 
-The FFT feeder reads a job in up to three requests: 20 to 23 samples of antenna 0 from W, as many as end on a ring word boundary, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. The head ends on a word boundary so that the rest starts on a whole word, because a request that starts inside a word can leave a gap after its first word and stall the job. A request is made as soon as the ring port takes it, so the antenna 1 request and the head of the next job queue behind the reads in progress, and up to four requests can be outstanding. The derotated samples pass through a buffer of 44 beats, which holds the head of one job behind the tail of the one before. The correlator feeder reads the acquisition pass in requests of four samples with both antennas, making each as soon as the ring port takes it, so the requests of the pass queue behind those in progress. It reads a sync word in one request of L + 63 samples with both antennas. Both engines read antenna 1 only when ``two_ant`` is set.
+The FFT feeder reads a job in up to three requests: 20 to 23 samples of antenna 0 from W, as many as end on a ring word boundary, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. The head ends on a word boundary so that the rest starts on a whole word, because a request that starts inside a word can leave a gap after its first word and stall the job. A request is made as soon as the ring port takes it, so the antenna 1 request and the head of the next job queue behind the reads in progress, and up to four requests can be outstanding. The derotated samples pass through a buffer of 44 beats, which holds the head of one job behind the tail of the one before. The buffer keeps the sample and the flags of each beat but not its index. The window start W of each issued job (0 for a refresh job) is queued with its header, two deep, because the buffer can hold the tail of one job and the head of the next. The output loads the index with W on the first sample beat of each antenna and adds one, modulo 2^32, on every later sample beat. Bubbles, markers and a beat that waits for ``ready`` leave it unchanged. The correlator feeder reads the acquisition pass in requests of four samples with both antennas, making each as soon as the ring port takes it, so the requests of the pass queue behind those in progress. It reads a sync word in one request of L + 63 samples with both antennas. Both engines read antenna 1 only when ``two_ant`` is set.
 
 Overrun
 -------
@@ -378,7 +378,7 @@ Every burst gets exactly one end marker, and ``acq.rearm`` pulses once per burst
 
 A burst that is rejected or aborted in the acquisition half leaves it as soon as the outcome is decided, with its end marker owed. The framer holds one owed marker, and the plan half takes it as the burst's hand-over when it is idle, ahead of any accepted burst. While a marker is still owed, a second burst whose outcome is decided stays in the acquisition half until the first has been taken.
 
-The re-arm of such a burst is placed at a sample fixed by the burst, so that the detector resumes at the same sample whatever the back end is doing. ``acq.rearm`` pulses in the cycle after the first cycle in which sample X - 1 has arrived (``wr_index`` - (X - 1) > 0, so the ring word that holds X - 1 is complete) and the burst has left the acquisition half, where X is given below.
+Every re-arm names the first sample that the detector decides after it, so that the detector resumes at the same sample whatever the back end is doing and at every sample rate. With each ``acq.rearm`` pulse the framer drives ``acq.rearm_index`` = X + ``REARM_LEAD``, with ``REARM_LEAD`` = 16, where X is the re-arm sample of the burst below. An outcome with no re-arm sample gives ``wr_index`` + 16 of the cycle before the pulse instead. ``acq.rearm_index`` is valid only in the cycle of the pulse. The detector ends its wait on the live beat of the sample before the index, and a bank that becomes active at the re-arm is in force from the index on (burst detector chapter, Re-arm).
 
 .. list-table::
    :header-rows: 1
@@ -386,14 +386,24 @@ The re-arm of such a burst is placed at a sample fixed by the burst, so that the
 
    * - Outcome
      - Re-arm sample X
+   * - all data jobs sent
+     - E (Timing plan)
    * - timeout before the fall
-     - none, the re-arm follows the cycle in which the burst leaves the acquisition half
+     - T + 1, where T is ``acq.corr_index`` in the cycle of ``acq.timeout``
    * - coarse rejection
      - ``fall_index`` + 48, or none when the rejection comes before the fall
    * - search rejected, first path past Z, or poisoned search
      - c0 + N + 95
+   * - other aborts
+     - none
 
-At the highest input rate a coarse rejection is decided at least 80 cycles and a search outcome at least 64 cycles before the ring word that holds X - 1 is complete, so the re-arm depends on the back end only when a marker is already owed, or when a sync job of the previous burst held the correlator feeder and the search came late.
+For a coarse rejection or a search outcome, ``acq.rearm`` pulses in the cycle after the first cycle in which sample X - 1 has arrived (``wr_index`` - (X - 1) > 0, so the ring word that holds X - 1 is complete) and the burst has left the acquisition half. After a timeout, and for an outcome with no re-arm sample, it pulses in the cycle after the burst leaves the acquisition half, or as the table of events gives.
+
+The lead keeps the pulse ahead of the live beat of sample X + 15. The ring word that holds X - 1 is complete at most 22 cycles after the strobe of its last sample, which lies at most 3 samples after X - 1, so the pulse leads that live beat by at least 13 sample periods less 18 cycles (34 cycles at 20 MSps). After a timeout the pulse comes at most 4 cycles after ``acq.timeout``, when no marker is owed, which is 38 cycles after the live beat of T and 26 cycles ahead of that of T + 16 at 20 MSps. At the highest input rate a coarse rejection is decided at least 80 cycles and a search outcome at least 64 cycles before the ring word that holds X - 1 is complete.
+
+The pulse comes after the live beat of X + 15 only when the burst cannot leave in time: a marker is already owed, a sync job of the previous burst held the correlator feeder and the search came late, or the burst is accepted but its hand-over waits for the plan half beyond the live beat of E + 15. The last case is that of every burst that starts inside the gap T of Gap between bursts and ends before the plan half is free. The detector then resumes from a sample that depends on the back end (burst detector chapter, Re-arm).
+
+For a burst that ends in the acquisition half, the framer keeps the arrival of X - 1 once seen while the burst waits to leave, so that a wait of more than half the index range cannot hide it. When ``wr_index`` - (X + 16), as a signed 32-bit number, is 2^30 or more or below -2^30 at the pulse, the index is ``wr_index`` + 16 instead of X + 16, so the detector is never given a sample that reads as lying in the future.
 
 A burst keeps the plan half until its end marker has been accepted. After the re-arm at the plan end, the acquisition half can take the next detection, run its acquisition pass and hold the result at the hand-over while the FFT still holds jobs of the old burst. FFT jobs therefore stay in sample order, and the next burst's jobs follow the old burst's end marker. The next burst's copy 1 job waits for the hand-over, so a long hold can push it out of the ring. The next burst is then aborted by the rules in Overrun. Gap between bursts gives the gap from which the hold costs no latency.
 
@@ -422,7 +432,7 @@ Status
 Reset
 -----
 
-Reset returns both halves and both engines to idle, drops any burst in flight, the owed end marker, any CIR set held and any pending sync job, and clears the loop-update and sync-result queues. ``job.valid``, ``corr.valid``, ``acq.rearm``, ``cir.ready`` and every status pulse are low during reset, and ``cir.ready`` stays low in the first cycle after it. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
+Reset returns both halves and both engines to idle, drops any burst in flight, the owed end marker, any CIR set held, any pending sync job and any fine angle in progress, and clears the loop-update and sync-result queues. ``job.valid``, ``corr.valid``, ``acq.rearm``, ``cir.ready`` and every status pulse are low during reset, and ``cir.ready`` stays low in the first cycle after it. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
 
 Latency
 -------

@@ -1,7 +1,9 @@
 ok_framer_pkg.sv
 ok_framer_sincos_table.sv
 ok_framer_derotator.sv
+ok_framer_distance.sv
 ok_framer_phase_eval.sv
+ok_framer_angle.sv
 ok_framer_fine.sv
 ok_framer_fft_feeder.sv
 ok_framer_corr_feeder.sv

@@ -1,4 +1,6 @@
 ok_framer_checker.sv
 ok_framer_feeder_checker.sv
+ok_framer_sync_checker.sv
 ok_framer_bind.sv
 ok_framer_feeder_bind.sv
+ok_framer_sync_bind.sv

@@ -33,6 +33,8 @@ module ok_framer
   logic search_poison;
   logic acq_rearm;
   logic plan_rearm;
+  index_t acq_rearm_index;
+  index_t plan_rearm_index;
   logic corr_cmd_valid;
   logic corr_cmd_ready;
   logic corr_cmd_pass;
@@ -117,6 +119,7 @@ module ok_framer
       .fall(acq.fall),
       .fall_index(acq.fall_index),
       .timeout(acq.timeout),
+      .timeout_index(acq.corr_index),
       .coarse_reject(acq.coarse_reject),
       .coarse_reject_id(acq.coarse_reject_id),
       .corr_written(corr_ring.wr_index),
@@ -147,7 +150,8 @@ module ok_framer
       .peak_magnitude(peak_magnitude),
       .coarse_freq(coarse_freq),
       .fine_freq(fine_freq),
-      .rearm(acq_rearm)
+      .rearm(acq_rearm),
+      .rearm_index(acq_rearm_index)
   );
 
   ok_framer_plan u_plan (
@@ -156,6 +160,7 @@ module ok_framer
       .loop_update(loop_update),
       .status(status),
       .rearm(plan_rearm),
+      .rearm_index(plan_rearm_index),
       .handoff_valid(handoff_valid),
       .handoff(handoff),
       .outcome(outcome),
@@ -252,6 +257,7 @@ module ok_framer
 
   // the plan half re-arms at a plan end or an abort, the acquisition half after its own outcomes
   assign acq.rearm = plan_rearm || acq_rearm;
+  assign acq.rearm_index = plan_rearm ? plan_rearm_index : acq_rearm_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

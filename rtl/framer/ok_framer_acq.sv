@@ -18,6 +18,7 @@ module ok_framer_acq
     input logic fall,
     input index_t fall_index,
     input logic timeout,
+    input index_t timeout_index,
     input logic coarse_reject,
     input burst_id_t coarse_reject_id,
 
@@ -50,7 +51,8 @@ module ok_framer_acq
     output logic [31:0] peak_magnitude,
     output logic signed [PHASE_W-1:0] coarse_freq,
     output logic signed [PHASE_W-1:0] fine_freq,
-    output logic rearm
+    output logic rearm,
+    output index_t rearm_index
 );
 
   localparam int WAIT_W = $clog2(COARSE_WAIT + 1);
@@ -64,6 +66,7 @@ module ok_framer_acq
 
   localparam int COARSE_REARM = 48;
   localparam int SEARCH_REARM = 95;
+  localparam int REARM_LEAD = 16;
 
   // sync-word results go to the plan half
   /* verilator lint_off UNUSEDSIGNAL */
@@ -118,8 +121,14 @@ module ok_framer_acq
   // re-arm of a burst that ends here
   logic rearm_wait;
   logic rearm_at_once;
+  logic rearm_fixed;
   index_t rearm_sample;
+  logic rearm_reached;
+  logic rearm_due;
+  logic rearm_far;
+  index_t rearm_distance;
   logic leave_at_once;
+  logic leave_fixed;
   index_t leave_sample;
 
   // end marker owed to the plan half
@@ -336,8 +345,37 @@ module ok_framer_acq
 
   assign pass_decide = decided;
   assign pass_go = decision == OUTCOME_GO;
-  assign window_first = first_path + index_t'(window_size) - 1'b1;
-  assign window_last = first_path + index_t'(window_size) + index_t'(fine_length) - 1'b1;
+
+  // fine window ends from S1, with the size terms summed while the search runs
+  localparam int SUM_SEGMENT_W = 8;
+
+  index_t first_reach;
+  index_t last_reach;
+
+  always_ff @(posedge clk) begin
+    first_reach <= index_t'(window_size) - 1'b1;
+    last_reach  <= index_t'(window_size) + index_t'(fine_length) - 1'b1;
+  end
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_window_first (
+      .a(first_path),
+      .b(first_reach),
+      .carry_in(1'b0),
+      .sum(window_first)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_window_last (
+      .a(first_path),
+      .b(last_reach),
+      .carry_in(1'b0),
+      .sum(window_last)
+  );
 
   // fine frequency from the lag-N sum
   assign fine_start = acq_state == A_FINE_RUN && corr_done && !corr_done_poison;
@@ -362,16 +400,44 @@ module ok_framer_acq
     end
   end
 
-  // re-arm sample of a burst that ends here
+  // re-arm sample X of a burst that ends here; a timeout re-arms at once from the sample after it
+  logic timed_out;
+  logic rejected_after_fall;
+
+  assign timed_out = timeout && acq_state == A_FALL;
+  assign rejected_after_fall = coarse_rejected && (fall_seen || fall) && !coarse_late;
+
   always_ff @(posedge clk) begin
     if (acq_state == A_SEARCH && decided) begin
       leave_at_once <= 1'b0;
+      leave_fixed   <= 1'b1;
       leave_sample  <= search_start + index_t'(window_size) + index_t'(SEARCH_REARM);
     end else if (acq_state == A_FALL || acq_state == A_COARSE) begin
-      leave_at_once <= !coarse_rejected || !(fall_seen || fall);
-      leave_sample  <= (fall_seen ? fall_at : fall_index) + index_t'(COARSE_REARM);
+      leave_at_once <= !rejected_after_fall;
+      leave_fixed <= timed_out || rejected_after_fall;
+      leave_sample  <= timed_out ? timeout_index + 1'b1
+          : (fall_seen ? fall_at : fall_index) + index_t'(COARSE_REARM);
     end else if (acq_state == A_FINE_RUN) begin
       leave_at_once <= 1'b1;
+      leave_fixed   <= 1'b0;
+    end
+  end
+
+  // Arrival of X - 1 is kept once seen, from the decision on, so that a burst held past half
+  // the index range still re-arms, and such a burst names a resume index from the ring instead.
+  assign rearm_distance = corr_written - (rearm_sample + index_t'(REARM_LEAD));
+  assign rearm_far = rearm_reached && rearm_distance[INDEX_W-1] != rearm_distance[INDEX_W-2];
+  assign rearm_due = rearm_wait && (rearm_at_once || rearm_reached || arrived(
+      corr_written, rearm_sample
+  ));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rearm_reached <= 1'b0;
+    end else if (acq_state != A_LEAVE && !rearm_wait) begin
+      rearm_reached <= 1'b0;
+    end else if (arrived(corr_written, rearm_wait ? rearm_sample : leave_sample)) begin
+      rearm_reached <= 1'b1;
     end
   end
 
@@ -382,16 +448,24 @@ module ok_framer_acq
     end else begin
       if (leave) begin
         rearm_wait <= 1'b1;
-      end else if (rearm_wait && (rearm_at_once || arrived(corr_written, rearm_sample))) begin
+      end else if (rearm_due) begin
         rearm_wait <= 1'b0;
       end
-      rearm <= rearm_wait && (rearm_at_once || arrived(corr_written, rearm_sample));
+      rearm <= rearm_due;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rearm_due) begin
+      rearm_index <= rearm_fixed && !rearm_far ? rearm_sample + index_t'(REARM_LEAD)
+          : corr_written + index_t'(REARM_LEAD);
     end
   end
 
   always_ff @(posedge clk) begin
     if (leave) begin
       rearm_at_once <= leave_at_once;
+      rearm_fixed   <= leave_fixed;
       rearm_sample  <= leave_sample;
     end
   end

@@ -40,6 +40,7 @@ module ok_framer_corr_feeder
   localparam int HISTORY_AW = $clog2(HISTORY_DEPTH);
   localparam int TAG_DEPTH = 4;
   localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
+  localparam int SUM_SEGMENT_W = 8;
 
   typedef enum logic [2:0] {
     IDLE,
@@ -109,31 +110,133 @@ module ok_framer_corr_feeder
   index_t last_position;
   logic [TAG_COUNT_W-1:0] tag_count;
 
+  // N and the tap count hold for the job, so each position is one sum from the start
+  index_t start_ahead;
+  index_t search_end;
+  index_t hold_end;
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_start_ahead (
+      .a(start),
+      .b(length),
+      .carry_in(1'b0),
+      .sum(start_ahead)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_search_end (
+      .a(start),
+      .b(length + index_t'(LTS_REF_TAPS - 2)),
+      .carry_in(1'b0),
+      .sum(search_end)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_hold_end (
+      .a(start),
+      .b(length + index_t'(LTS_REF_TAPS - 1)),
+      .carry_in(1'b0),
+      .sum(hold_end)
+  );
+
   always_ff @(posedge clk) begin
     if (state == PREPARE) begin
       limit <= start + index_t'(RING_SPAN) - ((index_t'(count) + index_t'(START_SLACK)) >> 2);
-      search_last <= start + length + index_t'(LTS_REF_TAPS - 2);
-      lag_start <= start + length;
-      history_start <= start + length;
-      hold_word <= (start + length + index_t'(LTS_REF_TAPS - 1)) & ~index_t'(WORD - 1);
+      search_last <= search_end;
+      lag_start <= start_ahead;
+      history_start <= start_ahead;
+      hold_word <= hold_end & ~index_t'(WORD - 1);
     end
     history_end <= hold_word + index_t'(WORD - 1);
     stop_word   <= last_position & ~index_t'(WORD - 1);
   end
 
-  // each word read by the pass is checked on its own
-  index_t read_start;
-  index_t word_limit;
+  // each word read by the pass is checked on its own, against its read start plus the span
+  localparam int WORD_SPAN = RING_SPAN - (WORD + START_SLACK) / 4;
 
-  assign read_start = lag_due ? word - length : word;
-  assign word_limit = read_start + index_t'(RING_SPAN) - index_t'((WORD + START_SLACK) / 4);
-  assign start_unsafe = $signed(ring.wr_index - (state == PASS ? word_limit : limit)) > 0;
+  index_t read_start;
+  index_t lag_word;
+  index_t word_margin;
+  index_t job_margin;
+  index_t margin;
+
+  ok_framer_distance u_lag_word (
+      .minuend(word),
+      .subtrahend(length),
+      .addend('0),
+      .distance(lag_word)
+  );
+
+  ok_framer_distance #(
+      .OFFSET(-WORD_SPAN)
+  ) u_word_margin (
+      .minuend(ring.wr_index),
+      .subtrahend(word),
+      .addend(lag_due ? length : '0),
+      .distance(word_margin)
+  );
+
+  ok_framer_distance u_job_margin (
+      .minuend(ring.wr_index),
+      .subtrahend(limit),
+      .addend('0),
+      .distance(job_margin)
+  );
+
+  assign read_start = lag_due ? lag_word : word;
+  assign margin = state == PASS ? word_margin : job_margin;
+  assign start_unsafe = !margin[INDEX_W-1] && margin != '0;
 
   // word requests of the pass
-  assign lag_needed = $signed(word + index_t'(WORD - 1) - lag_start) >= 0;
-  assign word_ready = arrived(ring.wr_index, word + index_t'(WORD));
-  assign held = resolve == R_WAIT && $signed(word - hold_word) > 0;
-  assign stopped = decided && (!go || $signed(word - stop_word) > 0);
+  index_t lag_distance;
+  index_t ready_distance;
+  index_t hold_distance;
+  index_t stop_distance;
+  logic   past_hold;
+
+  ok_framer_distance #(
+      .OFFSET(WORD - 1)
+  ) u_lag_distance (
+      .minuend(word),
+      .subtrahend(lag_start),
+      .addend('0),
+      .distance(lag_distance)
+  );
+
+  ok_framer_distance #(
+      .OFFSET(-WORD)
+  ) u_ready_distance (
+      .minuend(ring.wr_index),
+      .subtrahend(word),
+      .addend('0),
+      .distance(ready_distance)
+  );
+
+  ok_framer_distance u_hold_distance (
+      .minuend(word),
+      .subtrahend(hold_word),
+      .addend('0),
+      .distance(hold_distance)
+  );
+
+  ok_framer_distance u_stop_distance (
+      .minuend(word),
+      .subtrahend(stop_word),
+      .addend('0),
+      .distance(stop_distance)
+  );
+
+  assign lag_needed = !lag_distance[INDEX_W-1];
+  assign word_ready = !ready_distance[INDEX_W-1];
+  assign past_hold = !hold_distance[INDEX_W-1] && word != hold_word;
+  assign held = resolve == R_WAIT && past_hold;
+  assign stopped = decided && (!go || (!stop_distance[INDEX_W-1] && word != stop_word));
 
   always_comb begin
     ring.req_valid = 1'b0;
@@ -155,13 +258,25 @@ module ok_framer_corr_feeder
     endcase
   end
 
+  index_t next_word;
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_next_word (
+      .a(word),
+      .b(index_t'(WORD)),
+      .carry_in(1'b0),
+      .sum(next_word)
+  );
+
   always_ff @(posedge clk) begin
     if (state == IDLE && cmd_valid) begin
       word <= cmd_start & ~index_t'(WORD - 1);
       lag_due <= 1'b0;
     end else if (state == PASS && request) begin
       if (lag_due || !lag_needed) begin
-        word <= word + index_t'(WORD);
+        word <= next_word;
       end
       lag_due <= !lag_due && lag_needed;
     end
@@ -297,18 +412,38 @@ module ok_framer_corr_feeder
   dero_t [NANT-1:0] rotated_sample;
   tag_t rotated_tag;
   index_t search_offset;
+  index_t search_remaining;
+  logic search_begun;
+  logic search_open;
 
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_search_offset (
+      .a(ring.rsp_index),
+      .b(~start),
+      .carry_in(1'b1),
+      .sum(search_offset)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_search_remaining (
+      .a(search_last),
+      .b(~ring.rsp_index),
+      .carry_in(1'b1),
+      .sum(search_remaining)
+  );
+
+  assign search_begun = !search_offset[INDEX_W-1];
+  assign search_open = !search_remaining[INDEX_W-1];
   assign rsp_lag = state == PASS && tag_lag;
-  assign search_offset = ring.rsp_index - start;
-  assign rsp_search = state == PASS && !tag_lag && $signed(
-      search_offset
-  ) >= 0 && $signed(
-      ring.rsp_index - search_last
-  ) <= 0;
+  assign rsp_search = state == PASS && !tag_lag && search_begun && search_open;
   assign rotate_valid = ring.rsp_valid && (state == JOB_WAIT || rsp_search);
   assign rotate_tag = '{
           index: ring.rsp_index,
-          first: state == PASS ? search_offset == '0 : restart,
+          first: state == PASS ? ring.rsp_index == start : restart,
           last: state == PASS ? ring.rsp_index == search_last : ring.rsp_last,
           overwritten: ring.rsp_overwritten || poison,
           search: state == PASS
@@ -376,8 +511,19 @@ module ok_framer_corr_feeder
   logic product_start;
   index_t sum_index;
 
-  assign sum_index = ring.rsp_index + length;
-  assign product_start = ring.rsp_valid && rsp_lag && $signed(sum_index - lag_start) >= 0;
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_sum_index (
+      .a(ring.rsp_index),
+      .b(length),
+      .carry_in(1'b0),
+      .sum(sum_index)
+  );
+
+  // the lag start is the job start plus N, so a lag product counts once its search offset is
+  // not negative
+  assign product_start = ring.rsp_valid && rsp_lag && search_begun;
 
   always_ff @(posedge clk) begin
     if (ring.rsp_valid && state == PASS && !tag_lag) begin
@@ -431,21 +577,54 @@ module ok_framer_corr_feeder
     end
   end
 
+  // both antennas added in one carry-save row ahead of a carry-select sum
+  logic [SUM_W-1:0] term_re[2];
+  logic [SUM_W-1:0] term_im[2];
+  logic [SUM_W-1:0] save_sum_re;
+  logic [SUM_W-1:0] save_carry_re;
+  logic [SUM_W-1:0] save_sum_im;
+  logic [SUM_W-1:0] save_carry_im;
+  logic [SUM_W-1:0] next_re;
+  logic [SUM_W-1:0] next_im;
+
+  assign term_re[0] = SUM_W'($signed(product_re[0]));
+  assign term_im[0] = SUM_W'($signed(product_im[0]));
+  assign term_re[1] = header.two_ant ? SUM_W'($signed(product_re[1])) : '0;
+  assign term_im[1] = header.two_ant ? SUM_W'($signed(product_im[1])) : '0;
+  assign save_sum_re = sum_re ^ term_re[0] ^ term_re[1];
+  assign save_sum_im = sum_im ^ term_im[0] ^ term_im[1];
+  assign save_carry_re = ((sum_re & term_re[0]) | (sum_re & term_re[1]) |
+                          (term_re[0] & term_re[1])) << 1;
+  assign save_carry_im = ((sum_im & term_im[0]) | (sum_im & term_im[1]) |
+                          (term_im[0] & term_im[1])) << 1;
+
+  ok_segmented_adder #(
+      .WIDTH(SUM_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_next_re (
+      .a(save_sum_re),
+      .b(save_carry_re),
+      .carry_in(1'b0),
+      .sum(next_re)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(SUM_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_next_im (
+      .a(save_sum_im),
+      .b(save_carry_im),
+      .carry_in(1'b0),
+      .sum(next_im)
+  );
+
   always_ff @(posedge clk) begin
     if (state == IDLE) begin
       sum_re <= '0;
       sum_im <= '0;
     end else if (product_valid[CMUL_LATENCY-1]) begin
-      sum_re <= sum_re + SUM_W'($signed(
-          product_re[0]
-      )) + (header.two_ant ? SUM_W'($signed(
-          product_re[1]
-      )) : '0);
-      sum_im <= sum_im + SUM_W'($signed(
-          product_im[0]
-      )) + (header.two_ant ? SUM_W'($signed(
-          product_im[1]
-      )) : '0);
+      sum_re <= $signed(next_re);
+      sum_im <= $signed(next_im);
       sum_at <= product_index[CMUL_LATENCY-1];
     end
   end
@@ -491,8 +670,10 @@ module ok_framer_corr_feeder
       resolve <= R_WAIT;
     end else begin
       case (resolve)
+        // A rejected or poisoned search needs no history, and it must not wait for the word that
+        // holds c0 + N + 63, which its stop leaves unread when that word starts after the search.
         R_WAIT: begin
-          if (decided && $signed(word - hold_word) > 0 && !lag_due && drained) begin
+          if (decided && (!go || past_hold) && !lag_due && drained) begin
             resolve <= go ? R_FIRST : R_DONE;
           end
         end
@@ -536,10 +717,27 @@ module ok_framer_corr_feeder
     end
   end
 
+  index_t first_distance;
+  index_t last_distance;
+
+  ok_framer_distance u_first_distance (
+      .minuend(first_position),
+      .subtrahend(history_end),
+      .addend('0),
+      .distance(first_distance)
+  );
+
+  ok_framer_distance u_last_distance (
+      .minuend(last_position),
+      .subtrahend(history_end),
+      .addend('0),
+      .distance(last_distance)
+  );
+
   always_ff @(posedge clk) begin
     if (resolve == R_WAIT) begin
-      first_live <= $signed(first_position - history_end) > 0;
-      last_live  <= $signed(last_position - history_end) > 0;
+      first_live <= !first_distance[INDEX_W-1] && first_position != history_end;
+      last_live  <= !last_distance[INDEX_W-1] && last_position != history_end;
     end else begin
       if (sum_valid && first_live && sum_at == first_position) begin
         first_live <= 1'b0;
@@ -578,10 +776,33 @@ module ok_framer_corr_feeder
     end
   end
 
+  logic [SUM_W-1:0] difference_re;
+  logic [SUM_W-1:0] difference_im;
+
+  ok_segmented_adder #(
+      .WIDTH(SUM_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_difference_re (
+      .a(last_re),
+      .b(~first_re),
+      .carry_in(1'b1),
+      .sum(difference_re)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(SUM_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_difference_im (
+      .a(last_im),
+      .b(~first_im),
+      .carry_in(1'b1),
+      .sum(difference_im)
+  );
+
   always_ff @(posedge clk) begin
     if (state == PASS && pass_finished) begin
-      lag_re <= last_re - first_re;
-      lag_im <= last_im - first_im;
+      lag_re <= $signed(difference_re);
+      lag_im <= $signed(difference_im);
     end
   end
 

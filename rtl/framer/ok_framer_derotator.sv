@@ -26,23 +26,46 @@ module ok_framer_derotator
   localparam int ROTATE_SHIFT = 12;
   localparam int CMUL_LATENCY = 3;
   localparam int LATENCY = 3 + CMUL_LATENCY;
+  localparam int SUM_SEGMENT_W = 8;
 
-  // phase accumulator
+  // phase accumulator, with both the restart and the running value summed ahead of the restart
+  // flag, which arrives late from the response compares
   logic [PHASE_W-1:0] phase_next;
-  logic [PHASE_W-1:0] phase_now;
-  logic [ STEP_W-1:0] table_index;
+  logic [PHASE_W-1:0] restart_sum;
+  logic [PHASE_W-1:0] running_sum;
+  logic [ STEP_W-1:0] restart_index;
+  logic [ STEP_W-1:0] running_index;
   logic [ STEP_W-1:0] table_index_q;
 
-  assign phase_now   = in_restart ? in_phase : phase_next;
+  ok_segmented_adder #(
+      .WIDTH(PHASE_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_restart_sum (
+      .a(in_phase),
+      .b(in_freq),
+      .carry_in(1'b0),
+      .sum(restart_sum)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(PHASE_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_running_sum (
+      .a(phase_next),
+      .b(in_freq),
+      .carry_in(1'b0),
+      .sum(running_sum)
+  );
 
   // round the phase to 1/1024 turn, half up
-  assign table_index = phase_now[PHASE_W-1-:STEP_W] + STEP_W'(phase_now[PHASE_W-1-STEP_W]);
+  assign restart_index = in_phase[PHASE_W-1-:STEP_W] + STEP_W'(in_phase[PHASE_W-1-STEP_W]);
+  assign running_index = phase_next[PHASE_W-1-:STEP_W] + STEP_W'(phase_next[PHASE_W-1-STEP_W]);
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      phase_next <= phase_now + in_freq;
+      phase_next <= in_restart ? restart_sum : running_sum;
     end
-    table_index_q <= table_index;
+    table_index_q <= in_restart ? restart_index : running_index;
   end
 
   // quarter-wave lookup

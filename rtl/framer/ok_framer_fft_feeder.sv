@@ -48,7 +48,6 @@ module ok_framer_fft_feeder
 
   typedef struct packed {
     dero_t sample;
-    index_t index;
     logic antenna;
     logic first;
     logic last;
@@ -66,11 +65,10 @@ module ok_framer_fft_feeder
   } read_tag_t;
 
   typedef struct packed {
-    index_t index;
-    logic   antenna;
-    logic   first;
-    logic   last;
-    logic   bad;
+    logic antenna;
+    logic first;
+    logic last;
+    logic bad;
   } rotate_tag_t;
 
   read_state_e read_state;
@@ -119,6 +117,7 @@ module ok_framer_fft_feeder
   logic [1:0] entry_valid;
   job_header_t entry_header[2];
   logic entry_marker[2];
+  index_t entry_start[2];
   logic entry_push;
   logic entry_pop;
 
@@ -145,14 +144,17 @@ module ok_framer_fft_feeder
     if (entry_pop) begin
       entry_header[0] <= entry_header[1];
       entry_marker[0] <= entry_marker[1];
+      entry_start[0]  <= entry_start[1];
     end
     if (entry_push) begin
       if (entry_pop ? entry_valid[1] : entry_valid[0]) begin
         entry_header[1] <= cmd_header;
         entry_marker[1] <= cmd_marker;
+        entry_start[1]  <= cmd_refresh ? '0 : cmd_start;
       end else begin
         entry_header[0] <= cmd_header;
         entry_marker[0] <= cmd_marker;
+        entry_start[0]  <= cmd_refresh ? '0 : cmd_start;
       end
     end
   end
@@ -208,14 +210,35 @@ module ok_framer_fft_feeder
   assign cmd_length = LENGTH_W'(1) << cmd_header.log2n;
   assign cmd_reads  = cmd_header.two_ant ? {cmd_length, 1'b0} : {1'b0, cmd_length};
 
+  index_t cmd_limit;
+  index_t limit_margin;
+
+  ok_framer_distance #(
+      .OFFSET(RING_SPAN)
+  ) u_cmd_limit (
+      .minuend(cmd_start),
+      .subtrahend((index_t'(cmd_reads) + index_t'(START_SLACK)) >> 2),
+      .addend('0),
+      .distance(cmd_limit)
+  );
+
   always_ff @(posedge clk) begin
     if (entry_push) begin
-      limit <= cmd_start + index_t'(RING_SPAN) -
-          ((index_t'(cmd_reads) + index_t'(START_SLACK)) >> 2);
+      limit <= cmd_limit;
     end
   end
 
-  assign start_unsafe = $signed(ring.wr_index - limit) > 0;
+  // past the limit when wr_index - limit - 1 is not negative, so only the sign is needed
+  ok_framer_distance #(
+      .OFFSET(-1)
+  ) u_limit_margin (
+      .minuend(ring.wr_index),
+      .subtrahend(limit),
+      .addend('0),
+      .distance(limit_margin)
+  );
+
+  assign start_unsafe = !limit_margin[INDEX_W-1];
 
   assign tag_push = request;
   assign tag_in = '{
@@ -411,7 +434,6 @@ module ok_framer_fft_feeder
 
   assign read_sample[0] = ring.rsp_sample[tag_head.antenna];
   assign read_tag = '{
-          index: ring.rsp_index,
           antenna: tag_head.antenna,
           first: read_restart && !tag_head.antenna,
           last: ring.rsp_last && tag_head.final_read,
@@ -453,7 +475,6 @@ module ok_framer_fft_feeder
     if (rotated_valid) begin
       buffer_in = '{
           sample : rotated_sample[0],
-          index: rotated_tag.index,
           antenna: rotated_tag.antenna,
           first: rotated_tag.first,
           last: rotated_tag.last,
@@ -462,7 +483,6 @@ module ok_framer_fft_feeder
     end else begin
       buffer_in = '{
           sample : tap_hit ? tap_value : '0,
-          index: index_t'(position),
           antenna: position_antenna,
           first: position == '0 && !position_antenna,
           last: generate_final,
@@ -497,10 +517,14 @@ module ok_framer_fft_feeder
   logic next_valid;
   logic next_marker;
   job_header_t next_header;
+  index_t next_start;
   logic job_poison;
   logic burst_poison;
   logic beat_poison;
+  logic clean_last;
+  logic counted;
   logic [NSYM_W-1:0] clean_jobs;
+  logic [NSYM_W-1:0] clean_next;
 
   // the entry that owns the next loaded beat; a job's last beat hands over in its own cycle
   assign closing = accepted && job.last && !job.bubble && !job.marker;
@@ -508,6 +532,7 @@ module ok_framer_fft_feeder
   assign next_valid = entry_pop ? entry_valid[1] : entry_valid[0];
   assign next_marker = entry_pop ? entry_marker[1] : entry_marker[0];
   assign next_header = entry_pop ? entry_header[1] : entry_header[0];
+  assign next_start = entry_pop ? entry_start[1] : entry_start[0];
 
   assign load = !job.valid || job.ready;
   assign in_job = (open || (job.valid && job.first && !job.bubble && !job.marker)) && !closing;
@@ -516,6 +541,11 @@ module ok_framer_fft_feeder
   assign send_bubble = load && !buffer_pop && !send_marker && !in_job;
   assign output_idle = !open && !buffer_out_valid && !entry_valid[1];
   assign beat_poison = buffer_out.bad || (job_poison && !buffer_out.first) || burst_poison;
+
+  // A clean data job is counted when its last beat leaves, from a flag registered with that beat,
+  // and the count keeps its successor ready, so neither the buffer output nor a carry chain lies
+  // in front of it.
+  assign counted = closing && clean_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -545,14 +575,17 @@ module ok_framer_fft_feeder
       job.header.poison <= buffer_pop && beat_poison;
       job.first <= buffer_pop && buffer_out.first;
       job.last <= buffer_pop && buffer_out.last;
+      clean_last <= buffer_pop && buffer_out.last && !beat_poison
+          && next_header.job_type == JOB_DATA;
       if (buffer_pop) begin
         job.antenna <= buffer_out.antenna;
-        job.index   <= buffer_out.index;
-        job.sample  <= buffer_out.sample;
+        job.index <= buffer_out.first || buffer_out.antenna != job.antenna ? next_start
+            : job.index + 1'b1;
+        job.sample <= buffer_out.sample;
       end
       // a poisoned burst ends as an abort, with the number of clean data jobs
       if (send_marker) begin
-        job.header.symbol <= clean_jobs;
+        job.header.symbol <= counted ? clean_next : clean_jobs;
         if (burst_poison && next_header.end_kind == END_DONE) begin
           job.header.end_kind <= END_ABORT;
         end
@@ -565,17 +598,22 @@ module ok_framer_fft_feeder
     if (!rst_n) begin
       job_poison   <= 1'b0;
       burst_poison <= 1'b0;
-      clean_jobs   <= '0;
     end else if (send_marker) begin
       job_poison   <= 1'b0;
       burst_poison <= 1'b0;
-      clean_jobs   <= '0;
     end else if (buffer_pop) begin
       job_poison   <= beat_poison && !buffer_out.last;
       burst_poison <= burst_poison || beat_poison;
-      if (buffer_out.last && !beat_poison && next_header.job_type == JOB_DATA) begin
-        clean_jobs <= clean_jobs + 1'b1;
-      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || send_marker) begin
+      clean_jobs <= '0;
+      clean_next <= NSYM_W'(1);
+    end else if (counted) begin
+      clean_jobs <= clean_next;
+      clean_next <= clean_next + 1'b1;
     end
   end
 

@@ -63,42 +63,65 @@ module ok_framer_fine
   // angle in turns
   logic angle_valid;
   logic signed [ANGLE_W-1:0] angle;
-  // only the angle is needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [CORDIC_W:0] magnitude;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  ok_cordic #(
+  ok_framer_angle #(
       .IN_W(CORDIC_W),
       .ANGLE_W(ANGLE_W)
-  ) u_cordic (
+  ) u_angle (
       .clk(clk),
       .rst_n(rst_n),
-      .en(1'b1),
       .in_valid(stage_valid[2]),
       .x(cordic_x),
       .y(cordic_y),
       .out_valid(angle_valid),
-      .angle(angle),
-      .mag(magnitude)
+      .angle(angle)
   );
 
   // lag-N phase less the coarse rotation over N samples
+  localparam int SUM_SEGMENT_W = 8;
+
   logic signed [PHASE_W-1:0] residual;
   logic residual_valid;
   logic signed [PHASE_W-1:0] rounding;
+  logic signed [PHASE_W-1:0] coarse_turn;
+  logic [PHASE_W-1:0] residual_next;
+  logic [PHASE_W-1:0] rounded;
+
+  // the coarse word and the size hold for the whole angle, so their terms are registered
+  always_ff @(posedge clk) begin
+    coarse_turn <= in_coarse <<< in_log2n;
+    rounding <= PHASE_W'(1) <<< (in_log2n - 1'b1);
+  end
+
+  ok_segmented_adder #(
+      .WIDTH(PHASE_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_residual (
+      .a({angle, (PHASE_W - ANGLE_W)'(0)}),
+      .b(~coarse_turn),
+      .carry_in(1'b1),
+      .sum(residual_next)
+  );
 
   always_ff @(posedge clk) begin
     if (angle_valid) begin
-      residual <= {angle, (PHASE_W - ANGLE_W)'(0)} - (in_coarse <<< in_log2n);
+      residual <= $signed(residual_next);
     end
   end
 
-  assign rounding = PHASE_W'(1) <<< (in_log2n - 1'b1);
+  ok_segmented_adder #(
+      .WIDTH(PHASE_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_rounded (
+      .a(residual),
+      .b(rounding),
+      .carry_in(1'b0),
+      .sum(rounded)
+  );
 
   always_ff @(posedge clk) begin
     if (residual_valid) begin
-      out_freq <= (residual + rounding) >>> in_log2n;
+      out_freq <= $signed(rounded) >>> in_log2n;
     end
   end
 

@@ -8,6 +8,7 @@ module ok_framer_plan
     ok_phase_if.sink loop_update,
     ok_status_if.framer status,
     output logic rearm,
+    output index_t rearm_index,
 
     input logic handoff_valid,
     output logic handoff,
@@ -58,6 +59,10 @@ module ok_framer_plan
 
   localparam int UPDATE_DEPTH = 4;
   localparam int REFERENCE_W = 3;
+  localparam int SUM_SEGMENT_W = 8;
+
+  // the update that a data symbol waits for is the one of two symbols before it
+  localparam logic [NSYM_W-1:0] WANTED_FIRST = NSYM_W'(-2);
 
   typedef enum logic [3:0] {
     P_IDLE,
@@ -124,6 +129,7 @@ module ok_framer_plan
   index_t eval_distance;
   logic [PHASE_W-1:0] eval_phase;
   logic rearm_event;
+  logic rearm_closed;
   logic close_ready;
   logic fine_sent;
   logic fine_take;
@@ -141,7 +147,7 @@ module ok_framer_plan
   logic finished;
   logic correction_apply;
   logic signed [1:0] loop_slip;
-  index_t correction_step;
+  index_t window_corrected;
   index_t expected_correction;
   logic signed [1:0] slip_applied;
   logic report_valid;
@@ -178,7 +184,6 @@ module ok_framer_plan
   logic [NSYM_W-1:0] wanted;
   logic update_match;
 
-  assign wanted = symbol - NSYM_W'(2);
   assign update_push = loop_update.valid && plan_state != P_IDLE && loop_update.burst_id == burst &&
       loops;
   assign update_in = '{
@@ -206,26 +211,51 @@ module ok_framer_plan
   );
 
   // phase function evaluation
+  index_t distance_from;
+  index_t distance_to;
+  logic signed [PHASE_W-1:0] fine_total;
+
+  ok_segmented_adder #(
+      .WIDTH(PHASE_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_fine_total (
+      .a(total_coarse),
+      .b(burst_fine),
+      .carry_in(1'b0),
+      .sum(fine_total)
+  );
+
   always_comb begin
     eval_base = anchor_phase;
     eval_freq = anchor_freq;
-    eval_distance = window - anchor_index;
+    distance_from = anchor_index;
+    distance_to = window;
     case (plan_state)
       P_EVAL_REFERENCE: begin
-        eval_distance = path - anchor_index;
+        distance_to = path;
       end
       P_EVAL_FINE: begin
         eval_base = reference_phase;
-        eval_freq = total_coarse + burst_fine;
-        eval_distance = window - path;
+        eval_freq = fine_total;
+        distance_from = path;
       end
       P_RUN: begin
-        eval_distance = word_start - anchor_index;
+        distance_to = word_start;
       end
       default: begin
       end
     endcase
   end
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_distance (
+      .a(distance_to),
+      .b(~distance_from),
+      .carry_in(1'b1),
+      .sum(eval_distance)
+  );
 
   assign eval_start = !eval_busy && (plan_state == P_EVAL_REFERENCE || plan_state == P_EVAL_FINE ||
       plan_state == P_EVAL_LOOP || plan_state == P_EVAL_JOB || sync_eval);
@@ -233,7 +263,6 @@ module ok_framer_plan
   // the correlation job of a word starts from the anchor of the data symbol before it
   assign sync_eval = plan_state == P_RUN && kind == KIND_DATA && word_due && !sync_eval_done &&
       !sync_pending && !aborting;
-  assign word_start = window + index_t'(mode.backoff) + length_of(mode.log2n) - index_t'(SYNC_LEAD);
 
   ok_framer_phase_eval u_eval (
       .clk(clk),
@@ -257,13 +286,43 @@ module ok_framer_plan
   end
 
   // job windows, registered twice before use
-  logic job_arrived;
-  logic last_symbol;
+  logic   job_arrived;
+  logic   last_symbol;
+  index_t symbol_length;
+  index_t symbol_lead;
+  index_t word_lead;
+  index_t window_ahead;
+  index_t word_ahead;
 
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_window_ahead (
+      .a(window),
+      .b(symbol_length),
+      .carry_in(1'b0),
+      .sum(window_ahead)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_word_ahead (
+      .a(window),
+      .b(word_lead),
+      .carry_in(1'b0),
+      .sum(word_ahead)
+  );
+
+  // the mode is taken at the hand-over and its sums are ready before the first window moves
   always_ff @(posedge clk) begin
-    window_end  <= window + length_of(mode.log2n);
+    symbol_length <= length_of(mode.log2n);
+    symbol_lead <= length_of(mode.log2n) - index_t'(SYNC_LEAD);
+    word_lead <= symbol_lead + index_t'(mode.backoff);
+    window_end <= window_ahead;
+    word_start <= word_ahead;
     symbol_step <= length_of(mode.log2n) + index_t'(mode.guard);
-    sync_step   <= symbol_step + index_t'(mode.sync_len);
+    sync_step <= symbol_step + index_t'(mode.sync_len);
     job_arrived <= arrived(fft_written, window_end);
   end
 
@@ -282,12 +341,14 @@ module ok_framer_plan
       plan_state <= P_IDLE;
       kind <= KIND_COPY1;
       symbol <= '0;
+      wanted <= WANTED_FIRST;
       end_kind <= END_DONE;
     end else begin
       case (plan_state)
         P_IDLE: begin
           kind   <= KIND_COPY1;
           symbol <= '0;
+          wanted <= WANTED_FIRST;
           if (handoff) begin
             if (outcome == OUTCOME_GO) begin
               plan_state <= P_ARRIVE;
@@ -372,6 +433,7 @@ module ok_framer_plan
               default: begin
                 if (!last_symbol) begin
                   symbol <= symbol + 1'b1;
+                  wanted <= wanted + 1'b1;
                 end
                 end_kind <= END_DONE;
                 if (last_symbol) begin
@@ -519,7 +581,8 @@ module ok_framer_plan
       .word_final(finished),
       .apply(correction_apply),
       .loop_slip(loop_slip),
-      .step(correction_step),
+      .position(window),
+      .corrected(window_corrected),
       .expected(expected_correction),
       .slip_applied(slip_applied),
       .report_valid(report_valid),
@@ -582,6 +645,53 @@ module ok_framer_plan
     end
   end
 
+  // window moves, summed ahead of their conditions
+  index_t window_first;
+  index_t window_advanced;
+  index_t advance;
+  logic signed [PHASE_W-1:0] loop_freq;
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_window_first (
+      .a(first_path),
+      .b(~index_t'(acq_mode.backoff)),
+      .carry_in(1'b1),
+      .sum(window_first)
+  );
+
+  // kind and group count hold for a whole job, and a job never finishes in its first cycle
+  always_ff @(posedge clk) begin
+    if (kind == KIND_COPY1) begin
+      advance <= symbol_length;
+    end else if (kind == KIND_DATA && sync_due) begin
+      advance <= sync_step;
+    end else begin
+      advance <= symbol_step;
+    end
+  end
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_window_advanced (
+      .a(window),
+      .b(advance),
+      .carry_in(1'b0),
+      .sum(window_advanced)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(PHASE_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_loop_freq (
+      .a(anchor_freq),
+      .b(pending_step),
+      .carry_in(1'b0),
+      .sum(loop_freq)
+  );
+
   // burst state, windows and the anchor
   always_ff @(posedge clk) begin
     if (handoff && outcome == OUTCOME_GO) begin
@@ -594,21 +704,17 @@ module ok_framer_plan
       anchor_index <= search_start;
       anchor_phase <= '0;
       anchor_freq <= coarse_freq;
-      window <= first_path - index_t'(acq_mode.backoff);
+      window <= window_first;
     end else if (handoff) begin
       burst <= acq_burst;
       bank  <= acq_bank;
       mode  <= acq_mode;
     end
     if (correction_apply) begin
-      window <= window + correction_step;
+      window <= window_corrected;
     end
     if (run_finish && kind != KIND_REFRESH) begin
-      if (kind == KIND_COPY1) begin
-        window <= window + length_of(mode.log2n);
-      end else begin
-        window <= kind == KIND_DATA && sync_due ? window + sync_step : window + symbol_step;
-      end
+      window <= window_advanced;
     end
     if (plan_state == P_EVAL_REFERENCE && eval_valid) begin
       reference_phase <= eval_phase;
@@ -617,12 +723,12 @@ module ok_framer_plan
     if (plan_state == P_EVAL_FINE && eval_valid) begin
       anchor_index <= window;
       anchor_phase <= eval_phase;
-      anchor_freq  <= total_coarse + burst_fine;
+      anchor_freq  <= fine_total;
     end
     if (plan_state == P_EVAL_LOOP && eval_valid) begin
       anchor_index <= window;
       anchor_phase <= eval_phase;
-      anchor_freq  <= anchor_freq + pending_step;
+      anchor_freq  <= loop_freq;
     end
     if ((plan_state == P_EVAL_JOB || plan_state == P_EVAL_FINE) && eval_valid) begin
       job_phase <= eval_phase;
@@ -725,9 +831,17 @@ module ok_framer_plan
   // re-arm at plan end even with jobs still queued, or once an aborted burst is closed; a burst
   // that ended in the acquisition half has been re-armed there
   assign close_ready = !sync_running;
+  assign rearm_closed = plan_state == P_CLOSE && end_kind != END_DONE && close_ready;
   assign rearm_event = !rearm_done && ((plan_end_known && fine_sent && arrived(
       fft_written, plan_end
-  )) || (plan_state == P_CLOSE && end_kind != END_DONE && close_ready));
+  )) || rearm_closed);
+
+  // an aborted burst names a resume index from the ring, a plan end 16 samples past E
+  always_ff @(posedge clk) begin
+    if (rearm_event) begin
+      rearm_index <= (rearm_closed ? fft_written : plan_end) + index_t'(16);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

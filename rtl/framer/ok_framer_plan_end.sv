@@ -22,6 +22,8 @@ module ok_framer_plan_end
     output logic   plan_end_known
 );
 
+  localparam int SUM_SEGMENT_W = 8;
+
   // plan end, walked one data symbol per cycle after the hand-over
   logic plan_go;
   logic [1:0] walk_hold;
@@ -49,20 +51,65 @@ module ok_framer_plan_end
     end
   end
 
+  index_t walk_first;
+  index_t walk_symbol;
+  index_t walk_word;
+  index_t corrected_end;
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_walk_first (
+      .a(first_path),
+      .b(length_of(acq_mode.log2n) << 1),
+      .carry_in(1'b0),
+      .sum(walk_first)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_walk_symbol (
+      .a(walk_end),
+      .b(symbol_step),
+      .carry_in(1'b0),
+      .sum(walk_symbol)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_walk_word (
+      .a(walk_end),
+      .b(sync_step),
+      .carry_in(1'b0),
+      .sum(walk_word)
+  );
+
   // the hold covers the two register stages of the symbol steps
   always_ff @(posedge clk) begin
     if (handoff) begin
       walk_group <= '0;
-      walk_end   <= first_path + (length_of(acq_mode.log2n) << 1);
+      walk_end   <= walk_first;
     end else if (walk_hold == '0 && walk_left != '0) begin
       walk_group <= walk_sync ? '0 : walk_group + 1'b1;
-      walk_end   <= walk_sync ? walk_end + sync_step : walk_end + symbol_step;
+      walk_end   <= walk_sync ? walk_word : walk_symbol;
     end
   end
 
   // corrections move the end once they are decided
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_corrected_end (
+      .a(walk_end),
+      .b(expected_correction),
+      .carry_in(1'b0),
+      .sum(corrected_end)
+  );
+
   always_ff @(posedge clk) begin
-    plan_end <= walk_end + expected_correction;
+    plan_end <= corrected_end;
   end
 
   always_ff @(posedge clk) begin

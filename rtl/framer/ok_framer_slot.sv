@@ -36,7 +36,7 @@ module ok_framer_slot
   localparam int SLOT_MIN = 2;
 
   // correlation start, product and set, less the refresh job and the quarter of the word, in samples
-  localparam int SLOT_BASE = 182 + (1024 / SYNC_LANES + 46) / 4;
+  localparam int SLOT_BASE = 182 + (1024 / SYNC_LANES + 110) / 4;
 
   // the slot J of the burst, stepped up from 2 at the hand-over
   logic [SLOT_W-1:0] slot;

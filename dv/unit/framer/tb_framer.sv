@@ -101,6 +101,7 @@ module tb_framer;
   int gap_percent;
   int head_pause = 0;
   int granule = 1;
+  int sample_period = CYCLES_PER_SAMPLE;
   int cycles = 0;
   int errors = 0;
 
@@ -108,7 +109,7 @@ module tb_framer;
     cycles <= cycles + 1;
     written_before <= written;
     // the ring publishes samples one at a time or in words of four
-    if (cycles % (CYCLES_PER_SAMPLE * granule) == 0) begin
+    if (cycles % (sample_period * granule) == 0) begin
       written <= written + index_t'(granule);
     end
     if (cycles > WATCHDOG_CYCLES) begin
@@ -183,6 +184,9 @@ module tb_framer;
   logic [31:0] anchor_freq;
   index_t data_window;
   int slip_total;
+  int taken_sign;
+  int slips_dropped;
+  int dropped_total = 0;
   int sync_total;
   int next_job;
   int jobs_done;
@@ -625,7 +629,7 @@ module tb_framer;
     int size;
     int needed;
     size = 1 << setting.log2n;
-    needed = 182 + (1024 / SYNC_LANES + 46) / 4 + setting.sync_len / 4 +
+    needed = 182 + (1024 / SYNC_LANES + 110) / 4 + setting.sync_len / 4 +
         (setting.two_ant ? 2 * size : size) / 4;
     for (int j = 2; j < 16; j++) begin
       if (j * (size + setting.guard) + (j - 1) / setting.sync_period * setting.sync_len >= needed) begin
@@ -919,6 +923,11 @@ module tb_framer;
       end
       if (b.time_loop) slip = update_slip[m];
     end
+    // a slip in the direction of the word taken at the symbol before is dropped
+    if (taken_sign * slip > 0) begin
+      slip = 0;
+      slips_dropped++;
+    end
     w = sync_on() ? slot_word(symbol) : -1;
     correction = slip_total + sync_total;
     planned = correction + slip;
@@ -934,6 +943,7 @@ module tb_framer;
       data_window = data_window + index_t'(slip);
       slip_total += slip;
     end
+    taken_sign = !take ? 0 : target > correction ? 1 : -1;
     if (w >= 0) begin
       expected_found.push_back(word_found[w]);
       expected_shift.push_back(take ? target - correction : 0);
@@ -1133,6 +1143,7 @@ module tb_framer;
   // status and re-arm
   index_t plan_end;
   int timeout_cycle;
+  index_t timeout_index;
   index_t acq_fall_index;
 
   function automatic bit search_outcome();
@@ -1148,6 +1159,42 @@ module tb_framer;
   // the detector resumes at this sample after a burst that ends in the acquisition half
   function automatic index_t rearm_sample();
     return coarse_rejection ? acq_fall_index + index_t'(48) : search_start + index_t'(n + 95);
+  endfunction
+
+  // the first sample the detector decides after the re-arm
+  task automatic check_rearm_index();
+    index_t expected;
+    index_t plan;
+    bit at_plan_end;
+    plan = plan_end + index_t'(slip_total + sync_total);
+    at_plan_end = !acquisition_outcome() && fine_seen && (expected_end == END_DONE || !marker_seen);
+    if (b.timeout) begin
+      expected = timeout_index + index_t'(17);
+    end else if (coarse_rejection || search_outcome()) begin
+      expected = rearm_sample() + index_t'(16);
+    end else if (at_plan_end) begin
+      // the plan end as the framer knew it, within the corrections still in flight
+      expected = acq.rearm_index;
+      if ($signed(
+              written_before - (acq.rearm_index - index_t'(16))
+          ) < 0 || abs_distance(
+              acq.rearm_index - index_t'(16), plan
+          ) > shifts_ahead()) begin
+        fail($sformatf(
+             "re-arm index %0d, plan end %0d, written %0d", acq.rearm_index, plan, written_before));
+      end
+    end else begin
+      expected = written_before + index_t'(16);
+    end
+    if (acq.rearm_index != expected) begin
+      fail($sformatf("re-arm index %0d, expected %0d", acq.rearm_index, expected));
+    end
+  endtask
+
+  function automatic int abs_distance(index_t a, index_t b);
+    int difference;
+    difference = int'($signed(a - b));
+    return difference < 0 ? -difference : difference;
   endfunction
 
   always @(posedge clk) begin
@@ -1174,11 +1221,13 @@ module tb_framer;
         // a decision that comes after the re-arm sample re-arms a few cycles after it
         if (!b.timeout && (coarse_rejection || search_outcome()) && ($signed(
                 written_before - rearm_sample()
-            ) < 0 || (written_before != rearm_sample() &&
-                      cycles - (coarse_rejection ? reject_cycle : result_cycle) > 8))) begin
+            ) < 0 || ($signed(
+                written_before - rearm_sample()
+            ) >= granule && cycles - (coarse_rejection ? reject_cycle : result_cycle) > 8))) begin
           fail($sformatf(
                "re-arm with sample %0d written, expected %0d", written_before, rearm_sample()));
         end
+        check_rearm_index();
         if (expected_end != END_DONE && sync_open) fail("re-arm while a sync job runs");
         if (expect_held) begin
           if (next_job > b.nsym + 1 || (next_job == b.nsym + 1 && in_job)) begin
@@ -1348,6 +1397,8 @@ module tb_framer;
     if (acq_b.timeout) begin
       repeat (200) @(posedge clk);
       acq.timeout <= 1'b1;
+      timeout_index = written - index_t'(5);
+      acq.corr_index <= timeout_index;
       timeout_cycle = cycles;
       if (acq_b.coarse_reject == REJECT_AT_TIMEOUT) send_coarse_reject(acq_id);
       @(posedge clk);
@@ -1397,6 +1448,8 @@ module tb_framer;
     next_job = 0;
     jobs_done = 0;
     slip_total = 0;
+    taken_sign = 0;
+    slips_dropped = 0;
     sync_total = 0;
     rearms = 0;
     rejects = 0;
@@ -1478,7 +1531,7 @@ module tb_framer;
            reported_found.size()
            ));
     end
-    if (b.word_offset != 0 && expected_end == END_DONE && word_decided(
+    if (b.word_offset != 0 && !b.time_loop && expected_end == END_DONE && word_decided(
             1
         ) && slip_total + sync_total != b.word_offset) begin
       fail($sformatf(
@@ -1497,6 +1550,8 @@ module tb_framer;
       end
       $display("1.5-sample delay: %0d word moves, windows end %0d samples late", moves, sync_total);
     end
+    if (slips_dropped != 0) $display("slips dropped after a taken word: %0d", slips_dropped);
+    dropped_total += slips_dropped;
     if (slip_status_sum != slip_total) begin
       fail($sformatf("status slips sum to %0d, applied %0d", slip_status_sum, slip_total));
     end
@@ -1592,6 +1647,7 @@ module tb_framer;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "basic";
     if (!$value$plusargs("gaps=%d", gap_percent)) gap_percent = 0;
     if (!$value$plusargs("granule=%d", granule)) granule = 1;
+    if (!$value$plusargs("period=%d", sample_period)) sample_period = CYCLES_PER_SAMPLE;
     if (!$value$plusargs("bubble_ready=%d", bubble_percent)) bubble_percent = 85;
     if (!$value$plusargs("tail_stall=%d", tail_stall_cycles)) tail_stall_cycles = TAIL_STALL_CYCLES;
     if (!$value$plusargs("start=%d", start_index)) start_index = 1000;
@@ -1603,6 +1659,7 @@ module tb_framer;
     acq.detect = 1'b0;
     acq.fall = 1'b0;
     acq.timeout = 1'b0;
+    acq.corr_index = '0;
     acq.busy = 1'b0;
     acq.coarse_reject = 1'b0;
     acq.coarse_reject_id = '0;
@@ -2007,6 +2064,9 @@ module tb_framer;
       end
     endcase
 
+    if ($test$plusargs("slip_drop") && dropped_total == 0) begin
+      fail("no slip followed a taken word in its direction");
+    end
     if (errors != 0) begin
       $display("FAIL %0d errors", errors);
       $fatal(1);
