@@ -52,7 +52,7 @@ Beats are taken from ``fft_bins`` in order, and each is handled by its header.
    * - Beat
      - Handling
    * - marker
-     - Forwarded unchanged
+     - Forwarded unchanged, but waits until no store update is in progress
    * - JOB_DATA
      - Forwarded unchanged, but the first beat waits until no store update is in progress
    * - JOB_LTS1
@@ -66,19 +66,21 @@ Beats are taken from ``fft_bins`` in order, and each is handled by its header.
 
 The mode of the bank named in the header is latched when the first beat of an LTS job arrives with a burst id that differs from the one latched before, or after reset. The unit uses LOG2N, TWO_ANT, BACKOFF, SMOOTH_EN, SMOOTH_COEF and LTS_USED_RECIP of the latched mode.
 
-An LTS job starts only when the previous store update has completed. Once started, its beats are accepted at one per cycle with ``ready`` high, and the job's last beat is the one with ``last`` set. The update is complete when every store write of the job has been made and, for copy 2, the noise variance and SNR are final. Copy 2 and a refresh job start only when two conditions hold:
+A job that writes a store (JOB_LTS1, JOB_LTS2 or JOB_SYNC_REFRESH) starts only when the store update of the job before it has completed. Once an LTS job has started, its beats are accepted at one per cycle with ``ready`` high, and the job's last beat is the one with ``last`` set. The update is complete when every store write of the job has been made and, for copy 2, the noise variance and SNR are final. Copy 2 and a refresh job start only when two conditions hold:
 
 * no beat is waiting in the forwarding buffer;
 * at least ``STORE_GUARD`` = 16 cycles have passed since the last beat was accepted on ``data_bins``.
 
 The beats of a refresh job are accepted every other cycle, so the read and the write of the store for one bin never meet those of the next.
 
-A data beat is forwarded only while no update is in progress, so store writes and equalizer reads never overlap. The equalizer must make its store request for a bin no later than ``STORE_GUARD`` cycles after it accepts that bin on ``data_bins``. The checker flags a request in a cycle in which the working store is written. In that case the write is made and the read data is undefined.
+A data beat or marker is forwarded only while no update is in progress, so store writes and equalizer reads never overlap. The equalizer must make its store request for a bin no later than ``STORE_GUARD`` cycles after it accepts that bin on ``data_bins``. The checker flags a request in a cycle in which the working store is written. In that case the write is made and the read data is undefined.
+
+An aborted burst can end straight after its copy 2 or a refresh job, because the framer sends the jobs it has issued in full and then the end marker (framer chapter, Overrun). Its end marker then reaches the unit while the job's last store writes are still to be made, and it waits on ``fft_bins`` like a data beat. The update is therefore complete, and ``status.snr_valid`` has pulsed, before the marker enters the forwarding buffer, as for a burst that ends normally.
 
 Forwarding
 ----------
 
-Forwarded beats pass through a two-entry first-in first-out buffer, so ``data_bins`` carries every signal of the beat exactly as received, in the order received, with one beat per cycle at full rate. A beat on ``data_bins`` holds its payload while ``valid`` is high and ``ready`` is low. ``fft_bins.ready`` for a forwarded beat is high when the buffer has room and, for a data beat, no update is in progress.
+Forwarded beats pass through a two-entry first-in first-out buffer, so ``data_bins`` carries every signal of the beat exactly as received, in the order received, with one beat per cycle at full rate. A beat on ``data_bins`` holds its payload while ``valid`` is high and ``ready`` is low. ``fft_bins.ready`` for a forwarded beat is high when the buffer has room, no update is in progress and, for an end marker, no matrix product runs.
 
 Least squares
 -------------
@@ -245,8 +247,10 @@ Channel words are numbered n = 1, 2, 3 and so on within the burst. The first 2^w
 
    * - Step
      - Action
+   * - phase
+     - The word is turned onto the store's phase, h' = h T(p) with the rotation index p of Word phase, so h' = h for n = 1
    * - average
-     - A = A + floor((h - A) / 2^v) for all 32 taps, with v = min(w, floor(log2 n)), so A = h for n = 1
+     - A = A + floor((h' - A) / 2^v) for all 32 taps, with v = min(w, floor(log2 n)), so A = h for n = 1
    * - strength
      - s(r) = |A_0(r)| + |A_1(r)|, summed over the real and imaginary parts of both antennas, and S is the largest s(r) of the 32 taps
    * - tracking
@@ -255,6 +259,35 @@ Channel words are numbered n = 1, 2, 3 and so on within the burst. The first 2^w
      - P = A for all 32 taps. For n >= 2, 32 changes of zero are sent on ``cir``, and for n = 1 nothing is sent.
    * - refresh, n > 2^w
      - The word moves the channel when c = 0 or when 2^c u(r) >= S for at least one tracked tap r. If it does, the change d(r) = floor(min(max(A - P + 128, -2^23), 2^23 - 1) / 2^8) is sent on ``cir`` for every tracked tap r, and d(r) = 0 for the others. If it does not, 32 changes of zero are sent. Then P = P + 256 d(r).
+
+Word phase
+~~~~~~~~~~
+
+The words are derotated with the NCO phase of the data symbols, but not with the common phase that the pilot tracker removes from each data symbol. A residual frequency error therefore turns every tap of a word by the same angle, which grows across the burst, while the store keeps the phase of the long training. Each channel word after the first is turned back onto the phase of P before it is averaged. P is the level already sent, so it is the part of the store that the words can see, in the phase of the store.
+
+For n >= 2, every part of h and P is reduced to a 16-bit integer, ĥ = sat_16(floor(h / 2^8)) and P̂ = sat_16(floor(P / 2^8)), and the reference sum X and the reference energy E are formed exactly over the 32 taps and both antennas:
+
+.. math::
+
+   X = \sum_{a=0}^{1} \sum_{r=0}^{31} \hat{h}_a(r) \, \overline{\hat{P}_a(r)}, \qquad E = \sum_{a=0}^{1} \sum_{r=0}^{31} |\hat{P}_a(r)|^2
+
+X_re and X_im are 39-bit signed and E is 38-bit unsigned, which holds every value. Antenna 1 of a one-antenna burst carries zero taps and adds nothing. The word is measured when E > 0 and 4 (\|X_re\| + \|X_im\|) >= E. X is then shifted right (arithmetic) by the smallest s >= 0 that brings both parts into -2^17 to 2^17 - 1, and its angle θ is taken by ``ok_cordic`` with IN_W = 18, ANGLE_W = 12, ITERATIONS = 12, XY_GUARD = 2 and ANGLE_GUARD = 3 (library chapter), 2^12 per turn. The rotation index is
+
+.. math::
+
+   p = \lfloor (2^{12} - \theta + 1) / 2 \rfloor \bmod 2^{11}
+
+so that T(p) is e^(-jθ) to the nearest 2^-11 turn. A word that is not measured takes the index p of the previous channel word of the burst, and p = 0 for n = 1, where no sum is formed.
+
+T(p) = (Tc, Ts) is the phasor of index p (Phasor table), whose values are the cosine and sine of ``ok_sincos`` with PHASE_BITS = 11, OUT_W = 16 and FRAC = 14 (library chapter), and each tap of each antenna is turned with one rounding and saturated to 32 bits:
+
+.. math::
+
+   h'_{re} = \mathrm{sat}_{32}\left(\left\lfloor (h_{re} T_c - h_{im} T_s + 2^{13}) / 2^{14} \right\rfloor\right), \qquad h'_{im} = \mathrm{sat}_{32}\left(\left\lfloor (h_{re} T_s + h_{im} T_c + 2^{13}) / 2^{14} \right\rfloor\right)
+
+T(0) is exactly (16384, 0), so p = 0 leaves h unchanged.
+
+Each word is measured against P directly, not against the word before it, so the angle needs no unwrap and may reach any value. This holds with the frequency loop on or off and at every K and R. For a word that matches P, X is about E e^(jθ) and the test passes with a wide margin. The test fails when the taps that carry P are missing from the word or buried in its error, and the angle would then be noise, so the rotation of the previous channel word is used instead. On a channel that turns, that rotation is off by the turn between two channel words. A channel that really changes is measured mostly on the taps that did not change, because X weights each tap by its stored level. A change that turns all the tracked paths together is taken as a common phase, which is removed from the word and left to the pilot tracker, and a change of one path against the others is kept.
 
 The weights of the warm-up are 1, 1/2, 1/2, 1/4 and so on, close to a plain mean, so the baseline carries about 2^-w of one word's estimation error. With word 1 alone as the baseline, its whole error reached the store with the first change that was sent. A warm-up word after the first still sends its 32 zero changes, so the framer runs the same refresh jobs whatever w is, and the store keeps the long-training estimate until the warm-up ends.
 
@@ -272,9 +305,9 @@ A refresh job carries N bins in frequency order, and each part of each antenna o
 
 where 2^8 H is the stored value converted by ``ok_fp16_to_fixed_pipe`` to 8 fraction bits, rounded to nearest even (exact unless the magnitude is below 4), and Y(k) is the 18-bit bin. The sum is rounded to binary16 to nearest even and saturated at +-65,504, as for the copies, so the store never holds an infinity. Every bin is updated, whether used or not, and the noise variance, the SNR and ``store.burst_id`` are unchanged.
 
-The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages), the strengths, the tracked set and the threshold tests take 5 cycles more, and the first change of a set is offered on ``cir`` in the next cycle. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word until its product and decisions are done and its changes, if any, are sent. For word 1 it is high again 270 cycles after the cycle of the last tap.
+The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages). The rows of h, the averaged taps A and the levels sent P are kept in one 32-word RAM (``ok_ram_2p``, 384 bits a word, one word a tap). Each row of the product reads its word two cycles before the row leaves, so X and E are summed against P as the row is written, and the word phase reads each row back with its A and P and writes all three. The word phase then adds 55 cycles: the sums are complete 4 cycles after the last row, the angle leaves the CORDIC 16 cycles later, and the turned taps are read back and averaged at one tap a cycle. The strengths, the tracked set and the threshold tests take 5 cycles more, and the first change of a set is offered on ``cir`` in the next cycle. The changes are read from the RAM from the third decision cycle on, ahead of ``cir``, into a buffer of four, and P takes each change as it is read. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word to the end of its product and high again in the first cycle of its word phase, because only the product reads the taps. The next word is then taken while the word is in its word phase, its decisions and its changes. A channel word whose last tap comes before the word ahead of it has made its last write of A and P (the last change accepted on ``cir``, or the last decision cycle for word 1) waits complete with ``ready`` low, and its product starts after that write, as if its last tap had come in that cycle. Each word keeps its own header, count and settings from its product on, so the next word can be counted meanwhile. With ``cir`` ready, a channel word ends its changes 356 cycles after the cycle of its last tap (word 1 ends its decisions after 324), so channel words can follow each other every 356 cycles, less than the shortest gap between them at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31. At that gap the next word's first tap comes after the product, and no tap waits unless ``cir`` is held.
 
-An end marker that reaches the unit while a matrix product runs waits on ``fft_bins`` until the product is done. The marker frees its bank once it reaches the packer, and a freed bank can be rewritten from the APB, so no matrix read may follow it. For the same reason a word of a burst whose end marker has already entered the forwarding buffer gets no product and sends no changes. Its refresh could only apply to a data symbol that has already passed the unit, so no LLR depends on it. The unit keeps the burst id of the last end marker only, and a word that arrives after the markers of two later bursts would still be multiplied. The hold lasts at most the 264 cycles of one product.
+An end marker that reaches the unit while a matrix product runs waits on ``fft_bins`` until the product is done. The marker frees its bank once it reaches the packer, and a freed bank can be rewritten from the APB, so no matrix read may follow it. For the same reason a word of a burst whose end marker has already entered the forwarding buffer gets no product and sends no changes, which is checked again when a waiting word would start its product. Its refresh could only apply to a data symbol that has already passed the unit, so no LLR depends on it. The unit keeps the burst id of the last end marker only, and a word that arrives after the markers of two later bursts would still be multiplied. The hold lasts at most the rest of a store update in progress followed by the 264 cycles of one product.
 
 Settings
 ~~~~~~~~
@@ -300,6 +333,108 @@ Software sets w and c from the word length L and the chip amplitude against the 
 
 With these settings a static channel with refreshes must end within 0.5 dB of the long-training estimate alone, in equalized EVM, for every row at N = 64 and 2,048 (test top.sync_static). The thresholds start from those that held every change back on static channels with word 1 as the baseline (Limits), c = 2 for 255-chip words at the data level, c = 3 at twice the data level and c = 1 for 31-chip words 6 dB above the data, with half a step less for every halving of L. The warm-up lowers the standard deviation of u(r) against the word-1 baseline by about 3.1, 4.4 and 6.2 times at w = 3, 4 and 5, which is worth 1.6, 2.1 and 2.6 steps of c, and every row lies 1.6 steps under the base plus that gain. The margin is needed because one change of 2^-c S sent on a static channel leaves an error of about 2^-c of the strongest tap in the store for the rest of the burst (-18 dB at c = 3), which costs far more than 0.5 dB at 30 dB SNR. On a static channel no change may be sent, however many channel words the burst holds.
 
+With the word phase, every static run at these settings sent no change and ended at exactly the EVM of the same burst received with every word missed. The frequency loop was off, the design equaled the reference model beat for beat, and the runs at N = 64 hold a four-tap channel and those at N = 2,048 two equal paths 100 samples apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 9 7 9 10 5 20
+
+   * - Run
+     - N
+     - L
+     - Chips
+     - Antennas
+     - K
+     - EVM, with and without the words
+   * - top.sync_full/static_l31_chips_0db
+     - 64
+     - 31
+     - 0 dB
+     - 2
+     - 1
+     - -29.82 dB
+   * - top.sync/static_l31_chips_6db
+     - 64
+     - 31
+     - 6 dB
+     - 2
+     - 1
+     - -29.82 dB
+   * - top.sync_full/static_l127_chips_0db
+     - 64
+     - 127
+     - 0 dB
+     - 2
+     - 1
+     - -28.83 dB
+   * - top.sync_full/static_l127_chips_6db_one_antenna
+     - 64
+     - 127
+     - 6 dB
+     - 1
+     - 1
+     - -23.16 dB
+   * - top.sync_full/static_l255_chips_0db_k2
+     - 64
+     - 255
+     - 0 dB
+     - 2
+     - 2
+     - -28.46 dB
+   * - top.sync/static_l255_chips_6db
+     - 64
+     - 255
+     - 6 dB
+     - 2
+     - 1
+     - -30.16 dB
+   * - top.sync_static/rec_l31_chips_0db
+     - 2,048
+     - 31
+     - 0 dB
+     - 2
+     - 1
+     - -14.51 dB
+   * - top.sync_static/rec_l31_chips_6db
+     - 2,048
+     - 31
+     - 6 dB
+     - 2
+     - 1
+     - -14.51 dB
+   * - top.sync_static/rec_l127_chips_0db
+     - 2,048
+     - 127
+     - 0 dB
+     - 2
+     - 1
+     - -13.93 dB
+   * - top.sync_static/rec_l127_chips_6db
+     - 2,048
+     - 127
+     - 6 dB
+     - 2
+     - 1
+     - -13.93 dB
+   * - top.sync_static/rec_l255_chips_0db
+     - 2,048
+     - 255
+     - 0 dB
+     - 2
+     - 1
+     - -14.64 dB
+   * - top.sync_static/rec_l255_chips_6db
+     - 2,048
+     - 255
+     - 6 dB
+     - 2
+     - 1
+     - -14.64 dB
+
+The same held with one antenna at N = 2,048 and a residual frequency error of a quarter turn over the burst (top.sync_residual/k2_l127_turn0p25_n2048_one_antenna, K = 2, L = 127, chips at the data level), at -28.09 dB with and without the words.
+
+Refreshes of a changing channel need ``freq_loop_en``, because word 1 sets the phase in which every change is added (Limits). The settings hold with the frequency loop on or off on a static channel.
+
 A larger w holds more of the words' error out of the store but delays the first refresh by 2^w channel words and follows a turning channel more slowly. A larger c follows a turning channel in finer steps but lets more of the error through.
 
 Store reads
@@ -307,20 +442,48 @@ Store reads
 
 A request (``store.req`` with ``store.bin``) returns ``store.channel`` for both antennas with ``store.rsp_valid`` exactly ``STORE_RD_LATENCY`` = 3 cycles later. One request can be made every cycle. ``store.channel`` holds until the next response. A bin never written since reset reads an undefined value.
 
+Structure
+---------
+
+The least-squares, combining, smoothing and noise stages have one datapath per antenna and take one bin of both antennas per cycle, because the FFT sends both antennas of a bin in one beat. One datapath for both antennas would take copy 2 at one bin every other cycle, which adds N cycles to the copy-2 update. Data symbol 0 is delayed by less, because the readout of its own job from the FFT overlaps part of them. On the tree of this change, top.latency/g0 measured 486 cycles for symbol 0, and 510 with copy 2 taken at half rate, against the limit of 512. A first path at the start of the search window adds about 11 cycles more (implementation chapter, Latency), so half rate would miss the limit.
+
+Each rotation of the smoothing and of the word phase forms three products instead of four. With T = (c, d) and a the value turned, they are c (a_re + a_im), a_im (c + d) and a_re (c - d), and each part of the result is the first product less one of the other two (c + d and c - d trade places for the conjugate). The sums are exact, so the result is that of the four-product form. The values c, c + d and c - d are recoded into radix-4 digits from -2 to 2 (``ok_booth_rows``, library chapter), and c + d and c - d are kept in 16 bits, because |c| + |d| is at most 23,170 for every phasor of the table. The smoothing weights are recoded the same way, once for both antennas and both parts.
+
+One set of binary16 converters serves the three jobs that write a store. It holds four conversions to binary16 (``ok_fp16_from_fixed_pipe``, one per part of the two antennas) and four conversions from binary16 (``ok_fp16_to_fixed_pipe`` with 8 fraction bits).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 39 39
+
+   * - Job
+     - To binary16
+     - From binary16
+   * - JOB_LTS1
+     - V with exponent 0 or -1, into the copy store
+     - not used
+   * - JOB_LTS2
+     - H_s with exponent -8, into the working store
+     - the copy-store word of the bin (H1)
+   * - JOB_SYNC_REFRESH
+     - the sum with exponent -8, into the working store
+     - the working-store word of the bin
+
+The converter inputs are selected by a job type that is loaded in the cycle in which the first beat of a JOB_LTS1, JOB_LTS2 or JOB_SYNC_REFRESH job is accepted. No other beat changes it, and it needs no reset value, because the first store job after reset loads it before its first value reaches a converter. A job starts only when the update of the job before it is complete, and an update is complete only after its last store write, so the values of two jobs are never in the converters at the same time. Copy 1 is read back with 8 fraction bits and shifted right by one bit. This is exact because every copy-1 value is a multiple of 1/2 (V is an integer and q is 1 or 2), and a binary16 multiple of 1/2 stays one. The noise variance and the SNR keep their own two conversions to binary16, because they are formed while the last smoothed bins are still being converted.
+
 Latency
 -------
 
-Every binary16 conversion of the unit uses the library's pipelined operators, which spread it over several stages. Copy-2 results reach the working store through a 25-cycle pipeline. A used bin waits in the smoothing window until three more used bins have arrived, or until the window is flushed with three steps after the job's last bin, so its write follows the acceptance of that later bin by 25 cycles. ``status.snr_valid`` is high 30 cycles after the cycle in which copy 2's last bin is accepted, and a data beat waiting behind copy 2 is accepted in the same cycle, so it appears on ``data_bins`` one cycle later. A copy-1 bin is written 8 cycles after it is accepted and the next LTS job can start 10 cycles after copy 1's last bin. These figures hold with smoothing on or off. A refresh job of N bins takes 2N - 1 cycles at full input rate, and its last store write is made 11 cycles after its last bin is accepted.
+Every binary16 conversion of the unit uses the library's pipelined operators, which spread it over several stages. Copy-2 results reach the working store through a 25-cycle pipeline. A used bin waits in the smoothing window until three more used bins have arrived, or until the window is flushed with three steps after the job's last bin, so its write follows the acceptance of that later bin by 25 cycles. ``status.snr_valid`` is high 30 cycles after the cycle in which copy 2's last bin is accepted, and a data beat or marker waiting behind copy 2 is accepted in the same cycle, so it appears on ``data_bins`` one cycle later. A copy-1 bin is written 8 cycles after it is accepted and the next LTS job can start 10 cycles after copy 1's last bin. These figures hold with smoothing on or off. A refresh job of N bins takes 2N - 1 cycles at full input rate, and its last store write is made 11 cycles after its last bin is accepted.
 
 Reset
 -----
 
-After reset no update is in progress, no mode is latched, no sync word is counted, the forwarding buffer is empty, ``status.snr_valid`` is low and ``store.burst_id``, ``store.noise_var``, ``status.snr`` and ``status.noise_var`` are zero. The contents of both stores are undefined, so the equalizer must not read an estimate before the first copy-2 update of a burst. ``fft_bins.ready`` is low while ``rst_n`` is low. A reset during a copy-2 update leaves the working store partly written and publishes no estimate, so the burst must start again from copy 1.
+After reset no update is in progress and no store write is made until a job starts, no mode is latched, no sync word is counted, the forwarding buffer is empty, ``status.snr_valid`` is low and ``store.burst_id``, ``store.noise_var``, ``status.snr`` and ``status.noise_var`` are zero. The contents of both stores are undefined, so the equalizer must not read an estimate before the first copy-2 update of a burst. ``fft_bins.ready`` is low while ``rst_n`` is low. A reset during a copy-2 update leaves the working store partly written and publishes no estimate, so the burst must start again from copy 1. A copy-2 job whose bins were not written by a copy 1 since reset gives an undefined working store, noise variance and SNR. A copy 2 that follows the copy 1 of another burst uses the values of that copy 1 as they are.
 
 Checker
 -------
 
-The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes hold their payload while stalled, that a data beat enters the forwarding buffer only while no update is in progress, that the working store is written only by copy 2, never while a forwarded beat is waiting and never in the cycle of a store request, that the copy store is never read and written in one cycle, that the beats of a running job carry its job type, that every store request is answered exactly three cycles later, that refresh bins are read only in cycles with no store write or request, that ``status.snr_valid`` is a single-cycle pulse, that ``sync_taps`` and ``cir`` hold their payload while stalled, that no end marker enters the forwarding buffer while a matrix product runs, and that no matrix read follows the end marker of a burst until a sync word of another burst arrives.
+The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes hold their payload while stalled, that a data beat or marker enters the forwarding buffer only while no job runs, that the working store is written only by copy 2, never while a forwarded beat is waiting and never in the cycle of a store request, that the copy store is never read and written in one cycle, that the beats of a running job carry its job type, that every store request is answered exactly three cycles later, that refresh bins are read only in cycles with no store write or request, that ``status.snr_valid`` is a single-cycle pulse, that ``sync_taps`` and ``cir`` hold their payload while stalled, that no tap is taken and no change offered while a matrix product runs, that no end marker enters the forwarding buffer while a matrix product runs, and that no matrix read follows the end marker of a burst until a sync word of another burst arrives.
 
 Limits
 ------
@@ -364,12 +527,12 @@ The refresh of word w must be in the store before data symbol m + 2 is equalized
      - 506
    * - last tap on ``sync_taps`` (fine timing, at most 270 cycles)
      - 776
-   * - matrix product and decisions
-     - 1,045
+   * - matrix product, word phase and decisions
+     - 1,100
    * - CIR set on ``cir`` (32 beats)
-     - 1,078
+     - 1,133
    * - refresh job into the FFT (2N beats), out of it at one bin every other cycle, into the store
-     - about 1,355
+     - about 1,410
    * - last sample of data symbol m + 2 arrives
      - 1,532
 
@@ -377,7 +540,9 @@ The refresh therefore delays no data symbol when K = 1, because the next word li
 
 Because the taps start two lags before the word's first path, paths 30 and 31 samples after the first path lie beyond tap 31 and keep their long-training estimate for the whole burst.
 
-The words are derotated with the data symbols' NCO phase but not with the common phase that the pilot tracker removes from each data symbol. A residual frequency error that the frequency loop does not remove therefore turns every tap of the words across the burst, while the data symbols are corrected symbol by symbol. The average of a turning tap is shorter than the tap (0.8 of it for a turn of 0.1 rad per channel word at w = 3), and the refresh then writes a store that is too small and mixes two phases. At N = 64, L = 255, chips at the data level, w = 3 and c = 2, with the frequency loop off and a turn of about half a turn over 66 data symbols, the equalized EVM was -5.4 dB against -28.3 dB for the long training alone (top.sync/static_l255_chips_0db_k2, seed 563). Removing the common phase of each word before the average is not built.
+Word 1 is not turned, so P and every change sent are in the phase of word 1, which differs from that of the long training by the common phase that a residual frequency error has built up by word 1. A change d is therefore added to the store turned by that angle φ1, which leaves an error of about 2 sin(φ1 / 2) \|d\| in the store. At a residual of half a turn over 66 data symbols, which is 2.7 degrees per symbol, word 1 at K = 2 lies about three symbol periods after the long training and φ1 is about 8 degrees (an error 17 dB below the change). With the frequency loop off, φ1 grows with the time from the long training to word 1, about (K + 2)(N + G) + L samples. At K = 64, N = 64 and G = 16 and a residual of 1% of the subcarrier spacing it is about 60 degrees, and the error then equals the change, so a refresh of a changing channel is no better than none. A static channel sends no change and is not affected. With the frequency loop on, the common phase is held near its value at the first data symbol, and φ1 stays within a few degrees. Modes whose channel words follow a changing channel must therefore run the frequency loop (Settings).
+
+Before the word phase was removed, the average of a turning tap was shorter than the tap (0.8 of it for a turn of 0.1 rad per channel word at w = 3), and the refresh wrote a store that was too small and mixed two phases. At N = 64, L = 255, chips at the data level, w = 3 and c = 2, with the frequency loop off and about half a turn over 66 data symbols, the equalized EVM was -5.4 dB against -28.3 dB for the long training alone (top.sync_full/static_l255_chips_0db_k2, seed 563).
 
 Changes of the channel during the warm-up are not followed. At its end P takes the averaged taps while the store still holds the long-training estimate, so the change from the long training to the warm-up's average is never sent. A channel that turns within the first 2^w channel words, which are 2^w K R data symbols, keeps that part of its turn out of the store for the rest of the burst, and w must be chosen short against the time over which the channel changes.
 
@@ -562,4 +727,4 @@ On turning channels the threshold sets the size of the steps in which the store 
 
 With chips at the data level every figure was within 0.14 dB of these, and every run equaled the reference model beat for beat. Taken with the static-channel table, c = 3 suits 255-chip words at twice the data level: it kept the static channel on the long-training estimate in every seed and cost 0.8 and 3.2 dB against c = 0 on the turning channels, where c = 4 cost at most 1.1 dB but lost 0.46 dB in one static seed.
 
-Tap 2 of a word lies at the word's own first path. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. ``sync_taps`` is held low for the product, the decisions and the 32 changes, about 305 cycles, which is less than the shortest gap between channel words at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31.
+Tap 2 of a word lies at the word's own first path. A one-element matrix port would take 1,032 cycles for the product, which puts the CIR set after data symbol m + 2 has arrived and pushes its last LLR past two symbol periods. With four elements a read, channel words are handled faster than they can arrive, because ``sync_taps`` is held low only for the product (Sync words).

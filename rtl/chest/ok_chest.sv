@@ -45,85 +45,96 @@ module ok_chest
   } beat_t;
 
   // job state
-  engine_e                        engine;
-  logic                           engine_idle;
-  logic                           copy2_busy;
-  logic                           draining_copy2;
-  logic                           draining_refresh;
+  engine_e                          engine;
+  logic                             engine_idle;
+  logic                             copy2_busy;
+  logic                             draining_copy2;
+  logic                             draining_refresh;
   // read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           update_busy;
+  logic                             update_busy;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           refresh_slot;
-  burst_id_t                      job_burst;
-  settings_t                      settings;
-  logic                           settings_held;
-  burst_id_t                      settings_burst;
+  logic                             refresh_slot;
+  burst_id_t                        job_burst;
+  settings_t                        settings;
+  logic                             settings_held;
+  burst_id_t                        settings_burst;
 
   // input routing
-  logic                           head_forward;
-  logic                           head_lts;
-  logic                           head_copy2;
-  logic                           head_refresh;
-  logic                           refresh_ok;
-  logic                           refresh_ready;
-  logic                           accept_refresh;
-  logic                           lts_ready;
-  logic                           forward_ready;
-  logic                           forward_open;
-  logic                           marker_push;
-  logic                           product_busy;
-  logic                           closed_held;
-  burst_id_t                      closed_burst;
-  logic                           accept_lts;
-  logic                           accept_start;
+  logic                             head_forward;
+  logic                             head_lts;
+  logic                             head_copy2;
+  logic                             head_refresh;
+  logic                             refresh_ok;
+  logic                             refresh_ready;
+  logic                             accept_refresh;
+  logic                             lts_ready;
+  logic                             forward_ready;
+  logic                             forward_open;
+  logic                             marker_push;
+  logic                             product_busy;
+  logic                             closed_held;
+  burst_id_t                        closed_burst;
+  logic                             accept_lts;
+  logic                             accept_start;
 
   // forwarding
-  beat_t                          head_beat;
-  beat_t                          out_beat;
-  logic                           fifo_in_valid;
-  logic                           fifo_in_ready;
-  logic      [               1:0] fifo_count;
-  logic      [ GUARD_COUNT_W-1:0] guard_count;
+  beat_t                            head_beat;
+  beat_t                            out_beat;
+  logic                             fifo_in_valid;
+  logic                             fifo_in_ready;
+  logic        [               1:0] fifo_count;
+  logic        [ GUARD_COUNT_W-1:0] guard_count;
 
   // stores
-  logic                           copy_write;
-  logic      [     BIN_IDX_W-1:0] copy_addr;
-  logic      [       STORE_W-1:0] copy_data;
-  logic      [       STORE_W-1:0] copy_word;
-  logic                           store_write;
-  logic      [     BIN_IDX_W-1:0] store_addr;
-  logic      [       STORE_W-1:0] store_data;
-  logic      [       STORE_W-1:0] store_word;
-  logic      [STORE_RD_LATENCY:1] read_pending;
+  logic                             copy_write;
+  logic        [     BIN_IDX_W-1:0] copy_addr;
+  logic        [       STORE_W-1:0] copy_data;
+  logic        [       STORE_W-1:0] copy_word;
+  logic                             store_write;
+  logic        [     BIN_IDX_W-1:0] store_addr;
+  logic        [       STORE_W-1:0] store_data;
+  logic        [       STORE_W-1:0] store_word;
+  logic        [STORE_RD_LATENCY:1] read_pending;
 
   // datapath
-  logic                           combined_valid;
-  logic                           combined_copy2;
-  logic                           combined_start;
-  logic                           combined_last;
-  logic                           combined_used;
-  logic      [               1:0] combined_weight;
-  logic      [     BIN_IDX_W-1:0] combined_bin;
-  logic      [    PHASE_BITS-1:0] combined_phase;
-  sum_t      [          NANT-1:0] combined_sum;
-  sum_t      [          NANT-1:0] combined_diff;
-  logic                           combine_busy;
-  logic                           refresh_busy;
-  logic                           refresh_write;
-  logic      [     BIN_IDX_W-1:0] refresh_addr;
-  logic      [       STORE_W-1:0] refresh_data;
-  logic                           smooth_write;
-  logic      [     BIN_IDX_W-1:0] smooth_addr;
-  logic      [       STORE_W-1:0] smooth_data;
-  logic      [     REFRESH_W-1:0] refresh_period   [2];
-  logic      [  AVG_WEIGHT_W-1:0] avg_weight       [2];
-  logic      [ SYNC_CHANGE_W-1:0] sync_change_shift[2];
-  logic                           update_done;
-  logic                           smooth_busy;
-  logic                           stats_busy;
-  logic      [        FP16_W-1:0] noise_var;
-  logic      [        FP16_W-1:0] snr;
+  logic                             combined_valid;
+  logic                             combined_copy2;
+  logic                             combined_start;
+  logic                             combined_last;
+  logic                             combined_used;
+  logic        [               1:0] combined_weight;
+  logic        [     BIN_IDX_W-1:0] combined_bin;
+  logic        [    PHASE_BITS-1:0] combined_phase;
+  sum_t        [          NANT-1:0] combined_sum;
+  sum_t        [          NANT-1:0] combined_diff;
+  logic                             combine_busy;
+  logic                             refresh_busy;
+  logic                             refresh_write;
+  logic        [     BIN_IDX_W-1:0] refresh_addr;
+  logic        [       STORE_W-1:0] refresh_data;
+  logic                             smooth_write;
+  logic        [     BIN_IDX_W-1:0] smooth_addr;
+  logic        [       STORE_W-1:0] smooth_data;
+  logic        [     REFRESH_W-1:0] refresh_period   [            2];
+  logic        [  AVG_WEIGHT_W-1:0] avg_weight       [            2];
+  logic        [ SYNC_CHANGE_W-1:0] sync_change_shift[            2];
+  logic                             update_done;
+  logic                             smooth_busy;
+  logic                             stats_busy;
+  logic        [        FP16_W-1:0] noise_var;
+  logic        [        FP16_W-1:0] snr;
+
+  // shared binary16 converters
+  v_t          [          NANT-1:0] copy_value;
+  logic signed [               7:0] copy_exponent;
+  logic signed [      SMOOTH_W-1:0] smooth_value     [CONVERT_PARTS];
+  logic signed [ REFRESH_FIX_W-1:0] refresh_value    [CONVERT_PARTS];
+  logic signed [     CONVERT_W-1:0] convert_value    [CONVERT_PARTS];
+  logic signed [               7:0] convert_exponent;
+  logic        [       STORE_W-1:0] convert_half;
+  logic        [       STORE_W-1:0] convert_word;
+  logic signed [ REFRESH_FIX_W-1:0] convert_fixed    [CONVERT_PARTS];
 
   // input routing
   assign head_forward = fft_bins.marker || fft_bins.header.job_type == JOB_DATA;
@@ -144,8 +155,9 @@ module ok_chest
     endcase
   end
 
-  // an end marker waits for a running matrix product, so that its bank is not freed under the reads
-  assign forward_open  = fft_bins.marker ? !product_busy : engine_idle;
+  // an aborted burst can end right after copy 2 or a refresh, so its end marker waits for the
+  // update like a data beat, and also for a running matrix product, whose bank it frees
+  assign forward_open  = engine_idle && !(fft_bins.marker && product_busy);
   assign forward_ready = fifo_in_ready && forward_open;
 
   always_comb begin
@@ -352,7 +364,10 @@ module ok_chest
       .backoff(settings.backoff),
       .smooth_en(settings.smooth_en),
       .lts_code(cfg.lts_rd_data),
-      .copy_word(copy_word),
+      .copy_fixed(convert_fixed),
+      .copy_half(convert_half),
+      .copy_value(copy_value),
+      .copy_exponent(copy_exponent),
       .copy_write(copy_write),
       .copy_addr(copy_addr),
       .copy_data(copy_data),
@@ -380,6 +395,8 @@ module ok_chest
       .in_sum(combined_sum),
       .smooth_en(settings.smooth_en),
       .coef(settings.smooth_coef),
+      .restored(smooth_value),
+      .half(convert_half),
       .store_write(smooth_write),
       .store_addr(smooth_addr),
       .store_data(smooth_data),
@@ -410,11 +427,44 @@ module ok_chest
       .in_valid(accept_refresh),
       .in_bin(fft_bins.bin),
       .in_data(fft_bins.data),
-      .store_word(store_word),
+      .updated(refresh_value),
+      .stored(convert_fixed),
+      .half(convert_half),
       .store_write(refresh_write),
       .store_addr(refresh_addr),
       .store_data(refresh_data),
       .busy(refresh_busy)
+  );
+
+  // the jobs run one at a time and each drains before the next starts, so the job type of the
+  // last start selects the converter inputs
+  always_comb begin
+    for (int a = 0; a < NANT; a++) begin
+      convert_value[2*a+1] = CONVERT_W'(copy_value[a].re);
+      convert_value[2*a]   = CONVERT_W'(copy_value[a].im);
+    end
+    convert_exponent = copy_exponent;
+    convert_word = copy_word;
+    if (draining_copy2) begin
+      convert_value = smooth_value;
+      convert_exponent = -8'(STORE_FRAC);
+    end
+    if (draining_refresh) begin
+      for (int part = 0; part < CONVERT_PARTS; part++) begin
+        convert_value[part] = CONVERT_W'(refresh_value[part]);
+      end
+      convert_exponent = -8'(REFRESH_FRAC);
+      convert_word = store_word;
+    end
+  end
+
+  ok_chest_convert u_convert (
+      .clk(clk),
+      .value(convert_value),
+      .exponent(convert_exponent),
+      .half(convert_half),
+      .word(convert_word),
+      .fixed(convert_fixed)
   );
 
   assign store_write = smooth_write || refresh_write;

@@ -58,12 +58,10 @@ module ok_chest_checker
   localparam logic [2:0] ENGINE_COPY2 = 3'd2;
   localparam logic [2:0] ENGINE_REFRESH = 3'd3;
 
-  logic forward_data;
   logic marker_pushed;
   logic closed;
   burst_id_t closed_burst;
 
-  assign forward_data  = fifo_push && !in_marker;
   assign marker_pushed = fifo_push && in_marker;
 
   // the burst whose end marker has passed, until a sync word of another burst arrives
@@ -120,9 +118,9 @@ module ok_chest_checker
       out_last
   ));
 
-  // data jobs wait for the store update
-  data_only_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) forward_data |-> engine == ENGINE_IDLE);
+  // data beats and end markers wait for the store update
+  forward_only_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> engine == ENGINE_IDLE);
 
   no_write_while_forwarding :
   assert property (@(posedge clk) disable iff (!rst_n) store_write |-> fifo_count == '0);
@@ -191,6 +189,13 @@ module ok_chest_checker
   ) && $stable(
       cir_last
   ));
+
+  // the product reads the taps and the levels that a change set writes, so neither overlaps it
+  no_tap_in_product :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid && tap_ready |-> !product_busy);
+
+  no_set_in_product :
+  assert property (@(posedge clk) disable iff (!rst_n) cir_valid |-> !product_busy);
 
   // an end marker frees its bank downstream, so the matrix must not be read after it
   marker_waits_for_product :

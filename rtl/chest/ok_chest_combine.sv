@@ -13,11 +13,15 @@ module ok_chest_combine
     input logic [BIN_IDX_W-1:0] in_bin,
     input bin_t [     NANT-1:0] in_data,
 
-    input logic [LOG2N_W-1:0] log2n,
-    input logic [GUARD_W-1:0] backoff,
-    input logic               smooth_en,
-    input logic [        3:0] lts_code,
-    input logic [STORE_W-1:0] copy_word,
+    input logic        [      LOG2N_W-1:0] log2n,
+    input logic        [      GUARD_W-1:0] backoff,
+    input logic                            smooth_en,
+    input logic        [              3:0] lts_code,
+    input logic signed [REFRESH_FIX_W-1:0] copy_fixed[CONVERT_PARTS],
+    input logic        [      STORE_W-1:0] copy_half,
+
+    output v_t [NANT-1:0] copy_value,
+    output logic signed [7:0] copy_exponent,
 
     output logic                 copy_write,
     output logic [BIN_IDX_W-1:0] copy_addr,
@@ -70,18 +74,13 @@ module ok_chest_combine
   logic        [           1:0] weight_s4;
   logic        [           1:0] weight_s5;
   logic        [           1:0] weight_s6;
-  logic        [           1:0] weight_copy   [COPY_WRITE_STAGE:4];
-  logic signed [    COPY_W-1:0] copy_fixed    [        FP16_PARTS];
-  logic signed [    COPY_W-1:0] copy_s6       [        FP16_PARTS];
-
-  // copy 1 conversion
-  logic signed [           7:0] copy_exponent;
-  logic        [    FP16_W-1:0] copy_half     [        FP16_PARTS];
+  logic        [           1:0] weight_copy  [COPY_WRITE_STAGE:4];
+  logic signed [    COPY_W-1:0] copy_s6      [        FP16_PARTS];
 
   // copy 2 on the same phase reference as copy 1
   sum_t        [      NANT-1:0] second;
-  logic signed [     ROT_W-1:0] scaled_re     [               6:4] [NANT];
-  logic signed [     ROT_W-1:0] scaled_im     [               6:4] [NANT];
+  logic signed [     ROT_W-1:0] scaled_re    [               6:4] [NANT];
+  logic signed [     ROT_W-1:0] scaled_im    [               6:4] [NANT];
 
   function automatic logic signed [1:0] decode(logic [1:0] code);
     case (code)
@@ -141,18 +140,6 @@ module ok_chest_combine
   assign code_re = decode(lts_code[1:0]);
   assign code_im = decode(lts_code[3:2]);
 
-  for (genvar part = 0; part < FP16_PARTS; part++) begin : g_copy_in
-    ok_fp16_to_fixed_pipe #(
-        .OUT_W(COPY_W),
-        .FRAC (COPY_FRAC)
-    ) u_to_fixed (
-        .clk(clk),
-        .en (1'b1),
-        .a  (copy_word[part*FP16_W+:FP16_W]),
-        .y  (copy_fixed[part])
-    );
-  end
-
   always_ff @(posedge clk) begin
     for (int a = 0; a < NANT; a++) begin
       ls_s3[a].re <= scale(data_s2[a].re, code_re) + scale(data_s2[a].im, code_im);
@@ -161,30 +148,9 @@ module ok_chest_combine
     weight_s3 <= {1'b0, code_re[0]} + {1'b0, code_im[0]};
   end
 
-  // copy 1 to binary16
+  // copy 1 to binary16 in the shared converters
+  assign copy_value = ls_s3;
   assign copy_exponent = weight_s3 == 2'd2 ? -8'sd1 : 8'sd0;
-
-  for (genvar a = 0; a < NANT; a++) begin : g_copy_out
-    ok_fp16_from_fixed_pipe #(
-        .IN_W(V_W)
-    ) u_re (
-        .clk(clk),
-        .en(1'b1),
-        .value(ls_s3[a].re),
-        .exponent(copy_exponent),
-        .y(copy_half[2*a+1])
-    );
-
-    ok_fp16_from_fixed_pipe #(
-        .IN_W(V_W)
-    ) u_im (
-        .clk(clk),
-        .en(1'b1),
-        .value(ls_s3[a].im),
-        .exponent(copy_exponent),
-        .y(copy_half[2*a])
-    );
-  end
 
   always_ff @(posedge clk) begin
     weight_copy[4] <= weight_s3;
@@ -196,7 +162,7 @@ module ok_chest_combine
   always_comb begin
     for (int part = 0; part < FP16_PARTS; part++) begin
       copy_data[part*FP16_W+:FP16_W] = weight_copy[COPY_WRITE_STAGE] == 2'd0 ? '0 :
-          clamp_half(copy_half[part]);
+          clamp_half(copy_half[part*FP16_W+:FP16_W]);
     end
   end
 
@@ -219,7 +185,10 @@ module ok_chest_combine
     weight_s4 <= weight_s3;
     weight_s5 <= weight_s4;
     weight_s6 <= weight_s5;
-    copy_s6   <= copy_fixed;
+    // copy values are multiples of 1/2, so dropping the eighth fraction bit is exact
+    for (int part = 0; part < FP16_PARTS; part++) begin
+      copy_s6[part] <= COPY_W'(copy_fixed[part] >>> (REFRESH_FRAC - COPY_FRAC));
+    end
   end
 
   // sum and difference of the copies

@@ -5,7 +5,8 @@ module ok_chest_phasor #(
     input  logic                         clk,
     input  logic        [PHASE_BITS-1:0] phase,
     output logic signed [  PHASOR_W-1:0] cos_out,
-    output logic signed [  PHASOR_W-1:0] sin_out
+    output logic signed [  PHASOR_W-1:0] sum_out,
+    output logic signed [  PHASOR_W-1:0] diff_out
 );
 
   localparam int QUARTER_BITS = PHASE_BITS - 2;
@@ -35,6 +36,8 @@ module ok_chest_phasor #(
   logic        [     TABLE_W-1:0] far_value;
   logic signed [    PHASOR_W-1:0] near_signed;
   logic signed [    PHASOR_W-1:0] far_signed;
+  logic signed [      PHASOR_W:0] both;
+  logic signed [      PHASOR_W:0] apart;
 
   assign quadrant = phase[PHASE_BITS-1-:2];
   assign offset = phase[QUARTER_BITS-1:0];
@@ -44,25 +47,32 @@ module ok_chest_phasor #(
   assign far_value = COS_TABLE[far_index];
   assign near_signed = PHASOR_W'(near_value);
   assign far_signed = PHASOR_W'(far_value);
+  // |cos| + |sin| stays below 2^15, so the sum and difference are kept in PHASOR_W bits
+  assign both = (PHASOR_W + 1)'(near_signed) + (PHASOR_W + 1)'(far_signed);
+  assign apart = (PHASOR_W + 1)'(near_signed) - (PHASOR_W + 1)'(far_signed);
 
   // quadrant folding
   always_ff @(posedge clk) begin
     case (quadrant)
       2'd0: begin
-        cos_out <= near_signed;
-        sin_out <= far_signed;
+        cos_out  <= near_signed;
+        sum_out  <= PHASOR_W'(both);
+        diff_out <= PHASOR_W'(apart);
       end
       2'd1: begin
-        cos_out <= -far_signed;
-        sin_out <= near_signed;
+        cos_out  <= -far_signed;
+        sum_out  <= PHASOR_W'(apart);
+        diff_out <= PHASOR_W'(-both);
       end
       2'd2: begin
-        cos_out <= -near_signed;
-        sin_out <= -far_signed;
+        cos_out  <= -near_signed;
+        sum_out  <= PHASOR_W'(-both);
+        diff_out <= PHASOR_W'(-apart);
       end
       default: begin
-        cos_out <= far_signed;
-        sin_out <= -near_signed;
+        cos_out  <= far_signed;
+        sum_out  <= PHASOR_W'(-apart);
+        diff_out <= PHASOR_W'(both);
       end
     endcase
   end

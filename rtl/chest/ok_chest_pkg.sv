@@ -11,11 +11,14 @@ package ok_chest_pkg;
   localparam int ROT_W = 26;
   localparam int COPY_FRAC = 7;
   localparam int COPY_W = 24;
-  localparam int SUM_W = 28;
+  // |H1| < 2^23 and |H2| <= 2^24 in 7 fraction bits, so their sum and difference fit 26 bits
+  localparam int SUM_W = 26;
 
   // smoothing
   localparam int COEF_W = 8;
   localparam int FIR_TAPS = 2 * SMOOTH_TAPS - 1;
+  // a turned sum stays below 2^26, so its 28-bit saturation never acts
+  localparam int FLAT_W = 27;
   localparam int SMOOTH_W = 28;
   localparam int STORE_FRAC = 8;
 
@@ -35,6 +38,10 @@ package ok_chest_pkg;
   localparam int STORE_GUARD = 16;
 
   localparam int STORE_W = NANT * 2 * FP16_W;
+
+  // binary16 converters shared by copy 1, copy 2 and the refresh
+  localparam int CONVERT_PARTS = 2 * NANT;
+  localparam int CONVERT_W = SMOOTH_W;
 
   typedef struct packed {
     logic signed [V_W-1:0] re;

@@ -10,7 +10,9 @@ module ok_chest_refresh
     input logic [BIN_IDX_W-1:0] in_bin,
     input bin_t [     NANT-1:0] in_data,
 
-    input logic [STORE_W-1:0] store_word,
+    output logic signed [REFRESH_FIX_W-1:0] updated[CONVERT_PARTS],
+    input  logic signed [REFRESH_FIX_W-1:0] stored [CONVERT_PARTS],
+    input  logic        [      STORE_W-1:0] half,
 
     output logic                 store_write,
     output logic [BIN_IDX_W-1:0] store_addr,
@@ -25,13 +27,10 @@ module ok_chest_refresh
   localparam int STAGES = SUM_STAGE + 1 + FP16_FROM_FIXED_LATENCY;
   localparam int PARTS = 2 * NANT;
 
-  logic        [         STAGES:1] valid;
-  logic        [    BIN_IDX_W-1:0] bin       [   STAGES:1];
-  logic signed [        BIN_W-1:0] change    [      PARTS];
-  logic signed [        BIN_W-1:0] change_d  [SUM_STAGE:1] [PARTS];
-  logic signed [REFRESH_FIX_W-1:0] stored    [      PARTS];
-  logic signed [REFRESH_FIX_W-1:0] updated   [      PARTS];
-  logic        [       FP16_W-1:0] half_value[      PARTS];
+  logic        [     STAGES:1] valid;
+  logic        [BIN_IDX_W-1:0] bin     [   STAGES:1];
+  logic signed [    BIN_W-1:0] change  [      PARTS];
+  logic signed [    BIN_W-1:0] change_d[SUM_STAGE:1] [PARTS];
 
   function automatic logic [FP16_W-1:0] clamp_half(logic [FP16_W-1:0] value);
     if (value[14:10] == 5'h1f) begin
@@ -66,29 +65,7 @@ module ok_chest_refresh
     end
   end
 
-  // store value plus the refresh bin
-  for (genvar part = 0; part < PARTS; part++) begin : g_part
-    ok_fp16_to_fixed_pipe #(
-        .OUT_W(REFRESH_FIX_W),
-        .FRAC (REFRESH_FRAC)
-    ) u_to_fixed (
-        .clk(clk),
-        .en (1'b1),
-        .a  (store_word[part*FP16_W+:FP16_W]),
-        .y  (stored[part])
-    );
-
-    ok_fp16_from_fixed_pipe #(
-        .IN_W(REFRESH_FIX_W)
-    ) u_from_fixed (
-        .clk(clk),
-        .en(1'b1),
-        .value(updated[part]),
-        .exponent(-8'(REFRESH_FRAC)),
-        .y(half_value[part])
-    );
-  end
-
+  // store value plus the refresh bin, converted in the shared pipes
   always_ff @(posedge clk) begin
     for (int part = 0; part < PARTS; part++) begin
       updated[part] <= stored[part] + (REFRESH_FIX_W'(change_d[SUM_STAGE][part]) <<< REFRESH_FRAC);
@@ -98,7 +75,7 @@ module ok_chest_refresh
   // the write lands on an odd cycle after the read, between the half-rate reads
   always_comb begin
     for (int part = 0; part < PARTS; part++) begin
-      store_data[part*FP16_W+:FP16_W] = clamp_half(half_value[part]);
+      store_data[part*FP16_W+:FP16_W] = clamp_half(half[part*FP16_W+:FP16_W]);
     end
   end
 

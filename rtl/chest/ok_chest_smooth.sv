@@ -16,6 +16,9 @@ module ok_chest_smooth
     input logic                               smooth_en,
     input logic [SMOOTH_TAPS-1:0][COEF_W-1:0] coef,
 
+    output logic signed [SMOOTH_W-1:0] restored[CONVERT_PARTS],
+    input  logic        [ STORE_W-1:0] half,
+
     output logic                 store_write,
     output logic [BIN_IDX_W-1:0] store_addr,
     output logic [  STORE_W-1:0] store_data,
@@ -27,8 +30,9 @@ module ok_chest_smooth
   localparam int NEWEST = FIR_TAPS - 1;
   localparam int RAMP_STAGES = 4;
   localparam int FLUSH_W = $clog2(SMOOTH_TAPS);
-  localparam int PAIR_W = SMOOTH_W + 1;
-  localparam int TERM_W = PAIR_W + COEF_W + 1;
+  localparam int PAIR_W = FLAT_W + 1;
+  localparam int DIGITS = COEF_W / 2 + 1;
+  localparam int TERM_W = PAIR_W + 2 * DIGITS;
   localparam int FIR_W = TERM_W + 2;
   localparam int FIR_SHIFTED_W = FIR_W - COEF_W;
   localparam logic signed [FIR_W-1:0] FIR_HALF = FIR_W'(1 << (COEF_W - 1));
@@ -43,9 +47,14 @@ module ok_chest_smooth
   } smooth_t;
 
   typedef struct packed {
+    logic signed [FLAT_W-1:0] re;
+    logic signed [FLAT_W-1:0] im;
+  } flat_t;
+
+  typedef struct packed {
     logic [BIN_IDX_W-1:0] bin;
     logic [PHASE_BITS-1:0] phase;
-    smooth_t [NANT-1:0] value;
+    flat_t [NANT-1:0] value;
   } entry_t;
 
   typedef struct packed {
@@ -62,45 +71,48 @@ module ok_chest_smooth
   } slot_t;
 
   // ramp removal
-  logic     [RAMP_STAGES:1] ramp_valid;
-  control_t [RAMP_STAGES:1] ramp_control;
-  phasor_t                  ramp_phasor;
-  sum_t     [     NANT-1:0] sum_s1;
-  smooth_t  [     NANT-1:0] flat;
+  logic        [RAMP_STAGES:1]          ramp_valid;
+  control_t    [RAMP_STAGES:1]          ramp_control;
+  logic signed [ PHASOR_W-1:0]          ramp_cos;
+  logic signed [ PHASOR_W-1:0]          ramp_sum;
+  logic signed [ PHASOR_W-1:0]          ramp_diff;
+  sum_t        [     NANT-1:0]          sum_s1;
+  logic signed [     NANT-1:0][SUM_W:0] both_s1;
+  flat_t       [     NANT-1:0]          flat;
 
   // window over the used bins
-  entry_t   [ FIR_TAPS-1:0] window;
-  logic     [ FIR_TAPS-1:0] window_valid;
-  logic                     shift;
-  logic                     shifted;
-  logic                     zero_pending;
-  logic     [BIN_IDX_W-1:0] zero_bin;
-  logic     [  FLUSH_W-1:0] flush_count;
-  logic                     clear_pending;
-  smooth_t  [     NANT-1:0] taps          [FIR_TAPS];
+  entry_t      [ FIR_TAPS-1:0]          window;
+  logic        [ FIR_TAPS-1:0]          window_valid;
+  logic                                 shift;
+  logic                                 shifted;
+  logic                                 zero_pending;
+  logic        [BIN_IDX_W-1:0]          zero_bin;
+  logic        [  FLUSH_W-1:0]          flush_count;
+  logic                                 clear_pending;
+  flat_t       [     NANT-1:0]          taps          [FIR_TAPS];
 
   // filter
   localparam int FILTER_STAGES = 4;
-  logic        [FILTER_STAGES:1] slot_valid;
-  slot_t       [FILTER_STAGES:1] slot;
-  logic signed [     PAIR_W-1:0] pair_re    [NANT] [SMOOTH_TAPS];
-  logic signed [     PAIR_W-1:0] pair_im    [NANT] [SMOOTH_TAPS];
-  logic signed [     TERM_W-1:0] term_re    [NANT] [SMOOTH_TAPS];
-  logic signed [     TERM_W-1:0] term_im    [NANT] [SMOOTH_TAPS];
-  logic signed [      FIR_W-1:0] total_re   [NANT];
-  logic signed [      FIR_W-1:0] total_im   [NANT];
-  smooth_t     [       NANT-1:0] centre_s2;
-  smooth_t     [       NANT-1:0] centre_s3;
-  smooth_t     [       NANT-1:0] centre_s4;
-  smooth_t     [       NANT-1:0] filtered;
+  logic        [FILTER_STAGES:1]             slot_valid;
+  slot_t       [FILTER_STAGES:1]             slot;
+  logic        [SMOOTH_TAPS-1:0][COEF_W-1:0] weight;
+  logic signed [     PAIR_W-1:0]             pair_re       [NANT] [SMOOTH_TAPS];
+  logic signed [     PAIR_W-1:0]             pair_im       [NANT] [SMOOTH_TAPS];
+  logic signed [     TERM_W-1:0]             term_re       [NANT] [SMOOTH_TAPS];
+  logic signed [     TERM_W-1:0]             term_im       [NANT] [SMOOTH_TAPS];
+  logic signed [      FIR_W-1:0]             total_re      [NANT];
+  logic signed [      FIR_W-1:0]             total_im      [NANT];
+  smooth_t     [       NANT-1:0]             filtered;
+  logic signed [       NANT-1:0][SMOOTH_W:0] filtered_both;
 
   // ramp restore and conversion
   localparam int RESTORE_STAGES = 3 + FP16_FROM_FIXED_LATENCY;
-  logic    [RESTORE_STAGES:1] restore_valid;
-  slot_t   [RESTORE_STAGES:1] restore_slot;
-  phasor_t                    restore_phasor;
-  smooth_t [        NANT-1:0] restored;
-  logic    [      FP16_W-1:0] half_value     [FP16_PARTS];
+  logic        [RESTORE_STAGES:1] restore_valid;
+  slot_t       [RESTORE_STAGES:1] restore_slot;
+  logic signed [    PHASOR_W-1:0] restore_cos;
+  logic signed [    PHASOR_W-1:0] restore_sum;
+  logic signed [    PHASOR_W-1:0] restore_diff;
+  smooth_t     [        NANT-1:0] rotated;
 
   function automatic logic [FP16_W-1:0] clamp_half(logic [FP16_W-1:0] value);
     if (value[14:10] == 5'h1f) begin
@@ -118,6 +130,11 @@ module ok_chest_smooth
     return value[SMOOTH_W-1:0];
   endfunction
 
+  function automatic logic signed [SMOOTH_W:0] add_parts(logic signed [SMOOTH_W-1:0] re,
+                                                         logic signed [SMOOTH_W-1:0] im);
+    return (SMOOTH_W + 1)'(re) + (SMOOTH_W + 1)'(im);
+  endfunction
+
   // remove the window ramp
   ok_chest_phasor #(
       .PHASE_BITS(PHASE_BITS),
@@ -125,8 +142,9 @@ module ok_chest_smooth
   ) u_ramp_phasor (
       .clk(clk),
       .phase(in_phase),
-      .cos_out(ramp_phasor.re),
-      .sin_out(ramp_phasor.im)
+      .cos_out(ramp_cos),
+      .sum_out(ramp_sum),
+      .diff_out(ramp_diff)
   );
 
   always_ff @(posedge clk) begin
@@ -143,22 +161,26 @@ module ok_chest_smooth
       ramp_control[s] <= ramp_control[s-1];
     end
     sum_s1 <= in_sum;
+    for (int a = 0; a < NANT; a++) begin
+      both_s1[a] <= (SUM_W + 1)'(in_sum[a].re) + (SUM_W + 1)'(in_sum[a].im);
+    end
   end
 
   for (genvar a = 0; a < NANT; a++) begin : g_flatten
-    ok_cmul #(
+    ok_chest_rotate #(
         .A_W(SUM_W),
         .B_W(PHASOR_W),
-        .OUT_W(SMOOTH_W),
+        .OUT_W(FLAT_W),
         .SHIFT(PHASOR_FRAC),
         .CONJ_B(1'b0)
-    ) u_cmul (
-        .clk (clk),
-        .en  (1'b1),
+    ) u_rotate (
+        .clk(clk),
         .a_re(sum_s1[a].re),
         .a_im(sum_s1[a].im),
-        .b_re(ramp_phasor.re),
-        .b_im(ramp_phasor.im),
+        .a_sum(both_s1[a]),
+        .b_re(ramp_cos),
+        .b_sum(ramp_sum),
+        .b_diff(ramp_diff),
         .p_re(flat[a].re),
         .p_im(flat[a].im)
     );
@@ -218,6 +240,15 @@ module ok_chest_smooth
     end
   end
 
+  // a cleared SMOOTH_EN passes the centre tap through the filter as 128 (2 G) / 256
+  always_comb begin
+    weight = '0;
+    weight[0] = COEF_W'(1 << (COEF_W - 1));
+    if (smooth_en) begin
+      weight = coef;
+    end
+  end
+
   // filter pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -242,24 +273,64 @@ module ok_chest_smooth
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < NANT; a++) begin
-      pair_re[a][0] <= PAIR_W'(taps[CENTRE][a].re);
-      pair_im[a][0] <= PAIR_W'(taps[CENTRE][a].im);
+      pair_re[a][0] <= PAIR_W'(taps[CENTRE][a].re) <<< !smooth_en;
+      pair_im[a][0] <= PAIR_W'(taps[CENTRE][a].im) <<< !smooth_en;
       for (int i = 1; i < SMOOTH_TAPS; i++) begin
         pair_re[a][i] <= PAIR_W'(taps[CENTRE-i][a].re) + PAIR_W'(taps[CENTRE+i][a].re);
         pair_im[a][i] <= PAIR_W'(taps[CENTRE-i][a].im) + PAIR_W'(taps[CENTRE+i][a].im);
       end
     end
-    centre_s2 <= taps[CENTRE];
   end
 
-  always_ff @(posedge clk) begin
-    for (int a = 0; a < NANT; a++) begin
-      for (int i = 0; i < SMOOTH_TAPS; i++) begin
-        term_re[a][i] <= TERM_W'(pair_re[a][i]) * TERM_W'($signed({1'b0, coef[i]}));
-        term_im[a][i] <= TERM_W'(pair_im[a][i]) * TERM_W'($signed({1'b0, coef[i]}));
+  // radix-4 digits of the weights, each -2 .. 2, shared by both antennas and parts
+  logic [SMOOTH_TAPS-1:0][DIGITS-1:0] weight_negative;
+  logic [SMOOTH_TAPS-1:0][DIGITS-1:0] weight_one;
+  logic [SMOOTH_TAPS-1:0][DIGITS-1:0] weight_two;
+
+  always_comb begin
+    logic [2*DIGITS:0] bits;
+    logic [2:0] triple;
+    for (int i = 0; i < SMOOTH_TAPS; i++) begin
+      bits = {(2 * DIGITS)'(weight[i]), 1'b0};
+      for (int d = 0; d < DIGITS; d++) begin
+        triple = bits[2*d+:3];
+        {weight_negative[i][d], weight_one[i][d], weight_two[i][d]} = booth_digit(triple);
       end
     end
-    centre_s3 <= centre_s2;
+  end
+
+  for (genvar a = 0; a < NANT; a++) begin : g_term
+    for (genvar i = 0; i < SMOOTH_TAPS; i++) begin : g_tap
+      logic signed [TERM_W-1:0] product_re;
+      logic signed [TERM_W-1:0] product_im;
+
+      ok_booth_rows #(
+          .X_W   (PAIR_W),
+          .DIGITS(DIGITS)
+      ) u_re (
+          .x       (pair_re[a][i]),
+          .negative(weight_negative[i]),
+          .one     (weight_one[i]),
+          .two     (weight_two[i]),
+          .product (product_re)
+      );
+
+      ok_booth_rows #(
+          .X_W   (PAIR_W),
+          .DIGITS(DIGITS)
+      ) u_im (
+          .x       (pair_im[a][i]),
+          .negative(weight_negative[i]),
+          .one     (weight_one[i]),
+          .two     (weight_two[i]),
+          .product (product_im)
+      );
+
+      always_ff @(posedge clk) begin
+        term_re[a][i] <= product_re;
+        term_im[a][i] <= product_im;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -269,17 +340,17 @@ module ok_chest_smooth
       total_im[a] <= FIR_W'(term_im[a][0]) + FIR_W'(term_im[a][1]) + FIR_W'(term_im[a][2])
           + FIR_W'(term_im[a][3]) + FIR_HALF;
     end
-    centre_s4 <= centre_s3;
   end
 
   always_ff @(posedge clk) begin
     for (int a = 0; a < NANT; a++) begin
-      if (smooth_en) begin
-        filtered[a].re <= saturate(FIR_SHIFTED_W'(total_re[a] >>> COEF_W));
-        filtered[a].im <= saturate(FIR_SHIFTED_W'(total_im[a] >>> COEF_W));
-      end else begin
-        filtered[a] <= centre_s4[a];
-      end
+      logic signed [SMOOTH_W-1:0] filtered_re;
+      logic signed [SMOOTH_W-1:0] filtered_im;
+      filtered_re = saturate(FIR_SHIFTED_W'(total_re[a] >>> COEF_W));
+      filtered_im = saturate(FIR_SHIFTED_W'(total_im[a] >>> COEF_W));
+      filtered[a].re   <= filtered_re;
+      filtered[a].im   <= filtered_im;
+      filtered_both[a] <= add_parts(filtered_re, filtered_im);
     end
   end
 
@@ -290,27 +361,32 @@ module ok_chest_smooth
   ) u_restore_phasor (
       .clk(clk),
       .phase(slot[FILTER_STAGES-1].phase),
-      .cos_out(restore_phasor.re),
-      .sin_out(restore_phasor.im)
+      .cos_out(restore_cos),
+      .sum_out(restore_sum),
+      .diff_out(restore_diff)
   );
 
   for (genvar a = 0; a < NANT; a++) begin : g_restore
-    ok_cmul #(
+    ok_chest_rotate #(
         .A_W(SMOOTH_W),
         .B_W(PHASOR_W),
         .OUT_W(SMOOTH_W),
         .SHIFT(PHASOR_FRAC),
         .CONJ_B(1'b1)
-    ) u_cmul (
-        .clk (clk),
-        .en  (1'b1),
+    ) u_rotate (
+        .clk(clk),
         .a_re(filtered[a].re),
         .a_im(filtered[a].im),
-        .b_re(restore_phasor.re),
-        .b_im(restore_phasor.im),
-        .p_re(restored[a].re),
-        .p_im(restored[a].im)
+        .a_sum(filtered_both[a]),
+        .b_re(restore_cos),
+        .b_sum(restore_sum),
+        .b_diff(restore_diff),
+        .p_re(rotated[a].re),
+        .p_im(rotated[a].im)
     );
+
+    assign restored[2*a+1] = rotated[a].re;
+    assign restored[2*a]   = rotated[a].im;
   end
 
   always_ff @(posedge clk) begin
@@ -328,29 +404,6 @@ module ok_chest_smooth
     end
   end
 
-  // binary16 in bin LSB
-  for (genvar a = 0; a < NANT; a++) begin : g_half
-    ok_fp16_from_fixed_pipe #(
-        .IN_W(SMOOTH_W)
-    ) u_re (
-        .clk(clk),
-        .en(1'b1),
-        .value(restored[a].re),
-        .exponent(-8'(STORE_FRAC)),
-        .y(half_value[2*a+1])
-    );
-
-    ok_fp16_from_fixed_pipe #(
-        .IN_W(SMOOTH_W)
-    ) u_im (
-        .clk(clk),
-        .en(1'b1),
-        .value(restored[a].im),
-        .exponent(-8'(STORE_FRAC)),
-        .y(half_value[2*a])
-    );
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       store_write <= 1'b0;
@@ -363,7 +416,7 @@ module ok_chest_smooth
     store_addr <= restore_slot[RESTORE_STAGES].bin;
     for (int part = 0; part < FP16_PARTS; part++) begin
       store_data[part*FP16_W+:FP16_W] <= restore_slot[RESTORE_STAGES].zero ? '0 :
-          clamp_half(half_value[part]);
+          clamp_half(half[part*FP16_W+:FP16_W]);
     end
   end
 

@@ -70,6 +70,19 @@ module ok_chest_stats
     return rounded[STAT_W-1:0];
   endfunction
 
+  // a squarer needs about half the partial products of a general multiplier
+  function automatic logic [SQUARE_W-1:0] square(logic signed [STAT_W-1:0] value);
+    logic [  STAT_W-1:0] magnitude;
+    logic [SQUARE_W-1:0] total;
+    magnitude = value < 0 ? STAT_W'(-value) : STAT_W'(value);
+    total = '0;
+    for (int i = 0; i < STAT_W; i++) begin
+      total = total + ({SQUARE_W{magnitude[i]}} & ((SQUARE_W'(1) << (2 * i))
+          | ((SQUARE_W'(magnitude) >> (i + 1)) << (2 * i + 2))));
+    end
+    return total;
+  endfunction
+
   function automatic logic [LEAD_W-1:0] leading_one(logic [ACC_W-1:0] value);
     logic [LEAD_W-1:0] position;
     position = '0;
@@ -169,10 +182,10 @@ module ok_chest_stats
   // squares
   always_ff @(posedge clk) begin
     for (int a = 0; a < NANT; a++) begin
-      diff_square[a][0] <= SQUARE_W'(diff_q[a].re * diff_q[a].re);
-      diff_square[a][1] <= SQUARE_W'(diff_q[a].im * diff_q[a].im);
-      sum_square[a][0]  <= SQUARE_W'(sum_q[a].re * sum_q[a].re);
-      sum_square[a][1]  <= SQUARE_W'(sum_q[a].im * sum_q[a].im);
+      diff_square[a][0] <= square(diff_q[a].re);
+      diff_square[a][1] <= square(diff_q[a].im);
+      sum_square[a][0]  <= square(sum_q[a].re);
+      sum_square[a][1]  <= square(sum_q[a].im);
     end
     two_ant_s2 <= two_ant;
   end

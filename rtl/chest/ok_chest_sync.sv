@@ -61,24 +61,33 @@ module ok_chest_sync
   localparam int WARM_UP_MAX = 1 << AVG_WEIGHT_MAX;
   localparam int DECIDE_CYCLES = 5;
   localparam int DECIDE_W = $clog2(DECIDE_CYCLES);
+  localparam int READ_LATENCY = 2;
+  localparam int FETCH_FIRST = 2;
+  localparam int FETCH_DEPTH = 4;
+  localparam int QUEUE_W = $clog2(FETCH_DEPTH + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SYNC_COLLECT,
     SYNC_MULTIPLY,
+    SYNC_PHASE,
     SYNC_DECIDE,
     SYNC_SEND
   } sync_e;
 
   typedef logic signed [CIR_W-1:0] tap_t;
+  typedef logic signed [PARTS-1:0][CIR_W-1:0] level_t;
+
+  typedef struct packed {
+    level_t row;
+    level_t average;
+    level_t sent;
+  } tap_word_t;
 
   sync_e state;
 
   // word bookkeeping
   logic signed [SYNC_CORR_W-1:0] corr[CIR_TAPS][PARTS];
-  // only the fields that the refresh header carries are read
-  /* verilator lint_off UNUSEDSIGNAL */
   job_header_t word_header;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic burst_held;
   burst_id_t burst;
   logic [REFRESH_W-1:0] countdown;
@@ -93,6 +102,19 @@ module ok_chest_sync
   logic new_burst;
   logic channel_word;
   logic stale;
+  logic pending;
+  logic pending_stale;
+  logic word_free;
+  logic start;
+
+  // the word past its product, kept while the next one is counted
+  logic [AVG_WEIGHT_W-1:0] job_weight;
+  logic [SYNC_CHANGE_W-1:0] job_change_shift;
+  logic [COUNT_W-1:0] job_count;
+  // only the fields that the refresh header carries are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  job_header_t job_header;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // matrix product
   logic [ADDR_W-1:0] address;
@@ -109,19 +131,53 @@ module ok_chest_sync
   logic signed [LANE_SUM_W-1:0] lane_sum[PARTS];
   logic signed [SUM_BITS-1:0] sum[PARTS];
 
-  // averaged taps and what has been sent
-  tap_t average[CIR_TAPS][PARTS];
-  tap_t sent[CIR_TAPS][PARTS];
+  // rows, averaged taps and what has been sent, one word a tap
+  logic store_rd_en;
+  logic [TAP_W-1:0] store_rd_addr;
+  tap_word_t store_rd_data;
+  logic store_wr_en;
+  logic [TAP_W-1:0] store_wr_addr;
+  tap_word_t store_wr_data;
+  logic level_rd_en;
+  logic phase_rd_en;
+  logic [TAP_W-1:0] phase_rd_row;
+  tap_t average_held[PARTS];
+  tap_t sent_held[PARTS];
+  tap_t average_turn[PARTS];
+  tap_t sent_turn[PARTS];
+  tap_t sent_written[PARTS];
+  tap_t row_sent[PARTS];
   logic [TAP_W-1:0] send_tap;
-  logic [TAP_W-1:0] load_tap;
+  logic product_row_ready;
+  logic product_last_row;
+  logic [TAP_W-1:0] product_row;
+  tap_t product_value[PARTS];
   logic row_ready;
   logic last_row;
   logic [TAP_W-1:0] row;
   tap_t row_value[PARTS];
-  logic signed [DERO_W-1:0] delta[PARTS];
+  level_t product_packed;
+  level_t turned_packed;
+
+  // changes, fetched ahead of the beats that send them
+  logic fetch_en;
+  logic fetch_room;
+  logic fetch_done;
+  logic [TAP_W-1:0] fetch_tap;
+  logic [READ_LATENCY:1] fetch_valid;
+  logic [TAP_W-1:0] fetch_row[READ_LATENCY:1];
+  logic arrival;
+  logic [TAP_W-1:0] arrival_tap;
+  logic signed [PARTS-1:0][DERO_W-1:0] change;
+  logic signed [PARTS-1:0][DERO_W-1:0] change_head;
+  level_t sent_changed;
+  logic [QUEUE_W-1:0] queued;
+  logic queue_ready;
+  logic queue_valid;
 
   // strengths, change sizes and the tracked set of the burst
   tap_t row_average[PARTS];
+  tap_t average_q[PARTS];
   logic [TAP_W-1:0] row_q;
   logic [TAP_W-1:0] row_q2;
   logic row_done_q;
@@ -206,15 +262,24 @@ module ok_chest_sync
   endfunction
 
   // word capture
-  assign tap_ready = rst_n && state == SYNC_COLLECT;
+  // the taps are needed only by the product, so the next word is taken from the word phase on
+  // and waits, complete, until the changes of the word before it are sent
+  assign tap_ready = rst_n && state != SYNC_MULTIPLY && !pending;
   assign tap_accept = tap_valid && tap_ready;
   assign word_done = tap_accept && tap_last;
   assign new_burst = !burst_held || burst != tap_header.burst_id;
   // a word whose end marker has passed gets no product, because its bank may be free by now
   assign stale = closing && closing_burst == tap_header.burst_id
       || closed_held && closed_burst == tap_header.burst_id;
+  assign pending_stale = closing && closing_burst == burst || closed_held && closed_burst == burst;
   assign channel_word = !stale && (new_burst || countdown == REFRESH_W'(1));
   assign product_busy = state == SYNC_MULTIPLY;
+
+  // the last store of a word, after which the next product may read the averages and sent levels
+  assign word_free = state == SYNC_COLLECT
+      || state == SYNC_DECIDE && decide_done && first_word
+      || cir_valid && cir_ready && cir_last;
+  assign start = word_free && (pending ? !pending_stale : word_done && channel_word);
 
   always_ff @(posedge clk) begin
     if (tap_accept) begin
@@ -230,32 +295,38 @@ module ok_chest_sync
     if (!rst_n) begin
       state <= SYNC_COLLECT;
       burst_held <= 1'b0;
+      pending <= 1'b0;
     end else begin
-      case (state)
-        SYNC_COLLECT: begin
-          if (word_done) begin
-            burst_held <= 1'b1;
-            if (channel_word) begin
-              state <= SYNC_MULTIPLY;
+      if (word_done) begin
+        burst_held <= 1'b1;
+      end
+      if (word_free) begin
+        state   <= start ? SYNC_MULTIPLY : SYNC_COLLECT;
+        pending <= 1'b0;
+      end else begin
+        if (word_done && channel_word) begin
+          pending <= 1'b1;
+        end
+        case (state)
+          SYNC_MULTIPLY: begin
+            if (product_last_row) begin
+              state <= SYNC_PHASE;
             end
           end
-        end
-        SYNC_MULTIPLY: begin
-          if (last_row) begin
-            state <= SYNC_DECIDE;
+          SYNC_PHASE: begin
+            if (last_row) begin
+              state <= SYNC_DECIDE;
+            end
           end
-        end
-        SYNC_DECIDE: begin
-          if (decide_done) begin
-            state <= first_word ? SYNC_COLLECT : SYNC_SEND;
+          SYNC_DECIDE: begin
+            if (decide_done) begin
+              state <= SYNC_SEND;
+            end
           end
-        end
-        default: begin
-          if (cir_valid && cir_ready && cir_last) begin
-            state <= SYNC_COLLECT;
+          default: begin
           end
-        end
-      endcase
+        endcase
+      end
     end
   end
 
@@ -276,6 +347,16 @@ module ok_chest_sync
       end else begin
         countdown <= countdown - 1'b1;
       end
+    end
+  end
+
+  // no word is taken during the product, so the counts above hold the word being multiplied
+  always_ff @(posedge clk) begin
+    if (state == SYNC_MULTIPLY) begin
+      job_header <= word_header;
+      job_weight <= weight;
+      job_change_shift <= change_shift;
+      job_count <= channel_count;
     end
   end
 
@@ -381,55 +462,125 @@ module ok_chest_sync
   // row done
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      row_ready <= 1'b0;
+      product_row_ready <= 1'b0;
     end else begin
-      row_ready <= mac_valid[MAC_STAGES] && mac_address[MAC_STAGES][CHUNK_W-1:0] == '1;
+      product_row_ready <= mac_valid[MAC_STAGES] && mac_address[MAC_STAGES][CHUNK_W-1:0] == '1;
     end
   end
 
   always_ff @(posedge clk) begin
-    row <= mac_address[MAC_STAGES][ADDR_W-1:CHUNK_W];
+    product_row <= mac_address[MAC_STAGES][ADDR_W-1:CHUNK_W];
     for (int p = 0; p < PARTS; p++) begin
-      row_value[p] <= clamp_tap(sum[p]);
+      product_value[p] <= clamp_tap(sum[p]);
     end
   end
 
+  // tap store, with one read and one write a cycle and no step overlapping the next
+  ok_ram_2p #(
+      .DEPTH(CIR_TAPS),
+      .WIDTH($bits(tap_word_t))
+  ) u_taps (
+      .clk(clk),
+      .wr_en(store_wr_en),
+      .wr_addr(store_wr_addr),
+      .wr_data(store_wr_data),
+      .rd_en(store_rd_en),
+      .rd_addr(store_rd_addr),
+      .rd_data(store_rd_data)
+  );
+
+  // a product row reads its tap in time for its sums, and writes A and P back as read
+  assign level_rd_en = mac_valid[MAC_STAGES-READ_LATENCY+1]
+      && mac_address[MAC_STAGES-READ_LATENCY+1][CHUNK_W-1:0] == '1;
+  assign store_rd_en = level_rd_en || phase_rd_en || fetch_en;
+
+  always_comb begin
+    if (phase_rd_en) begin
+      store_rd_addr = phase_rd_row;
+    end else if (fetch_en) begin
+      store_rd_addr = fetch_tap;
+    end else begin
+      store_rd_addr = mac_address[MAC_STAGES-READ_LATENCY+1][ADDR_W-1:CHUNK_W];
+    end
+  end
+
+  always_comb begin
+    store_wr_en = product_row_ready || row_ready || arrival;
+    if (row_ready) begin
+      store_wr_addr = row;
+      store_wr_data.row = turned_packed;
+      for (int p = 0; p < PARTS; p++) begin
+        store_wr_data.average[p] = row_average[p];
+        store_wr_data.sent[p] = row_sent[p];
+      end
+    end else if (arrival) begin
+      store_wr_addr = arrival_tap;
+      store_wr_data = store_rd_data;
+      store_wr_data.sent = sent_changed;
+    end else begin
+      store_wr_addr = product_row;
+      store_wr_data = store_rd_data;
+      store_wr_data.row = product_packed;
+    end
+  end
+
+  // each word is turned onto the phase of the level sent before it is averaged
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      product_packed[p] = product_value[p];
+      row_value[p] = turned_packed[p];
+    end
+  end
+
+  ok_chest_sync_phase #(
+      .LANES(LANES)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .first_word(first_word),
+      .row_valid(product_row_ready),
+      .row(product_row),
+      .row_value(product_packed),
+      .sent_value(store_rd_data.sent),
+      .stored_rd_en(phase_rd_en),
+      .stored_rd_row(phase_rd_row),
+      .stored_value(store_rd_data.row),
+      .turned_valid(row_ready),
+      .turned_row(row),
+      .turned_value(turned_packed)
+  );
+
   // the weight steps from 1 down to 2^-w over the warm-up, and the baseline follows the average
   // until the warm-up ends
-  assign first_word = channel_count == COUNT_W'(1);
-  assign warm_up = channel_count <= (COUNT_W'(1) << weight);
+  assign first_word = job_count == COUNT_W'(1);
+  assign warm_up = job_count <= (COUNT_W'(1) << job_weight);
 
   always_comb begin
     step_shift = '0;
     for (int b = 1; b < COUNT_W; b++) begin
-      if (channel_count >= (COUNT_W'(1) << b)) begin
+      if (job_count >= (COUNT_W'(1) << b)) begin
         step_shift = AVG_WEIGHT_W'(b);
       end
     end
-    if (step_shift > weight) begin
-      step_shift = weight;
+    if (step_shift > job_weight) begin
+      step_shift = job_weight;
+    end
+  end
+
+  // A and P of a turned row, read with its h and held for the two turning stages
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PARTS; p++) begin
+      average_held[p] <= store_rd_data.average[p];
+      sent_held[p] <= store_rd_data.sent[p];
+      average_turn[p] <= average_held[p];
+      sent_turn[p] <= sent_held[p];
     end
   end
 
   always_comb begin
     for (int p = 0; p < PARTS; p++) begin
-      row_average[p] = first_word ? row_value[p] : blend(average[row][p], row_value[p], step_shift);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (row_ready) begin
-      for (int p = 0; p < PARTS; p++) begin
-        average[row][p] <= row_average[p];
-        if (warm_up) begin
-          sent[row][p] <= row_average[p];
-        end
-      end
-    end
-    if (cir_valid && cir_ready) begin
-      for (int p = 0; p < PARTS; p++) begin
-        sent[send_tap][p] <= sent[send_tap][p] + (tap_t'(delta[p]) <<< CIR_FRAC);
-      end
+      row_average[p] = first_word ? row_value[p] : blend(average_turn[p], row_value[p], step_shift);
+      row_sent[p] = warm_up ? row_average[p] : sent_turn[p];
     end
   end
 
@@ -447,8 +598,10 @@ module ok_chest_sync
   always_ff @(posedge clk) begin
     row_q <= row;
     row_q2 <= row_q;
-    row_strength <= strength(average[row_q]);
-    row_size <= distance(average[row_q], sent[row_q]);
+    average_q <= row_average;
+    sent_written <= row_sent;
+    row_strength <= strength(average_q);
+    row_size <= distance(average_q, sent_written);
   end
 
   always_ff @(posedge clk) begin
@@ -475,7 +628,7 @@ module ok_chest_sync
   // a tap is tracked from the first word in which it reaches an eighth of the strongest
   always_ff @(posedge clk) begin
     if (state == SYNC_DECIDE && decide_count == DECIDE_W'(2)) begin
-      change_threshold <= threshold(strongest, change_shift);
+      change_threshold <= threshold(strongest, job_change_shift);
       for (int r = 0; r < CIR_TAPS; r++) begin
         tracked[r] <= (!first_word && tracked[r]) ||
             ((STRENGTH_W + TRACK_SHIFT)'(tap_strength[r]) << TRACK_SHIFT) >=
@@ -499,9 +652,75 @@ module ok_chest_sync
     end
   end
 
-  // change since the last refresh, one tap a beat from a register
+  assign product_last_row = product_row_ready && product_row == '1;
   assign last_row = row_ready && row == '1;
-  assign load_tap = state == SYNC_SEND ? send_tap + 1'b1 : '0;
+
+  // changes are fetched from decide cycle 2 on, tap 0 arrives as the set is known, and the level sent
+  // is updated as the change arrives, because no later read of the word needs the old level
+  assign fetch_room = (QUEUE_W + 1)'(queued) + (QUEUE_W + 1)'(fetch_valid[1])
+      + (QUEUE_W + 1)'(fetch_valid[2]) < (QUEUE_W + 1)'(FETCH_DEPTH);
+  assign fetch_en = !fetch_done && fetch_room && (state == SYNC_SEND ||
+      state == SYNC_DECIDE && !first_word && decide_count >= DECIDE_W'(FETCH_FIRST));
+
+  // cleared by the product, because the next word can be taken while this one is sent
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_tap  <= '0;
+      fetch_done <= 1'b0;
+    end else if (state == SYNC_MULTIPLY) begin
+      fetch_tap  <= '0;
+      fetch_done <= 1'b0;
+    end else if (fetch_en) begin
+      fetch_tap  <= fetch_tap + 1'b1;
+      fetch_done <= fetch_tap == '1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_valid <= '0;
+    end else begin
+      fetch_valid <= {fetch_valid[READ_LATENCY-1:1], fetch_en};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fetch_row[1] <= fetch_tap;
+    for (int s = 2; s <= READ_LATENCY; s++) begin
+      fetch_row[s] <= fetch_row[s-1];
+    end
+  end
+
+  assign arrival = fetch_valid[READ_LATENCY];
+  assign arrival_tap = fetch_row[READ_LATENCY];
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      change[p] = significant[arrival_tap] ?
+          round_delta(store_rd_data.average[p], store_rd_data.sent[p]) : '0;
+      sent_changed[p] = tap_t'(store_rd_data.sent[p]) + (tap_t'($signed(change[p])) <<< CIR_FRAC);
+    end
+  end
+
+  ok_fifo #(
+      .WIDTH(PARTS * DERO_W),
+      .DEPTH(FETCH_DEPTH)
+  ) u_changes (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(1'b0),
+      .in_valid(arrival),
+      .in_ready(queue_ready),
+      .in_data(change),
+      .out_valid(queue_valid),
+      .out_ready(cir_valid && cir_ready),
+      .out_data(change_head),
+      .count(queued)
+  );
+
+  // the fetch keeps room for every change in flight, and a set is offered only after tap 0 arrived
+  logic unused_queue;
+  assign unused_queue = ^{queue_ready, queue_valid};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -511,25 +730,16 @@ module ok_chest_sync
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (decide_done || (cir_valid && cir_ready && !cir_last)) begin
-      for (int p = 0; p < PARTS; p++) begin
-        delta[p] <= significant[load_tap] ? round_delta(average[load_tap][p], sent[load_tap][p]) :
-            '0;
-      end
-    end
-  end
-
   assign cir_valid = state == SYNC_SEND;
   assign cir_header = '{
-          burst_id: word_header.burst_id,
-          bank: word_header.bank,
+          burst_id: job_header.burst_id,
+          bank: job_header.bank,
           job_type: JOB_SYNC_REFRESH,
-          symbol: word_header.symbol,
-          log2n: word_header.log2n,
-          two_ant: word_header.two_ant,
+          symbol: job_header.symbol,
+          log2n: job_header.log2n,
+          two_ant: job_header.two_ant,
           last: 1'b0,
-          poison: word_header.poison,
+          poison: job_header.poison,
           end_kind: END_DONE
       };
   assign cir_tap = send_tap;
@@ -537,8 +747,8 @@ module ok_chest_sync
 
   always_comb begin
     for (int a = 0; a < NANT; a++) begin
-      cir_value[a][0] = delta[2*a];
-      cir_value[a][1] = delta[2*a+1];
+      cir_value[a][0] = change_head[2*a];
+      cir_value[a][1] = change_head[2*a+1];
     end
   end
 

@@ -206,6 +206,69 @@ def clamp(value, low, high):
     return max(low, min(high, value))
 
 
+
+# atan(2^-i) / (2 pi) x 2^48 from the library chapter, i = 0 to 11
+ATAN48 = [0x200000000000, 0x12e4051d9df3, 0x09fb385b5ee4, 0x051111d41dde, 0x028b0d430e59, 0x0145d7e15904,
+          0x00a2f61e5c28, 0x00517c5511d4, 0x0028be5346d1, 0x00145f2ebb31, 0x000a2f980092, 0x000517cc14a8]
+
+
+def cordic_angle(x, y, angle_w=12, iterations=12, xy_guard=2, angle_guard=3):
+    if x == 0 and y == 0:
+        return 0
+    z_w = angle_w + angle_guard
+    steps = [(t + (1 << (47 - z_w))) >> (48 - z_w) for t in ATAN48[:iterations]]
+    if x < 0:
+        big_x, big_y, acc = -x << xy_guard, -y << xy_guard, 1 << (z_w - 1)
+    else:
+        big_x, big_y, acc = x << xy_guard, y << xy_guard, 0
+    for i in range(iterations):
+        if big_y >= 0:
+            big_x, big_y, acc = big_x + (big_y >> i), big_y - (big_x >> i), acc + steps[i]
+        else:
+            big_x, big_y, acc = big_x - (big_y >> i), big_y + (big_x >> i), acc - steps[i]
+    angle = ((acc + (1 << (angle_guard - 1))) % (1 << z_w)) >> angle_guard
+    return angle - (1 << angle_w) if angle >= 1 << (angle_w - 1) else angle
+
+
+SINE_QUARTER = [math.floor(16384.0 * math.sin(2.0 * math.pi * i / 2048.0) + 0.5) for i in range(513)]
+
+
+def sincos(phase):
+    """ok_sincos with PHASE_BITS = 11 and FRAC = 14, as (cosine, sine)."""
+    quadrant, j = divmod(phase % 2048, 512)
+    near, far = SINE_QUARTER[j], SINE_QUARTER[512 - j]
+    return [(far, near), (-near, far), (-far, -near), (near, -far)][quadrant]
+
+
+def word_index(cir, sent, previous):
+    """Rotation index p of a channel word after the first, and whether the word was measured."""
+    x_re = x_im = energy = 0
+    for r in range(32):
+        for a in range(2):
+            h_re, h_im = (saturate(v >> 8, 16) for v in cir[r][2 * a:2 * a + 2])
+            p_re, p_im = (saturate(v >> 8, 16) for v in sent[r][2 * a:2 * a + 2])
+            x_re += h_re * p_re + h_im * p_im
+            x_im += h_im * p_re - h_re * p_im
+            energy += p_re * p_re + p_im * p_im
+    if energy == 0 or 4 * (abs(x_re) + abs(x_im)) < energy:
+        return previous, False
+    shift = 0
+    while not all(-(1 << 17) <= v >> shift < 1 << 17 for v in (x_re, x_im)):
+        shift += 1
+    theta = cordic_angle(x_re >> shift, x_im >> shift)
+    return ((4096 - theta + 1) >> 1) % 2048, True
+
+
+def turn(row, index):
+    cos, sin = sincos(index)
+    result = []
+    for a in range(2):
+        re, im = row[2 * a:2 * a + 2]
+        result.append(saturate((re * cos - im * sin + 8192) >> 14, 32))
+        result.append(saturate((re * sin + im * cos + 8192) >> 14, 32))
+    return result
+
+
 class SyncWords:
     """Sync-word CIR averaging and the change sent with each refresh."""
 
@@ -224,6 +287,9 @@ class SyncWords:
         self.caught_up = 0
         self.joined = 0
         self.waiting = set()
+        self.index = 0
+        self.measured = 0
+        self.kept = 0
 
     def word(self, burst, taps, matrix, refresh_period, avg_weight, change_shift):
         """taps[c][p] with p = ant0 re, ant0 im, ant1 re, ant1 im. Returns the 32 changes or None."""
@@ -236,6 +302,7 @@ class SyncWords:
             self.tracked = [False] * 32
             self.average = [[0] * 4 for _ in range(32)]
             self.waiting = set()
+            self.index = 0
         elif self.countdown == 1:
             self.countdown = refresh_period
             self.channel_words += 1
@@ -250,6 +317,13 @@ class SyncWords:
                 total = sum(matrix_term(taps[c][p], matrix[32 * r + c]) for c in range(32))
                 row.append(clamp(total, -(1 << 31), (1 << 31) - 1))
             cir.append(row)
+
+        # the word is turned onto the phase of what has been sent
+        if n > 1:
+            self.index, measured = word_index(cir, self.sent, self.index)
+            self.measured += measured
+            self.kept += not measured
+            cir = [turn(row, self.index) for row in cir]
 
         # every tap is averaged, with the weight stepping down to 2^-w over the warm-up
         shift = min(self.weight, n.bit_length() - 1)

@@ -14,6 +14,7 @@ JOB_LTS2 = 2
 JOB_DATA = 3
 JOB_SYNC_REFRESH = 5
 JOB_END = 7
+END_ABORT = 1
 BIN_ALL = 0
 BIN_PILOT = 1
 BIN_DATA = 2
@@ -181,7 +182,7 @@ class Scenario:
     def burst(self, burst, bank, snr_db, symbols=2, poison=False,
               refresh=False, power=3000.0 ** 2, reset_at=None, tamper=False,
               check_truth=True, words=0, reset_after_word=None, tail_word=False, late_word=False,
-              spike_last=False):
+              spike_last=False, refresh_early=False, end_kind=0):
         mode = self.modes[bank]
         codes = self.lts[bank]
         self.select_size(mode.log2n)
@@ -238,8 +239,11 @@ class Scenario:
         bound = 4.0 / math.sqrt(len(self.used) * antennas)
         if poison or sigma2 == 0 or not check_truth:
             bound = -1.0
+        # a full read of the store would meet a refresh offered at once, so the refreshed store is
+        # checked by the data reads instead
+        points = 0 if refresh_early else size
         self.expect.append(f"R {burst} {noise_var} {snr} {sigma2 / 256.0:.6f} {min(true_snr, 1e6) + snr_bias:.6f} "
-                           f"{bound:.6f} {antennas} {size}")
+                           f"{bound:.6f} {antennas} {points}")
         for k in range(size):
             parts = written[k]
             self.expect.append(f"S {k} " + " ".join(str(p) for p in parts))
@@ -262,6 +266,12 @@ class Scenario:
         for a in range(antennas):
             for r in range(4):
                 cir[a][r] = complex(*self.rng.normal(size=2)) * 300.0 / (r + 1)
+        if refresh_early:
+            # refresh jobs straight after copy 2 and after each other, with no data job between
+            first = [[5, -3, 2, 0], [0, 1, -1, 4]] + [[0, 0, 0, 0]] * 30
+            second = [[-2, 4, 0, 1]] + [[0, 0, 0, 0]] * 30 + [[1, 1, -1, -1]]
+            self.refresh_job(burst, bank, mode, first)
+            self.refresh_job(burst, bank, mode, second)
         pending = None
         for symbol in range(symbols):
             if refresh and symbol == 1:
@@ -296,7 +306,7 @@ class Scenario:
         if tail_word:
             # the end marker follows the taps at once and must wait for the running product
             changes = self.sync_word(burst, bank, symbols, mode, cir, wait=False)
-        self.marker(burst, bank, mode.two_ant)
+        self.marker(burst, bank, mode.two_ant, end_kind=end_kind)
         if changes is not None:
             self.stim.append(f"W {32 * self.cir_words}")
         if late_word:
@@ -432,6 +442,21 @@ def main():
     s.burst(52, 0, 30, check_truth=False, symbols=1)
     s.burst(53, 0, 30, check_truth=False, symbols=1, spike_last=True)
     s.burst(54, 1, 10, check_truth=False, symbols=1, spike_last=True)
+    scenarios.append(s)
+
+    s = Scenario("store_jobs", 24)
+    standard_modes(s, True, True, 8)
+    s.burst(60, 0, 25, refresh_early=True)
+    s.burst(61, 1, 25, refresh_early=True, symbols=1)
+    scenarios.append(s)
+
+    # aborted bursts end straight after a store update, so the end marker meets the update's last writes
+    s = Scenario("abort", 25)
+    standard_modes(s, True, True, 8)
+    s.burst(70, 0, 25, symbols=0, end_kind=END_ABORT)
+    s.burst(71, 1, 25, symbols=0, end_kind=END_ABORT)
+    s.burst(72, 0, 25, refresh_early=True, symbols=0, end_kind=END_ABORT)
+    s.burst(73, 1, 25)
     scenarios.append(s)
 
     s = Scenario("extreme", 17)

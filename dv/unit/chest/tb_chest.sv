@@ -95,6 +95,9 @@ module tb_chest;
   int beats_forwarded;
   int copy2_done_cycle;
   int last_tap_cycle;
+  int last_set_cycle;
+  int last_read_cycle;
+  int product_start;
   bit cir_started;
   int product_checks;
   bit burst_closed;
@@ -111,6 +114,7 @@ module tb_chest;
   logic [15:0] sync_matrix[2][SYNC_MATRIX_SIZE];
   localparam int SYNC_LANES = $bits(cfg.sync_rd_data) / FP16_W;
   localparam int PRODUCT_CYCLES = SYNC_MATRIX_SIZE / SYNC_LANES + 8;
+  localparam int PHASE_CYCLES = 55;
   localparam int DECIDE_CYCLES = 5;
   logic [SYNC_LANES-1:0][FP16_W-1:0] sync_stage;
   int read_due;
@@ -641,6 +645,9 @@ module tb_chest;
     cycle = 0;
     idle_cycles = 0;
     last_tap_cycle = -1;
+    last_set_cycle = -1;
+    last_read_cycle = -1;
+    product_start = -1;
     cir_started = 1'b0;
     product_checks = 0;
     burst_closed = 1'b0;
@@ -655,6 +662,9 @@ module tb_chest;
         data_bins.ready = 1'b0;
         cir_started = 1'b0;
         last_tap_cycle = -1;
+        last_set_cycle = -1;
+        last_read_cycle = -1;
+        product_start = -1;
         burst_closed = 1'b0;
         continue;
       end
@@ -693,20 +703,34 @@ module tb_chest;
       if (data_bins.valid && data_bins.ready) check_forward();
       if (store.rsp_valid) check_response();
       if (status.snr_valid) check_update();
+      // a product starts after the last tap of its word, after the last change of the set before
+      // it, or after the decisions of a word 1 before it
+      if (cfg.sync_rd_en && last_read_cycle != cycle - 1) begin
+        if (last_tap_cycle != cycle - 1 && last_set_cycle != cycle - 1 && (product_start < 0
+            || product_start + PRODUCT_CYCLES + PHASE_CYCLES + DECIDE_CYCLES != cycle - 1)) begin
+          fail("matrix product started after no last tap, change set or decision");
+        end
+        product_start = cycle - 1;
+      end
+      if (cfg.sync_rd_en) last_read_cycle = cycle;
+
       // the product reads SYNC_LANES matrix entries a cycle and has eight pipeline stages, and the
       // tap decisions take five more
       if (cir.valid && !cir_started) begin
         cir_started = 1'b1;
-        if (last_tap_cycle < 0 || cycle - last_tap_cycle != PRODUCT_CYCLES + DECIDE_CYCLES + 1) begin
+        if (product_start < 0 || cycle - product_start != PRODUCT_CYCLES + PHASE_CYCLES + DECIDE_CYCLES + 1) begin
           fail($sformatf(
-               "first CIR change %0d cycles after the last tap, expected %0d",
-               cycle - last_tap_cycle,
-               PRODUCT_CYCLES + DECIDE_CYCLES + 1
+               "first CIR change %0d cycles after its product started, expected %0d",
+               cycle - product_start,
+               PRODUCT_CYCLES + PHASE_CYCLES + DECIDE_CYCLES + 1
                ));
         end
         product_checks++;
       end
-      if (cir.valid && cir.ready && cir.last) cir_started = 1'b0;
+      if (cir.valid && cir.ready && cir.last) begin
+        cir_started = 1'b0;
+        last_set_cycle = cycle;
+      end
       if (sync_taps.valid && sync_taps.ready && sync_taps.last) last_tap_cycle = cycle;
 
       // once a burst's end marker is in, its bank may be freed, so no matrix read may follow

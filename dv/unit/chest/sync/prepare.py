@@ -32,6 +32,16 @@ def random_matrix(rng, style):
     return bits
 
 
+def turned(taps, angle):
+    """taps[r] = (ant0 re, ant0 im, ant1 re, ant1 im) turned by angle radians."""
+    result = np.array(taps, dtype=float)
+    for a in range(2):
+        z = (result[:, 2 * a] + 1j * result[:, 2 * a + 1]) * np.exp(1j * angle)
+        result[:, 2 * a] = z.real
+        result[:, 2 * a + 1] = z.imag
+    return result
+
+
 def scenario(seed, name, reset_words=()):
     """reset_words lists words (counted over the run) in whose matrix product the unit is reset."""
     rng = np.random.default_rng(seed)
@@ -68,10 +78,14 @@ def scenario(seed, name, reset_words=()):
         base = rng.normal(size=(32, 4)) * scale / 4.0
         if rising >= 0:
             base[rising] = 0.0
+        angle = 0.0
+        step = rng.uniform(-0.6, 0.6)
         for symbol in range(words):
             if rising >= 0:
                 base[rising] = np.full(4, scale * symbol / words)
-            taps = np.clip(np.round(base + rng.normal(size=(32, 4)) * scale / 16.0), -TAP_LIMIT - 1, TAP_LIMIT)
+            taps = turned(base, angle) + rng.normal(size=(32, 4)) * scale / 16.0
+            taps = np.clip(np.round(taps), -TAP_LIMIT - 1, TAP_LIMIT)
+            angle += step
             taps = [[int(v) for v in row] for row in taps]
             baseline = burst != model.burst
             before = (model.held, model.followed, model.caught_up, model.joined)
@@ -120,8 +134,10 @@ def threshold_scenario(name):
         taps[0] = [strongest, 0, 0, 0]
         for t in (1, 2, 5, 6, 7):
             taps[t] = [quarter, 0, 0, 0]
-        taps[3] = [quarter // 2, -quarter // 2, 0, 0]
-        taps[4] = [quarter // 4, quarter // 4, -quarter // 4, quarter // 4]
+        # every stored tap is real and every imaginary move is matched on the other antenna, so the
+        # reference sum stays real and no word is turned
+        taps[3] = [quarter // 2, 0, quarter // 2, 0]
+        taps[4] = [quarter // 4, 0, quarter // 4, 0]
         # tap 10 misses the tracking test by one and tap 11 passes it by one
         taps[10] = [strongest // 8, 0, 0, 0]
         taps[11] = [strongest // 8 + 1, 0, 0, 0]
@@ -135,10 +151,12 @@ def threshold_scenario(name):
         taps[1][0] += limit
         if word == 2:
             taps[2][0] += limit - 1
-        taps[3][0] += half
-        taps[3][1] -= limit - 1 - half + (limit // 2 if word >= 4 else 0)
-        for p, sign in enumerate((1, -1, 1, 1)):
-            taps[4][p] += sign * (quarter_limit if p < 3 else limit - 3 * quarter_limit)
+        taps[3][0] += half // 2
+        taps[3][2] += half // 2
+        taps[3][1] -= half // 2 + (limit // 2 if word >= 4 else 0)
+        taps[3][3] += half // 2 + (limit // 2 if word >= 4 else 0)
+        for p, move in enumerate((quarter_limit, -quarter_limit, limit - 3 * quarter_limit, quarter_limit)):
+            taps[4][p] += move
         taps[6][0] += limit - 1 + (1 if word >= 3 else 0)
         if word >= 5:
             taps[5][0] += limit
@@ -163,6 +181,8 @@ def threshold_scenario(name):
                 # a new setting in the bank does not reach a burst that has latched its own
                 stim.append(f"P {bank} 1 0 15")
             changes = model.word(burst, taps, identity, 1, 0, change)
+            if model.index != 0:
+                sys.exit(f"{name}: burst {burst} word {word} is turned by index {model.index}")
             stim.append(f"K {2 if changes is not None else 1}")
             for t, row in enumerate(taps):
                 stim.append(f"Z {burst} {bank} {word - 1} {t} " + " ".join(str(v) for v in row) + f" {int(t == 31)}")
@@ -192,9 +212,64 @@ def threshold_scenario(name):
     print(f"{name}: {len(plans)} bursts, {len(expect) // 32} refresh sets on the threshold")
 
 
+def phase_scenario(seed, name):
+    """Static channels whose words turn across the burst, words with no reference and faded words."""
+    rng = np.random.default_rng(seed)
+    identity = [0x1C00 if address // 32 == address % 32 else 0 for address in range(1024)]
+    stim = [f"Y {bank} {address} {bits}" for bank in range(2) for address, bits in enumerate(identity)]
+    expect = []
+    model = SyncWords()
+    channel = np.zeros((32, 4))
+    for tap, power in ((2, 1.0), (3, 0.3), (5, 0.25), (9, 0.12)):
+        channel[tap] = rng.normal(size=4) * np.sqrt(power / 2.0)
+    scale = 2.0 ** 18
+    # burst, weight, change shift, words, turn per word in radians, noise against the strongest tap,
+    # and the words that are blank (no taps at all) or faded (the strong taps gone)
+    plans = [
+        (1, 3, 2, 40, 0.17, 2.0 ** -6, (), ()),
+        (2, 2, 3, 30, -2.9, 2.0 ** -7, (), (12,)),
+        (3, 1, 2, 12, 0.4, 2.0 ** -6, (0,), (5, 6)),
+        (4, 0, 0, 8, 1.1, 2.0 ** -5, (), ()),
+    ]
+    for burst, weight, change, words, step, noise, blank, faded in plans:
+        stim.append(f"P 0 1 {weight} {change}")
+        measured, kept = model.measured, model.kept
+        sent = 0
+        for word in range(words):
+            taps = turned(channel * scale, step * word) + rng.normal(size=(32, 4)) * scale * noise
+            if word in blank:
+                taps[:] = 0.0
+            if word in faded:
+                taps[[2, 3, 5, 9]] = 0.0
+            taps = [[int(v) for v in row] for row in np.round(taps)]
+            changes = model.word(burst, taps, identity, 1, weight, change)
+            stim.append(f"K {2 if changes is not None else 1}")
+            for t, row in enumerate(taps):
+                stim.append(f"Z {burst} 0 {word} {t} " + " ".join(str(v) for v in row) + f" {int(t == 31)}")
+            if changes is None:
+                continue
+            sent += sum(1 for row in changes if any(row))
+            for t, row in enumerate(changes):
+                expect.append(f"C {burst} {word} {t} " + " ".join(str(v) for v in row))
+        # a static channel that only turns sends nothing once its words are turned back, unless every
+        # change is sent (c = 0) or a faded word was averaged in
+        if change != 0 and not faded and sent:
+            sys.exit(f"{name}: burst {burst} turning {step} rad a word sent {sent} tap changes")
+        if blank or faded:
+            if model.kept == kept:
+                sys.exit(f"{name}: burst {burst} kept no earlier rotation for its blank or faded words")
+        if model.measured == measured:
+            sys.exit(f"{name}: burst {burst} measured no word")
+    Path(f"{name}_stim.txt").write_text("\n".join(stim) + "\n")
+    Path(f"{name}_expect.txt").write_text("\n".join(expect) + "\n")
+    print(f"{name}: {len(plans)} bursts, {len(expect) // 32} refresh sets, {model.measured} words measured, "
+          f"{model.kept} kept the previous rotation")
+
+
 def main():
     scenario(2027, "sync")
     threshold_scenario("threshold")
+    phase_scenario(2029, "phase")
     # one reset in a baseline word's product and two in refresh words' products
     scenario(2028, "sync_reset", reset_words=(3, 5, 12))
 

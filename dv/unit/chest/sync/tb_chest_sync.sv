@@ -5,6 +5,7 @@ module tb_chest_sync;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int PRODUCT_CYCLES[DUTS] = '{1032, 264};
   localparam int DECIDE_CYCLES = 5;
+  localparam int PHASE_CYCLES = 55;
   localparam int MAX_WORDS = 256;
   localparam int MAX_SETS = 256;
   localparam int PARTS = 2 * NANT;
@@ -302,17 +303,38 @@ module tb_chest_sync;
   int beat_index[DUTS];
   int word_index[DUTS];
   int due[DUTS];
-  int busy_until[DUTS];
-  int pending_kind[DUTS];
+  int product_end[DUTS];
+  int active_kind[DUTS];
+  int waiting_kind[DUTS];
+  logic waiting_reset[DUTS];
+  int waits[DUTS];
   logic seen_first[DUTS];
   logic driven[DUTS];
+
+  // a channel word is multiplied from the cycle after its last tap, or after the last change of
+  // the word before it while that word is still busy, and it cannot wait during a product
+  task automatic start_word(int d, int kind, logic reset);
+    active_kind[d] = kind;
+    product_end[d] = cycle + PRODUCT_CYCLES[d];
+    due[d] = cycle + PRODUCT_CYCLES[d] + PHASE_CYCLES + DECIDE_CYCLES + 1;
+    if (reset) reset_at[d] = cycle + RESET_DELAY;
+  endtask
+
+  task automatic finish_word(int d);
+    active_kind[d] = 0;
+    if (waiting_kind[d] != 0) begin
+      start_word(d, waiting_kind[d], waiting_reset[d]);
+      waiting_kind[d] = 0;
+    end
+  endtask
 
   // a reset in the middle of a product drops the word, and the next word starts a burst again
   task automatic reset_unit(int d);
     if (reset_at[d] >= 0 && cycle == reset_at[d]) begin
       unit_rst_n[d]   = 1'b0;
-      busy_until[d]   = -1;
-      pending_kind[d] = 0;
+      product_end[d]  = -1;
+      active_kind[d]  = 0;
+      waiting_kind[d] = 0;
       seen_first[d]   = 1'b0;
     end else if (reset_at[d] >= 0 && cycle == reset_at[d] + RESET_CYCLES) begin
       unit_rst_n[d] = 1'b1;
@@ -329,22 +351,25 @@ module tb_chest_sync;
             fail($sformatf("lanes %0d: handshake in reset", d == 0 ? 1 : 4));
           continue;
         end
-        if (busy_until[d] >= cycle && tap_ready[d]) begin
+        if (product_end[d] >= cycle && tap_ready[d]) begin
           fail($sformatf("lanes %0d: sync_taps ready during a product", d == 0 ? 1 : 4));
         end
-        if (pending_kind[d] == 1 && cycle == due[d]) begin
-          if (!tap_ready[d])
-            fail($sformatf("lanes %0d: ready late after a baseline word", d == 0 ? 1 : 4));
-          pending_kind[d] = 0;
+        if (waiting_kind[d] != 0 && tap_ready[d]) begin
+          fail($sformatf("lanes %0d: sync_taps ready while a word waits", d == 0 ? 1 : 4));
+        end
+        if (active_kind[d] != 0 && cycle == product_end[d] + 1 && !tap_ready[d]) begin
+          fail($sformatf("lanes %0d: ready late after a product", d == 0 ? 1 : 4));
+        end
+        if (active_kind[d] == 1 && cycle == due[d] - 1) begin
+          finish_word(d);
         end
         if (cir_valid[d] && !seen_first[d]) begin
           seen_first[d] = 1'b1;
-          if (pending_kind[d] != 2 || cycle != due[d]) begin
+          if (active_kind[d] != 2 || cycle != due[d]) begin
             fail($sformatf(
                  "lanes %0d: first change in cycle %0d, expected %0d", d == 0 ? 1 : 4, cycle, due[d]
                  ));
           end
-          pending_kind[d] = 0;
         end
         if (cir_valid[d] && cir_ready[d]) begin
           if (set_index[d] >= set_count) begin
@@ -383,22 +408,22 @@ module tb_chest_sync;
             beat_index[d] = 0;
             set_index[d]++;
             seen_first[d] = 1'b0;
-            busy_until[d] = cycle;
+            finish_word(d);
           end else begin
             beat_index[d]++;
           end
         end
+        // every channel word spends the same cycles on its decisions after the product
         if (tap_valid[d] && tap_ready[d] && tap_last[d]) begin
-          pending_kind[d] = words[word_index[d]].kind;
-          // every channel word spends the same cycles on its decisions after the product
-          if (pending_kind[d] == 1) begin
-            due[d] = cycle + PRODUCT_CYCLES[d] + DECIDE_CYCLES + 1;
-            busy_until[d] = cycle + PRODUCT_CYCLES[d] + DECIDE_CYCLES;
-          end else if (pending_kind[d] == 2) begin
-            due[d] = cycle + PRODUCT_CYCLES[d] + DECIDE_CYCLES + 1;
-            busy_until[d] = WATCHDOG_CYCLES;
+          if (words[word_index[d]].kind == 0) begin
+            if (words[word_index[d]].reset) reset_at[d] = cycle + RESET_DELAY;
+          end else if (active_kind[d] != 0) begin
+            waits[d]++;
+            waiting_kind[d]  = words[word_index[d]].kind;
+            waiting_reset[d] = words[word_index[d]].reset;
+          end else begin
+            start_word(d, words[word_index[d]].kind, words[word_index[d]].reset);
           end
-          if (words[word_index[d]].reset) reset_at[d] = cycle + RESET_DELAY;
           word_index[d]++;
         end
       end
@@ -425,8 +450,11 @@ module tb_chest_sync;
       beat_index[d] = 0;
       word_index[d] = 0;
       due[d] = 0;
-      busy_until[d] = -1;
-      pending_kind[d] = 0;
+      product_end[d] = -1;
+      active_kind[d] = 0;
+      waiting_kind[d] = 0;
+      waiting_reset[d] = 1'b0;
+      waits[d] = 0;
       seen_first[d] = 1'b0;
       driven[d] = 1'b0;
       for (int b = 0; b < 2; b++) begin
@@ -466,13 +494,16 @@ module tb_chest_sync;
       check_cycle();
     end
     for (int d = 0; d < DUTS; d++) begin
+      if (waits[d] == 0)
+        fail($sformatf("lanes %0d: no word waited for a busy word", d == 0 ? 1 : 4));
       if (set_index[d] != set_count) begin
         fail($sformatf("lanes %0d: %0d change sets of %0d", d == 0 ? 1 : 4, set_index[d], set_count
              ));
       end
     end
-    $display("sync products: %0d words, %0d change sets per product, %0d errors", word_count,
-             set_count, errors);
+    $display("sync products: %0d words, %0d change sets per product, %0d and %0d words waited",
+             word_count, set_count, waits[0], waits[1]);
+    $display("%0d errors", errors);
     if (errors == 0) $display("PASS sync");
     $finish;
   end
