@@ -35,7 +35,7 @@ Ports
 Beat handling
 -------------
 
-Beats are taken from ``data_bins`` in order. A burst's settings are latched when its first beat that is not a marker reaches the head of ``data_bins``, which is the case when no settings are latched or the beat's burst id differs from the latched one. NPILOT, NDATA and LLR_SCALE are taken from ``cfg.mode[header.bank]`` and the noise variance from ``store.noise_var``. That beat is held until every data bin and marker of the previous burst has left the pipeline for the output buffer, because the burst's weight factor replaces the one in use, and until the tracker has posted for every symbol whose pilots were sent, and then for one cycle while the settings are latched. Latching also ends any symbol left open, which happens only when a reset upstream cut the previous burst short without its marker. Every marker releases the latched settings.
+Beats are taken from ``data_bins`` in order. A burst's settings are latched when its first beat that is not a marker reaches the head of ``data_bins``, which is the case when no settings are latched or the beat's burst id differs from the latched one. NPILOT, NDATA and LLR_SCALE are taken from ``cfg.mode[header.bank]`` and the noise variance from ``store.noise_var``. That beat is held until every data bin and marker of the previous burst has left the pipeline for the output buffer, because the burst's weight factor replaces the one in use, until the tracker has posted for every symbol whose pilots were sent, and until the weight factor of the previous latch has been formed (below), and then for one cycle while the settings are latched. Latching also ends any symbol left open, which happens only when a reset upstream cut the previous burst short without its marker. Every marker releases the latched settings.
 
 .. list-table::
    :header-rows: 1
@@ -54,7 +54,7 @@ Beats are taken from ``data_bins`` in order. A burst's settings are latched when
 
 The poison flag must be the same on every beat of a job, so a poisoned symbol is dropped whole and never reaches the stream.
 
-The pilots of a symbol are counted, and the pilot numbered NPILOT - 1 from zero carries ``pilot_last``. The data bins are counted, and the one numbered NDATA - 1 carries ``last`` on ``symbols``. Accepting it ends the symbol. The counts return to zero and the correction is used up, so the next symbol's data waits for its own correction. When a data bin reaches the head and no pilot of its symbol has been accepted (NPILOT = 0), one beat with ``pilot_none`` and ``pilot_last`` set is sent to the tracker with the bin's header, and the data waits for the tracker's post as usual.
+The pilots of a symbol are counted, and the pilot numbered NPILOT - 1 from zero carries ``pilot_last``. The data bins are counted, and the one numbered NDATA - 1 carries ``last`` on ``symbols``. Accepting it ends the symbol. The counts return to zero and the correction is used up, so the next symbol's data waits for its own correction. When a data bin reaches the head and no pilot of its symbol has been accepted (NPILOT = 0), one beat with ``pilot_none`` and ``pilot_last`` set is sent to the tracker with the bin's header, and the data waits for the tracker's post as usual. A head beat that waits to be latched sends nothing, so the earliest ``pilot_none`` beat of a burst is on ``pilots`` two cycles after the latch.
 
 The symbol's end is found from the counts, so the ``first`` and ``last`` flags of ``data_bins`` are not used.
 
@@ -74,7 +74,7 @@ The four binary16 parts of the estimate are H0 real, H0 imaginary, H1 real and H
 
    h = (-1)^s floor(16 m / 2^(E_max - e))
 
-which is 16 bits signed, and the part's value is h 2^(E_max - 29) up to the truncation.
+which is 16 bits signed, and the part's value is h 2^(E_max - 29) up to the truncation. Because m has 11 bits, h is always a signed mantissa of at most 11 bits times 2^t, with t = 4 - (E_max - e) when that is positive and t = 0 otherwise. The products of the next section are formed on that mantissa and shifted by t, which gives the same values with multipliers 11 bits wide on the channel side.
 
 Combining
 ~~~~~~~~~
@@ -99,7 +99,7 @@ Let p be the position of the most significant one of d (p = 0 when d = 0), and d
    f  = floor((2^31 - t) / 2^15)
    R(v) = floor(r0 f / 2^15)
 
-so that R(v) is close to 2^30 / v. Here r = R(d_m).
+so that R(v) is close to 2^30 / v. Here r = R(d_m). R is also defined at v = 0, where f = 2^16 and R(0) = 65,028, because the weight factor below takes it for a zero noise variance, so f is 17 bits wide.
 
 Equalized symbol
 ~~~~~~~~~~~~~~~~
@@ -157,7 +157,9 @@ Then for every bin, with d_m, p and E_max from above,
    w = k_p + p + 2 E_max - v_e - 111
    weight = floor(K_m d_m 2^w + 1/2), saturated to 65,535
 
-The weight is 0 when d_m or K_m is zero, and otherwise 65,535 when the noise variance is zero. The factor K is ready eight cycles after the burst's settings are latched, and data bins wait for it.
+The weight is 0 when d_m or K_m is zero, and otherwise 65,535 when the noise variance is zero.
+
+K is formed on the operators of the bins. With L the cycle in which the burst's settings are latched, in which no beat is accepted, v_m takes that empty slot of the pipeline into the reciprocal of d_m in cycle L + 11, and LLR_SCALE R(v_m) is formed on the multiplier of K_m d_m in cycle L + 15, in the slot of the beat accepted in cycle L + 4. That beat can only be a pilot, a marker, a poisoned beat or no beat at all, because data bins wait for K. A pilot's weight is not used and a marker leaves with weight zero whatever the multiplier gives. The work on K takes no output credit and pushes nothing into the output buffer. Data bins of the burst can be accepted from cycle L + 17 on. A burst with pilots never waits for K, because its data are released by the tracker's post, which comes 38 cycles after its last pilot reaches the tracker. A burst without pilots (NPILOT = 0) has its ``pilot_none`` beat on ``pilots`` in cycle L + 2 and its post in cycle L + 4, so its first data bin is accepted in cycle L + 17, 13 cycles after the post.
 
 Output
 ------
@@ -172,7 +174,7 @@ A pilot accepted in cycle t is on ``pilots`` in cycle t + 20. A data bin accepte
 Reset
 -----
 
-``rst_n`` empties the pipeline and the output buffer, releases the latched settings and the weight factor, clears the pilot and data counts and the correction, and sets cpe and slope to zero. ``data_bins.ready`` is low while ``rst_n`` is low.
+``rst_n`` empties the pipeline and the output buffer, releases the latched settings and the weight factor, drops a weight factor being formed and clears its ready state, clears the pilot and data counts and the correction, and sets cpe and slope to zero. ``data_bins.ready`` is low while ``rst_n`` is low.
 
 Checks
 ------

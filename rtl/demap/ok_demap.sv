@@ -114,7 +114,7 @@ module ok_demap
   logic advance;
   logic [STAGES-1:0] valid;
   tag_t tag[STAGES];
-  logic [WEIGHT_W-1:0] weight[STAGES-2];
+  logic [WEIGHT_W-1:0] weight[STAGES-3];
 
   // burst settings
   logic settings_valid;
@@ -164,7 +164,7 @@ module ok_demap
       for (int s = 1; s < STAGES; s++) begin
         tag[s] <= tag[s-1];
       end
-      for (int s = 1; s < STAGES - 2; s++) begin
+      for (int s = 1; s < STAGES - 3; s++) begin
         weight[s] <= weight[s-1];
       end
     end
@@ -193,28 +193,38 @@ module ok_demap
   end
 
   // stage 2: compare against the decision boundaries 4 b A^2, b = -7 .. 7
-  function automatic logic signed [THRESHOLD_W-1:0] boundary(const_e constellation, int b);
-    return THRESHOLD_W'(4 * (b - MIDDLE)) *
-        THRESHOLD_W'($signed({1'b0, amplitude_sq(constellation)}));
+  // a negative projection is folded to its one's complement, -p - 1, so that one comparison serves
+  // the boundaries +-4 b A^2, against 4 b A^2 - 2 for the negative one
+  function automatic logic [THRESHOLD_W-1:0] boundary(const_e constellation, int b, logic negative);
+    return THRESHOLD_W'(4 * b) * THRESHOLD_W'(amplitude_sq(constellation)) -
+        THRESHOLD_W'({negative, 1'b0});
   endfunction
 
   proj_t proj2[AXES];
   logic [THRESHOLDS-1:0] above2[AXES];
 
   always_ff @(posedge clk) begin
-    logic signed [THRESHOLD_W-1:0] threshold;
+    logic negative;
+    logic [PROJ_W-2:0] folded;
+    logic [THRESHOLD_W-1:0] threshold;
+    logic past;
     if (advance) begin
       for (int a = 0; a < AXES; a++) begin
+        negative = proj1[a][PROJ_W-1];
+        folded   = negative ? ~proj1[a][PROJ_W-2:0] : proj1[a][PROJ_W-2:0];
         proj2[a] <= proj1[a];
-        for (int b = 0; b < THRESHOLDS; b++) begin
+        above2[a][MIDDLE] <= !negative && proj1[a] != '0;
+        for (int b = 1; b <= MIDDLE; b++) begin
           case (tag[1].constellation)
-            CONST_BPSK: threshold = boundary(CONST_BPSK, b);
-            CONST_QPSK: threshold = boundary(CONST_QPSK, b);
-            CONST_QAM16: threshold = boundary(CONST_QAM16, b);
-            CONST_QAM64: threshold = boundary(CONST_QAM64, b);
-            default: threshold = boundary(CONST_QAM256, b);
+            CONST_BPSK: threshold = boundary(CONST_BPSK, b, negative);
+            CONST_QPSK: threshold = boundary(CONST_QPSK, b, negative);
+            CONST_QAM16: threshold = boundary(CONST_QAM16, b, negative);
+            CONST_QAM64: threshold = boundary(CONST_QAM64, b, negative);
+            default: threshold = boundary(CONST_QAM256, b, negative);
           endcase
-          above2[a][b] <= PROJ_W'(threshold) < proj1[a];
+          past = THRESHOLD_W'(folded) > threshold;
+          above2[a][MIDDLE+b] <= !negative && past;
+          above2[a][MIDDLE-b] <= !negative || !past;
         end
       end
     end
@@ -295,44 +305,101 @@ module ok_demap
     end
   end
 
-  // stage 6: distance term u = p - S A^2
+  // stage 6: distance term u = p - S A^2, and D as three digits
+  localparam int DIFF_DIGITS = 3;
+  localparam int WEIGHT_DIGITS = 9;
+
   logic signed [DIST_W-1:0] dist6[AXES][AXIS_BITS];
-  level_t diff6[AXES][AXIS_BITS];
+  logic [DIFF_DIGITS-1:0] diff_negative6[AXES][AXIS_BITS];
+  logic [DIFF_DIGITS-1:0] diff_one6[AXES][AXIS_BITS];
+  logic [DIFF_DIGITS-1:0] diff_two6[AXES][AXIS_BITS];
 
   always_ff @(posedge clk) begin
+    logic [2*DIFF_DIGITS:0] bits;
+    booth_digit_t digit;
     if (advance) begin
       for (int a = 0; a < AXES; a++) begin
         for (int j = 0; j < AXIS_BITS; j++) begin
           dist6[a][j] <= DIST_W'(proj5[a]) - offset5[a][j];
-          diff6[a][j] <= diff5[a][j];
+          bits = {diff5[a][j], 1'b0};
+          for (int i = 0; i < DIFF_DIGITS; i++) begin
+            digit = booth_digit(bits[2*i+:3]);
+            diff_negative6[a][j][i] <= digit.negative;
+            diff_one6[a][j][i] <= digit.one;
+            diff_two6[a][j][i] <= digit.two;
+          end
         end
       end
     end
   end
 
-  // stage 7: metric e = D u, kept at 2^12
+  // stage 7: metric e = D u, kept at 2^12, and the weight as nine digits
   logic signed [FINE_W-1:0] metric7[AXES][AXIS_BITS];
+  logic signed [METRIC_W-1:0] metric[AXES][AXIS_BITS];
+  logic [WEIGHT_DIGITS-1:0] weight_negative7;
+  logic [WEIGHT_DIGITS-1:0] weight_one7;
+  logic [WEIGHT_DIGITS-1:0] weight_two7;
+
+  for (genvar a = 0; a < AXES; a++) begin : g_metric_axis
+    for (genvar j = 0; j < AXIS_BITS; j++) begin : g_metric_bit
+      ok_booth_rows #(
+          .X_W   (DIST_W),
+          .DIGITS(DIFF_DIGITS)
+      ) u_metric (
+          .x       (dist6[a][j]),
+          .negative(diff_negative6[a][j]),
+          .one     (diff_one6[a][j]),
+          .two     (diff_two6[a][j]),
+          .product (metric[a][j])
+      );
+    end
+  end
 
   always_ff @(posedge clk) begin
-    logic signed [METRIC_W-1:0] metric;
+    logic [2*WEIGHT_DIGITS:0] bits;
+    booth_digit_t digit;
     if (advance) begin
       for (int a = 0; a < AXES; a++) begin
         for (int j = 0; j < AXIS_BITS; j++) begin
-          metric = METRIC_W'(dist6[a][j]) * METRIC_W'(diff6[a][j]);
-          metric7[a][j] <= FINE_W'(metric >>> METRIC_SHIFT);
+          metric7[a][j] <= FINE_W'(metric[a][j] >>> METRIC_SHIFT);
         end
+      end
+      bits = {2'b00, weight[STAGES-4], 1'b0};
+      for (int i = 0; i < WEIGHT_DIGITS; i++) begin
+        digit = booth_digit(bits[2*i+:3]);
+        weight_negative7[i] <= digit.negative;
+        weight_one7[i] <= digit.one;
+        weight_two7[i] <= digit.two;
       end
     end
   end
 
   // stage 8: weight
+  localparam int WEIGHT_ROWS_W = FINE_W + 2 * WEIGHT_DIGITS;
+
   logic signed [WEIGHTED_W-1:0] weighted8[AXES][AXIS_BITS];
+  logic signed [WEIGHT_ROWS_W-1:0] weight_rows[AXES][AXIS_BITS];
+
+  for (genvar a = 0; a < AXES; a++) begin : g_weight_axis
+    for (genvar j = 0; j < AXIS_BITS; j++) begin : g_weight_bit
+      ok_booth_rows #(
+          .X_W   (FINE_W),
+          .DIGITS(WEIGHT_DIGITS)
+      ) u_weight (
+          .x       (metric7[a][j]),
+          .negative(weight_negative7),
+          .one     (weight_one7),
+          .two     (weight_two7),
+          .product (weight_rows[a][j])
+      );
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
       for (int a = 0; a < AXES; a++) begin
         for (int j = 0; j < AXIS_BITS; j++) begin
-          weighted8[a][j] <= WEIGHTED_W'(metric7[a][j]) * WEIGHTED_W'($signed({1'b0, weight[7]}));
+          weighted8[a][j] <= WEIGHTED_W'(weight_rows[a][j]);
         end
       end
     end

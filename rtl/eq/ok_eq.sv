@@ -11,6 +11,9 @@ module ok_eq
 );
 
   localparam int H_W = 16;
+  localparam int MANT_W = 11;
+  localparam int H_SHIFT_W = 3;
+  localparam int H_DIGITS = (MANT_W + 1) / 2;
   localparam int M_W = 16;
   localparam int PRODUCT_W = 35;
   localparam int ENERGY_SQ_W = 33;
@@ -90,14 +93,16 @@ module ok_eq
   logic hold_new;
   logic latch_now;
   logic weight_ready;
+  logic weight_busy;
   logic awaiting_post;
 
   assign new_burst = !settings_valid || data_bins.header.burst_id != settings_burst;
   assign hold_new  = data_bins.valid && !data_bins.marker && new_burst;
 
-  // a new burst waits for the last one to leave, since its weight factor replaces the old one,
-  // and for any post still owed, so a burst cut short by a reset leaves no correction behind
-  assign latch_now = hold_new && in_flight == '0 && !awaiting_post && rst_n;
+  // a new burst waits for the last one to leave, since its weight factor replaces the old one, for
+  // a weight factor still being formed, and for any post still owed, so a burst cut short by a
+  // reset leaves no correction behind
+  assign latch_now = hold_new && in_flight == '0 && !awaiting_post && !weight_busy && rst_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -308,64 +313,85 @@ module ok_eq
   end
 
   // channel from binary16 to a shared exponent
-  logic signed [NANT-1:0][1:0][H_W-1:0] h5;
+  logic [NANT-1:0][1:0][H_DIGITS-1:0] h_negative5;
+  logic [NANT-1:0][1:0][H_DIGITS-1:0] h_one5;
+  logic [NANT-1:0][1:0][H_DIGITS-1:0] h_two5;
+  logic [NANT-1:0][1:0][MANT_W-1:0] magnitude5;
+  logic [NANT-1:0][1:0][H_SHIFT_W-1:0] h_shift5;
 
   ok_eq_unpack #(
-      .H_W(H_W)
+      .MANT_W (MANT_W),
+      .SHIFT_W(H_SHIFT_W)
   ) u_unpack (
       .clk(clk),
       .channel(store.channel),
       .two_ant(tag[AT_CHANNEL].header.two_ant),
-      .h(h5),
+      .negative(h_negative5),
+      .one(h_one5),
+      .two(h_two5),
+      .magnitude(magnitude5),
+      .shift(h_shift5),
       .exponent(exponent5)
   );
 
   // conj(h) y and |h|^2 per antenna
   logic signed [PRODUCT_W-1:0] num8_re[NANT];
   logic signed [PRODUCT_W-1:0] num8_im[NANT];
-  logic [2*H_W-1:0] square_re6[NANT];
-  logic [2*H_W-1:0] square_im6[NANT];
+  logic [2*MANT_W-1:0] square_re6[NANT];
+  logic [2*MANT_W-1:0] square_im6[NANT];
+  logic [H_SHIFT_W:0] square_shift_re6[NANT];
+  logic [H_SHIFT_W:0] square_shift_im6[NANT];
+  logic [2*H_W-1:0] scaled_re7[NANT];
+  logic [2*H_W-1:0] scaled_im7[NANT];
   logic [2*H_W-1:0] energy_sum[NANT];
-  logic [2*H_W-1:0] energy7[NANT];
   logic signed [ENERGY_SQ_W-1:0] energy8[NANT];
 
   for (genvar a = 0; a < NANT; a++) begin : g_antenna
-    ok_cmul #(
-        .A_W(BIN_W),
-        .B_W(H_W),
-        .OUT_W(PRODUCT_W),
-        .SHIFT(0),
-        .CONJ_B(1'b1)
+    ok_eq_numerator #(
+        .Y_W(BIN_W),
+        .DIGITS(H_DIGITS),
+        .SHIFT_W(H_SHIFT_W),
+        .OUT_W(PRODUCT_W)
     ) u_numerator (
-        .clk (clk),
-        .en  (1'b1),
-        .a_re(received[4][a].re),
-        .a_im(received[4][a].im),
-        .b_re(h5[a][0]),
-        .b_im(h5[a][1]),
+        .clk(clk),
+        .y_re(received[4][a].re),
+        .y_im(received[4][a].im),
+        .re_negative(h_negative5[a][0]),
+        .re_one(h_one5[a][0]),
+        .re_two(h_two5[a][0]),
+        .im_negative(h_negative5[a][1]),
+        .im_one(h_one5[a][1]),
+        .im_two(h_two5[a][1]),
+        .shift_re(h_shift5[a][0]),
+        .shift_im(h_shift5[a][1]),
         .p_re(num8_re[a]),
         .p_im(num8_im[a])
     );
 
-    // two squares rather than a complex multiplier, whose unused imaginary part would be kept
-    // by the adder segments
+    // squares of the mantissas, scaled by twice the part exponents
     always_ff @(posedge clk) begin
-      square_re6[a] <= (2 * H_W)'($signed(h5[a][0])) * (2 * H_W)'($signed(h5[a][0]));
-      square_im6[a] <= (2 * H_W)'($signed(h5[a][1])) * (2 * H_W)'($signed(h5[a][1]));
+      square_re6[a] <= (2 * MANT_W)'(magnitude5[a][0]) * (2 * MANT_W)'(magnitude5[a][0]);
+      square_im6[a] <= (2 * MANT_W)'(magnitude5[a][1]) * (2 * MANT_W)'(magnitude5[a][1]);
+      square_shift_re6[a] <= {h_shift5[a][0], 1'b0};
+      square_shift_im6[a] <= {h_shift5[a][1], 1'b0};
+    end
+
+    always_ff @(posedge clk) begin
+      scaled_re7[a] <= (2 * H_W)'(square_re6[a]) << square_shift_re6[a];
+      scaled_im7[a] <= (2 * H_W)'(square_im6[a]) << square_shift_im6[a];
     end
 
     ok_segmented_adder #(
         .WIDTH(2 * H_W)
     ) u_energy (
-        .a(square_re6[a]),
-        .b(square_im6[a]),
+        .a(scaled_re7[a]),
+        .b(scaled_im7[a]),
         .carry_in(1'b0),
         .sum(energy_sum[a])
     );
 
     always_ff @(posedge clk) begin
-      energy7[a] <= energy_sum[a];
-      energy8[a] <= ENERGY_SQ_W'(energy7[a]);
+      energy8[a] <= ENERGY_SQ_W'(energy_sum[a]);
     end
   end
 
@@ -444,14 +470,19 @@ module ok_eq
     end
   end
 
-  // reciprocal of the combined channel energy
+  // reciprocal of the combined channel energy, or of the noise variance in the burst's own slot
   logic [M_W-1:0] recip15;
+  logic [M_W-1:0] recip_in;
+  logic weight_inject;
+  logic [M_W-1:0] noise_mantissa;
+
+  assign recip_in = weight_inject ? noise_mantissa : energy11;
 
   ok_eq_recip #(
       .W(M_W)
   ) u_recip (
       .clk  (clk),
-      .value(energy11),
+      .value(recip_in),
       .recip(recip15)
   );
 
@@ -466,6 +497,10 @@ module ok_eq
       .noise_var(store.noise_var),
       .llr_scale(cfg.mode[data_bins.header.bank].llr_scale),
       .ready(weight_ready),
+      .busy(weight_busy),
+      .inject(weight_inject),
+      .noise_mantissa(noise_mantissa),
+      .recip(recip15),
       .energy(energy11),
       .energy_msb(msb11),
       .exponent(tag[AT_SHIFT].exponent),
@@ -487,14 +522,53 @@ module ok_eq
   logic zero18[2];
   eq_t equalized19;
 
+  // the reciprocal as nine radix-4 digits, shared by the four products
+  localparam int RECIP_DIGITS = (M_W + 2) / 2;
+
+  logic [RECIP_DIGITS-1:0] recip_negative;
+  logic [RECIP_DIGITS-1:0] recip_one;
+  logic [RECIP_DIGITS-1:0] recip_two;
+  logic signed [HALF_W+2*RECIP_DIGITS-1:0] high_rows[2];
+  logic signed [HALF_W+2*RECIP_DIGITS:0] low_rows[2];
+
+  always_comb begin
+    logic [2*RECIP_DIGITS:0] bits;
+    logic [2:0] triple;
+    bits = {2'b00, recip15, 1'b0};
+    for (int i = 0; i < RECIP_DIGITS; i++) begin
+      triple = bits[2*i+:3];
+      {recip_negative[i], recip_one[i], recip_two[i]} = booth_digit(triple);
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_product
+    ok_booth_rows #(
+        .X_W   (HALF_W),
+        .DIGITS(RECIP_DIGITS)
+    ) u_high (
+        .x       (num_delay[c][15][NUM_W-1:HALF_W]),
+        .negative(recip_negative),
+        .one     (recip_one),
+        .two     (recip_two),
+        .product (high_rows[c])
+    );
+
+    ok_booth_rows #(
+        .X_W   (HALF_W + 1),
+        .DIGITS(RECIP_DIGITS)
+    ) u_low (
+        .x       ({1'b0, num_delay[c][15][HALF_W-1:0]}),
+        .negative(recip_negative),
+        .one     (recip_one),
+        .two     (recip_two),
+        .product (low_rows[c])
+    );
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
-      high16[c] <= (NUM_W + 1)'($signed(
-          num_delay[c][15][NUM_W-1:HALF_W]
-      )) * (NUM_W + 1)'($signed(
-          {1'b0, recip15}
-      ));
-      low16[c] <= (NUM_W + 1)'(num_delay[c][15][HALF_W-1:0]) * (NUM_W + 1)'(recip15);
+      high16[c] <= (NUM_W + 1)'(high_rows[c]);
+      low16[c]  <= (NUM_W + 1)'(low_rows[c]);
     end
   end
 
@@ -614,19 +688,15 @@ module ok_eq
     equalized20 <= equalized19;
   end
 
-  ok_cmul #(
-      .A_W(EQ_W),
-      .B_W(EQ_W),
-      .OUT_W(EQ_W),
-      .SHIFT(ROTATE_FRAC),
-      .CONJ_B(1'b1)
+  ok_eq_rotate #(
+      .W(EQ_W),
+      .SHIFT(ROTATE_FRAC)
   ) u_rotate (
-      .clk (clk),
-      .en  (1'b1),
-      .a_re(equalized20.re),
-      .a_im(equalized20.im),
-      .b_re(cosine20),
-      .b_im(sine20),
+      .clk(clk),
+      .x_re(equalized20.re),
+      .x_im(equalized20.im),
+      .cosine(cosine20),
+      .sine(sine20),
       .p_re(rotated23.re),
       .p_im(rotated23.im)
   );

@@ -31,24 +31,62 @@ module ok_eq_recip #(
 
   localparam seed_table_t SEED = seed_table();
 
-  logic [        W-1:0] value1;
-  logic [        W-1:0] seed1;
-  logic [        W-1:0] seed2;
+  // the seeds stay below 2^15, so eight radix-4 digits hold them
+  localparam int DIGITS = W / 2;
+
+  typedef struct packed {
+    logic [DIGITS-1:0] negative;
+    logic [DIGITS-1:0] one;
+    logic [DIGITS-1:0] two;
+  } digits_t;
+
+  function automatic digits_t seed_digits(logic [W-1:0] seed);
+    digits_t digits;
+    logic [W:0] bits;
+    logic [2:0] triple;
+    bits = {seed, 1'b0};
+    for (int i = 0; i < DIGITS; i++) begin
+      triple = bits[2*i+:3];
+      {digits.negative[i], digits.one[i], digits.two[i]} = ok_pkg::booth_digit(triple);
+    end
+    return digits;
+  endfunction
+
+  logic [W-1:0] value1;
+  digits_t seed1;
+  digits_t seed2;
+  digits_t seed3;
   logic [PRODUCT_W-1:0] product2;
-  logic [        W-1:0] seed3;
-  logic [  ERROR_W-1:0] error3;
-  logic [  PRODUCT_W:0] refined4;
+  logic [ERROR_W-1:0] error3;
+
+  // both products are positive, so the sign bit of the rows is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PRODUCT_W:0] product;
+  logic [PRODUCT_W+1:0] refined;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PRODUCT_W:0] refined4;
 
   // seed
   always_ff @(posedge clk) begin
     value1 <= value;
-    seed1  <= SEED[value[FRAC-1-:SEED_BITS]];
+    seed1  <= seed_digits(SEED[value[FRAC-1-:SEED_BITS]]);
   end
 
   // one Newton step r (2 - m r)
+  ok_booth_rows #(
+      .X_W   (W + 1),
+      .DIGITS(DIGITS)
+  ) u_product (
+      .x       ({1'b0, value1}),
+      .negative(seed1.negative),
+      .one     (seed1.one),
+      .two     (seed1.two),
+      .product (product)
+  );
+
   always_ff @(posedge clk) begin
     seed2 <= seed1;
-    product2 <= PRODUCT_W'(value1) * PRODUCT_W'(seed1);
+    product2 <= PRODUCT_W'(product);
   end
 
   always_ff @(posedge clk) begin
@@ -58,8 +96,19 @@ module ok_eq_recip #(
     error3 <= ERROR_W'(error_full >> FRAC);
   end
 
+  ok_booth_rows #(
+      .X_W   (ERROR_W + 1),
+      .DIGITS(DIGITS)
+  ) u_refined (
+      .x       ({1'b0, error3}),
+      .negative(seed3.negative),
+      .one     (seed3.one),
+      .two     (seed3.two),
+      .product (refined)
+  );
+
   always_ff @(posedge clk) begin
-    refined4 <= (PRODUCT_W + 1)'(seed3) * (PRODUCT_W + 1)'(error3);
+    refined4 <= (PRODUCT_W + 1)'(refined);
   end
 
   assign recip = W'(refined4 >> FRAC);

@@ -1,19 +1,25 @@
 module ok_eq_unpack
   import ok_pkg::*;
 #(
-    parameter int H_W = 16
+    parameter  int MANT_W  = 11,
+    parameter  int SHIFT_W = 3,
+    localparam int DIGITS  = (MANT_W + 1) / 2
 ) (
     input logic clk,
     input fp16c_t [NANT-1:0] channel,
     input logic two_ant,
-    output logic signed [NANT-1:0][1:0][H_W-1:0] h,
+    output logic [NANT-1:0][1:0][DIGITS-1:0] negative,
+    output logic [NANT-1:0][1:0][DIGITS-1:0] one,
+    output logic [NANT-1:0][1:0][DIGITS-1:0] two,
+    output logic [NANT-1:0][1:0][MANT_W-1:0] magnitude,
+    output logic [NANT-1:0][1:0][SHIFT_W-1:0] shift,
     output logic [4:0] exponent
 );
 
   localparam int PARTS = 2 * NANT;
-  localparam int MANT_W = 11;
   localparam int EXP_W = 5;
-  localparam int ALIGN = H_W - 1 - MANT_W;
+  // the 16-bit part is the mantissa moved up by four bits before the alignment
+  localparam int ALIGN = 4;
 
   logic [PARTS-1:0] sign1;
   logic [MANT_W-1:0] mantissa1[PARTS];
@@ -42,12 +48,33 @@ module ok_eq_unpack
     exponent1 <= largest;
   end
 
-  // align every part to the largest exponent
+  // align every part to the largest exponent, as the mantissa times 2^shift, because a part never
+  // holds more than the eleven bits of its mantissa, and give the signed mantissa as radix-4 digits,
+  // whose signs are inverted for a negative part
   always_ff @(posedge clk) begin
-    logic [H_W-1:0] magnitude;
+    logic [EXP_W-1:0] distance;
+    logic [MANT_W-1:0] aligned;
+    logic [2*DIGITS:0] bits;
+    logic [2:0] triple;
+    booth_digit_t digit;
     for (int p = 0; p < PARTS; p++) begin
-      magnitude = (H_W'(mantissa1[p]) << ALIGN) >> (exponent1 - part_exponent1[p]);
-      h[p>>1][p&1] <= sign1[p] ? -magnitude : magnitude;
+      distance = exponent1 - part_exponent1[p];
+      if (distance <= EXP_W'(ALIGN)) begin
+        aligned = mantissa1[p];
+        shift[p>>1][p&1] <= SHIFT_W'(ALIGN - int'(distance));
+      end else begin
+        aligned = mantissa1[p] >> (distance - EXP_W'(ALIGN));
+        shift[p>>1][p&1] <= '0;
+      end
+      magnitude[p>>1][p&1] <= aligned;
+      bits = {(2 * DIGITS)'(aligned), 1'b0};
+      for (int i = 0; i < DIGITS; i++) begin
+        triple = bits[2*i+:3];
+        digit  = booth_digit(triple);
+        negative[p>>1][p&1][i] <= digit.negative ^ sign1[p];
+        one[p>>1][p&1][i] <= digit.one;
+        two[p>>1][p&1][i] <= digit.two;
+      end
     end
     exponent <= exponent1;
   end

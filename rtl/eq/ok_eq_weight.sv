@@ -4,7 +4,7 @@ module ok_eq_weight
     input logic clk,
     input logic rst_n,
 
-    // once per burst
+    // once per burst, on the reciprocal and the multiplier of the bins
     input logic start,
     // a variance is never negative, so the sign bit is ignored
     /* verilator lint_off UNUSEDSIGNAL */
@@ -12,6 +12,10 @@ module ok_eq_weight
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [15:0] llr_scale,
     output logic ready,
+    output logic busy,
+    output logic inject,
+    output logic [15:0] noise_mantissa,
+    input logic [15:0] recip,
 
     // per bin: normalized sum of |h|^2 and its exponents
     input logic [15:0] energy,
@@ -23,10 +27,15 @@ module ok_eq_weight
   localparam int M_W = 16;
   localparam int EXP_W = 8;
   localparam int PRODUCT_W = 2 * M_W;
-  localparam int RECIP_LATENCY = 4;
-  localparam int BURST_STAGES = RECIP_LATENCY + 3;
   localparam int SHIFT_MAX = PRODUCT_W + 2;
   localparam int OFFSET = 111;
+
+  // v_m enters the reciprocal in the empty slot of the latch cycle, which reaches it 11 cycles
+  // later, R(v_m) comes back 4 cycles after that and takes the multiplier for one cycle
+  localparam int AT_INJECT = 10;
+  localparam int AT_SCALE = 14;
+  localparam int AT_FACTOR = 15;
+  localparam int BURST_STAGES = 16;
 
   function automatic logic [5:0] msb_position(logic [PRODUCT_W-1:0] value);
     logic [5:0] position;
@@ -41,14 +50,15 @@ module ok_eq_weight
 
   // noise variance as vm * 2^(ve - 15), vm in [2^15, 2^16)
   logic [BURST_STAGES-1:0] burst_valid;
-  logic [M_W-1:0] noise_mantissa;
   logic signed [EXP_W-1:0] noise_exponent;
   logic noise_zero;
   logic [15:0] scale;
-  logic [M_W-1:0] noise_recip;
-  logic [PRODUCT_W-1:0] scaled;
   logic [M_W-1:0] factor;
   logic [5:0] factor_msb;
+  logic [PRODUCT_W-1:0] product1;
+
+  assign busy   = burst_valid != '0;
+  assign inject = burst_valid[AT_INJECT];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -84,27 +94,17 @@ module ok_eq_weight
     end
   end
 
-  ok_eq_recip #(
-      .W(M_W)
-  ) u_noise_recip (
-      .clk  (clk),
-      .value(noise_mantissa),
-      .recip(noise_recip)
-  );
-
   // K = llr_scale / vm, normalized to km * 2^(kp - 15)
   always_ff @(posedge clk) begin
-    if (burst_valid[RECIP_LATENCY]) begin
-      scaled <= PRODUCT_W'(scale) * PRODUCT_W'(noise_recip);
-    end
-    if (burst_valid[RECIP_LATENCY+1]) begin
-      factor_msb <= msb_position(scaled);
-      factor <= M_W'((scaled << (PRODUCT_W - 1 - int'(msb_position(scaled)))) >> (PRODUCT_W - M_W));
+    if (burst_valid[AT_FACTOR]) begin
+      factor_msb <= msb_position(product1);
+      factor <= M_W'((product1 << (PRODUCT_W - 1 - int'(msb_position(
+          product1
+      )))) >> (PRODUCT_W - M_W));
     end
   end
 
-  // per bin: km * energy * 2^t, t = kp + p + 2 E - ve - 111
-  logic [PRODUCT_W-1:0] product1;
+  // per bin: km * energy * 2^t, t = kp + p + 2 E - ve - 111, except in the cycle that forms K
   logic signed [EXP_W+1:0] shift1;
   logic clear1;
   logic [PRODUCT_W-1:0] shifted2;
@@ -112,8 +112,14 @@ module ok_eq_weight
   logic clear2;
   logic round2;
 
+  logic [M_W-1:0] multiplicand;
+  logic [M_W-1:0] multiplier;
+
+  assign multiplicand = burst_valid[AT_SCALE] ? scale : factor;
+  assign multiplier   = burst_valid[AT_SCALE] ? recip : energy;
+
   always_ff @(posedge clk) begin
-    product1 <= PRODUCT_W'(factor) * PRODUCT_W'(energy);
+    product1 <= PRODUCT_W'(multiplicand) * PRODUCT_W'(multiplier);
     shift1 <= (EXP_W + 2)'(factor_msb) + (EXP_W + 2)'(energy_msb) + (EXP_W + 2)'({exponent, 1'b0}) -
         (EXP_W + 2)'(noise_exponent) - (EXP_W + 2)'(OFFSET);
     clear1 <= energy == '0 || factor == '0;

@@ -28,7 +28,25 @@ BURSTS = [
     (1, 8, 16, 200, 3, 700, [1], "follow"),
     (0, 6, 0, 40, 2, 100, [], None),
     (0, 6, 0, 40, 2, 5000, [], "follow"),
+    # the weight factor of a zero variance with either sign, and with LLR_SCALE zero
+    (1, 6, 2, 10, 2, 256, [], "negative_zero_noise"),
+    (1, 6, 2, 10, 2, 0, [], "zero_noise"),
+    # a poisoned symbol without pilots, so the marker follows the latch by a few cycles
+    (1, 6, 0, 3, 1, 256, [0], None),
+    # a burst cut short with no marker after poisoned beats only, so the next one latches at once
+    (1, 6, 0, 12, 1, 256, [0], "no_marker"),
+    (1, 6, 0, 12, 2, 700, [], None),
 ]
+
+# a burst cut short after poisoned beats, then at once a burst without pilots, whose first beat
+# reaches the head at every cycle the bench can reach while the first weight factor is formed
+for beats in range(1, 14):
+    BURSTS += [
+        (1, 6, 0, beats, 1, 256, [0], "cut_at_once"),
+        (beats & 1, 6, 0, 8, 2, 300 + 40 * beats, [], "at_once"),
+    ]
+
+WINDOW = {"cut_at_once": 1, "at_once": 2}
 
 
 def fp16c(value):
@@ -61,7 +79,11 @@ def main():
             pilot_negative = {b: rng.random() < 0.5 for b in pilot_bins}
             scale = 10 ** rng.uniform(1.5, 3.5)
         snr_db = rng.uniform(-5.0, 15.0)
-        noise_var = 0 if special == "zero_noise" else model.fp16_bits(scale * scale * 10 ** (-snr_db / 10) / 256)
+        noise_var = model.fp16_bits(scale * scale * 10 ** (-snr_db / 10) / 256)
+        if special == "zero_noise":
+            noise_var = 0
+        elif special == "negative_zero_noise":
+            noise_var = 0x8000
         weight = model.BurstWeight(noise_var, llr_scale)
         if not follow:
             channel = {}
@@ -79,7 +101,7 @@ def main():
         # a following burst shares the channel and does not wait for the one before
         wait_for = 0 if follow else len(symbols)
         inputs.append(f"burst {burst_id} {bank} {two_ant} {log2n} {npilot} {ndata} {llr_scale} {noise_var} "
-                      f"{wait_for} {int(follow)}")
+                      f"{wait_for} {int(follow)} {WINDOW.get(special, 0)}")
         if not follow:
             for b in used:
                 inputs.append("chan {} {} {} {} {}".format(b, *channel[b]))
@@ -125,7 +147,7 @@ def main():
                     w = weight.weight(d_m, p, e_max)
                     last = int(index == len(beats) - 1)
                     symbols.append(f"0 {burst_id} {m} {final} {last} {out[0]} {out[1]} {w}")
-                    if d_m and special in (None, "follow"):
+                    if d_m and special in (None, "follow", "at_once"):
                         err = complex(*out) / 4096 - x_true
                         evm_num += abs(err) ** 2
                         evm_den += abs(x_true) ** 2
@@ -134,8 +156,9 @@ def main():
                     pilots.append(f"{m} 1 1 0 0 0")
                 posts.append(f"{cpe_code} {slope_code}")
         end_kind = rng.randint(0, 2)
-        inputs.append(f"beat 1 0 0 0 0 0 0 {end_kind} 0 0 0 0")
-        symbols.append(f"1 {burst_id} 0 0 0 0 0 0")
+        if special not in ("no_marker", "cut_at_once"):
+            inputs.append(f"beat 1 0 0 0 0 0 0 {end_kind} 0 0 0 0")
+            symbols.append(f"1 {burst_id} 0 0 0 0 0 0")
     evm_db = 10 * math.log10(evm_num / evm_den)
     print(f"model EVM against the transmitted points: {evm_db:.1f} dB")
     if evm_db > -35:

@@ -2,6 +2,8 @@ module tb_eq;
   import ok_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int FACTOR_CYCLES = 17;
+  localparam int BURSTS = 1 << BURST_ID_W;
 
   typedef struct {
     int   symbol;
@@ -55,6 +57,15 @@ module tb_eq;
   bit burst_valid;
   job_header_t header;
   bit driving_done;
+
+  // window pairs: 1 marks a burst cut short, 2 the next one, which must reach the head in time
+  int window[BURSTS];
+  int window_bursts;
+  int window_checks;
+  longint cycle;
+  bit seen[BURSTS];
+  bit accepted[BURSTS];
+  longint latch_cycle[BURSTS];
 
   task automatic read_expected();
     int file;
@@ -132,8 +143,12 @@ module tb_eq;
       record_t r;
       int count;
       r.kind = kind;
-      count  = kind == "burst" ? 10 : kind == "chan" ? 5 : 12;
+      count  = kind == "burst" ? 11 : kind == "chan" ? 5 : 12;
       for (int i = 0; i < count; i++) void'($fscanf(file, "%d", r.value[i]));
+      if (kind == "burst") begin
+        window[r.value[0]] = r.value[10];
+        if (r.value[10] == 2) window_bursts++;
+      end
       records.push_back(r);
     end
     $fclose(file);
@@ -197,7 +212,7 @@ module tb_eq;
           end
           void'(records.pop_front());
         end
-      end else if ($urandom_range(0, 5) != 0) begin
+      end else if (window[header.burst_id] != 0 || $urandom_range(0, 5) != 0) begin
         record_t r;
         r = records.pop_front();
         data_bins.valid <= 1'b1;
@@ -213,6 +228,30 @@ module tb_eq;
         data_bins.pilot_negative <= r.value[3] != 0;
         data_bins.data[0] <= '{re: BIN_W'(r.value[8]), im: BIN_W'(r.value[9])};
         data_bins.data[1] <= '{re: BIN_W'(r.value[10]), im: BIN_W'(r.value[11])};
+      end
+    end
+  end
+
+  // the latch of a burst is the cycle before its first beat is taken, since that beat waits for
+  // nothing else in these pairs, and the next burst must reach the head before the factor is formed
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && data_bins.valid && !data_bins.marker) begin
+      int id;
+      id = int'(data_bins.header.burst_id);
+      if (!seen[id]) begin
+        seen[id] = 1'b1;
+        if (window[id] == 2) begin
+          if (id == 0 || !accepted[id-1] || cycle >= latch_cycle[id-1] + FACTOR_CYCLES) begin
+            $fatal(1, "FAIL eq: burst %0d reaches the head %0d cycles after the latch of burst %0d",
+                   id, cycle - latch_cycle[id-1], id - 1);
+          end
+          window_checks++;
+        end
+      end
+      if (data_bins.ready && !accepted[id]) begin
+        accepted[id] = 1'b1;
+        latch_cycle[id] = cycle - 1;
       end
     end
   end
@@ -257,7 +296,13 @@ module tb_eq;
         end
         pilots_checked++;
         if (want.last) begin
-          repeat ($urandom_range(1, 60)) @(posedge clk);
+          // in the window pairs the post comes two cycles after the pilot, as early as the tracker
+          // posts, so the first data bin is taken as soon as the factor allows
+          if (window[pilots.header.burst_id] == 2) begin
+            @(posedge clk);
+          end else begin
+            repeat ($urandom_range(1, 60)) @(posedge clk);
+          end
           pilots.post_valid <= 1'b1;
           pilots.cpe <= 16'(posts.pop_front());
           pilots.slope <= 20'(posts.pop_front());
@@ -321,7 +366,12 @@ module tb_eq;
     if (expected_pilots.size() != 0 || posts.size() != 0) begin
       $fatal(1, "FAIL eq: %0d pilots and %0d posts left", expected_pilots.size(), posts.size() / 2);
     end
-    $display("PASS eq: %0d outputs, %0d pilots, %0d posts", received, pilots_checked, posts_made);
+    if (window_checks != window_bursts) begin
+      $fatal(1, "FAIL eq: %0d of %0d latches checked in a factor window", window_checks,
+             window_bursts);
+    end
+    $display("PASS eq: %0d outputs, %0d pilots, %0d posts, %0d latches in a factor window",
+             received, pilots_checked, posts_made, window_checks);
     $finish;
   end
 
