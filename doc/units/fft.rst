@@ -84,7 +84,7 @@ Every beat accepted on ``job`` is one of three kinds.
 
 A job is N = 2^header.log2n samples of antenna 0 followed, when header.two_ant is set, by N samples of antenna 1. header.log2n must lie from 6 to 11. The unit counts the samples itself, so the antenna and index fields are not used. The header of the first sample is kept for the whole job. The one exception is poison, which the framer can raise partway through a job, so the job leaves with poison set when any of its samples had it set. The other header fields of later samples are ignored.
 
-``job.ready`` is a function of the beat presented and of the unit's state.
+An accepted beat is written into an input register, and the engine and the reorder take it from there, at the earliest in the next cycle. ``job.ready`` is a function of the beat presented, of the beat in the input register and of the unit's state. The register can load when it is empty or when its beat is taken in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -92,21 +92,57 @@ A job is N = 2^header.log2n samples of antenna 0 followed, when header.two_ant i
 
    * - Beat presented
      - ready
-   * - Any beat, during reset, in the first cycle after reset, or in the cycle that clears the engine for a new size
+   * - Any beat, during reset, in the first cycle after reset, in the cycle that clears the engine for a new size, or while the input register holds a beat that is not taken
      - 0
    * - Marker
-     - 1 when no job is open and the order queue (four entries) has room
+     - 1 when no job is open
    * - Bubble, or sample of an open job
-     - 1 when the engine's delay-line read-ahead holds data. This is always the case except in the first three cycles after reset or after a size change.
+     - 1
    * - Sample with first = 1 (opens a job)
-     - 1 when, in addition, header.log2n equals the engine's size, the next reorder slot is free and the order queue has room
+     - 1 when the engine's delay-line read-ahead holds data, header.log2n equals the engine's size, the next reorder slot is free, the order queue has room and the input register holds no marker
 
-A job is open from the acceptance of its first sample to the acceptance of its last. Once its first sample is accepted, ready stays high for every sample of the job, so the engine never stalls inside a job. Input beats may have gaps with valid low, and the engine advances only on accepted beats or on its own flush (below). A bubble accepted while a job is open is taken but does not advance the engine (the framer places none there). A marker must not be presented while a job is open, and it is held with ready low until the job closes.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Beat in the input register
+     - Taken
+   * - Marker
+     - When no job is open in the engine and the order queue (four entries) has room
+   * - Bubble or sample
+     - When the engine's delay-line read-ahead holds data. This is always the case except in the first three cycles after reset or after a size change.
+
+A first sample is accepted only when it will be taken in the next cycle. None of the conditions it was accepted on can change in that cycle, except the queue's room, which a marker taken from the register would use, so a first sample waits one cycle behind a marker. A job therefore never waits in the input register, and its later samples always find the register free.
+
+A job is open from the acceptance of its first sample to the acceptance of its last. Once its first sample is accepted, ready stays high for every sample of the job, so the engine never stalls inside a job. Input beats may have gaps with valid low, and the engine advances only on beats taken from the input register or on its own flush (below). A bubble accepted while a job is open is taken but does not advance the engine (the framer places none there). A marker must not be presented while a job is open, and it is held with ready low until the job closes.
+
+Input register
+~~~~~~~~~~~~~~
+
+The engine's advance enables every delay line and pipeline register of the engine, so it is formed from the input register and the unit's own state only, as are the reorder's slot reservation and queue push. The job inputs reach only ``job.ready``, the register's valid flag, the open-job flag and the size change (``clear`` and the engine's size). The register's payload loads in every cycle in which the register is free, whatever the handshake. Every result is the same bit for bit as without the register, and the latency of the unit is one cycle longer.
+
+Without the register, the size compare of the presented header decided ``job.ready``, and ``job.ready`` gated the advance. ``make place-unit UNIT=ok_fft`` (slow corner, unit SDC, before the flow's timing repair) then missed 12.5 ns by 1.828 ns from ``job.header`` through the compare, ``job.ready`` and the advance into the delay line of P2, while every path between registers met it by 1.198 ns. The unit was not placed again with the register.
+
+``dv/unit/fft/depth.tcl`` measures the longest path in generic gates (``synth -flatten`` of ``ok_fft`` with the SRAM models as black boxes, ``dffunmap``, then ``ltp -noff`` on the combinational cone of the inputs named ``job`` and on the combinational input cone of ``adv``). Without the register the longest path from the job inputs ran from ``job.header`` through ``job.ready`` (8 gates) and the sample multiplexer into the delay line of P2. With it, the path runs from ``job.header`` through the size compare and ``job.ready`` into the register's valid flag.
+
+.. list-table:: Logic depth of the job handshake in generic gates
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Cone
+     - Without the register
+     - With the register
+   * - Job inputs to the first flip-flops and to ``job.ready``
+     - 55
+     - 11
+   * - Into the engine's advance (``adv``)
+     - 13
+     - 7
 
 Flush and size changes
 ~~~~~~~~~~~~~~~~~~~~~~
 
-While no job is open and any earlier job is still being written into its reorder slot, the engine advances by itself in every cycle in which no bubble is accepted. Bubbles are therefore never needed to move a job out of the engine, and the last job of a burst leaves on its own. A bubble accepted in such a cycle gives the same single advance.
+While no job is open and any earlier job is still being written into its reorder slot, the engine advances by itself in every cycle in which no bubble or sample is taken from the input register. Bubbles are therefore never needed to move a job out of the engine, and the last job of a burst leaves on its own. A bubble taken in such a cycle gives the same single advance.
 
 The last bin of a job is written into its reorder slot exactly N + E advances after the advance that took the job's last sample, where E depends on the size.
 
@@ -154,9 +190,19 @@ H(k1,k2) replaces the block value at position k1 M/2 + k2 M/4 + n3. When M > 4 i
    p_im = H_re W_im + H_im W_re
    result = saturate_w((p + 8192) >>> 14)       for each part
 
-The product and sum are exact, >>> is an arithmetic shift (floor), so the rounding is half up, and saturate_w clamps to the range of a w-bit two's complement number. The width w depends only on M. Each real product is formed in two pipeline stages, as the sum of the data times the signed upper byte of the twiddle and the data times its unsigned lower byte, because a 27 x 16 multiply in one stage misses 12.5 ns at the slow corner. The split does not change the result. The joins, the sum and difference and the rounding go through ``ok_segmented_adder``, and both multipliers share their rounding and saturation stage (``ok_fft_round``), so no stage after the products holds a carry chain wider than 8 bits. ``dv/unit/fft/depth.tcl`` measures the stages after the products in generic gates: 24 to 27 in the four general multipliers (57 to 69 with plain adders) and 29 in that of P0.
+The product and sum are exact, >>> is an arithmetic shift (floor), so the rounding is half up, and saturate_w clamps to the range of a w-bit two's complement number. The width w depends only on M.
 
-The multiplier of P0 (M = 8) is ``ok_fft_eighth_multiply``, because its twiddle can only be W^0, W^256, W^512 or W^768 of the 2,048-point table, that is 16384, 11585 - 11585j, -16384j or -11585 - 11585j. It forms the same exact products from the sum and difference of the parts and the constant 11585 = 5 (2^11 + 2^8) + 65, in shifts and adds, with the same latency of four stages and the same rounding and saturation. It replaces eight of the engine's 40 multipliers, the widest ones.
+The general multipliers (``ok_fft_multiply``) form p from three real products instead of four:
+
+.. code-block:: text
+
+   c = H_re (W_re + W_im)
+   p_re = c - (H_re + H_im) W_im
+   p_im = c + (H_im - H_re) W_re
+
+The sums of the data parts are formed in the last of the four stages in which the data waits for its twiddle, and W_re + W_im comes from the table stage with the twiddle. |W_re + W_im| never exceeds 23,170, so it is still a 16-bit value. Each twiddle value reaches the multiplier as eight radix-4 digits from -2 to 2 (``booth_digits`` in ``ok_fft_pkg``), and a negated twiddle is the same digits with their signs inverted, so the octant reflections need no negation. A product is formed in two pipeline stages, as the rows of the low four digits and the rows of the high four digits (``ok_booth_rows``) and then their join, because a 27 x 16 multiply in one stage misses 12.5 ns at the slow corner. None of this changes the result. The joins, the sum and difference and the rounding go through ``ok_segmented_adder``, and both kinds of multiplier share their rounding and saturation stage (``ok_fft_round``), so no stage after the products holds a carry chain wider than 8 bits. ``dv/unit/fft/depth.tcl`` measures the longest path between flip-flops of each multiplier in generic gates, which lies in the product stage: 55, 58, 62 and 64 for the four general multipliers (53 to 63 before the three-product form, with the products left to synthesis) and 30 for that of P0.
+
+The multiplier of P0 (M = 8) is ``ok_fft_eighth_multiply``, because its twiddle can only be W^0, W^256, W^512 or W^768 of the 2,048-point table, that is 16384, 11585 - 11585j, -16384j or -11585 - 11585j. It forms the same exact products from the sum and difference of the parts and the constant 11585 = 5 (2^11 + 2^8) + 65, in shifts and adds, with the same latency of four stages and the same rounding and saturation. It replaces the widest of the engine's five twiddle multipliers.
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +325,7 @@ The number of reorder slots is the parameter SLOTS of ok_fft, 3 by default. A sl
      - 4,158
    * - back_to_back_one_antenna
      - 512
-     - 558
+     - 559
      - 1,086
    * - real_time_512, lag behind the window
      - 512
@@ -290,14 +336,14 @@ The number of reorder slots is the parameter SLOTS of ok_fft, 3 by default. A sl
      - 6
      - 8,316
 
-Within a job the input takes one sample per cycle and the output gives one bin per cycle.
+Within a job the input takes one sample per cycle and the output gives one bin per cycle. With the output ready, the first bin of a job leaves 96 cycles after the job's last sample is accepted at N = 64, 298 at N = 256 and 2,109 at N = 2,048 (``MEASURE last_sample_to_first_bin_cycles`` of back_to_back_64, back_to_back_256 and back_to_back_2048 in unit.fft). The input register added one cycle to each of these figures and to the one-antenna interval above.
 
 The list port is read with list_rd_en for one cycle per entry, and its data is taken CFG_RD_LATENCY (2) cycles later. Reads run ahead of the output through an eight-beat output buffer, so the port is read at most one entry per cycle and only for the entries that are emitted.
 
 Reset
 -----
 
-rst_n clears the order queue, the slot states, the writer and reader, the output buffer, the position counters and the block flags of the engine, and sets the engine size to 64 points. job.ready and bins.valid are low during reset and in the first cycle after it. Memory contents are not reset. The delay lines read zero for every location until it has been written once after reset or a size change, and the reorder slots are read only after the job has written them (antenna 1 only for two-antenna jobs). Values in the engine that do not belong to a job are never written into a slot, because a slot is written only from a block start flag that travels with the first sample of each block.
+rst_n clears the valid flag of the input register, the order queue, the slot states, the writer and reader, the output buffer, the position counters and the block flags of the engine, and sets the engine size to 64 points. job.ready and bins.valid are low during reset and in the first cycle after it. Memory contents are not reset. The delay lines read zero for every location until it has been written once after reset or a size change, and the reorder slots are read only after the job has written them (antenna 1 only for two-antenna jobs). Values in the engine that do not belong to a job are never written into a slot, because a slot is written only from a block start flag that travels with the first sample of each block.
 
 Memories
 --------

@@ -10,21 +10,36 @@ module ok_fft
     ok_bin_if.source bin_out
 );
 
+  typedef struct packed {
+    job_header_t header;
+    logic bubble;
+    logic marker;
+    dero_t sample;
+    logic first;
+    logic last;
+  } beat_t;
+
   logic running;
   logic [LOG2N_W-1:0] engine_log2n;
+  logic job_open;
   logic in_job;
   logic [BIN_IDX_W-1:0] sample_count;
   logic [BIN_IDX_W-1:0] sample_position;
-  logic is_marker;
-  logic is_bubble;
-  logic is_sample;
-  logic opens_job;
+  logic in_sample;
+  logic in_opens;
   logic size_match;
+  logic open_ready;
+  logic accepted;
+  logic load;
+  logic held_valid;
+  beat_t held;
+  logic held_sample;
+  logic held_opens;
+  logic take;
   logic resize;
   logic clear;
   logic flush;
   logic stepped;
-  logic accepted;
   logic adv;
   logic engine_ready;
   logic queue_ready;
@@ -41,59 +56,101 @@ module ok_fft
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_job = ^{job.index, job.antenna};
 
-  // beat classes
-  assign is_marker  = job.marker;
-  assign is_bubble  = job.bubble && !job.marker;
-  assign is_sample  = !job.marker && !job.bubble;
-  assign opens_job  = is_sample && job.first && !in_job;
+  // input beat classes
+  assign in_sample = !job.marker && !job.bubble;
+  assign in_opens = in_sample && job.first && !job_open;
   assign size_match = job.header.log2n == engine_log2n;
 
+  // a first sample enters only when it can leave the register in the next cycle, so its job
+  // never stalls there, and a marker still held could take the queue room it was checked on
+  assign open_ready = engine_ready && size_match && slot_free && queue_ready
+      && !(held_valid && held.marker);
+
+  assign load = !held_valid || take;
+
   always_comb begin
-    if (!rst_n || !running || clear) begin
+    if (!rst_n || !running || clear || !load) begin
       job.ready = 1'b0;
-    end else if (is_marker) begin
-      job.ready = !in_job && queue_ready;
-    end else if (is_bubble || in_job) begin
-      job.ready = engine_ready;
+    end else if (job.marker) begin
+      job.ready = !job_open;
+    end else if (in_opens) begin
+      job.ready = open_ready;
     end else begin
-      job.ready = engine_ready && size_match && slot_free && queue_ready;
+      job.ready = 1'b1;
     end
   end
 
   assign accepted = job.valid && job.ready;
 
-  // between jobs the engine advances by itself while a job is still being written, so a job
-  // never waits on a reorder slot held by its own predecessor
-  assign resize = running && !clear && job.valid && opens_job && !size_match;
-  assign stepped = accepted && !is_marker && (is_sample || !in_job);
-  assign flush = running && !clear && !in_job && writing && engine_ready && !stepped;
-  assign adv = stepped || flush;
+  // the delay lengths change with the size, so the engine is cleared once it is empty
+  assign resize   = running && !clear && job.valid && in_opens && !size_match;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       running <= 1'b0;
       clear <= 1'b0;
       engine_log2n <= LOG2N_W'(LOG2N_MIN);
-      in_job <= 1'b0;
-      sample_count <= '0;
+      job_open <= 1'b0;
+      held_valid <= 1'b0;
     end else begin
       running <= 1'b1;
-      // the delay lengths change with the size, so the engine is cleared once it is empty
       clear   <= resize && !writing;
       if (resize && !writing) begin
         engine_log2n <= job.header.log2n;
       end
-      if (accepted && is_sample) begin
-        in_job <= !job.last;
-        sample_count <= (sample_position + 1'b1) & BIN_IDX_W'((1 << engine_log2n) - 1);
+      if (accepted && in_sample) begin
+        job_open <= !job.last;
       end
+      held_valid <= accepted || (held_valid && !take);
+    end
+  end
+
+  // input register, read by the engine and the reorder
+  always_ff @(posedge clk) begin
+    if (load) begin
+      held.header <= job.header;
+      held.bubble <= job.bubble;
+      held.marker <= job.marker;
+      held.sample <= job.sample;
+      held.first  <= job.first;
+      held.last   <= job.last;
+    end
+  end
+
+  assign held_sample = !held.marker && !held.bubble;
+  assign held_opens  = held_sample && held.first && !in_job;
+
+  always_comb begin
+    if (!held_valid || !running || clear) begin
+      take = 1'b0;
+    end else if (held.marker) begin
+      take = !in_job && queue_ready;
+    end else begin
+      take = engine_ready;
+    end
+  end
+
+  // between jobs the engine advances by itself while a job is still being written, so a job
+  // never waits on a reorder slot held by its own predecessor
+  assign stepped = held_valid && running && !clear && !held.marker && engine_ready
+      && (held_sample || !in_job);
+  assign flush = running && !clear && !in_job && writing && engine_ready && !stepped;
+  assign adv = stepped || flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_job <= 1'b0;
+      sample_count <= '0;
+    end else if (take && held_sample) begin
+      in_job <= !held.last;
+      sample_count <= (sample_position + 1'b1) & BIN_IDX_W'((1 << engine_log2n) - 1);
     end
   end
 
   // block starts are flagged through the engine
-  assign sample_position = job.first ? '0 : sample_count;
-  assign engine_flag_in  = accepted && is_sample && sample_position == '0;
-  assign engine_sample   = accepted && is_sample ? job.sample : '0;
+  assign sample_position = held.first ? '0 : sample_count;
+  assign engine_flag_in  = take && held_sample && sample_position == '0;
+  assign engine_sample   = take && held_sample ? held.sample : '0;
 
   ok_fft_engine u_engine (
       .clk      (clk),
@@ -115,10 +172,10 @@ module ok_fft
       .rst_n        (rst_n),
       .cfg          (cfg),
       .bin_out      (bin_out),
-      .accept_job   (accepted && opens_job),
-      .accept_marker(accepted && is_marker),
-      .accept_poison(accepted && is_sample && job.header.poison),
-      .accept_header(job.header),
+      .accept_job   (take && held_opens),
+      .accept_marker(take && held.marker),
+      .accept_poison(take && held_sample && held.header.poison),
+      .accept_header(held.header),
       .queue_ready  (queue_ready),
       .slot_free    (slot_free),
       .writing      (writing),

@@ -28,6 +28,11 @@ module ok_fft_checker
     input logic adv,
     input logic clear,
     input logic engine_ready,
+    input logic [LOG2N_W-1:0] engine_log2n,
+    input logic opened,
+    input logic [LOG2N_W-1:0] opened_log2n,
+    input logic held_first,
+    input logic held_taken,
     input logic writing,
     input slot_state_e [SLOTS-1:0] slot_state,
     input logic [SLOTS-1:0][NANT-1:0] ram_en,
@@ -128,6 +133,14 @@ module ok_fft_checker
   // engine
   a_advance_has_data :
   assert property (@(posedge clk) disable iff (!rst_n) adv |-> engine_ready);
+
+  // a first sample was checked when it entered the input register
+  a_opened_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    opened |-> opened_log2n == engine_log2n && slot_state[reserve_slot] == SLOT_FREE);
+
+  a_first_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) held_first |-> held_taken);
 
   a_clear_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) clear |-> !writing && !job_open);

@@ -1,95 +1,173 @@
-module ok_fft_multiply #(
+module ok_fft_multiply
+  import ok_fft_pkg::*;
+#(
     parameter int A_W   = 18,
-    parameter int B_W   = 16,
     parameter int OUT_W = 18,
     parameter int SHIFT = 14
 ) (
-    input  logic                    clk,
-    input  logic                    en,
-    input  logic signed [  A_W-1:0] a_re,
-    input  logic signed [  A_W-1:0] a_im,
-    input  logic signed [  B_W-1:0] b_re,
-    input  logic signed [  B_W-1:0] b_im,
-    output logic signed [OUT_W-1:0] p_re,
-    output logic signed [OUT_W-1:0] p_im
+    input  logic                        clk,
+    input  logic                        en,
+    // a_sum = a_re + a_im, a_diff = a_im - a_re and b_sum = b_re + b_im come in with the parts
+    input  logic signed     [  A_W-1:0] a_re,
+    input  logic signed     [    A_W:0] a_sum,
+    input  logic signed     [    A_W:0] a_diff,
+    input  twiddle_digits_t             b_re,
+    input  twiddle_digits_t             b_im,
+    input  twiddle_digits_t             b_sum,
+    output logic signed     [OUT_W-1:0] p_re,
+    output logic signed     [OUT_W-1:0] p_im
 );
 
-  localparam int LOW_W = B_W / 2;
-  localparam int HIGH_W = B_W - LOW_W;
-  localparam int HIGH_PRODUCT_W = A_W + HIGH_W;
-  localparam int LOW_PRODUCT_W = A_W + LOW_W + 1;
-  localparam int PRODUCT_W = A_W + B_W;
-  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int X_W = A_W + 1;
+  localparam int HALF = TWIDDLE_DIGITS / 2;
+  localparam int LOW_W = 2 * HALF;
+  localparam int SUM_W = A_W + TWIDDLE_W + 1;
 
-  typedef struct packed {
-    logic signed [HIGH_PRODUCT_W-1:0] high;
-    logic signed [LOW_PRODUCT_W-1:0]  low;
-  } partial_t;
+  // three products: re = a_re b_sum - a_sum b_im, im = a_re b_sum + a_diff b_re, each split into
+  // the rows of the low and the high twiddle digits, because the whole product misses the clock
+  logic signed [A_W+LOW_W-1:0] common_high;
+  logic signed [A_W+LOW_W-1:0] common_low;
+  logic signed [X_W+LOW_W-1:0] minus_high;
+  logic signed [X_W+LOW_W-1:0] minus_low;
+  logic signed [X_W+LOW_W-1:0] plus_high;
+  logic signed [X_W+LOW_W-1:0] plus_low;
+  logic signed [A_W+LOW_W-1:0] common_high0;
+  logic signed [A_W+LOW_W-1:0] common_low0;
+  logic signed [X_W+LOW_W-1:0] minus_high0;
+  logic signed [X_W+LOW_W-1:0] minus_low0;
+  logic signed [X_W+LOW_W-1:0] plus_high0;
+  logic signed [X_W+LOW_W-1:0] plus_low0;
 
-  partial_t re_re;
-  partial_t im_im;
-  partial_t re_im;
-  partial_t im_re;
-  logic signed [PRODUCT_W-1:0] full_re_re;
-  logic signed [PRODUCT_W-1:0] full_im_im;
-  logic signed [PRODUCT_W-1:0] full_re_im;
-  logic signed [PRODUCT_W-1:0] full_im_re;
-  logic signed [SUM_W-1:0] sum_re;
-  logic signed [SUM_W-1:0] sum_im;
+  ok_booth_rows #(
+      .X_W   (A_W),
+      .DIGITS(HALF)
+  ) u_common_high (
+      .x       (a_re),
+      .negative(b_sum.negative[TWIDDLE_DIGITS-1:HALF]),
+      .one     (b_sum.one[TWIDDLE_DIGITS-1:HALF]),
+      .two     (b_sum.two[TWIDDLE_DIGITS-1:HALF]),
+      .product (common_high0)
+  );
 
-  function automatic partial_t split(logic signed [A_W-1:0] a, logic signed [B_W-1:0] b);
-    partial_t result;
-    result.high = a * $signed(b[B_W-1:LOW_W]);
-    result.low  = a * $signed({1'b0, b[LOW_W-1:0]});
-    return result;
-  endfunction
+  ok_booth_rows #(
+      .X_W   (A_W),
+      .DIGITS(HALF)
+  ) u_common_low (
+      .x       (a_re),
+      .negative(b_sum.negative[HALF-1:0]),
+      .one     (b_sum.one[HALF-1:0]),
+      .two     (b_sum.two[HALF-1:0]),
+      .product (common_low0)
+  );
 
-  // the wide products are split across two stages to meet the clock at the slow corner
+  ok_booth_rows #(
+      .X_W   (X_W),
+      .DIGITS(HALF)
+  ) u_minus_high (
+      .x       (a_sum),
+      .negative(b_im.negative[TWIDDLE_DIGITS-1:HALF]),
+      .one     (b_im.one[TWIDDLE_DIGITS-1:HALF]),
+      .two     (b_im.two[TWIDDLE_DIGITS-1:HALF]),
+      .product (minus_high0)
+  );
+
+  ok_booth_rows #(
+      .X_W   (X_W),
+      .DIGITS(HALF)
+  ) u_minus_low (
+      .x       (a_sum),
+      .negative(b_im.negative[HALF-1:0]),
+      .one     (b_im.one[HALF-1:0]),
+      .two     (b_im.two[HALF-1:0]),
+      .product (minus_low0)
+  );
+
+  ok_booth_rows #(
+      .X_W   (X_W),
+      .DIGITS(HALF)
+  ) u_plus_high (
+      .x       (a_diff),
+      .negative(b_re.negative[TWIDDLE_DIGITS-1:HALF]),
+      .one     (b_re.one[TWIDDLE_DIGITS-1:HALF]),
+      .two     (b_re.two[TWIDDLE_DIGITS-1:HALF]),
+      .product (plus_high0)
+  );
+
+  ok_booth_rows #(
+      .X_W   (X_W),
+      .DIGITS(HALF)
+  ) u_plus_low (
+      .x       (a_diff),
+      .negative(b_re.negative[HALF-1:0]),
+      .one     (b_re.one[HALF-1:0]),
+      .two     (b_re.two[HALF-1:0]),
+      .product (plus_low0)
+  );
+
   always_ff @(posedge clk) begin
     if (en) begin
-      re_re <= split(a_re, b_re);
-      im_im <= split(a_im, b_im);
-      re_im <= split(a_re, b_im);
-      im_re <= split(a_im, b_re);
+      common_high <= common_high0;
+      common_low  <= common_low0;
+      minus_high  <= minus_high0;
+      minus_low   <= minus_low0;
+      plus_high   <= plus_high0;
+      plus_low    <= plus_low0;
     end
   end
 
   // joins and sums in carry-select segments, because plain adders of these widths miss the clock
-  partial_t parts[4];
-  logic [PRODUCT_W-1:0] joined[4];
+  logic [SUM_W-1:0] common_joined;
+  logic [SUM_W-1:0] minus_joined;
+  logic [SUM_W-1:0] plus_joined;
+  logic signed [SUM_W-1:0] full_common;
+  logic signed [SUM_W-1:0] full_minus;
+  logic signed [SUM_W-1:0] full_plus;
   logic [SUM_W-1:0] total_re;
   logic [SUM_W-1:0] total_im;
-
-  assign parts[0] = re_re;
-  assign parts[1] = im_im;
-  assign parts[2] = re_im;
-  assign parts[3] = im_re;
-
-  for (genvar p = 0; p < 4; p++) begin : g_join
-    ok_segmented_adder #(
-        .WIDTH(PRODUCT_W)
-    ) u_join (
-        .a(PRODUCT_W'(parts[p].high) <<< LOW_W),
-        .b(PRODUCT_W'(parts[p].low)),
-        .carry_in(1'b0),
-        .sum(joined[p])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (en) begin
-      full_re_re <= $signed(joined[0]);
-      full_im_im <= $signed(joined[1]);
-      full_re_im <= $signed(joined[2]);
-      full_im_re <= $signed(joined[3]);
-    end
-  end
+  logic signed [SUM_W-1:0] sum_re;
+  logic signed [SUM_W-1:0] sum_im;
 
   ok_segmented_adder #(
       .WIDTH(SUM_W)
+  ) u_join_common (
+      .a(SUM_W'(common_high) <<< LOW_W),
+      .b(SUM_W'(common_low)),
+      .carry_in(1'b0),
+      .sum(common_joined)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(SUM_W)
+  ) u_join_minus (
+      .a(SUM_W'(minus_high) <<< LOW_W),
+      .b(SUM_W'(minus_low)),
+      .carry_in(1'b0),
+      .sum(minus_joined)
+  );
+
+  ok_segmented_adder #(
+      .WIDTH(SUM_W)
+  ) u_join_plus (
+      .a(SUM_W'(plus_high) <<< LOW_W),
+      .b(SUM_W'(plus_low)),
+      .carry_in(1'b0),
+      .sum(plus_joined)
+  );
+
+  always_ff @(posedge clk) begin
+    if (en) begin
+      full_common <= $signed(common_joined);
+      full_minus  <= $signed(minus_joined);
+      full_plus   <= $signed(plus_joined);
+    end
+  end
+
+  // sum and difference
+  ok_segmented_adder #(
+      .WIDTH(SUM_W)
   ) u_sum_re (
-      .a(SUM_W'(full_re_re)),
-      .b(~SUM_W'(full_im_im)),
+      .a(full_common),
+      .b(~full_minus),
       .carry_in(1'b1),
       .sum(total_re)
   );
@@ -97,8 +175,8 @@ module ok_fft_multiply #(
   ok_segmented_adder #(
       .WIDTH(SUM_W)
   ) u_sum_im (
-      .a(SUM_W'(full_im_re)),
-      .b(SUM_W'(full_re_im)),
+      .a(full_common),
+      .b(full_plus),
       .carry_in(1'b0),
       .sum(total_im)
   );

@@ -15,25 +15,15 @@ module ok_fft_round #(
   localparam int ROUND_W = IN_W + 1;
   localparam int SHIFTED_W = ROUND_W - SHIFT;
   localparam logic [ROUND_W-1:0] HALF = ROUND_W'(1) << (SHIFT - 1);
-  localparam int CLAMP_W = (OUT_W > SHIFTED_W ? OUT_W : SHIFTED_W) + 1;
-  localparam logic signed [CLAMP_W-1:0] OUT_MAX = CLAMP_W'({1'b0, {(OUT_W - 1) {1'b1}}});
-  localparam logic signed [CLAMP_W-1:0] OUT_MIN = -OUT_MAX - 1;
 
   logic [ROUND_W-1:0] rounded_re;
   logic [ROUND_W-1:0] rounded_im;
   logic signed [SHIFTED_W-1:0] shifted_re;
   logic signed [SHIFTED_W-1:0] shifted_im;
 
-  function automatic logic signed [OUT_W-1:0] saturate(logic signed [SHIFTED_W-1:0] value);
-    logic signed [CLAMP_W-1:0] wide;
-    wide = CLAMP_W'(value);
-    if (wide > OUT_MAX) begin
-      wide = OUT_MAX;
-    end else if (wide < OUT_MIN) begin
-      wide = OUT_MIN;
-    end
-    return wide[OUT_W-1:0];
-  endfunction
+  if (SHIFTED_W > ok_pkg::SATURATE_W || OUT_W > ok_pkg::SATURATE_W) begin : g_width_error
+    $error("ok_fft_round saturates values and outputs of at most ok_pkg::SATURATE_W bits");
+  end
 
   // round half up, a negated part as ~x + 1 inside the rounding sum
   ok_segmented_adder #(
@@ -60,8 +50,8 @@ module ok_fft_round #(
   // saturate
   always_ff @(posedge clk) begin
     if (en) begin
-      p_re <= saturate(shifted_re);
-      p_im <= saturate(shifted_im);
+      p_re <= OUT_W'(ok_pkg::saturate(ok_pkg::SATURATE_W'(shifted_re), OUT_W));
+      p_im <= OUT_W'(ok_pkg::saturate(ok_pkg::SATURATE_W'(shifted_im), OUT_W));
     end
   end
 

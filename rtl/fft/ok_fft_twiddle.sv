@@ -39,8 +39,11 @@ module ok_fft_twiddle #(
   logic signed [TWIDDLE_W-1:0] rom_sine;
   logic signed [TWIDDLE_W-1:0] cosine_q;
   logic signed [TWIDDLE_W-1:0] sine_q;
-  logic signed [TWIDDLE_W-1:0] twiddle_re;
-  logic signed [TWIDDLE_W-1:0] twiddle_im;
+  logic signed [TWIDDLE_W-1:0] plus_q;
+  logic signed [TWIDDLE_W-1:0] minus_q;
+  twiddle_digits_t twiddle_re;
+  twiddle_digits_t twiddle_im;
+  twiddle_digits_t twiddle_sum;
   logic signed [WIDTH-1:0] data_re[DATA_STAGES];
   logic signed [WIDTH-1:0] data_im[DATA_STAGES];
   logic [FLAG_STAGES-1:0] flags;
@@ -87,6 +90,8 @@ module ok_fft_twiddle #(
       octant_rom <= octant_q;
       cosine_q <= rom_cosine;
       sine_q <= rom_sine;
+      plus_q <= rom_cosine + rom_sine;
+      minus_q <= rom_cosine - rom_sine;
     end
   end
 
@@ -96,42 +101,59 @@ module ok_fft_twiddle #(
       .sine  (rom_sine)
   );
 
-  // reflect into the octant, twiddle is cos - j sin
+  // reflect into the octant, twiddle is cos - j sin, and the sum of its parts is +-(cos + sin) or
+  // +-(cos - sin), which never exceeds 23,170
+  twiddle_digits_t cosine_digits;
+  twiddle_digits_t sine_digits;
+  twiddle_digits_t plus_digits;
+  twiddle_digits_t minus_digits;
+
+  assign cosine_digits = booth_digits(cosine_q);
+  assign sine_digits   = booth_digits(sine_q);
+  assign plus_digits   = booth_digits(plus_q);
+  assign minus_digits  = booth_digits(minus_q);
+
   always_ff @(posedge clk) begin
     if (adv) begin
       octant_twiddle <= octant_rom[1:0];
       case (octant_rom)
+        3'd0, 3'd5: twiddle_sum <= minus_digits;
+        3'd1, 3'd4: twiddle_sum <= negate_digits(minus_digits);
+        3'd2, 3'd3: twiddle_sum <= negate_digits(plus_digits);
+        default: twiddle_sum <= plus_digits;
+      endcase
+      case (octant_rom)
         3'd0: begin
-          twiddle_re <= cosine_q;
-          twiddle_im <= -sine_q;
+          twiddle_re <= cosine_digits;
+          twiddle_im <= negate_digits(sine_digits);
         end
         3'd1: begin
-          twiddle_re <= sine_q;
-          twiddle_im <= -cosine_q;
+          twiddle_re <= sine_digits;
+          twiddle_im <= negate_digits(cosine_digits);
         end
         3'd2: begin
-          twiddle_re <= -sine_q;
-          twiddle_im <= -cosine_q;
+          twiddle_re <= negate_digits(sine_digits);
+          twiddle_im <= negate_digits(cosine_digits);
         end
         3'd3: begin
-          twiddle_re <= -cosine_q;
-          twiddle_im <= -sine_q;
+          twiddle_re <= negate_digits(cosine_digits);
+          twiddle_im <= negate_digits(sine_digits);
         end
         3'd4: begin
-          twiddle_re <= -cosine_q;
-          twiddle_im <= sine_q;
+          twiddle_re <= negate_digits(cosine_digits);
+          twiddle_im <= sine_digits;
         end
         3'd5: begin
-          twiddle_re <= -sine_q;
-          twiddle_im <= cosine_q;
+          twiddle_re <= negate_digits(sine_digits);
+          twiddle_im <= cosine_digits;
         end
         3'd6: begin
-          twiddle_re <= sine_q;
-          twiddle_im <= cosine_q;
+          twiddle_re <= sine_digits;
+          twiddle_im <= cosine_digits;
         end
         default: begin
-          twiddle_re <= cosine_q;
-          twiddle_im <= sine_q;
+          twiddle_re <= cosine_digits;
+          twiddle_im <= sine_digits;
         end
       endcase
     end
@@ -177,28 +199,60 @@ module ok_fft_twiddle #(
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_twiddle;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_twiddle = ^{twiddle_re, twiddle_im};
+    assign unused_twiddle = ^{twiddle_re, twiddle_im, twiddle_sum};
   end else begin : g_general
+    logic [WIDTH:0] sum;
+    logic [WIDTH:0] difference;
+    logic signed [WIDTH:0] data_sum;
+    logic signed [WIDTH:0] data_difference;
+
+    // sum and difference of the parts, ready with the last data stage
+    ok_segmented_adder #(
+        .WIDTH(WIDTH + 1)
+    ) u_sum (
+        .a((WIDTH + 1)'(data_re[DATA_STAGES-2])),
+        .b((WIDTH + 1)'(data_im[DATA_STAGES-2])),
+        .carry_in(1'b0),
+        .sum(sum)
+    );
+
+    ok_segmented_adder #(
+        .WIDTH(WIDTH + 1)
+    ) u_difference (
+        .a((WIDTH + 1)'(data_im[DATA_STAGES-2])),
+        .b(~(WIDTH + 1)'(data_re[DATA_STAGES-2])),
+        .carry_in(1'b1),
+        .sum(difference)
+    );
+
+    always_ff @(posedge clk) begin
+      if (adv) begin
+        data_sum <= $signed(sum);
+        data_difference <= $signed(difference);
+      end
+    end
+
     ok_fft_multiply #(
         .A_W  (WIDTH),
-        .B_W  (TWIDDLE_W),
         .OUT_W(WIDTH),
         .SHIFT(TWIDDLE_FRAC)
     ) u_multiply (
-        .clk (clk),
-        .en  (adv),
-        .a_re(data_re[DATA_STAGES-1]),
-        .a_im(data_im[DATA_STAGES-1]),
-        .b_re(twiddle_re),
-        .b_im(twiddle_im),
-        .p_re(out_re),
-        .p_im(out_im)
+        .clk   (clk),
+        .en    (adv),
+        .a_re  (data_re[DATA_STAGES-1]),
+        .a_sum (data_sum),
+        .a_diff(data_difference),
+        .b_re  (twiddle_re),
+        .b_im  (twiddle_im),
+        .b_sum (twiddle_sum),
+        .p_re  (out_re),
+        .p_im  (out_im)
     );
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_octant;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_octant = ^octant_twiddle;
+    assign unused_octant = ^{octant_twiddle, data_im[DATA_STAGES-1]};
   end
 
 endmodule
