@@ -58,25 +58,22 @@ Every transfer is decoded in its setup cycle, which is any cycle with ``psel`` h
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 50
+   :widths: 34 66
 
    * - Transfer
-     - Wait states
-     - Completion
-   * - Register read or write, refused transfer of any kind
-     - 0
-     - ``pready`` is high in the first access cycle
+     - Access cycles
+   * - Register write, refused transfer of any kind
+     - The response is formed in the setup cycle, and a register write takes effect at the end of the first access cycle
+   * - Register read
+     - The read multiplexer is registered at the end of the first access cycle
    * - Table write to DATA_LIST, PILOT_LIST or SYNC_MATRIX
-     - 0
      - The entry is written at the end of the first access cycle
    * - Table write to LTS_VALUES
-     - 2
-     - The RAM word is read in the first access cycle, and the entry is merged into it and written at the end of the third, in which ``pready`` is high
+     - The RAM word is read in the first access cycle, and the entry is merged into it and written at the end of the third
    * - Table read
-     - 2
-     - The entry is read in the first access cycle and ``pready`` is high in the third
+     - The entry is read in the first access cycle, leaves the RAM wrapper in the third and is registered at its end
 
-A write takes effect at the end of the access cycle in which ``pready`` is high. Read data is the value of the register in that same cycle, so a counter read returns its value in the completing cycle. ``prdata`` is zero when ``pslverr`` is set and outside transfers.
+The number of wait states (the APB section of :doc:`../interface`) is decoded in the setup cycle and held with the transfer, and a count of access cycles runs up to it. ``prdata``, ``pready`` and ``pslverr`` are registered, and they show in each cycle the response formed in the cycle before. The read multiplexer is registered at the end of every access cycle of a read except the completing one, so read data is the value of the cycle before ``pready`` is high. ``prdata`` is zero when ``pslverr`` is set and outside transfers. Only the ``rst_n`` gate of ``pready`` and ``pslverr`` lies between a flip-flop and the APB outputs, so the 6.25 ns output delay of the APB ports leaves the read multiplexer a whole cycle between registers.
 
 A transfer is refused in the following cases, and a refused transfer changes nothing.
 
@@ -100,6 +97,45 @@ A transfer is refused in the following cases, and a refused transfer changes not
 A bank is writable when it is FREE or STAGED and no commit of it is running. BANK_STATUS shows this as BANK0_FREE and BANK1_FREE. Reads of bank registers are never refused. Table reads ignore ``pstrb``. A COMMIT write ignores ``pstrb`` and commits the bank in ``pwdata[0]``.
 
 Register writes follow ``pstrb`` byte by byte, and reserved bits are dropped. Bit 31 of the last SYNC_CHIPS word (chip 255) is reserved. A write to a read-only register of a writable bank (REPEAT_RECIP, LTS_USED_RECIP) is ignored. Every other accepted write to a bank address, whatever its strobes, moves a FREE bank to STAGED at the end of the completing cycle.
+
+Logic depth
+~~~~~~~~~~~
+
+The APB paths were measured in generic gates with Yosys 0.69 on the unit alone, read as ``syn/read_unit.tcl`` reads it with the SRAM models as black boxes, then ``synth -flatten``, ``dffunmap`` and ``ltp -noff`` on each cone, cut at the flip-flops. The script runs from the repository root with ``PDK_ROOT`` set:
+
+.. code-block:: text
+
+   TMPDIR=/tmp yosys -c dv/unit/regs/depth.tcl
+
+The first column is the RTL before the response registers (commit f5801ca), in which ``prdata`` came from the read multiplexer in the access phase and ``pready`` from the transfer state through gates.
+
+.. list-table:: Gates on the longest path
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Cone
+     - Multiplexer at the port
+     - Response registers
+   * - Output cone of ``prdata``
+     - 18
+     - 0
+   * - Output cone of ``pready``
+     - 5
+     - 1
+   * - Output cone of ``pslverr``
+     - 2
+     - 1
+   * - Input cone of ``paddr``, ``psel`` and ``penable``
+     - 19
+     - 18
+   * - Read multiplexer into ``read_data_q``
+     - none
+     - 17
+   * - ``paddr`` into ``response_q``, ``error_response_q`` and ``error_q``
+     - 11 (``error_q``)
+     - 14, 13 and 12
+
+The one gate left on ``pready`` and ``pslverr`` is the ``rst_n`` gate. The deepest input path is the same in both, from ``penable`` through the completing write and the staging of a bank into ``u_state.state``. The response registers take the refusal of the setup cycle directly, not through the wait count, and their cones are one and two gates deeper than that of ``error_q``. The -0.531 ns at ``prdata`` that ``make place-unit UNIT=ok_regs`` gave at the slow corner was measured on the first column. The RTL of the second column has not been placed.
 
 Tables
 ------
@@ -183,7 +219,7 @@ Each bank has a state (``bank_state_e``) and a 4-bit open-burst count. ``cfg.act
 5. Draining. A DRAINING bank whose count after step 1 is zero becomes FREE.
 6. Soft reset. While SOFT_RESET is 1 every bank that is not ACTIVE becomes FREE.
 
-``cfg.bank_activate`` is high for exactly the first cycle in which ``cfg.active_bank`` names the new bank, and COMMIT_APPLIED is set in IRQ_STATUS at the same clock edge. The detector latches ``cfg.active_bank`` in its deciding cycle, one cycle before ``burst_open``, and reports that cycle on ``status.detector_deciding``. Because activation waits in the deciding cycle and while ``status.burst_open`` is high, a detection never coincides with an activation and always opens its burst on the bank that was ACTIVE before. This holds also when a commit completes in the deciding cycle, and when the first decision after a re-arm is a detection. The committed bank then waits for the next boundary. The detector must give ``burst_open_bank`` equal to ``cfg.active_bank`` of the cycle in which ``burst_open`` is high, and the checker asserts this.
+``cfg.bank_activate`` is high for exactly the first cycle in which ``cfg.active_bank`` names the new bank, and COMMIT_APPLIED is set in IRQ_STATUS at the same clock edge. The detector latches ``cfg.active_bank`` in its deciding cycle, one cycle before ``burst_open``, and reports that cycle on ``status.detector_deciding``. Because activation waits in the deciding cycle and while ``status.burst_open`` is high, a detection never coincides with an activation and always opens its burst on the bank that was ACTIVE before. This holds also when a commit completes in the deciding cycle, and when a late re-arm makes the first cycle after the detector's wait a deciding cycle (burst detector chapter, Re-arm). The committed bank then waits for the next boundary. Otherwise the wait after a re-arm ends before the first decision, so a bank COMMITTED during the wait becomes ACTIVE before it. The detector must give ``burst_open_bank`` equal to ``cfg.active_bank`` of the cycle in which ``burst_open`` is high, and the checker asserts this.
 
 A bank stays locked from an accepted commit until it is FREE again. A detection that is rejected after a new bank was committed still closes with its end marker, so its bank drains and comes free. End markers of bursts dropped by the soft reset must not be reported, because the counts were cleared. One that arrives anyway on a zero count is ignored.
 
@@ -276,7 +312,7 @@ The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB a
    * - Reset
      - Reset value of every register, and an access in the first cycle after ``rst_n`` rises
    * - Resets in traffic
-     - No response while ``rst_n`` is low, with random pins and with a transfer cut in its access phase, a write so cut leaving no trace, an access phase held through the reset completing in the second cycle after it, transfers during the soft reset and in the first cycle after it
+     - No response while ``rst_n`` is low, with random pins and with a transfer cut in its access phase, a write so cut leaving no trace, an access phase held through the reset completing in the second cycle after it for a write and in the third for a read, transfers during the soft reset and in the first cycle after it
    * - Access types
      - RW, RO and WO behavior and reserved bits of every register, RO bank registers not staging, every value of AVG_WEIGHT CHANGE read back and reaching ``cfg.mode``
    * - Byte lanes
@@ -292,11 +328,11 @@ The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB a
    * - Soft reset
      - In mid-burst with a DRAINING bank, staging and commit during it, an access in the first cycle after it, staging again
    * - Tables
-     - Full write and read-back of both banks, with the SYNC_MATRIX entries written one at a time in order so that four writes share each word, and every entry of both banks through the read ports with the banks interleaved every cycle
+     - Full write and read-back of both banks with the wait states of every read checked, with the SYNC_MATRIX entries written one at a time in order so that four writes share each word, and every entry of both banks through the read ports with the banks interleaved every cycle
    * - Interrupts
      - Each of the eight events, enable, IRQ_MASKED, clear, and an event in the cycle of a clearing write
    * - Status values
-     - Peak, loop frequency, sync word and slip registers, per-burst counts restarting at the hand-over with an event in that cycle, a read in the cycle of an event, per-burst saturation at 0xFFFF
+     - Peak, loop frequency, sync word and slip registers, per-burst counts restarting at the hand-over with an event in that cycle, a read with an event in its first access cycle and one with an event in its completing cycle, per-burst saturation at 0xFFFF
    * - Counters
      - Every counter, COUNTER_CLEAR with and without its byte strobe, a clear with events in the same cycle, and saturation of every counter after a preload two below the limit
    * - Random traffic

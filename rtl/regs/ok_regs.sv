@@ -34,6 +34,8 @@ module ok_regs
   logic decode_error;
   logic [1:0] writable;
   logic commit_target_stageable;
+  logic [WAIT_W-1:0] decode_wait;
+  logic decode_immediate;
 
   // transfer state
   logic in_transfer;
@@ -44,8 +46,16 @@ module ok_regs
   logic error_q;
   logic [WORD_INDEX_W-1:0] word_q;
   logic [TABLE_INDEX_W-1:0] table_index_q;
-  logic [1:0] wait_q;
-  logic table_wait;
+  logic [WAIT_W-1:0] wait_q;
+  logic [WAIT_W-1:0] wait_target_q;
+  logic transfer_next;
+  logic [WAIT_W-1:0] wait_next;
+  logic response_next;
+  logic error_response_next;
+  logic response_q;
+  logic error_response_q;
+  logic [31:0] read_data;
+  logic [31:0] read_data_q;
   logic table_merge;
   logic done;
   logic write_done;
@@ -175,7 +185,50 @@ module ok_regs
     end
   end
 
+  // wait states of the transfer, a refused one has none
+  always_comb begin
+    decode_wait = '0;
+    if (decode_access == ACCESS_TABLE && !pwrite) begin
+      decode_wait = WAIT_W'(TABLE_READ_WAIT);
+    end else if (decode_access == ACCESS_TABLE && decode_table == TABLE_LTS) begin
+      decode_wait = WAIT_W'(LTS_WRITE_WAIT);
+    end else if (!pwrite) begin
+      decode_wait = WAIT_W'(REG_READ_WAIT);
+    end
+    if (decode_error) begin
+      decode_wait = '0;
+    end
+  end
+
+  // the refusal is the deepest setup term, so the first response is formed from it directly and
+  // not through the wait count
+  assign decode_immediate = pwrite && !(decode_access == ACCESS_TABLE && decode_table == TABLE_LTS);
+
   // transfer
+  always_comb begin
+    transfer_next = in_transfer;
+    wait_next = wait_q;
+    if (setup) begin
+      transfer_next = 1'b1;
+      wait_next = '0;
+    end else if (done) begin
+      transfer_next = 1'b0;
+    end else if (in_transfer && penable && wait_q != wait_target_q) begin
+      wait_next = wait_q + 1'b1;
+    end
+  end
+
+  // response of the next cycle
+  always_comb begin
+    if (setup) begin
+      response_next = decode_error || decode_immediate;
+      error_response_next = decode_error;
+    end else begin
+      response_next = transfer_next && wait_next == wait_target_q;
+      error_response_next = transfer_next && error_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_transfer <= 1'b0;
@@ -187,28 +240,52 @@ module ok_regs
       word_q <= '0;
       table_index_q <= '0;
       wait_q <= '0;
-    end else if (setup) begin
-      in_transfer <= 1'b1;
-      access_q <= decode_access;
-      table_q <= decode_table;
-      bank_q <= target_bank;
-      write_q <= pwrite;
-      error_q <= decode_error;
-      word_q <= word;
-      table_index_q <= paddr[TABLE_INDEX_W+1:2];
-      wait_q <= '0;
-    end else if (done) begin
-      in_transfer <= 1'b0;
-    end else if (in_transfer && penable) begin
-      wait_q <= wait_q + 1'b1;
+      wait_target_q <= '0;
+    end else begin
+      in_transfer <= transfer_next;
+      wait_q <= wait_next;
+      if (setup) begin
+        access_q <= decode_access;
+        table_q <= decode_table;
+        bank_q <= target_bank;
+        write_q <= pwrite;
+        error_q <= decode_error;
+        word_q <= word;
+        table_index_q <= paddr[TABLE_INDEX_W+1:2];
+        wait_target_q <= decode_wait;
+      end
     end
   end
 
-  // table reads and the read-modify-write of an LTS entry wait for the RAM
-  assign table_wait = access_q == ACCESS_TABLE && !error_q && (!write_q || table_q == TABLE_LTS);
+  // the read multiplexer is sampled in every cycle of a read up to the completing one, so a read
+  // returns the value of the cycle before pready, and prdata stays zero outside a read
+  always_comb begin
+    read_data = '0;
+    if (in_transfer && !done && !error_q && !write_q) begin
+      case (access_q)
+        ACCESS_BANK: read_data = bank_rdata[bank_q];
+        ACCESS_TABLE: read_data = 32'(table_rdata[bank_q]);
+        default: read_data = global_rdata;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_q <= 1'b0;
+      error_response_q <= 1'b0;
+      read_data_q <= '0;
+    end else begin
+      response_q <= response_next;
+      error_response_q <= error_response_next;
+      read_data_q <= read_data;
+    end
+  end
+
   // rst_n gates the response so that nothing completes in the first cycle of a reset
-  assign pready = rst_n && in_transfer && (!table_wait || wait_q == 2'(TABLE_READ_WAIT));
-  assign pslverr = rst_n && in_transfer && error_q;
+  assign pready = rst_n && response_q;
+  assign pslverr = rst_n && error_response_q;
+  assign prdata = read_data_q;
   assign done = in_transfer && psel && penable && pready;
   assign write_done = done && write_q && !error_q;
 
@@ -216,18 +293,7 @@ module ok_regs
   // out and the late APB inputs reach no RAM address or table read multiplexer
   assign table_en = in_transfer && access_q == ACCESS_TABLE && !error_q && wait_q == '0;
   assign table_merge = in_transfer && access_q == ACCESS_TABLE && !error_q && write_q
-      && table_q == TABLE_LTS && wait_q == 2'(TABLE_READ_WAIT);
-
-  always_comb begin
-    prdata = '0;
-    if (in_transfer && !error_q) begin
-      case (access_q)
-        ACCESS_BANK: prdata = bank_rdata[bank_q];
-        ACCESS_TABLE: prdata = 32'(table_rdata[bank_q]);
-        default: prdata = global_rdata;
-      endcase
-    end
-  end
+      && table_q == TABLE_LTS && wait_q == WAIT_W'(LTS_WRITE_WAIT);
 
   // global registers
   assign global_write = write_done && access_q == ACCESS_GLOBAL;

@@ -26,7 +26,7 @@ module ok_regs_checker
     input logic overrun,
     input end_kind_e burst_close_kind,
 
-    input logic [1:0] wait_count,
+    input logic [WAIT_W-1:0] wait_count,
     input logic table_en,
     input logic table_bank,
 
@@ -87,7 +87,7 @@ module ok_regs_checker
 
   apb_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      psel && penable |-> wait_count <= 2'(TABLE_READ_WAIT));
+      psel && penable && !pready |-> wait_count < WAIT_W'(TABLE_READ_WAIT));
 
   apb_error_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -7,7 +7,10 @@ package ok_regs_pkg;
   localparam int unsigned IRQ_BITS = 8;
   localparam int unsigned TABLE_INDEX_W = BIN_IDX_W;
   localparam int unsigned TABLE_DATA_W = 16;
-  localparam int unsigned TABLE_READ_WAIT = 2;
+  localparam int unsigned WAIT_W = 2;
+  localparam int unsigned REG_READ_WAIT = 1;
+  localparam int unsigned LTS_WRITE_WAIT = 2;
+  localparam int unsigned TABLE_READ_WAIT = 3;
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned BURST_COUNT_W = 16;
 

@@ -59,6 +59,7 @@ void Model::reset() {
   xfer_write = false;
   xfer_error = false;
   xfer_wait = 0;
+  xfer_rdata = 0;
   last_activate = false;
   last_commit_done = false;
 }
@@ -424,35 +425,32 @@ uint32_t Model::rules(int bank) const {
   return broken;
 }
 
+int Model::wait_target() const {
+  if (xfer_error) return 0;
+  if (xfer.access == kBankTable) {
+    if (!xfer_write) return kTableReadWait;
+    // an LTS entry shares its RAM word with three others, so its write reads the word first
+    return xfer.table == kLts ? kLtsWriteWait : 0;
+  }
+  return xfer_write ? 0 : kRegReadWait;
+}
+
 ApbOut Model::apb_response(const ApbIn &in) const {
   ApbOut out;
   if (!(in.psel && in.penable && in_transfer)) return out;
+  out.pready = xfer_wait == wait_target();
+  if (!out.pready) return out;
+  out.pslverr = xfer_error;
   if (xfer_error) {
-    out.pready = true;
-    out.pslverr = true;
     out.check_data = true;
     out.prdata = 0;
-    return out;
-  }
-  // an LTS entry shares its RAM word with three others, so its write waits like a read
-  if (xfer.access == kBankTable && xfer_write && xfer.table == kLts) {
-    out.pready = xfer_wait == kTableReadWait;
-    return out;
-  }
-  if (xfer.access == kBankTable && !xfer_write) {
-    out.pready = xfer_wait == kTableReadWait;
-    if (out.pready) {
-      int32_t entry = table[xfer.bank][xfer.table][xfer.index];
-      out.check_data = entry >= 0;
-      out.prdata = static_cast<uint32_t>(entry);
-    }
-    return out;
-  }
-  out.pready = true;
-  if (!xfer_write) {
+  } else if (xfer.access == kBankTable && !xfer_write) {
+    int32_t entry = table[xfer.bank][xfer.table][xfer.index];
+    out.check_data = entry >= 0;
+    out.prdata = static_cast<uint32_t>(entry);
+  } else if (!xfer_write) {
     out.check_data = true;
-    out.prdata = xfer.access == kGlobal ? read_global(xfer.offset)
-                                        : read_bank_reg(xfer.bank, xfer.offset);
+    out.prdata = xfer_rdata;
   }
   return out;
 }
@@ -488,6 +486,12 @@ void Model::step(const ApbIn &apb, const StatusIn &st) {
       transfer_done = true;
       write_done = xfer_write && !xfer_error;
     }
+  }
+
+  // a register read samples its register in every cycle before the completing one
+  bool register_read = !xfer_write && !xfer_error && (xfer.access == kGlobal || xfer.access == kBankReg);
+  if (in_transfer && register_read && !transfer_done) {
+    xfer_rdata = xfer.access == kGlobal ? read_global(xfer.offset) : read_bank_reg(xfer.bank, xfer.offset);
   }
   uint32_t mask = byte_mask(apb.pstrb);
   bool stage[kBanks] = {false, false};
@@ -725,7 +729,7 @@ void Model::step(const ApbIn &apb, const StatusIn &st) {
     xfer_wait = 0;
   } else if (transfer_done) {
     in_transfer = false;
-  } else if (in_transfer && apb.penable) {
+  } else if (in_transfer && apb.penable && xfer_wait < wait_target()) {
     xfer_wait++;
   }
 }

@@ -11,7 +11,9 @@ constexpr int kBanks = 2;
 constexpr int kBankWords = 48;
 constexpr int kTables = 4;
 constexpr int kCommitCycles = 28;
-constexpr int kTableReadWait = 2;
+constexpr int kRegReadWait = 1;
+constexpr int kLtsWriteWait = 2;
+constexpr int kTableReadWait = 3;
 
 enum Table { kLts = 0, kData = 1, kPilot = 2, kSync = 3 };
 
@@ -86,6 +88,8 @@ class Model {
   Decoded decode(uint32_t paddr) const;
   bool writable(int bank) const;
 
+  // wait states of the transfer in progress
+  int wait_target() const;
   // response in the current cycle, given this cycle's APB pins
   ApbOut apb_response(const ApbIn &in) const;
   // advance one clock edge
@@ -163,6 +167,8 @@ class Model {
   bool xfer_error = false;
   Decoded xfer;
   int xfer_wait = 0;
+  // register value of the cycle before, which a read returns when it completes
+  uint32_t xfer_rdata = 0;
 
   // events of the last step, for directed checks
   bool last_activate = false;

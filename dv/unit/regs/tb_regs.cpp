@@ -1106,7 +1106,9 @@ void test_commit_timing(Bench &bench) {
   while (bench.read_ok(OK_RX_BANK_STATUS) & OK_RX_BANK_STATUS_COMMIT_BUSY_MASK) busy_reads++;
   uint64_t elapsed = bench.cycle - start;
   bench.expect(elapsed <= OK_RX_COMMIT_MAX_CYCLES + 4, "commit within 64 cycles");
-  bench.expect(busy_reads >= 13, "COMMIT_BUSY seen for about 28 cycles");
+  // a register read takes a setup cycle, its wait states and the completing cycle
+  bench.expect(busy_reads >= regs::kCommitCycles / (2 + regs::kRegReadWait),
+               "COMMIT_BUSY seen for about 28 cycles");
   expect_state(bench, bank, OK_RX_BANK_STATE_ACTIVE, "committed bank active");
 }
 
@@ -1501,7 +1503,7 @@ void test_tables(Bench &bench) {
       for (uint32_t i = 0; i < regions[r].entries; i += 7) {
         bench.expect_eq(bench.read_ok(bank_addr(b, regions[r].base + 4 * i)),
                         value_of(b, r, i) & regions[r].mask, "table read-back");
-        bench.expect(bench.last_waits <= 3, "at most three wait states");
+        bench.expect_eq(bench.last_waits, regs::kTableReadWait, "table read wait states");
       }
     }
   }
@@ -1734,20 +1736,30 @@ void test_status_values(Bench &bench) {
                   "per-burst sync restart and count the event of the hand-over");
   bench.expect_eq(bench.read_ok(OK_RX_SLIP_EARLY_COUNT), early + 1, "running count goes on");
 
-  // a read in the cycle of an event returns the value before it
+  // a read samples in its first access cycle, the one before pready, and returns the value
+  // before an event of that cycle
   bool raised = false;
-  bench.hook = [&bench, &raised](StatusIn &s) {
+  int event_wait = 0;
+  bench.hook = [&bench, &raised, &event_wait](StatusIn &s) {
     if (bench.model.in_transfer && !bench.model.xfer_write &&
-        bench.model.xfer.offset == OK_RX_SLIP_LATE_COUNT) {
+        bench.model.xfer.offset == OK_RX_SLIP_LATE_COUNT && bench.model.xfer_wait == event_wait) {
       s.slip = 1;
       raised = true;
     }
   };
   uint32_t before = bench.read_ok(OK_RX_SLIP_LATE_COUNT);
-  bench.hook = nullptr;
-  bench.expect(raised, "slip raised in the reading cycle");
+  bench.expect(raised, "slip raised in the sampling cycle");
   bench.expect_eq(before, late, "read returns the value before the event");
-  bench.expect_eq(bench.read_ok(OK_RX_SLIP_LATE_COUNT), late + 1, "then the event");
+
+  // an event in the completing cycle is not seen by that read
+  raised = false;
+  event_wait = regs::kRegReadWait;
+  uint32_t sampled = bench.read_ok(OK_RX_SLIP_LATE_COUNT);
+  bench.hook = nullptr;
+  bench.expect(raised, "slip raised in the completing cycle");
+  bench.expect_eq(bench.last_waits, regs::kRegReadWait, "register read wait states");
+  bench.expect_eq(sampled, late + 1, "read returns the value of the cycle before pready");
+  bench.expect_eq(bench.read_ok(OK_RX_SLIP_LATE_COUNT), late + 2, "then the event");
 
   // per-burst fields stop at 0xFFFF
   bench.hook = [](StatusIn &s) { s.timing_valid = true; };
@@ -1764,7 +1776,7 @@ void test_status_values(Bench &bench) {
                   "BURST_SLIPS.LATE saturates");
   bench.expect_eq(OK_RX_FIELD_GET(bench.read_ok(OK_RX_BURST_SYNC), OK_RX_BURST_SYNC_FOUND),
                   OK_RX_BURST_FIELD_MAX, "BURST_SYNC.FOUND saturates");
-  bench.expect_eq(bench.read_ok(OK_RX_SLIP_LATE_COUNT), late + 1 + OK_RX_BURST_FIELD_MAX + 5,
+  bench.expect_eq(bench.read_ok(OK_RX_SLIP_LATE_COUNT), late + 2 + OK_RX_BURST_FIELD_MAX + 5,
                   "running count does not stop at 0xFFFF");
 }
 
@@ -1902,12 +1914,12 @@ void test_reset_access(Bench &bench) {
   bench.expect_eq(bench.read_ok(OK_RX_BANK_STATUS), OK_RX_BANK_STATUS_RESET, "BANK_STATUS");
 
   // an access phase held through the reset is a new transfer after it: a setup cycle, then
-  // completion in the next cycle for a register
+  // completion in the next cycle for a register write and in the one after for a read
   int cycles = bench.transfer_across_reset(true, OK_RX_DC_CFG, 0x51, 2, true);
   bench.expect_eq(cycles, 2, "held register write completes in the second cycle after reset");
   bench.expect_eq(bench.read_ok(OK_RX_DC_CFG), 0x51, "held write carried out after reset");
   cycles = bench.transfer_across_reset(false, OK_RX_ID, 0, 4, true);
-  bench.expect_eq(cycles, 2, "held read completes in the second cycle after reset");
+  bench.expect_eq(cycles, 3, "held read completes in the third cycle after reset");
   bench.expect_eq(bench.last_rdata, OK_RX_ID_RESET, "held read data");
   cycles = bench.transfer_across_reset(true, bank_addr(1, OK_RX_BANK_NSYM), 5, 1, true);
   bench.expect_eq(bench.read_ok(bank_addr(1, OK_RX_BANK_NSYM)), 5, "held bank write");
