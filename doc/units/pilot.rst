@@ -252,6 +252,55 @@ A slip never touches the stored channel estimate, which keeps the phase referenc
 
 The cpe is the fitted line at k = 0, so it has no range of its own. It is correct while the unwrap of the pilot phases holds and the slope is within its clamp, which is the narrower of the unwrap limit above and N/32 samples of window error. At N = 64 with the list -20, -7, 7, 20 the unwrap limit is 2.29 samples, so a window error of two samples is still corrected at the clamp, but its symbol is not reliable (its largest step reaches 7/16 turn). The timing loop keeps the error within half a sample plus its transient of about 6 r for a drift of r samples per symbol, which is 1.27 samples at N = 2,048, G = 512 and 50 ppm. With ``time_loop_en`` clear, the window error of a burst grows by r every symbol until it leaves that range.
 
+Sync-word corrections
+---------------------
+
+A sync word can also move the windows (framer chapter, Sync words), and the tracker is not told of it, so sigma counts the loop's own slips only. A real move of the signal by s samples at a word is seen on the pilots of the symbols read before the word's slot, and the loop's delay starts to follow it. When the word's correction is applied, the pilots no longer show the move and d falls back to the loop's own slips. The delay then returns towards sigma without crossing it, so a is not driven past half a sample the other way and the loop does not slip against the word. Two cases leave a trace, both by the framer's rules. The framer takes a word only when it differs by two samples or more from the loop's own correction, so a loop that has already slipped part of a move keeps that part and the word adds the rest. A slip that the update of the symbol before the slot sends in the direction of the move is dropped by the framer, but the loop has counted it in ``issued``. At N = 128, G = 24, K = 1, L = 31 (J = 3) and a move of two samples, the loop then predicts an error of about -0.55 samples at the next update and sends one slip the other way, which reads one symbol one sample early, inside the guard, and it returns that slip at the update after.
+
+At N = 64 a window error of two samples makes a symbol not reliable, so the loop is frozen on the symbols read with a move of two or more, and from N = 256 on the slot is two symbols after the word, so the loop sees the move on one symbol only. The runs top.sync_full/slip_back_* compare the window of every data symbol with the sent first path, so a slip back for one symbol fails them. With no timing drift, the loop's slips (BURST_SLIPS) and the words' shifts (SYNC_LAST) of each burst added up to the move:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 16 16 16
+
+   * - Run
+     - Move
+     - Word shifts
+     - Late slips
+     - Early slips
+   * - slip_back_late_2_k1_l255
+     - +2
+     - +2
+     - 0
+     - 0
+   * - slip_back_late_2_k4_l127
+     - +2
+     - +2
+     - 0
+     - 0
+   * - slip_back_early_2_k2_l255
+     - -2
+     - -2
+     - 0
+     - 0
+   * - slip_back_late_3_k8_l127
+     - +3
+     - +2
+     - 1
+     - 0
+   * - slip_back_early_3_k64_l255
+     - -3
+     - -3
+     - 0
+     - 0
+   * - slip_back_late_2_n2048_k1_l255
+     - +2
+     - +2
+     - 0
+     - 0
+
+The tracker would need the framer's applied correction of each window to measure against it directly, which would change the job header. It is not built, so the one early symbol above remains (top.sync/move_late_2_n128_g24_k1_l31_time_loop_windows).
+
 Recommended gains
 -----------------
 

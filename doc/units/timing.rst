@@ -231,7 +231,7 @@ Sync result
    * - sync_shift
      - s, the reported shift, for a found word, otherwise 0
 
-For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 181 + r cycles after the cycle that carries the job's last beat, for the word's reference lag r, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low after the last tap of a channel word, for about 1,030 cycles with a one-element matrix read (``SYNC_LANES`` = 1) and about 300 with four, and the framer's next correlator job waits for the result.
+For a found word the result is given in the cycle after tap 31 has been accepted. With ``ready`` high throughout, ``sync_valid`` is high 181 + r cycles after the cycle that carries the job's last beat, for the word's reference lag r, so at most 244 cycles. Every cycle in which a tap waits for ``ready`` adds one. The result of a word that is not found is given 80 cycles after the last beat. Note that the channel estimator holds ``ready`` low during the matrix product of a channel word and while a complete channel word waits for the one before it (channel estimator chapter, Sync words), and the framer's next correlator job waits for the result. At the shortest gap between channel words no tap waits unless the channel estimator's ``cir`` output is held.
 
 Limits of the sync-word correlations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -241,7 +241,9 @@ Tap t sums L samples starting t - 2 samples after the word's first path, so for 
 Implementation
 --------------
 
-Each cell keeps its own registered copy of the clear, the beat strobe, the job type and the rotation, so no control net drives more than one cell. The bank therefore works one cycle behind the input register. The cells have no load enable. A cell that takes no term in a cycle adds a zero term to its own value, because the SG13G2 standard-cell library has no flip-flop with a load enable and an enable would cost a multiplexer on every bit. The rotation is decided a cycle ahead, and the correlations for the channel estimator leave through two holding registers, so ``sync_taps.ready`` reaches those registers and never the cells. Each square of the magnitude is formed over two cycles from the products of its signed upper byte and unsigned lower byte. The quality products take two multiplier bits a cycle, and the first-path search registers its block and lane compares ahead of the priority encoders. In a generic Yosys synthesis of the unit (``synth -noabc``), no path between registers is longer than 25 gates.
+Each cell keeps its own registered copy of the clear, the beat strobe, the job type and the rotation, so no control net drives more than one cell. The bank therefore works one cycle behind the input register. The cells have no load enable. A cell that takes no term in a cycle adds a zero term to its own value, because the SG13G2 standard-cell library has no flip-flop with a load enable and an enable would cost a multiplexer on every bit. The rotation is decided a cycle ahead, and the correlations for the channel estimator leave through two holding registers, so ``sync_taps.ready`` reaches those registers and never the cells. Each square of the magnitude is formed over two cycles from the products of its signed upper byte and unsigned lower byte. The quality products take two multiplier bits a cycle, and the first-path search registers its block and lane compares ahead of the priority encoders. Each cell adds through a ripple chain of full adders written out as gates. The flow maps an adder written with ``+`` to a Kogge-Stone tree, which takes more cells and area in each of the 256 cell adders than the cell's timing needs. One cell mapped to the SG13G2 library by Yosys alone (abc with the flow's area script) and timed in OpenSTA at the slow corner, without wires, takes 4.0 ns from register to register. In a generic Yosys synthesis of the bank alone (``synth -noabc``, then ``ltp -noff``), its longest path between registers is 54 gates, through a cell adder.
+
+The bank forms all 64 lags of a beat in the cycle that takes the beat, with one adder for each lag, part and antenna. Either job can bring a beat in every cycle, because the framer reads a sync word in one request of L + 63 samples and sends the search at up to one beat a cycle while it catches up after a wait. A bank with fewer adders than lags would have to buffer the beats and would finish later. At N = 64, G = 0 and K = 1 the sync jobs start 4(L + 64) cycles apart, and a word already takes L + 63 cycles of beats and 181 + r cycles of result. With four lags to an adder the beats alone would take 4(L + 63) cycles, so the words would fall behind at every L, and with two lags to an adder they would fall behind at L = 31 for a reference lag of 12 or more. The search leaves little room either. The latency budget at N = 64, G = 0 has only a few cycles left when the first path lies at the start of the search window (implementation chapter, Latency), and a bank slower than the beats would carry a backlog to the last beat after any wait of the framer.
 
 Reset
 -----

@@ -25,6 +25,17 @@ module ok_timing_bank
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [ACC_W-1:0] acc_t;
 
+  // The cell adders are written as ripple chains, because the flow maps + to a Kogge-Stone tree
+  // that is about a third larger here and the cells have time for the ripple.
+  function automatic acc_t ripple_sum(acc_t a, acc_t b, logic carry_in);
+    logic carry;
+    carry = carry_in;
+    for (int i = 0; i < ACC_W; i++) begin
+      ripple_sum[i] = a[i] ^ b[i] ^ carry;
+      carry = (a[i] & b[i]) | (carry & (a[i] ^ b[i]));
+    end
+  endfunction
+
   // per-cell codes: the LTS reference, or the chip window of a sync word
   logic [CELLS-1:0][1:0] code;
 
@@ -119,8 +130,8 @@ module ok_timing_bank
           cell_re[a][k] <= '0;
           cell_im[a][k] <= '0;
         end else begin
-          cell_re[a][k] <= base_re + addend_re + ACC_W'(negate_re[k]);
-          cell_im[a][k] <= base_im + addend_im + ACC_W'(negate_im[k]);
+          cell_re[a][k] <= ripple_sum(base_re, addend_re, negate_re[k]);
+          cell_im[a][k] <= ripple_sum(base_im, addend_im, negate_im[k]);
         end
       end
     end
