@@ -16,6 +16,7 @@ void State::accept(int i0, int q0, int i1, int q1) {
   detect(n);
   advance_plan(n);
   if (rearm_pending && static_cast<int32_t>(n - rearm_sample) >= 0) rearm();
+  if (late.active) resume_late(n + 1);
 }
 
 Receiver::Receiver() : state_(new State()) {}
@@ -38,6 +39,55 @@ void Receiver::preset_sample_index(uint32_t index) {
 void Receiver::poison_sync_word(uint8_t burst_id, int word) { state_->poisoned_words.emplace_back(burst_id, word); }
 
 long Receiver::sync_changes_sent() const { return state_->chest.changes_sent; }
+
+bool Receiver::pending_search(uint32_t &c0, uint32_t &resume) const {
+  const State &state = *state_;
+  if (!state.burst_open || state.burst.phase != BurstPlan::kWaitSearch) return false;
+  c0 = state.burst.c0;
+  resume = state.search_rearm(state.burst) + kRearmLead;
+  return true;
+}
+
+uint32_t Receiver::resume_index() const {
+  const std::vector<uint32_t> &resumes = state_->detector.resumes;
+  return resumes.empty() ? 0 : resumes.back();
+}
+
+uint32_t Receiver::restart_index() const { return state_->detector.restart_index; }
+
+void Receiver::last_detection(uint32_t &detect_index, uint32_t &pass_start) const {
+  const std::vector<uint32_t> &detections = state_->detector.detections;
+  detect_index = detections.empty() ? 0 : detections.back();
+  pass_start = state_->detector.last_pass_start;
+}
+
+std::vector<uint32_t> Receiver::resume_indices() const { return state_->detector.resumes; }
+
+std::vector<uint32_t> Receiver::detect_indices() const { return state_->detector.detections; }
+
+void Receiver::late_rearm(uint32_t index, uint32_t decided, uint32_t restart) {
+  State &state = *state_;
+  if (static_cast<int32_t>(decided - index) < 0 || static_cast<int32_t>(restart - index) < 0) {
+    throw std::runtime_error("late re-arm at " + std::to_string(index) + " resumes before its index");
+  }
+  if (!state.rearm_pending || state.rearm_sample + 1 != index ||
+      static_cast<int32_t>(state.frontend.index - state.rearm_sample) > 0) {
+    throw std::runtime_error("late re-arm at " + std::to_string(index) + " given for no re-arm to come");
+  }
+  state.late = LateRearm();
+  state.late.given = true;
+  state.late.index = index;
+  state.late.decided = decided;
+  state.late.restart = restart;
+}
+
+bool Receiver::rearm_scheduled(uint32_t &index) const {
+  if (!state_->rearm_pending) return false;
+  index = state_->rearm_sample + 1;
+  return true;
+}
+
+uint32_t Receiver::next_sample_index() const { return state_->frontend.index; }
 
 bool Receiver::pop_beat(Beat &beat) {
   if (state_->beats.empty()) return false;

@@ -34,6 +34,23 @@ class Receiver {
   void poison_sync_word(uint8_t burst_id, int word);
   // tap changes sent on cir with a nonzero value since construction, a measure of what reached the store
   long sync_changes_sent() const;
+  // acquisition events for tests that place stimulus around them: the search start c0 of a burst waiting for
+  // its search with the first sample decided after a rejection of it, the first sample decided after the
+  // latest re-arm, the latest restart of the detector sums, and the latest detection with the first sample of
+  // the run of passing plateau tests that led to it
+  bool pending_search(uint32_t &c0, uint32_t &resume) const;
+  uint32_t resume_index() const;
+  uint32_t restart_index() const;
+  void last_detection(uint32_t &detect_index, uint32_t &pass_start) const;
+  std::vector<uint32_t> resume_indices() const;
+  std::vector<uint32_t> detect_indices() const;
+  // a re-arm that the back end held past the live beat of the sample before its resume index (burst detector
+  // chapter, Re-arm): the detector decides from sample `decided` on and a bank activated at the re-arm is in
+  // force from sample `restart`, both at or after `index`; given before sample index - 1 is passed in
+  void late_rearm(uint32_t index, uint32_t decided, uint32_t restart);
+  // the resume index of a re-arm that the model has scheduled and not yet reached, and the index of the next sample
+  bool rearm_scheduled(uint32_t &index) const;
+  uint32_t next_sample_index() const;
   bool pop_beat(Beat &beat);
   bool pop_symbol(std::vector<std::complex<double>> &equalized);
 

@@ -229,8 +229,45 @@ bool ChannelEstimator::sync_word(const Cint taps[2][32], uint8_t burst_id, const
     }
   }
 
-  // every tap averaged, with weights 1, 1/2, 1/2, 1/4 and so on up to 2^-w
+  // every word after the first turned onto the phase of the level already sent, with the previous word's
+  // rotation kept when the reference sum is too small to give an angle
   int n = (word_count - 1) / refresh_period + 1;
+  if (n == 1) {
+    word_phase = 0;
+  } else {
+    int64_t x_re = 0;
+    int64_t x_im = 0;
+    int64_t energy = 0;
+    for (int a = 0; a < 2; a++) {
+      for (int r = 0; r < 32; r++) {
+        int64_t hr = saturate(floor_shift(h[a][r][0], 8), 16);
+        int64_t hi = saturate(floor_shift(h[a][r][1], 8), 16);
+        int64_t pr = saturate(floor_shift(sent[a][r][0], 8), 16);
+        int64_t pi = saturate(floor_shift(sent[a][r][1], 8), 16);
+        x_re += hr * pr + hi * pi;
+        x_im += hi * pr - hr * pi;
+        energy += pr * pr + pi * pi;
+      }
+    }
+    if (energy > 0 && 4 * (std::llabs(x_re) + std::llabs(x_im)) >= energy) {
+      int shift = 0;
+      auto fits = [](int64_t value) { return value >= -(int64_t(1) << 17) && value < (int64_t(1) << 17); };
+      while (!fits(x_re >> shift) || !fits(x_im >> shift)) shift++;
+      int64_t theta = cordic(x_re >> shift, x_im >> shift, 18, 12, 12, 2, 3).angle;
+      word_phase = static_cast<int>(((4096 - theta + 1) >> 1) & 2047);
+    }
+  }
+  Cint turn = phasor(word_phase);
+  for (int a = 0; a < 2; a++) {
+    for (int r = 0; r < 32; r++) {
+      int64_t re = h[a][r][0];
+      int64_t im = h[a][r][1];
+      h[a][r][0] = saturate(floor_shift(re * turn.re - im * turn.im + 8192, 14), 32);
+      h[a][r][1] = saturate(floor_shift(re * turn.im + im * turn.re + 8192, 14), 32);
+    }
+  }
+
+  // every tap averaged, with weights 1, 1/2, 1/2, 1/4 and so on up to 2^-w
   int v = std::min(average_shift, msb(static_cast<uint64_t>(n)));
   for (int a = 0; a < 2; a++) {
     for (int r = 0; r < 32; r++) {

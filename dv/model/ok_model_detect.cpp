@@ -65,6 +65,7 @@ void State::detect(uint32_t n) {
       energy += det.r[a];
     }
   }
+  if (det.restart) det.restart_index = n;
   det.warm = det.restart ? 0 : std::min(det.warm + 1, 2 * d);
   det.restart = false;
 
@@ -78,7 +79,10 @@ void State::detect(uint32_t n) {
 
   // a sample still warming up counts as failing, so it clears the rise count
   bool pass = det.warm >= 2 * d && regs.active_valid && energy != 0 && static_cast<uint64_t>(energy) >= min_power &&
-              plateau(total, energy, threshold);
+              plateau(total, energy, threshold) && !stale_at_late_rearm();
+
+  if (pass && !det.passing) det.pass_start = n;
+  det.passing = pass;
 
   // coarse terms every D samples from the detection, and the plateau test D samples after each,
   // which decides whether the term is kept
@@ -106,6 +110,8 @@ void State::detect(uint32_t n) {
       burst.mode = regs.bank[burst.bank].decode();
       burst.detect_index = n;
       burst.terms.push_back(total);
+      det.detections.push_back(n);
+      det.last_pass_start = det.pass_start;
       regs.bank[burst.bank].open++;
       bump(regs.detect_count);
     }
@@ -125,17 +131,17 @@ void State::detect(uint32_t n) {
         regs.coarse_cfo = static_cast<uint32_t>(burst.coarse);
         burst.phase = BurstPlan::kWaitSearch;
       } else {
-        // no kept term: a coarse rejection, re-armed 48 samples after the fall
+        // no kept term: a coarse rejection, with its re-arm sample 48 samples after the fall
         burst_open = false;
         close_burst(burst.bank, burst.id, kEndReject, 0);
-        rearm_at(n + 48);
+        rearm_at(n + 48, after_ring_word(n + 48));
       }
     } else if (det.age >= timeout) {
       det.state = kHold;
       burst.collecting = false;
       burst_open = false;
       close_burst(burst.bank, burst.id, kEndReject, 0);
-      rearm();
+      rearm_at(n + 1, n + 1);
     }
   }
 }

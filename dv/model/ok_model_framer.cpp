@@ -46,6 +46,7 @@ void start_data(BurstPlan &plan) {
   plan.applied = 1;
   plan.shifts.assign(mode_symbols(plan) + 2, 0);
   plan.words.assign(mode_symbols(plan) + 2, 0);
+  plan.taken_shift = 0;
   plan.sync_pending = false;
   plan.slot = sync_slot(plan.mode);
   plan.refreshes.clear();
@@ -58,15 +59,18 @@ void start_data(BurstPlan &plan) {
 // loop update of symbol job - 2 and the word decided at job, in force from the moved window of job,
 // returning the slip applied. A found word sets the correction it measured against its own placement and
 // replaces the slip, unless the timing loop is on and the two lie within one sample of each other. A
-// found word with no shift leaves the window to the slip.
+// found word with no shift leaves the window to the slip. The slip after a taken word is dropped when it
+// moves the windows the way the word did, as it answers the move the word has already corrected.
 int State::apply_update(int job) {
   BurstPlan &plan = burst;
   const Mode &mode = plan.mode;
   const LoopUpdate &update = plan.updates[job - 2];
   int slip = mode.time_loop_en ? update.slip : 0;
+  if (slip * plan.taken_shift > 0) slip = 0;
   int planned = plan.slips + slip;
   bool take = plan.words[job] == 2 && (!mode.time_loop_en || std::abs(plan.shifts[job] - planned) >= 2);
-  if (plan.words[job] != 0) report_word(plan.words[job] >= 2, take ? plan.shifts[job] - plan.slips : 0);
+  plan.taken_shift = take ? plan.shifts[job] - plan.slips : 0;
+  if (plan.words[job] != 0) report_word(plan.words[job] >= 2, plan.taken_shift);
   if (take) slip = 0;
   plan.slips = take ? plan.shifts[job] : planned;
   uint32_t window = data_window(plan, job);
@@ -97,7 +101,7 @@ uint32_t search_offset(const Mode &mode) {
 // smallest j >= 2 whose data symbol m + j ends after the word's correlation, product, set and refresh job
 int sync_slot(const Mode &mode) {
   if (!mode.sync_on()) return 2;
-  int needed = 182 + (1024 / kSyncLanes + 46) / 4 + mode.sync_len / 4 + (mode.n() << (mode.two_ant ? 1 : 0)) / 4;
+  int needed = 182 + (1024 / kSyncLanes + 110) / 4 + mode.sync_len / 4 + (mode.n() << (mode.two_ant ? 1 : 0)) / 4;
   int j = 2;
   while (j * (mode.n() + mode.guard) + (j - 1) / mode.sync_period * mode.sync_len < needed) j++;
   return j;
@@ -117,6 +121,18 @@ uint32_t first_path_limit(const Mode &mode) {
 }
 
 void State::rearm() {
+  if (late.given && late.index == frontend.index) {
+    // the detector stays in its wait until the late pulse, and resumes as the testbench measured it
+    late.given = false;
+    late.active = true;
+    detector.resumes.push_back(late.decided);
+    detector.rise = 0;
+    burst_open = false;
+    rearm_pending = false;
+    resume_late(frontend.index);
+    return;
+  }
+  detector.resumes.push_back(frontend.index);
   detector.state = kSearch;
   detector.rise = 0;
   burst_open = false;
@@ -124,11 +140,40 @@ void State::rearm() {
   try_activate();
 }
 
-// a rejection re-arms the detector once sample index - 1 has arrived, which the ring publishes
-// with the rest of its four-sample word, so the first sample decided again is the one after that word
-void State::rearm_at(uint32_t index) {
+// after a late re-arm the decisions and the bank change each start at their own sample, and the samples
+// decided ahead of a bank change are stale
+void State::resume_late(uint32_t next) {
+  if (!late.decided_reached && next == late.decided) {
+    late.decided_reached = true;
+    detector.state = kSearch;
+    detector.rise = 0;
+  }
+  if (!late.restart_reached && next == late.restart) {
+    late.restart_reached = true;
+    try_activate(true);
+  }
+  if (late.decided_reached && late.restart_reached) late.active = false;
+}
+
+bool State::stale_at_late_rearm() const {
+  if (!late.active || late.restart_reached) return false;
+  for (const BankStore &bank : regs.bank) {
+    if (bank.state == kCommitted) return true;
+  }
+  return false;
+}
+
+// every re-arm names the first sample decided after it, REARM_LEAD past the burst's re-arm sample, and a
+// bank activated there is in force from that sample on; the front end thaws earlier, from the sample after
+// the re-arm pulse
+void State::rearm_at(uint32_t index, uint32_t thaw) {
   rearm_pending = true;
-  rearm_sample = ((index + 3) & ~3u) - 1;
+  rearm_sample = index + kRearmLead - 1;
+  thaw_sample = thaw;
+}
+
+uint32_t State::search_rearm(const BurstPlan &plan) const {
+  return plan.c0 + static_cast<uint32_t>(plan.mode.n()) + 95;
 }
 
 void State::advance_plan(uint32_t n) {
@@ -153,7 +198,7 @@ void State::advance_plan(uint32_t n) {
     if (!result.accept || result.first_path - plan.c0 > first_path_limit(mode)) {
       close_burst(plan.bank, plan.id, kEndReject, 0);
       burst_open = false;
-      rearm_at(plan.c0 + size + 95);
+      rearm_at(search_rearm(plan), after_ring_word(search_rearm(plan)));
       return;
     }
     plan.first_path = result.first_path;
@@ -245,7 +290,8 @@ void State::advance_plan(uint32_t n) {
     uint32_t word_end = ((end + 3) & ~3u) - 1;
     if (arrived(n, word_end)) {
       close_burst(plan.bank, plan.id, kEndDone, mode.nsym);
-      rearm();
+      burst_open = false;
+      rearm_at(end, after_ring_word(end));
     }
   }
 }

@@ -25,10 +25,10 @@ void State::front_end(uint32_t n, const int raw[4]) {
   bool enable = regs.dc_cfg & OK_RX_DC_CFG_DC_ENABLE_MASK;
   int shift = (regs.dc_cfg & OK_RX_DC_CFG_DC_SHIFT_MASK) >> OK_RX_DC_CFG_DC_SHIFT_SHIFT;
 
-  // acq.busy reaches the front end a few cycles after the detection sample, so the estimate is
-  // frozen from the next sample on, which is exact only at the input rate where that delay
-  // stays within one sample period
-  bool frozen = detector.state != kSearch;
+  // acq.busy reaches the front end a few cycles after the detection sample and falls after the re-arm
+  // pulse, so the estimate is frozen from the next sample on and thaws from the sample after the pulse,
+  // which is exact only at the input rate where those delays stay within one sample period
+  bool frozen = detector.state != kSearch && !(rearm_pending && static_cast<int32_t>(n - thaw_sample) >= 0);
 
   // clipping on the raw input
   int level = regs.clip_cfg & OK_RX_CLIP_CFG_CLIP_LEVEL_MASK;

@@ -345,8 +345,8 @@ void State::commit(int bank) {
   try_activate();
 }
 
-void State::try_activate() {
-  bool idle = detector.state == kSearch;
+void State::try_activate(bool wait_over) {
+  bool idle = wait_over || detector.state == kSearch;
   if (!(regs.ctrl & 1) && !idle) return;
   for (int b = 0; b < 2; b++) {
     if (regs.bank[b].state != kCommitted) continue;
@@ -389,6 +389,7 @@ void State::soft_reset() {
   detector = Detector();
   burst_open = false;
   rearm_pending = false;
+  late = LateRearm();
   burst = BurstPlan();
   chest.word_seen = false;
   beats.clear();

@@ -118,6 +118,14 @@ struct Detector {
   int fall = 0;
   int age = 0;
   uint8_t next_id = 0;
+
+  // acquisition record for the testbench
+  uint32_t restart_index = 0;
+  uint32_t pass_start = 0;
+  bool passing = false;
+  uint32_t last_pass_start = 0;
+  std::vector<uint32_t> resumes;
+  std::vector<uint32_t> detections;
 };
 
 struct BurstPlan {
@@ -155,6 +163,7 @@ struct BurstPlan {
   };
   std::vector<int> shifts;
   std::vector<int> words;
+  int taken_shift = 0;  // SHIFT of a word taken at the last data job, zero when none was
   bool sync_pending = false;
   int sync_symbol = 0;
   int slot = 2;
@@ -164,6 +173,16 @@ struct BurstPlan {
   LoopState loops;
 };
 
+struct LateRearm {
+  bool given = false;
+  bool active = false;
+  bool decided_reached = false;
+  bool restart_reached = false;
+  uint32_t index = 0;
+  uint32_t decided = 0;
+  uint32_t restart = 0;
+};
+
 struct State {
   Registers regs;
   Frontend frontend;
@@ -171,6 +190,8 @@ struct State {
   bool burst_open = false;
   bool rearm_pending = false;
   uint32_t rearm_sample = 0;
+  uint32_t thaw_sample = 0;
+  LateRearm late;
   BurstPlan burst;
   ChannelEstimator chest;
   Equalizer eq;
@@ -183,7 +204,7 @@ struct State {
   uint32_t read(uint32_t addr);
   bool writable(int bank) const;
   void commit(int bank);
-  void try_activate();
+  void try_activate(bool wait_over = false);
   void close_burst(int bank, uint8_t id, int kind, int symbols);
   void soft_reset();
   void agc_step(bool clipped, bool frozen);
@@ -194,7 +215,10 @@ struct State {
   void detect(uint32_t n);
   void advance_plan(uint32_t n);
   void rearm();
-  void rearm_at(uint32_t index);
+  void rearm_at(uint32_t index, uint32_t thaw);
+  void resume_late(uint32_t next);
+  bool stale_at_late_rearm() const;
+  uint32_t search_rearm(const BurstPlan &plan) const;
   void run_job(int job, uint32_t window);
   void run_sync(uint32_t start);
   int apply_update(int job);

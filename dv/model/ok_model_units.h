@@ -110,6 +110,10 @@ int sync_slot(const Mode &mode);
 constexpr int kSyncDeadZone = 2;
 constexpr int kSyncPreTaps = 2;
 constexpr int kSyncLanes = 4;
+constexpr uint32_t kRearmLead = 16;
+
+// first sample after the ring word that holds sample index - 1
+inline uint32_t after_ring_word(uint32_t index) { return (index + 3) & ~3u; }
 struct SyncResult {
   bool found = false;
   bool confirmed = false;
@@ -150,6 +154,7 @@ struct ChannelEstimator {
   int64_t average[2][32][2] = {};
   int64_t sent[2][32][2] = {};
   bool tracked[32] = {};
+  int word_phase = 0;
   long changes_sent = 0;
   bool sync_word(const Cint taps[2][32], uint8_t burst_id, const Mode &mode, Cint change[2][32]);
   void refresh(const std::vector<Cint> bins[2]);

@@ -88,6 +88,13 @@ struct Setup {
 
   // plateau fall dwell, and the largest coarse error in subcarrier spacings (0 leaves it unchecked)
   int fall_dwell = 8;
+
+  // short training repeats, fall timeout, detections expected over the run (0: one a burst), and a second
+  // bank with another D committed at the start of the first data symbol (0: none)
+  int sts_repeats = 10;
+  int timeout = 4000;
+  int detections = 0;
+  int next_repeat = 0;
   double coarse_bound = 0.0;
 
   // loop status at the end of the burst
@@ -129,10 +136,11 @@ cd evaluate(const std::vector<Segment> &segments, double scale, double time) {
 int bits_of(int constellation) { return constellation == 0 ? 1 : 2 * constellation; }
 
 // the data symbol after a word's own at which its shift and refresh apply: samples from the word's last
-// chip to the end of data symbol m + j against the correlation, product, set and refresh time, four lanes
+// chip to the end of data symbol m + j against the correlation, product, word phase, set and refresh time,
+// four lanes
 int word_slot(const Setup &setup) {
   int n = 1 << setup.log2n;
-  int needed = 257 + setup.sync_len / 4 + (setup.two_ant ? n / 2 : n / 4);
+  int needed = 273 + setup.sync_len / 4 + (setup.two_ant ? n / 2 : n / 4);
   int reach = 2 * (n + setup.guard) + (setup.sync_period == 1 ? setup.sync_len : 0);
   int j = 2;
   while (reach < needed) {
@@ -244,6 +252,10 @@ struct Result {
   uint32_t snr = 0;
   uint64_t beat_hash = 0;
   std::vector<uint32_t> plain_status;
+  std::vector<uint32_t> resumes;
+  std::vector<uint32_t> detect_indices;
+  uint32_t restart = 0;
+  uint32_t active_bank = 0;
 };
 
 Result run_burst(const Setup &setup) {
@@ -287,7 +299,7 @@ Result run_burst(const Setup &setup) {
   };
   std::vector<cd> short_bins(setup.repeat, 0.0);
   for (int k = 1; k < setup.repeat; k += 2) short_bins[k] = cd(random.sign(), random.sign());
-  periodic(short_bins, 0, 10 * setup.repeat, 280.0 / std::sqrt(double(setup.repeat)));
+  periodic(short_bins, 0, setup.sts_repeats * setup.repeat, 280.0 / std::sqrt(double(setup.repeat)));
   periodic(lts, setup.guard, 2 * n, scale);
   std::vector<cd> lts_time = inverse_dft(lts);
 
@@ -349,52 +361,57 @@ Result run_burst(const Setup &setup) {
   // register set
   okm::Receiver model;
   uint32_t base = OK_RX_BANK_BASE(0);
+  int repeat = setup.repeat;
   auto put = [&](uint32_t offset, uint32_t value) { model.apb_write(base + offset, value); };
-  put(OK_RX_BANK_MODE, setup.log2n | (setup.two_ant ? OK_RX_BANK_MODE_TWO_ANT_MASK : 0) |
-                           (uint32_t(setup.constellation) << OK_RX_BANK_MODE_CONSTELLATION_SHIFT) |
-                           (setup.smooth ? OK_RX_BANK_MODE_SMOOTH_EN_MASK : 0) |
-                           (setup.freq_loop ? OK_RX_BANK_MODE_FREQ_LOOP_EN_MASK : 0) |
-                           (setup.time_loop ? OK_RX_BANK_MODE_TIME_LOOP_EN_MASK : 0));
-  put(OK_RX_BANK_LOOP_GAIN, setup.loop_gain);
-  put(OK_RX_BANK_SYNC, setup.sync_len | (uint32_t(setup.sync_period) << OK_RX_BANK_SYNC_K_SHIFT) |
-                           (uint32_t(setup.refresh) << OK_RX_BANK_SYNC_R_SHIFT));
-  put(OK_RX_BANK_AVG_WEIGHT, setup.weight | (4u << OK_RX_BANK_AVG_WEIGHT_CHANGE_SHIFT));
-  put(OK_RX_BANK_SYNC_QUALITY, setup.sync_quality);
-  if (setup.sync_len != 0) {
-    uint32_t words[8] = {0, 0, 0, 0, 0, 0, 0, 0};
-    for (int k = 0; k < setup.sync_len; k++) words[k / 32] |= uint32_t(chips[k] < 0) << (k % 32);
-    if (setup.foreign_word) {
-      for (int w = 0; w < 8; w++) words[w] = static_cast<uint32_t>(random.next()) & (w == 7 ? 0x7FFFFFFFu : ~0u);
+  for (int bank = 0; bank < (setup.next_repeat ? 2 : 1); bank++) {
+    base = OK_RX_BANK_BASE(bank);
+    repeat = bank ? setup.next_repeat : setup.repeat;
+    put(OK_RX_BANK_MODE, setup.log2n | (setup.two_ant ? OK_RX_BANK_MODE_TWO_ANT_MASK : 0) |
+                             (uint32_t(setup.constellation) << OK_RX_BANK_MODE_CONSTELLATION_SHIFT) |
+                             (setup.smooth ? OK_RX_BANK_MODE_SMOOTH_EN_MASK : 0) |
+                             (setup.freq_loop ? OK_RX_BANK_MODE_FREQ_LOOP_EN_MASK : 0) |
+                             (setup.time_loop ? OK_RX_BANK_MODE_TIME_LOOP_EN_MASK : 0));
+    put(OK_RX_BANK_LOOP_GAIN, setup.loop_gain);
+    put(OK_RX_BANK_SYNC, setup.sync_len | (uint32_t(setup.sync_period) << OK_RX_BANK_SYNC_K_SHIFT) |
+                             (uint32_t(setup.refresh) << OK_RX_BANK_SYNC_R_SHIFT));
+    put(OK_RX_BANK_AVG_WEIGHT, setup.weight | (4u << OK_RX_BANK_AVG_WEIGHT_CHANGE_SHIFT));
+    put(OK_RX_BANK_SYNC_QUALITY, setup.sync_quality);
+    if (setup.sync_len != 0) {
+      uint32_t words[8] = {0, 0, 0, 0, 0, 0, 0, 0};
+      for (int k = 0; k < setup.sync_len; k++) words[k / 32] |= uint32_t(chips[k] < 0) << (k % 32);
+      if (setup.foreign_word) {
+        for (int w = 0; w < 8; w++) words[w] = static_cast<uint32_t>(random.next()) & (w == 7 ? 0x7FFFFFFFu : ~0u);
+      }
+      for (int w = 0; w < 8; w++) put(OK_RX_BANK_SYNC_CHIPS + 4 * w, words[w]);
+      std::vector<uint16_t> matrix = sync_matrix(chips, chip_amplitude, scale * n);
+      for (int i = 0; i < 1024; i++) put(OK_RX_BANK_SYNC_MATRIX + 4 * i, matrix[i]);
     }
-    for (int w = 0; w < 8; w++) put(OK_RX_BANK_SYNC_CHIPS + 4 * w, words[w]);
-    std::vector<uint16_t> matrix = sync_matrix(chips, chip_amplitude, scale * n);
-    for (int i = 0; i < 1024; i++) put(OK_RX_BANK_SYNC_MATRIX + 4 * i, matrix[i]);
+    put(OK_RX_BANK_SMOOTH_COEF, 64 | (48u << 8) | (32u << 16) | (16u << 24));
+    put(OK_RX_BANK_GUARD, setup.guard);
+    put(OK_RX_BANK_REPEAT, repeat);
+    put(OK_RX_BANK_NSYM, setup.nsym);
+    put(OK_RX_BANK_NDATA, data.size());
+    put(OK_RX_BANK_NPILOT, pilots.size());
+    put(OK_RX_BANK_LTS_USED, 2 * used);
+    put(OK_RX_BANK_BACKOFF, setup.backoff);
+    put(OK_RX_BANK_DET_THRESHOLD, 0x3800);
+    put(OK_RX_BANK_DET_DWELL, 8 | (uint32_t(setup.fall_dwell) << 16));
+    put(OK_RX_BANK_DET_MIN_POWER, 1000);
+    put(OK_RX_BANK_DET_TIMEOUT, setup.timeout);
+    put(OK_RX_BANK_PEAK_QUALITY, 0x0400);
+    put(OK_RX_BANK_FIRST_PATH, 128 | (8u << 16));
+    put(OK_RX_BANK_LLR_SCALE, 0x0100);
+    uint32_t reference[4] = {0, 0, 0, 0};
+    for (int k = 0; k < 64; k++) {
+      cd v = lts_time[k % n];
+      uint32_t code = (v.real() < 0 ? 1u : 0u) | (v.imag() < 0 ? 2u : 0u);
+      reference[k / 16] |= code << (2 * (k % 16));
+    }
+    for (int w = 0; w < 4; w++) put(OK_RX_BANK_LTS_REF + 4 * w, reference[w]);
+    for (int k = 0; k < n; k++) put(0x2000 + 4 * k, lts_code[k]);
+    for (size_t i = 0; i < data.size(); i++) put(0x4000 + 4 * i, bin_of(data[i]));
+    for (size_t i = 0; i < pilots.size(); i++) put(0x6000 + 4 * i, bin_of(pilots[i]) | (pilot_negative[i] ? 0x800 : 0));
   }
-  put(OK_RX_BANK_SMOOTH_COEF, 64 | (48u << 8) | (32u << 16) | (16u << 24));
-  put(OK_RX_BANK_GUARD, setup.guard);
-  put(OK_RX_BANK_REPEAT, setup.repeat);
-  put(OK_RX_BANK_NSYM, setup.nsym);
-  put(OK_RX_BANK_NDATA, data.size());
-  put(OK_RX_BANK_NPILOT, pilots.size());
-  put(OK_RX_BANK_LTS_USED, 2 * used);
-  put(OK_RX_BANK_BACKOFF, setup.backoff);
-  put(OK_RX_BANK_DET_THRESHOLD, 0x3800);
-  put(OK_RX_BANK_DET_DWELL, 8 | (uint32_t(setup.fall_dwell) << 16));
-  put(OK_RX_BANK_DET_MIN_POWER, 1000);
-  put(OK_RX_BANK_DET_TIMEOUT, 4000);
-  put(OK_RX_BANK_PEAK_QUALITY, 0x0400);
-  put(OK_RX_BANK_FIRST_PATH, 128 | (8u << 16));
-  put(OK_RX_BANK_LLR_SCALE, 0x0100);
-  uint32_t reference[4] = {0, 0, 0, 0};
-  for (int k = 0; k < 64; k++) {
-    cd v = lts_time[k % n];
-    uint32_t code = (v.real() < 0 ? 1u : 0u) | (v.imag() < 0 ? 2u : 0u);
-    reference[k / 16] |= code << (2 * (k % 16));
-  }
-  for (int w = 0; w < 4; w++) put(OK_RX_BANK_LTS_REF + 4 * w, reference[w]);
-  for (int k = 0; k < n; k++) put(0x2000 + 4 * k, lts_code[k]);
-  for (size_t i = 0; i < data.size(); i++) put(0x4000 + 4 * i, bin_of(data[i]));
-  for (size_t i = 0; i < pilots.size(); i++) put(0x6000 + 4 * i, bin_of(pilots[i]) | (pilot_negative[i] ? 0x800 : 0));
   model.apb_write(OK_RX_COMMIT, 0);
 
   Result result;
@@ -416,12 +433,13 @@ Result run_burst(const Setup &setup) {
     int step_start = lead + symbol_start[setup.step_symbol];
     double stretch = 1.0 + setup.sco_ppm * 1e-6;
     for (int t = 0; t < total; t++) {
+      if (setup.next_repeat != 0 && pass == 0 && t == lead + symbol_start[0]) model.apb_write(OK_RX_COMMIT, 1);
       int raw[4] = {0, 0, 0, 0};
       double time = (t - lead) * stretch;
       if (time > -1.0 && time < length + setup.echo_delay) {
         double cycles = setup.offset * t / n;
         if (t > step_start) cycles += setup.step * (t - step_start) / n;
-        int sts_end = 10 * setup.repeat;
+        int sts_end = setup.sts_repeats * setup.repeat;
         if (t - lead < sts_end) cycles += setup.sts_offset * (t - lead - sts_end) / n;
         if (setup.kink_at >= 0 && t - lead >= sts_end + setup.guard + n + setup.kink_at) cycles += setup.kink;
         cd rotation = std::polar(1.0, 2.0 * kPi * cycles);
@@ -454,7 +472,8 @@ Result run_burst(const Setup &setup) {
         }
         result.beats++;
         result.beat_hash = (result.beat_hash ^ beat.data ^ (uint64_t(beat.user) << 17)) * 0x100000001B3ull;
-        uint32_t user = uint32_t(pass) | (uint32_t(m) << 8) | (uint32_t(setup.constellation) << 24) |
+        uint32_t burst_id = uint32_t(pass + (setup.detections ? setup.detections - setup.repeats : 0));
+        uint32_t user = burst_id | (uint32_t(m) << 8) | (uint32_t(setup.constellation) << 24) |
                         (uint32_t(m == setup.nsym - 1) << 27);
         if (beat.user != user || beat.last != (i == data.size() - 1) || beat.keep != (1u << bits) - 1) {
           if (result.format_errors++ < 5) {
@@ -494,7 +513,8 @@ Result run_burst(const Setup &setup) {
     result.format_errors++;
   }
   uint32_t bursts = static_cast<uint32_t>(setup.repeats);
-  if (model.apb_read(OK_RX_DONE_COUNT) != bursts || model.apb_read(OK_RX_DETECT_COUNT) != bursts) {
+  uint32_t detections = setup.detections ? static_cast<uint32_t>(setup.detections) : bursts;
+  if (model.apb_read(OK_RX_DONE_COUNT) != bursts || model.apb_read(OK_RX_DETECT_COUNT) != detections) {
     std::printf("ERROR DETECT_COUNT %u DONE_COUNT %u\n", model.apb_read(OK_RX_DETECT_COUNT),
                 model.apb_read(OK_RX_DONE_COUNT));
     result.format_errors++;
@@ -520,6 +540,11 @@ Result run_burst(const Setup &setup) {
                            OK_RX_LAST_BURST, OK_RX_PEAK_MAGNITUDE}) {
     result.plain_status.push_back(model.apb_read(address));
   }
+  result.resumes = model.resume_indices();
+  result.detect_indices = model.detect_indices();
+  result.restart = model.restart_index();
+  result.active_bank = (model.apb_read(OK_RX_BANK_STATUS) & OK_RX_BANK_STATUS_ACTIVE_BANK_MASK) >>
+                       OK_RX_BANK_STATUS_ACTIVE_BANK_SHIFT;
 
   // masked status, then a counter clear that keeps every status value
   model.apb_write(OK_RX_IRQ_ENABLE, OK_RX_IRQ_SYNC_MISSED | OK_RX_IRQ_BURST_DONE);
@@ -820,6 +845,66 @@ bool check_sync_rules() {
   return ok;
 }
 
+// channel words of one static channel whose taps turn by 0.35 rad a word, through a unit matrix with w = 2
+// and c = 3: each word's rotation index must undo its turn against the level already sent, to within the
+// CORDIC's error, no change may be sent, and a word that shares no tap with that level keeps the rotation
+bool check_word_phase() {
+  bool ok = true;
+  okm::Mode mode;
+  mode.sync_refresh = 1;
+  mode.avg_weight = 2;
+  mode.sync_change_shift = 3;
+  mode.sync_matrix.assign(1024, 0);
+  for (int r = 0; r < 32; r++) mode.sync_matrix[33 * r] = 0x3C00;
+  const double pi = std::acos(-1.0);
+  const std::complex<double> paths[3] = {std::polar(3000.0, 0.0), std::polar(1500.0, 1.0), std::polar(800.0, -2.0)};
+  const int lags[3] = {2, 5, 9};
+  okm::ChannelEstimator chest;
+  int previous = 0;
+  for (int n = 1; n <= 14; n++) {
+    double turn = 0.35 * (n - 1);
+    okm::Cint taps[2][32] = {};
+    for (int i = 0; i < 3; i++) {
+      for (int a = 0; a < 2; a++) {
+        std::complex<double> value = paths[i] * std::polar(a ? 0.7 : 1.0, turn + a * 0.5);
+        taps[a][lags[i]] = {std::lround(value.real()), std::lround(value.imag())};
+      }
+    }
+    // the last two words carry a lone path where the level is zero, and nothing at all
+    bool unrelated = n >= 13;
+    if (unrelated) {
+      for (auto &antenna : taps) {
+        for (auto &tap : antenna) tap = {};
+      }
+      if (n == 13) taps[0][20] = {2500, -700};
+    }
+    okm::Cint change[2][32];
+    chest.sync_word(taps, 5, mode, change);
+    long moved = 0;
+    for (const auto &antenna : change) {
+      for (const auto &tap : antenna) moved += tap.re != 0 || tap.im != 0;
+    }
+    bool right;
+    char expected_text[80];
+    if (unrelated) {
+      right = chest.word_phase == previous;
+      std::snprintf(expected_text, sizeof(expected_text), "kept %d", previous);
+    } else {
+      // -turn in 2^-11 turn, and the CORDIC's 12-bit angle is within two of its LSB of the float angle
+      double wanted = std::fmod(-turn / (2.0 * pi) * 2048.0 + 8 * 2048.0, 2048.0);
+      double apart = std::fabs(chest.word_phase - wanted);
+      apart = std::min(apart, 2048.0 - apart);
+      right = apart <= 1.5 && moved == 0;
+      std::snprintf(expected_text, sizeof(expected_text), "%.1f", wanted);
+    }
+    std::printf("%s word_phase: channel word %d turned by %.2f rad, rotation index %d (expected %s), %ld taps changed\n",
+                right ? "ok  " : "ERROR", n, turn, chest.word_phase, expected_text, moved);
+    ok &= right;
+    previous = chest.word_phase;
+  }
+  return ok;
+}
+
 bool check_term_edge() {
   const int repeat = 16;
   const int dwell = 8;
@@ -913,6 +998,34 @@ bool check_fine_window_edge(Setup setup, uint32_t window) {
               ok ? "ok  " : "ERROR", 1 << setup.log2n, setup.backoff, clean.fine, outside.fine, window, inside.fine,
               window - 1);
   return ok;
+}
+
+// fall timeouts on a long short training and the plan end: a timeout at sample T resumes the search at T + 17
+// and the plan end E at E + 16, the rise count starts again there while the plateau still passes, and a bank
+// committed during the burst is in force from E + 16, where a new D restarts the sums
+bool check_rearm(const Setup &setup, const char *name) {
+  Result result = run_burst(setup);
+  int n = 1 << setup.log2n;
+  const int rise_dwell = 8;
+  size_t count = result.detect_indices.size();
+  bool ok = result.bit_errors == 0 && result.format_errors == 0 && result.symbols == setup.nsym &&
+            count == static_cast<size_t>(setup.detections) && result.resumes.size() == count;
+  for (size_t k = 0; ok && k + 1 < count; k++) {
+    uint32_t resume = result.detect_indices[k] + static_cast<uint32_t>(setup.timeout) + 17;
+    bool step = result.resumes[k] == resume && result.detect_indices[k + 1] == resume + rise_dwell - 1;
+    std::printf("%s %s timeout of detection %u: resumed at %u (expected %u), next detection at %u (expected %u)\n",
+                step ? "ok  " : "ERROR", name, result.detect_indices[k], result.resumes[k], resume,
+                result.detect_indices[k + 1], resume + rise_dwell - 1);
+    ok &= step;
+  }
+  uint32_t end = result.first_path + 2 * n + setup.nsym * (n + setup.guard);
+  bool at_end = ok && result.resumes.back() == end + 16;
+  if (setup.next_repeat != 0) at_end &= result.restart == end + 16 && result.active_bank == 1;
+  std::printf("%s %s N=%d D=%d: %zu detections (expected %d), plan end %u, resumed at %u (expected %u), sums "
+              "restarted at %u, active bank %u\n",
+              at_end ? "ok  " : "ERROR", name, n, setup.repeat, count, setup.detections, end,
+              result.resumes.empty() ? 0 : result.resumes.back(), end + 16, result.restart, result.active_bank);
+  return ok && at_end;
 }
 
 bool check(const Setup &setup, const char *name) {
@@ -1129,8 +1242,29 @@ int main(int argc, char **argv) {
           ok &= check(setup, "coarse_terms");
           runs++;
         }
+      } else if (which == "rearm") {
+        // two timeouts on each short training, then a fall and a completed burst, with a second bank of
+        // another D committed during the burst in the odd cases
+        const int sizes[5] = {6, 11, 6, 8, 11};
+        const int repeats[5] = {16, 16, 32, 64, 64};
+        const int next[5] = {0, 64, 16, 0, 16};
+        setup.log2n = sizes[constellation];
+        setup.guard = (1 << setup.log2n) / 4;
+        setup.repeat = repeats[constellation];
+        setup.next_repeat = next[constellation];
+        setup.nsym = 3;
+        setup.timeout = 8 * setup.repeat;
+        setup.sts_repeats = (41 * setup.repeat / 2 + 54 + setup.repeat - 1) / setup.repeat;
+        setup.detections = 3;
+        setup.offset = 0.1 * (constellation - 2);
+        setup.seed = 500 + constellation;
+        ok &= check_rearm(setup, "rearm");
+        runs++;
       } else if (which == "sync_rules") {
         if (constellation == 0) ok &= check_sync_rules();
+        runs++;
+      } else if (which == "word_phase") {
+        if (constellation == 0) ok &= check_word_phase();
         runs++;
       } else if (which == "pilot_fit") {
         if (constellation == 0) ok &= check_pilot_fit();
