@@ -50,6 +50,32 @@ def chosen(name, selected):
     return any(name == s or name.startswith(s + ".") for s in selected)
 
 
+# a selection folder/run picks one run of that folder
+def run_filter(selected):
+    folders = []
+    runs = {}
+    for item in selected:
+        name, _, run_name = item.partition("/")
+        folders.append(name)
+        if run_name:
+            runs.setdefault(name, set()).add(run_name)
+        else:
+            runs[name] = None
+    return folders, runs
+
+
+def chosen_runs(name, runs):
+    if not runs:
+        return None
+    picked = set()
+    for selection, names in runs.items():
+        if chosen(name, [selection]):
+            if names is None:
+                return None
+            picked |= names
+    return picked
+
+
 def discover(selected, extended):
     tests = {}
     skipped = {}
@@ -195,12 +221,20 @@ def main():
     global RELATIVE_SOURCES
     RELATIVE_SOURCES = args.relative_sources
 
-    tests, skipped = discover(args.tests, args.extended)
+    folders, run_names = run_filter(args.tests)
+    tests, skipped = discover(folders, args.extended)
+    picked_runs = {name: chosen_runs(name, run_names) for name in tests}
+    known_runs = {r for folder in tests.values() for r, _ in read_runs(folder)}
+    wanted = set().union(*(names for names in run_names.values() if names is not None))
+    missing = sorted(wanted - known_runs)
+    if missing:
+        sys.exit(f"unknown run: {' '.join(missing)}")
     for name, reason in skipped.items():
         print(f"SKIP   {name}: {reason}")
     if args.list:
         for name in tests:
-            print(name, " ".join(r for r, _ in read_runs(tests[name])))
+            print(name, " ".join(r for r, _ in read_runs(tests[name])
+                                 if picked_runs[name] is None or r in picked_runs[name]))
         return 0
     if not tests:
         print("no test selected")
@@ -261,6 +295,8 @@ def main():
                         report(name, "build", False, "build error", 0.0, log)
                         continue
                     for run_name, plusargs in read_runs(folder):
+                        if picked_runs[name] is not None and run_name not in picked_runs[name]:
+                            continue
                         pending.add(pool.submit(one_run, name, run_name, plusargs))
                 elif len(outcome) == 2:
                     not_run.append("/".join(outcome))

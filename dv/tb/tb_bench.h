@@ -84,6 +84,7 @@ class Bench {
     stream->add_noise(rng);
     env.scoreboard.generated = &bursts;
     env.scoreboard.backoff = rx.backoff;
+    env.scoreboard.sco_ppm = spec.sco_ppm;
   }
 
   // reset, program bank 0 and start the samples

@@ -1,5 +1,6 @@
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdio>
@@ -70,8 +71,9 @@ uint32_t ApbMaster::transfer(uint32_t addr, bool write, uint32_t data, uint32_t 
 #ifdef TB_MODEL
   if (env_.model) {
     bool control = write && !env_.apb_error && addr == OK_RX_CTRL && (strobes & 1);
+    if (control) env_.flush_model_input();
     if (control && env_.soft_reset) env_.model_soft_reset_begin();
-    if (write && strobes == 0xF) env_.model->apb_write(addr, data);
+    if (write && strobes == 0xF) env_.model_write(addr, data);
     if (control && !env_.soft_reset) env_.model_soft_reset_end();
   }
 #endif
@@ -105,6 +107,14 @@ void AxisSink::drive(Vok_ofdm_rx &top) {
       break;
     case Backpressure::kHold:
       ready_ = false;
+      break;
+    case Backpressure::kStalls:
+      // stalls of up to 3,000 cycles, short enough that the ring never overruns
+      if (run_ <= 0) {
+        ready_ = !ready_;
+        run_ = ready_ ? 500 + rng_.below(3500) : 200 + rng_.below(2800);
+      }
+      run_--;
       break;
   }
   top.m_axis_tready = ready_;
@@ -146,7 +156,7 @@ void SampleSource::drive(Vok_ofdm_rx &top, uint64_t cycle) {
   driven_valid_ = false;
   driven_error_ = false;
   bool strobe = false;
-  if (!done()) {
+  if (!done() && !hold) {
     if (force_) {
       strobe = true;
       force_ = false;
@@ -202,7 +212,7 @@ void SampleSource::observe(Vok_ofdm_rx &top, uint64_t cycle, bool in_reset) {
   accepted++;
   if (recorder) recorder->add(driven_[0], driven_[1], driven_[2], driven_[3]);
 #ifdef TB_MODEL
-  if (env_.model) env_.model->sample(driven_[0], driven_[1], driven_[2], driven_[3]);
+  env_.model_sample(driven_);
 #endif
 }
 
@@ -333,8 +343,11 @@ void Scoreboard::end_symbol() {
   bool last_symbol = (head.user >> 27) & 1;
   int ndata = static_cast<int>(symbol_.size());
 
-  if (results.empty() || results.back().burst_id != burst_id || results.back().last_seen) {
-    if (!results.empty() && results.back().burst_id == burst_id) fail("burst id reused right after its last symbol");
+  if (results.empty() || results.back().burst_id != burst_id || results.back().last_seen || split_next) {
+    if (!results.empty() && results.back().burst_id == burst_id && !split_next) {
+      fail("burst id reused right after its last symbol");
+    }
+    split_next = false;
     BurstResult result;
     result.burst_id = burst_id;
     result.constellation = constellation;
@@ -393,7 +406,10 @@ void Scoreboard::end_symbol() {
     if (last_symbol != expect_last) fail("LAST_SYMBOL flag wrong on symbol " + std::to_string(symbol));
 
     if (measure_latency && symbol < burst.mode.nsym) {
-      size_t index = placed.start + burst.symbol_end[symbol] - backoff;
+      // a clock offset resamples the burst from its start, so sent sample i arrives as sample i / (1 + ppm)
+      long end = burst.symbol_end[symbol];
+      if (sco_ppm != 0.0) end = std::lround(static_cast<double>(end) / (1.0 + sco_ppm * 1e-6));
+      size_t index = placed.start + end - backoff;
       const auto &strobes = env_.source.strobe_cycle;
       if (index < strobes.size()) {
         uint64_t cycles = symbol_.back().cycle - strobes[index];
@@ -536,6 +552,8 @@ void Env::hard_reset(int cycles) {
 #ifdef TB_MODEL
   compare_symbols_with_model(true);
   model = std::make_unique<okm::Receiver>();
+  model_held.clear();
+  forget_rearms();
   symbol_beats_model_start = symbol_beats.size();
 #endif
 }
@@ -569,6 +587,8 @@ int Env::hard_reset_in_access(uint32_t addr, uint32_t data, int cycles) {
 #ifdef TB_MODEL
   compare_symbols_with_model(true);
   model = std::make_unique<okm::Receiver>();
+  model_held.clear();
+  forget_rearms();
   symbol_beats_model_start = symbol_beats.size();
 #endif
   return ready;
@@ -708,6 +728,7 @@ void Env::model_soft_reset_begin() {
 #ifdef TB_MODEL
   compare_symbols_with_model(true);
   model_paused = true;
+  forget_rearms();
 #endif
 }
 
@@ -721,6 +742,26 @@ void Env::model_soft_reset_end() {
   }
   symbol_beats_model_start = symbol_beats.size();
   model_paused = false;
+  forget_rearms();
+#endif
+}
+
+// every reset restarts the sample index at zero, so pulses and live beats from before it name other samples
+void Env::forget_rearms() {
+  rearms_used = rearms.size();
+  live_beats.clear();
+  aborted_rearm = AbortedRearm();
+}
+
+void Env::model_burst_aborted(size_t rearms_from, size_t model_resumes) {
+#ifdef TB_MODEL
+  aborted_rearm.set = true;
+  aborted_rearm.from = rearms_from;
+  aborted_rearm.resumes = model_resumes;
+  if (!model_held.empty()) release_model_input();
+#else
+  (void)rearms_from;
+  (void)model_resumes;
 #endif
 }
 
@@ -751,6 +792,8 @@ void Env::compare_symbols_with_model(bool partial_tail) {
       const SymbolBeat &beat = symbol_beats[i + k];
       symbols_compared++;
       std::complex<double> got(beat.re / 4096.0, beat.im / 4096.0);
+      model_symbol_beats.push_back({beat.burst_id, beat.symbol, static_cast<int>(std::lround(expected[k].real() * 4096.0)),
+                                    static_cast<int>(std::lround(expected[k].imag() * 4096.0)), beat.last, beat.cycle});
       if (std::abs(got - expected[k]) > 1e-9 && ++mismatches <= 5) {
         char text[200];
         std::snprintf(text, sizeof(text), "equalized burst %d symbol %d entry %zu is (%d, %d), model (%.1f, %.1f)",
@@ -786,7 +829,132 @@ void Env::compare_status_with_model() {
 #endif
 }
 
+void Env::model_sample(const int sample[4]) {
+#ifdef TB_MODEL
+  if (!model) return;
+  bool follow = follow_rearm && !scoreboard.allow_model_resync && !model_paused;
+  ModelInput input{false, 0, 0, {sample[0], sample[1], sample[2], sample[3]}};
+  if (!model_held.empty()) {
+    model_held.push_back(input);
+    if (follow) {
+      release_model_input();
+    } else {
+      flush_model_input();
+    }
+    return;
+  }
+  uint32_t index = 0;
+  if (follow && model->rearm_scheduled(index) && model->next_sample_index() == index - 1) {
+    model_held_for = index;
+    model_held.push_back(input);
+    release_model_input();
+    return;
+  }
+  model->sample(sample[0], sample[1], sample[2], sample[3]);
+#else
+  (void)sample;
+#endif
+}
+
+void Env::model_write(uint32_t addr, uint32_t data) {
+#ifdef TB_MODEL
+  if (model_held.empty()) {
+    model->apb_write(addr, data);
+    return;
+  }
+  ModelInput input{true, addr, data, {0, 0, 0, 0}};
+  model_held.push_back(input);
+#else
+  (void)addr;
+  (void)data;
+#endif
+}
+
+void Env::flush_model_input() {
+#ifdef TB_MODEL
+  while (!model_held.empty()) {
+    ModelInput input = model_held.front();
+    model_held.pop_front();
+    if (input.write) {
+      model->apb_write(input.addr, input.data);
+    } else {
+      model->sample(input.sample[0], input.sample[1], input.sample[2], input.sample[3]);
+    }
+  }
+#endif
+}
+
+// the wait of a re-arm that comes after the live beat of the sample before its index r ends at the pulse, the
+// first sample decided is the first from r on whose decision, 33 cycles after its live beat, comes after the
+// pulse, and a bank activated there is in force for the first live beat from two cycles after the pulse on
+void Env::release_model_input() {
+#ifdef TB_MODEL
+  if (model_held.empty()) return;
+  uint32_t index = model_held_for;
+  size_t found = rearms_used;
+  bool aborted = aborted_rearm.set && model->resume_indices().size() == aborted_rearm.resumes;
+  aborted_rearm.set = aborted;
+  if (aborted) {
+    found = std::max(found, aborted_rearm.from);
+  } else {
+    while (found < rearms.size() && rearms[found].index != index) found++;
+  }
+  if (found == rearms.size()) {
+    if (model_held.size() > 65536) {
+      check(false, "no acq.rearm with the model's resume index " + std::to_string(index) + " within 65,536 samples");
+      flush_model_input();
+    }
+    return;
+  }
+
+  // an aborted burst's pulse names wr_index + 16 (framer chapter, End of a burst), which is back-end timing that
+  // the model lacks, so its index is taken from the pulse like the time of a late one
+  uint64_t pulse = rearms[found].cycle;
+  uint32_t resume = rearms[found].index;
+  bool late = false;
+  for (const auto &beat : live_beats) {
+    if (beat.first == resume - 1) late = beat.second <= pulse;
+  }
+  uint32_t decided = resume;
+  uint32_t restart = resume;
+  if (late) {
+    if (live_beats.empty() || live_beats.back().second < pulse + 2) return;
+    bool have_decided = false;
+    bool have_restart = false;
+    for (const auto &beat : live_beats) {
+      bool from_index = static_cast<int32_t>(beat.first - resume) >= 0;
+      if (!have_decided && from_index && beat.second + 33 > pulse) {
+        decided = beat.first;
+        have_decided = true;
+      }
+      if (!have_restart && beat.second >= pulse + 2) {
+        restart = beat.first;
+        have_restart = true;
+      }
+    }
+  }
+
+  // the model is still in the aborted burst up to its own index and decides nothing before it
+  if (aborted) {
+    if (static_cast<int32_t>(decided - index) < 0) decided = index;
+    if (static_cast<int32_t>(restart - index) < 0) restart = index;
+    std::printf("re-arm of the aborted burst at cycle %llu: resume index %u, the model's %u\n",
+                static_cast<unsigned long long>(pulse), resume, index);
+    aborted_rearm.set = false;
+  }
+  if (late || decided != index || restart != index) {
+    late_rearms++;
+    std::printf("late re-arm at cycle %llu: resume index %u, first decided %u, bank in force from %u\n",
+                static_cast<unsigned long long>(pulse), index, decided, restart);
+    model->late_rearm(index, decided, restart);
+  }
+  rearms_used = found + 1;
+  flush_model_input();
+#endif
+}
+
 void Env::finish_checks() {
+  flush_model_input();
   compare_symbols_with_model(false);
   check(sink.protocol_errors == 0, "stream protocol errors: " + std::to_string(sink.protocol_errors));
   check(sink.valid_in_reset == 0, "m_axis_tvalid high during rst_n: " + std::to_string(sink.valid_in_reset));
@@ -823,6 +991,25 @@ extern "C" void tb_symbol_beat(int burst_id, int symbol_index, int re, int im, i
 extern "C" void tb_sync_event(int kind, int burst_id, int word) {
   if (!tb::active_env) return;
   tb::active_env->sync_events.push_back({kind, burst_id, word, tb::active_env->cycle});
+}
+
+extern "C" void tb_rearm(int resume_index) {
+  if (!tb::active_env) return;
+  tb::active_env->rearms.push_back({static_cast<uint32_t>(resume_index), tb::active_env->cycle});
+  if (!tb::active_env->model_held.empty()) tb::active_env->release_model_input();
+}
+
+extern "C" void tb_live_beat(int sample_index) {
+  if (!tb::active_env) return;
+  auto &beats = tb::active_env->live_beats;
+  beats.emplace_back(static_cast<uint32_t>(sample_index), tb::active_env->cycle);
+  if (beats.size() > 8192) beats.pop_front();
+  if (!tb::active_env->model_held.empty()) tb::active_env->release_model_input();
+}
+
+extern "C" void tb_data_window(int burst_id, int symbol_index, int start) {
+  if (!tb::active_env) return;
+  tb::active_env->data_windows.push_back({burst_id, symbol_index, static_cast<uint32_t>(start)});
 }
 
 extern "C" void tb_poison_applied(int port) {

@@ -60,7 +60,7 @@ struct OutBeat {
   uint64_t cycle;
 };
 
-enum class Backpressure { kNone, kRandom, kLong, kHold };
+enum class Backpressure { kNone, kRandom, kLong, kHold, kStalls };
 
 class AxisSink {
  public:
@@ -99,6 +99,7 @@ class SampleSource {
 
   int period = 4;
   int jitter = 0;  // extra cycles drawn per sample, 0 to jitter
+  bool hold = false;  // no strobe while set
   // injected faults: a lone strobe on either antenna or an early pair, at this rate per sample
   double error_rate = 0.0;
   long errors_injected = 0;
@@ -130,12 +131,26 @@ struct SymbolBeat {
 };
 
 // sync-word progress seen inside the block: 0 correlation job first beat, 1 its last beat,
-// 2 last tap to the channel estimator, 3 last CIR change to the framer, 4 refresh job into the FFT
+// 2 last tap to the channel estimator, 3 last CIR change to the framer, 4 refresh job into the FFT,
+// 5 a tap offered to the channel estimator and held
 struct SyncEvent {
   int kind;
   int burst_id;
   int word;
   uint64_t cycle;
+};
+
+// acq.rearm pulse with its resume index
+struct Rearm {
+  uint32_t index;
+  uint64_t cycle;
+};
+
+// first sample (antenna 0) of every data job's window
+struct DataWindow {
+  int burst_id;
+  int symbol;
+  uint32_t start;
 };
 
 struct BurstResult {
@@ -181,6 +196,7 @@ class Scoreboard {
   LatencyStats latency;
   bool measure_latency = false;
   int backoff = 0;
+  double sco_ppm = 0.0;
   long errors = 0;
   long model_mismatches = 0;
   long model_compared = 0;
@@ -190,6 +206,7 @@ class Scoreboard {
   bool allow_close_out = false;
   double match_ber_limit = 0.25;
   bool quiet_unmatched = false;  // low-SNR runs count payloads instead of failing them
+  bool split_next = false;       // the next symbol opens a burst, as a soft reset restarts the ids
   long unmatched = 0;
 
  private:
@@ -244,7 +261,42 @@ class Env {
   SampleSource source;
   Scoreboard scoreboard;
   std::vector<SymbolBeat> symbol_beats;
+  std::vector<SymbolBeat> model_symbol_beats;  // the model's equalized symbols, as far as compared
   std::vector<SyncEvent> sync_events;
+  std::vector<DataWindow> data_windows;
+  std::vector<Rearm> rearms;
+  std::deque<std::pair<uint32_t, uint64_t>> live_beats;  // sample index and cycle of the latest live beats
+
+  // The model's input is held from the sample before each re-arm it schedules until acq.rearm shows when the
+  // re-arm came, so that a re-arm held back past the live beat of the sample before its index can be given to
+  // the model first (burst detector chapter, Re-arm).
+  struct ModelInput {
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    int sample[4];
+  };
+  std::deque<ModelInput> model_held;
+  uint32_t model_held_for = 0;
+  size_t rearms_used = 0;
+  long late_rearms = 0;
+  bool follow_rearm = true;
+
+  // The model has no overrun, so it closes a burst that the block aborted at its plan end. Once a test has
+  // seen the abort, the model's re-arm of that burst ends at the first acq.rearm from rearms[from] on,
+  // whatever index it names, unless the model has re-armed since `resumes` was counted.
+  struct AbortedRearm {
+    bool set = false;
+    size_t from = 0;
+    size_t resumes = 0;
+  };
+  AbortedRearm aborted_rearm;
+  void model_burst_aborted(size_t rearms_from, size_t model_resumes);
+  void forget_rearms();
+  void model_sample(const int sample[4]);
+  void model_write(uint32_t addr, uint32_t data);
+  void release_model_input();
+  void flush_model_input();
   std::vector<std::pair<int, uint64_t>> poisoned_reads;  // ring port (0 FFT, 1 correlator) and cycle of a forced overrun
   std::vector<size_t> freeze_rises;  // stream position at each rising edge of gain_freeze
   size_t symbol_beats_model_start = 0;

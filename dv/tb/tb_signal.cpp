@@ -243,6 +243,9 @@ Burst make_burst(const BurstMode &mode, const std::vector<cd> &sts, Rng &rng) {
         if (mode.sync_jump > 0) burst.tx.insert(burst.tx.end(), mode.sync_jump, cd());
         if (mode.sync_jump < 0) burst.tx.resize(burst.tx.size() + mode.sync_jump);
       }
+      if (static_cast<int>(burst.sync_start.size()) == mode.sync_return_word && mode.sync_jump > 0) {
+        burst.tx.resize(burst.tx.size() - mode.sync_jump);
+      }
       double amplitude = static_cast<int>(burst.sync_start.size()) == mode.sync_blank_word ? 0.0 : mode.chip_amplitude;
       burst.sync_start.push_back(static_cast<int>(burst.tx.size()));
       for (int chip : mode.sync_chips) burst.tx.push_back(cd(chip * amplitude, 0.0));
@@ -326,7 +329,8 @@ void Stream::add_burst(const Burst &burst, size_t start, Rng &rng, double cfo) {
     bool rising = spec_.rise_from >= 0.0 && length > 1;
     for (size_t i = 0; i < burst.tx.size(); i++) {
       if (rising) {
-        double share = spec_.rise_from + (1.0 - spec_.rise_from) * static_cast<double>(i) / span;
+        double progress = (static_cast<double>(i) / span - spec_.rise_start) / (1.0 - spec_.rise_start);
+        double share = spec_.rise_from + (1.0 - spec_.rise_from) * std::clamp(progress, 0.0, 1.0);
         for (int t = 0; t < length - 1; t++) rx[i + t] += burst.tx[i] * taps[t];
         rx[i + length - 1] += burst.tx[i] * taps[length - 1] * share;
         continue;

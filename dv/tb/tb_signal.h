@@ -63,6 +63,7 @@ struct BurstMode {
   // word sync_jump_word arrives sync_jump samples late (zeros before it) or early (the symbol before it cut short)
   int sync_jump = 0;
   int sync_jump_word = -1;
+  int sync_return_word = -1;  // a late jump undone at this word, the symbol before it cut short
   int sync_blank_word = -1;  // sent as silence, so it is missed
   // from word sync_delay_word on, the rest of the burst arrives sync_delay samples late (fractional)
   double sync_delay = 0.0;
@@ -100,6 +101,7 @@ struct ChannelSpec {
   double cfo_step = 0.0;     // subcarrier spacings added from sample cfo_step_at of each burst on
   long cfo_step_at = -1;     // -1: from the end of the second LTS copy
   double rise_from = -1.0;   // the last fixed tap grows from this share of itself to all of it over a burst
+  double rise_start = 0.0;   // share of the burst that passes before it starts to grow
 };
 
 // received stream of both antennas at the ADC input, before gain

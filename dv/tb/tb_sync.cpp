@@ -60,7 +60,7 @@ std::vector<uint16_t> sync_matrix(const SyncWord &word, const BurstMode &mode) {
 // j >= 2 with j (N + G) + floor((j - 1) / K) L >= T_R
 int refresh_offset(int n, int guard, int length, int period, bool two_ant) {
   period = std::max(1, period);
-  long ready = 182 + (1024 / kSyncLanes + 46) / 4 + length / 4 + (two_ant ? 2L : 1L) * n / 4;
+  long ready = 182 + (1024 / kSyncLanes + 110) / 4 + length / 4 + (two_ant ? 2L : 1L) * n / 4;
   for (int j = 2;; j++) {
     long arrival = static_cast<long>(j) * (n + guard) + static_cast<long>((j - 1) / period) * length;
     if (arrival >= ready) return j;
@@ -70,6 +70,65 @@ int refresh_offset(int n, int guard, int length, int period, bool two_ant) {
 int refresh_offset(const BurstMode &mode) {
   return refresh_offset(mode.n(), mode.guard, static_cast<int>(mode.sync_chips.size()), mode.sync_period,
                         mode.two_ant);
+}
+
+namespace {
+
+constexpr int kWordDraws = 16;
+
+// Gauss-Jordan with partial pivoting
+bool invert_lags(std::vector<double> matrix, std::vector<double> &inverse) {
+  inverse.assign(kSyncLags * kSyncLags, 0.0);
+  for (int i = 0; i < kSyncLags; i++) inverse[kSyncLags * i + i] = 1.0;
+  for (int col = 0; col < kSyncLags; col++) {
+    int pivot = col;
+    for (int r = col + 1; r < kSyncLags; r++) {
+      if (std::fabs(matrix[kSyncLags * r + col]) > std::fabs(matrix[kSyncLags * pivot + col])) pivot = r;
+    }
+    if (std::fabs(matrix[kSyncLags * pivot + col]) < 1e-9) return false;
+    for (int c = 0; c < kSyncLags; c++) {
+      std::swap(matrix[kSyncLags * col + c], matrix[kSyncLags * pivot + c]);
+      std::swap(inverse[kSyncLags * col + c], inverse[kSyncLags * pivot + c]);
+    }
+    double scale = 1.0 / matrix[kSyncLags * col + col];
+    for (int c = 0; c < kSyncLags; c++) {
+      matrix[kSyncLags * col + c] *= scale;
+      inverse[kSyncLags * col + c] *= scale;
+    }
+    for (int r = 0; r < kSyncLags; r++) {
+      if (r == col) continue;
+      double factor = matrix[kSyncLags * r + col];
+      if (factor == 0.0) continue;
+      for (int c = 0; c < kSyncLags; c++) {
+        matrix[kSyncLags * r + c] -= factor * matrix[kSyncLags * col + c];
+        inverse[kSyncLags * r + c] -= factor * inverse[kSyncLags * col + c];
+      }
+    }
+  }
+  return true;
+}
+
+}  // namespace
+
+// the draw with the lowest noise gain (trace of the inverse) of a few, as short words can be ill-conditioned
+SyncWord draw_sync_word(Env &env, int length, Rng &rng) {
+  SyncWord best;
+  double best_gain = 0.0;
+  for (int d = 0; d < kWordDraws; d++) {
+    SyncWord word;
+    word.chips = random_chips(length, rng);
+    if (!invert_lags(sync_autocorrelation(word.chips), word.inverse)) continue;
+    double gain = 0.0;
+    for (int i = 0; i < kSyncLags; i++) gain += word.inverse[kSyncLags * i + i];
+    if (best.chips.empty() || gain < best_gain) {
+      best = word;
+      best_gain = gain;
+    }
+  }
+  env.check(!best.chips.empty(), "no invertible sync word of " + std::to_string(length) + " chips");
+  if (best.chips.empty()) return best;
+  check_inverse(env, best);
+  return best;
 }
 
 bool arm_ring_poison(Env &env, int port, int count, int delay) {

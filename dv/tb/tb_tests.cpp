@@ -316,10 +316,15 @@ int test_reset(Env &env) {
     env.check((status & (OK_RX_BANK_STATUS_ACTIVE_VALID_MASK | OK_RX_BANK_STATUS_BANK0_STATE_MASK |
                          OK_RX_BANK_STATUS_BANK1_STATE_MASK)) == 0,
               "BANK_STATUS after rst_n: " + std::to_string(status));
+    // hold the input while the block is programmed again, because the model applies each write
+    // between two samples, but the front end applies AGC_CFG to the samples in its pipeline and
+    // the detector restarts at the activation, 28 cycles after the COMMIT write
+    env.source.hold = true;
     env.program_globals(bench.rx);
     env.program_bank(0, mode, bench.rx);
     env.commit(0);
     env.check(env.wait_bank_state(0, OK_RX_BANK_STATE_ACTIVE, 2000), "bank 0 never became ACTIVE");
+    env.source.hold = false;
   }
   env.check(env.source.position() < bench.bursts[2].start, "reprogramming ran into burst 2");
 
@@ -627,6 +632,7 @@ int main(int argc, char **argv) {
   }
   Env env(argc, argv, name);
   env.watchdog = env.plusarg("watchdog", 2000000);
+  env.follow_rearm = !env.has_plusarg("model_rearm_on_time");
   found->second(env);
   int code = env.finish();
   std::fflush(stdout);

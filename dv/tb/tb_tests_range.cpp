@@ -120,6 +120,77 @@ long staging_cycles(const BurstMode &mode) {
   return 2 * 40 + 5 * static_cast<long>(mode.n() + layout.data_bins.size() + layout.pilot_bins.size()) + 400;
 }
 
+// first paths that the rule can give on a float64 correlation, allowing for the rounding of M(c): the derotator
+// scales a sample by 8 and each part of C is floored after a shift by 256, so M(c) moves by less than the sum of
+// 2 |y| + 1 over its parts y = Re C / 32 and Im C / 32; a candidate whose ratio to the peak can fall on either
+// side of the first-path ratio within that bound may be taken or passed over, and a peak may be any candidate
+// that can match it
+struct RuleSpread {
+  std::vector<int> allowed;
+  double closest = 1.0;   // nearest candidate's distance from the ratio, as a share of the peak
+  double rounding = 0.0;  // bound of the ratio's rounding at that candidate
+};
+
+RuleSpread rule_first_paths(const Bench &bench, const PlacedBurst &placed, int first, int last) {
+  const BurstMode &mode = placed.burst.mode;
+  std::vector<cd> lts = lts_time(mode.layout);
+  std::vector<cd> reference(64);
+  for (int k = 0; k < 64; k++) {
+    const cd &v = lts[k % lts.size()];
+    reference[k] = cd(v.real() < 0 ? -1.0 : 1.0, v.imag() < 0 ? -1.0 : 1.0);
+  }
+  std::vector<double> magnitude;
+  std::vector<double> spread;
+  for (int t = first; t <= last; t++) {
+    double sum = 0.0;
+    double bound = 0.0;
+    for (int a = 0; a < (mode.two_ant ? 2 : 1); a++) {
+      cd acc;
+      size_t base = placed.start + placed.burst.lts_start + t;
+      for (int k = 0; k < 64; k++) acc += bench.stream->at(a, base + k) * std::conj(reference[k]);
+      cd scaled = acc / 32.0;
+      sum += std::norm(scaled);
+      bound += 2.0 * (std::fabs(scaled.real()) + std::fabs(scaled.imag())) + 2.0;
+    }
+    magnitude.push_back(sum);
+    spread.push_back(bound);
+  }
+
+  int count = static_cast<int>(magnitude.size());
+  int peak = 0;
+  for (int i = 1; i < count; i++) {
+    if (magnitude[i] > magnitude[peak]) peak = i;
+  }
+  double ratio = bench.rx.first_path_ratio_u8 / 256.0;
+  RuleSpread result;
+  std::vector<bool> allowed(count, false);
+  for (int q = 0; q < count; q++) {
+    if (magnitude[q] + spread[q] < magnitude[peak] - spread[peak]) continue;
+    double top_low = magnitude[q] - spread[q];
+    double top_high = magnitude[q] + spread[q];
+    for (int i = std::max(0, q - bench.rx.first_path_span); i <= q; i++) {
+      double low = (magnitude[i] - spread[i]) / top_high;
+      double high = (magnitude[i] + spread[i]) / std::max(top_low, 1e-9);
+      if (i == q || low >= ratio) {
+        allowed[i] = true;
+        break;
+      }
+      if (high >= ratio) allowed[i] = true;
+      if (q == peak) {
+        double distance = std::fabs(magnitude[i] / magnitude[peak] - ratio);
+        if (distance < result.closest) {
+          result.closest = distance;
+          result.rounding = std::max(high - magnitude[i] / magnitude[peak], magnitude[i] / magnitude[peak] - low);
+        }
+      }
+    }
+  }
+  for (int i = 0; i < count; i++) {
+    if (allowed[i]) result.allowed.push_back(i + first);
+  }
+  return result;
+}
+
 // modes drawn per burst on a fixed seed, each staged on the free bank while the burst before it runs
 int test_range(Env &env) {
   Bench bench(env);
@@ -223,17 +294,19 @@ int test_range(Env &env) {
         // a correlation sidelobe before the earliest path can pass the ratio, so the rule decides
         const PlacedBurst &placed = bench.bursts[b - 1];
         int channel = std::min(bench.spec.taps, placed.burst.mode.guard + 1);
-        double margin = 0.0;
-        int rule = rule_first_path(bench, placed, -bench.rx.first_path_span - 2, channel + 8, &margin);
+        RuleSpread rule = rule_first_paths(bench, placed, -bench.rx.first_path_span - 2, channel + 8);
         uint32_t first_path = bench.read(OK_RX_FIRST_PATH);
         long offset = static_cast<int32_t>(first_path - static_cast<uint32_t>(placed.start + placed.burst.lts_start));
-        char text[200];
+        std::string allowed;
+        for (int candidate : rule.allowed) allowed += (allowed.empty() ? "" : " or ") + std::to_string(candidate);
+        char text[240];
         std::snprintf(text, sizeof(text),
-                      "burst %d: FIRST_PATH %u, %ld samples after the earliest path, rule on the correlation %d "
-                      "(closest candidate %.3f of the peak from the ratio)",
-                      b - 1, first_path, offset, rule, margin);
+                      "burst %d: FIRST_PATH %u, %ld samples after the earliest path, rule on the correlation %s "
+                      "(closest candidate %.4f of the peak from the ratio, rounding of M up to %.4f)",
+                      b - 1, first_path, offset, allowed.c_str(), rule.closest, rule.rounding);
         std::printf("%s\n", text);
-        env.check(offset == rule, text);
+        bool taken = std::find(rule.allowed.begin(), rule.allowed.end(), offset) != rule.allowed.end();
+        env.check(taken, text);
         status_checked++;
       }
     }
@@ -472,10 +545,14 @@ int test_pre_echo(Env &env) {
   bench.spec.fixed_taps.assign(delay + 1, cd());
   bench.spec.fixed_taps[0] = std::sqrt(echo);
   bench.spec.fixed_taps[delay] = 1.0;
+  env.source.period = static_cast<int>(env.plusarg("period", 4));
+  env.source.jitter = static_cast<int>(env.plusarg("jitter", 0));
   BurstMode mode = bench.base_mode();
   int count = static_cast<int>(env.plusarg("bursts", 4));
   int gap = 2 * (mode.n() + mode.guard) + 600;
   bench.build(repeat_traffic(mode, count, gap, gap + 200, bench.rng));
+  uint64_t spacing = static_cast<uint64_t>(env.source.period + env.source.jitter);
+  env.watchdog = std::max<uint64_t>(env.watchdog, (bench.stream->size() * spacing + 20000) * 9 / 8);
   bench.start(mode);
 
   // the first path is the early path when it reaches the ratio, the strong one otherwise

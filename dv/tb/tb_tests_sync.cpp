@@ -292,6 +292,56 @@ void check_word_shifts(Env &env, const std::vector<BurstMode> &modes, const std:
                                   "to the " + std::to_string(delay) + "-sample delay");
 }
 
+// data windows against the sent timing, symbol by symbol, each against the offset of data symbol 0 of its
+// burst: no window may move before the moved word, and from the word's slot on every window must lie within
+// one sample of the path and never further from it than the window before, so neither the word nor the time
+// loop may move a window away from a path that did not move again
+void check_windows(Env &env, const Bench &bench, const std::vector<BurstMode> &modes, const RxConfig &rx) {
+  int wrong = 0;
+  int checked = 0;
+  for (size_t b = 0; b < modes.size() && b < bench.bursts.size(); b++) {
+    const BurstMode &mode = modes[b];
+    const Burst &burst = bench.bursts[b].burst;
+    int before = mode.sync_jump != 0 && mode.sync_jump_word >= 0 ? (mode.sync_jump_word + 1) * mode.sync_period - 1
+                                                                 : mode.nsym;
+    int slot = before + refresh_offset(mode);
+    std::map<int, long> offsets;
+    for (const auto &window : env.data_windows) {
+      if (window.burst_id != static_cast<int>(b & 0xFF) || window.symbol >= mode.nsym) continue;
+      // the first sample of the symbol's useful part as sent, a moved word's jump included
+      size_t truth = bench.bursts[b].start + static_cast<size_t>(burst.symbol_end[window.symbol]) + 1 - mode.n();
+      offsets[window.symbol] = static_cast<int32_t>(window.start + static_cast<uint32_t>(rx.backoff) -
+                                                    static_cast<uint32_t>(truth));
+    }
+    std::string line;
+    for (const auto &entry : offsets) line += " " + std::to_string(entry.second);
+    std::printf("burst %zu first path of each data window against the sent path, samples:%s\n", b, line.c_str());
+    env.check(static_cast<int>(offsets.size()) == mode.nsym,
+              "burst " + std::to_string(b) + ": " + std::to_string(offsets.size()) + " data windows seen of " +
+                  std::to_string(mode.nsym));
+    if (offsets.empty()) continue;
+    long reference = offsets.begin()->second;
+    long closest = -1;
+    for (const auto &entry : offsets) {
+      int m = entry.first;
+      if (m > before && m < slot) continue;
+      long off = std::labs(entry.second - reference);
+      bool bad = m <= before ? off != 0 : off > 1 || (closest >= 0 && off > closest);
+      if (m >= slot) closest = off;
+      checked++;
+      if (!bad) continue;
+      wrong++;
+      if (wrong <= 4) {
+        env.check(false, "burst " + std::to_string(b) + " data symbol " + std::to_string(m) + " window " +
+                             std::to_string(entry.second - reference) + " samples off the path (slot " +
+                             std::to_string(slot) + ")");
+      }
+    }
+  }
+  env.measures.push_back("sync_windows_off " + std::to_string(wrong) + " " + std::to_string(checked));
+  std::printf("data windows moved away from the path: %d of %d\n", wrong, checked);
+}
+
 // where the sync path of the block stood in a given cycle
 struct SyncState {
   bool correlating = false;  // a correlation job between its first and last beat
@@ -312,11 +362,48 @@ SyncState sync_state(const Env &env, uint64_t cycle) {
 }
 
 void print_sync_events(const Env &env) {
-  static const char *names[] = {"job first beat", "job last beat", "last tap", "last CIR change", "refresh job"};
+  static const char *names[] = {"job first beat", "job last beat", "last tap", "last CIR change", "refresh job",
+                                "tap held"};
   for (const auto &event : env.sync_events) {
     std::printf("  cycle %llu: %s", static_cast<unsigned long long>(event.cycle), names[event.kind]);
     if (event.kind == 0 || event.kind == 1 || event.kind == 4) std::printf(", burst %d word %d", event.burst_id, event.word);
     std::printf("\n");
+  }
+}
+
+// cycles in which the fine timing unit offered a tap that the channel estimator held, by word; with
+// +stall_word the taps of that word must be held in every burst, and longer than those of any other word
+void check_taps_held(Env &env, int bursts) {
+  std::map<std::pair<int, int>, long> held;
+  std::pair<int, int> word(-1, -1);
+  for (const auto &event : env.sync_events) {
+    if (event.kind == 1) word = {event.burst_id, event.word};
+    if (event.kind == 5) held[word]++;
+  }
+  std::string line;
+  for (const auto &entry : held) {
+    line += " " + std::to_string(entry.first.first) + "/" + std::to_string(entry.first.second) + ":" +
+            std::to_string(entry.second);
+  }
+  std::printf("sync taps held by the channel estimator, cycles by burst/word:%s\n", line.empty() ? " none" : line.c_str());
+  env.check(!held.empty(), "sync_taps never held by the channel estimator");
+  if (!env.has_plusarg("stall_word")) return;
+  int stalled = static_cast<int>(env.plusarg("stall_word", 0));
+  for (int b = 0; b < bursts; b++) {
+    long at = 0;
+    long others = 0;
+    for (const auto &entry : held) {
+      if (entry.first.first != (b & 0xFF)) continue;
+      if (entry.first.second == stalled) {
+        at = entry.second;
+      } else {
+        others = std::max(others, entry.second);
+      }
+    }
+    std::printf("burst %d: word %d held %ld cycles, other words at most %ld\n", b, stalled, at, others);
+    env.measures.push_back("sync_taps_held_word_cycles_burst" + std::to_string(b) + " " + std::to_string(at));
+    env.check(at > 0 && at > others, "burst " + std::to_string(b) + ": the taps of word " + std::to_string(stalled) +
+                                         " were not the longest held, the stall after the lag fall was not reached");
   }
 }
 
@@ -329,6 +416,7 @@ struct Evm {
 
 // equalized subcarriers of generated burst g, symbols first to nsym - 1, against the sent points
 void add_evm(Env &env, const Bench &bench, int g, int first, Evm &evm) {
+  const std::vector<SymbolBeat> &beats = env.has_plusarg("model_evm") ? env.model_symbol_beats : env.symbol_beats;
   int burst_id = -1;
   for (const auto &result : env.scoreboard.results) {
     if (result.matched == g) burst_id = result.burst_id;
@@ -336,7 +424,7 @@ void add_evm(Env &env, const Bench &bench, int g, int first, Evm &evm) {
   if (burst_id < 0) return;
   const Burst &burst = bench.bursts[g].burst;
   std::map<int, int> entries;
-  for (const auto &beat : env.symbol_beats) {
+  for (const auto &beat : beats) {
     if (beat.burst_id != burst_id || beat.symbol < first || beat.symbol >= burst.mode.nsym) continue;
     int entry = entries[beat.symbol]++;
     if (entry >= static_cast<int>(burst.points[beat.symbol].size())) continue;
@@ -359,6 +447,7 @@ BurstMode sync_mode(Env &env, const std::map<int, SyncWord> &words, Bench &bench
   mode.sync_jump = static_cast<int>(static_cast<int64_t>(env.plusarg("jump", 0)));
   mode.sync_jump_word = static_cast<int>(env.plusarg("jump_word", 0));
   mode.sync_blank_word = static_cast<int>(static_cast<int64_t>(env.plusarg("blank_word", static_cast<uint64_t>(-1))));
+  mode.sync_return_word = static_cast<int>(static_cast<int64_t>(env.plusarg("return_word", static_cast<uint64_t>(-1))));
   mode.sync_delay = env.plusarg_double("late_by", 0.0);
   mode.sync_delay_word = mode.sync_delay > 0.0 ? static_cast<int>(env.plusarg("late_from", 1)) : -1;
   if (env.has_plusarg("loops")) {
@@ -729,7 +818,22 @@ int test_sync(Env &env) {
   }
   bench.drain(drain);
 
+  if (env.has_plusarg("min_slips")) {
+    // a positive clock offset compresses the signal, so the windows must slip early
+    uint32_t late = bench.read(OK_RX_SLIP_LATE_COUNT);
+    uint32_t early = bench.read(OK_RX_SLIP_EARLY_COUNT);
+    uint32_t wanted = static_cast<uint32_t>(env.plusarg("min_slips", 1));
+    uint32_t along = bench.spec.sco_ppm > 0.0 ? early : late;
+    std::printf("slips: late %u, early %u at %.1f ppm\n", late, early, bench.spec.sco_ppm);
+    env.measures.push_back("sync_slips_late " + std::to_string(late));
+    env.measures.push_back("sync_slips_early " + std::to_string(early));
+    env.check(along >= wanted, std::to_string(along) + " slips along the clock offset, fewer than " +
+                                   std::to_string(wanted));
+  }
+
+  if (env.has_plusarg("expect_stall")) check_taps_held(env, count);
   if (env.has_plusarg("word_shifts")) check_word_shifts(env, modes, configs, port_words, model_words);
+  if (env.has_plusarg("windows")) check_windows(env, bench, modes, bench.rx);
 
   auto &results = env.scoreboard.results;
   double ber_limit = env.plusarg_double("ber", ber_limit_for(mode.constellation));
@@ -851,9 +955,26 @@ int test_sync(Env &env) {
     std::printf("latency: symbol 0 %llu, later symbols %llu, slot m + %d of %d refreshed words %llu cycles\n",
                 static_cast<unsigned long long>(latency.max_symbol0), static_cast<unsigned long long>(later), delay,
                 refreshed, static_cast<unsigned long long>(after_refresh));
-    env.check(latency.count > 0 && refreshed > 0 && after_refresh > 0, "no latency measured after a refresh");
+    long symbols = 0;
+    for (const auto &placed : bench.bursts) symbols += placed.burst.mode.nsym;
+    env.check(latency.count == symbols, "latency measured on " + std::to_string(latency.count) + " of " +
+                                            std::to_string(symbols) + " data symbols");
+    // a mode without words has no refresh to measure after
+    bool words = mode.sync_words() > 0;
+    env.check(latency.count > 0 && (!words || (refreshed > 0 && after_refresh > 0)),
+              "no latency measured after a refresh");
+    std::string first_over;
+    for (const auto &entry : latency.symbols) {
+      if (entry.symbol == 0 || entry.cycles <= target) continue;
+      first_over = ", first over it burst " + std::to_string(entry.burst) + " symbol " + std::to_string(entry.symbol) +
+                   " at " + std::to_string(entry.cycles) + " cycles";
+      std::printf("first later symbol over the %llu-cycle target: burst %d symbol %d, %llu cycles\n",
+                  static_cast<unsigned long long>(target), entry.burst, entry.symbol,
+                  static_cast<unsigned long long>(entry.cycles));
+      break;
+    }
     env.check(later <= target, "latency of the symbols after symbol 0 " + std::to_string(later) + " cycles over the " +
-                                   std::to_string(target) + "-cycle target");
+                                   std::to_string(target) + "-cycle target" + first_over);
     env.check(latency.max_symbol0 <= target, "latency of data symbol 0 " + std::to_string(latency.max_symbol0) +
                                                  " cycles over the " + std::to_string(target) + "-cycle target");
   }
@@ -878,7 +999,12 @@ int test_sync_evm(Env &env) {
   bench.spec.taps = static_cast<int>(env.plusarg("taps", 4));
   bench.spec.drift = env.plusarg_double("drift", 0.0);
   bench.spec.rise_from = env.plusarg_double("rise_from", -1.0);
+  bench.spec.rise_start = env.plusarg_double("rise_start", 0.0);
   bench.rx.first_path_span = static_cast<int>(env.plusarg("span", 8));
+  if (env.has_plusarg("loops")) {
+    bench.rx.freq_loop = true;
+    bench.rx.loop_gain = OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_FREQ_KP, 3) | OK_RX_FIELD_PUT(OK_RX_BANK_LOOP_GAIN_FREQ_KI, 8);
+  }
   int echo = static_cast<int>(env.plusarg("echo", 0));
   if (echo > 0) {
     bench.spec.fixed_taps.assign(echo + 1, cd(0.0, 0.0));
@@ -890,6 +1016,18 @@ int test_sync_evm(Env &env) {
   RxConfig refresh_rx = bench.rx;
   apply_setup(env, words, setup, mode, refresh_rx);
   RxConfig lts_rx = refresh_rx;
+
+  // a carrier offset from the end of the long training on, which the fine estimate cannot see, given as
+  // the turn it adds over the data symbols and words of one burst
+  double residual = env.plusarg_double("residual", 0.0);
+  if (residual != 0.0) {
+    long span = static_cast<long>(mode.nsym) * (mode.n() + mode.guard) +
+                static_cast<long>(mode.sync_words()) * static_cast<long>(mode.sync_chips.size());
+    bench.spec.cfo_step = residual * mode.n() / static_cast<double>(span);
+    std::printf("residual carrier %.6f subcarrier from the end of the long training, %.3f turn over %ld samples\n",
+                bench.spec.cfo_step, residual, span);
+  }
+  if (env.has_plusarg("residual_spacing")) bench.spec.cfo_step = env.plusarg_double("residual_spacing", 0.01);
   lts_rx.sync_quality = 0xFFFF;  // 256 P >= Q mean can never hold, as P is at most 64 mean
   bench.rx = refresh_rx;
 
@@ -931,6 +1069,8 @@ int test_sync_evm(Env &env) {
     env.check(env.source.position() < bench.bursts[b].start, "bank for burst " + std::to_string(b) + " committed late");
   }
   bench.drain(static_cast<uint64_t>(env.plusarg("drain", 12000)));
+  // the model's own equalized symbols, to measure a rule before the design has it
+  if (env.has_plusarg("model_evm")) env.compare_symbols_with_model(false);
   compare_burst_status(env, "after the last burst");
   bench.check_all_received(env.plusarg_double("ber", ber_limit_for(mode.constellation)));
   std::vector<BurstMode> modes(count, mode);

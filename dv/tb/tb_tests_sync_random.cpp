@@ -14,61 +14,7 @@ namespace tb {
 
 namespace {
 
-constexpr int kWordDraws = 16;
 constexpr long kBurstBudget = 30000;  // samples of one burst, to keep a run within seconds
-
-// Gauss-Jordan with partial pivoting
-bool invert(std::vector<double> matrix, std::vector<double> &inverse) {
-  inverse.assign(kSyncLags * kSyncLags, 0.0);
-  for (int i = 0; i < kSyncLags; i++) inverse[kSyncLags * i + i] = 1.0;
-  for (int col = 0; col < kSyncLags; col++) {
-    int pivot = col;
-    for (int r = col + 1; r < kSyncLags; r++) {
-      if (std::fabs(matrix[kSyncLags * r + col]) > std::fabs(matrix[kSyncLags * pivot + col])) pivot = r;
-    }
-    if (std::fabs(matrix[kSyncLags * pivot + col]) < 1e-9) return false;
-    for (int c = 0; c < kSyncLags; c++) {
-      std::swap(matrix[kSyncLags * col + c], matrix[kSyncLags * pivot + c]);
-      std::swap(inverse[kSyncLags * col + c], inverse[kSyncLags * pivot + c]);
-    }
-    double scale = 1.0 / matrix[kSyncLags * col + col];
-    for (int c = 0; c < kSyncLags; c++) {
-      matrix[kSyncLags * col + c] *= scale;
-      inverse[kSyncLags * col + c] *= scale;
-    }
-    for (int r = 0; r < kSyncLags; r++) {
-      if (r == col) continue;
-      double factor = matrix[kSyncLags * r + col];
-      if (factor == 0.0) continue;
-      for (int c = 0; c < kSyncLags; c++) {
-        matrix[kSyncLags * r + c] -= factor * matrix[kSyncLags * col + c];
-        inverse[kSyncLags * r + c] -= factor * inverse[kSyncLags * col + c];
-      }
-    }
-  }
-  return true;
-}
-
-// the draw with the lowest noise gain (trace of the inverse) of a few, as short words can be ill-conditioned
-SyncWord draw_word(Env &env, int length, Rng &rng) {
-  SyncWord best;
-  double best_gain = 0.0;
-  for (int d = 0; d < kWordDraws; d++) {
-    SyncWord word;
-    word.chips = random_chips(length, rng);
-    if (!invert(sync_autocorrelation(word.chips), word.inverse)) continue;
-    double gain = 0.0;
-    for (int i = 0; i < kSyncLags; i++) gain += word.inverse[kSyncLags * i + i];
-    if (best.chips.empty() || gain < best_gain) {
-      best = word;
-      best_gain = gain;
-    }
-  }
-  env.check(!best.chips.empty(), "no invertible sync word of " + std::to_string(length) + " chips");
-  if (best.chips.empty()) return best;
-  check_inverse(env, best);
-  return best;
-}
 
 struct Draw {
   BurstMode mode;
@@ -132,7 +78,7 @@ Draw draw_mode(Env &env, Rng &rng, Rng &layout_rng) {
   draw.snr = env.plusarg_double("snr", 25.0 + rng.below(11));
   draw.bursts = pick(env, "bursts", 2 + rng.below(2));
 
-  SyncWord word = draw_word(env, length, rng);
+  SyncWord word = draw_sync_word(env, length, rng);
   mode.sync_chips = word.chips;
   rx.sync_matrix = sync_matrix(word, mode);
   draw.refresh_j = refresh_offset(n, mode.guard, length, mode.sync_period, mode.two_ant);
@@ -463,7 +409,8 @@ int test_sync_random(Env &env) {
                          std::to_string(entry.cycles) + " cycles over the " + std::to_string(target) + "-cycle target");
   }
   if (env.has_plusarg("trace")) {
-    static const char *names[] = {"job first beat", "job last beat", "last tap", "last CIR change", "refresh job"};
+    static const char *names[] = {"job first beat", "job last beat", "last tap", "last CIR change", "refresh job",
+                                  "tap held"};
     for (const auto &sync : env.sync_events) {
       std::printf("  cycle %llu: %s, burst %d word %d\n", static_cast<unsigned long long>(sync.cycle), names[sync.kind],
                   sync.burst_id, sync.word);

@@ -1,0 +1,2 @@
+-F ../../tb/top.f
+../../tb/tb_tests_stress.cpp

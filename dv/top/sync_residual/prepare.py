@@ -1,0 +1,5 @@
+#!/usr/bin/env python3
+import runpy
+from pathlib import Path
+
+runpy.run_path(str(Path(__file__).resolve().parent.parent / "sync" / "prepare.py"), run_name="__main__")
