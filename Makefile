@@ -89,7 +89,17 @@ UNIT_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.
 	UNIT_FLOORPLAN=$(UNIT_WORK)/floorplan.mk
 UNIT_RESULTS = $(UNIT_WORK)/results/ihp-sg13g2/$(UNIT)/base
 
-.PHONY: synth-unit place-unit synth-units place-units
+.PHONY: synth-unit place-unit synth-units place-units gates-unit gates-units
+# generic gates in Yosys alone, a quick area figure without the flow's buffers
+gates-unit:
+	mkdir -p $(UNIT_WORK)
+	TMPDIR=/tmp UNIT=$(UNIT) GATES_REPORT=$(UNIT_WORK)/gates.txt \
+		yosys -q -l $(UNIT_WORK)/gates.log -c syn/gates.tcl
+	$(PYTHON) syn/gates.py $(UNIT_WORK)/gates.txt $(UNIT)
+
+gates-units:
+	for unit in $(UNITS); do $(MAKE) gates-unit UNIT=$$unit || exit 1; done
+
 synth-unit:
 	mkdir -p $(UNIT_WORK)
 	TMPDIR=/tmp $(UNIT_FLOW) synth

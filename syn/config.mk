@@ -52,3 +52,9 @@ export CORE_AREA ?= 20 20 5780 5780
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 export PLACE_DENSITY ?= 0.60
+
+# The floorplan removes the synthesis buffers instead of repairing timing.
+# Before placement no net has a buffer tree, so the repair works on misses of
+# hundreds of ns that placement removes anyway (ok_fft: -328 to -324 ns after
+# 684 moves in 29 minutes). Placement buffers the netlist again.
+export REMOVE_ABC_BUFFERS = 1

@@ -15,6 +15,7 @@ from pathlib import Path
 MACRO_PREFIX = "RM_IHPSG13_"
 RAM_LIMIT_BITS = 4096
 FLOP_PATTERN = re.compile(r"^sg13g2_(s?df|dfrbp)")
+BUFFER_PATTERN = re.compile(r"^sg13g2_buf_")
 
 
 def section(text, title):
@@ -30,12 +31,15 @@ def synthesis_figures(reports, design):
     macros = {}
     macro_area = 0.0
     flops = 0
+    buffers = 0
     for count, type_area, name in re.findall(r"^\s+(\d+)\s+(\S+)\s+(sg13g2_\S+|" + MACRO_PREFIX + r"\S+)$", stat, re.M):
         if name.startswith(MACRO_PREFIX):
             macros[name] = int(count)
             macro_area += float(type_area)
         elif FLOP_PATTERN.match(name):
             flops += int(count)
+        elif BUFFER_PATTERN.match(name):
+            buffers += int(count)
     return {
         "cells": cells,
         "standard_cells": cells - sum(macros.values()),
@@ -43,7 +47,17 @@ def synthesis_figures(reports, design):
         "standard_cell_area_um2": area - macro_area,
         "sequential_area_um2": float(sequential.group(1)) if sequential else 0.0,
         "flip_flops": flops,
+        "buffers": buffers,
         "macros": macros,
+    }
+
+
+def placement_figures(logs):
+    """Cells after placement, once the resizer has removed the netlist's buffers and buffered again."""
+    metrics = json.loads((logs / "3_5_place_dp.json").read_text())
+    return {
+        "placed_standard_cells": metrics["detailedplace__design__instance__count__stdcell"],
+        "placed_standard_cell_area_um2": metrics["detailedplace__design__instance__area__stdcell"],
     }
 
 
@@ -128,12 +142,14 @@ def main():
     placed = len(sys.argv) > 3 and sys.argv[3] == "placement"
     reports = work / "reports" / "ihp-sg13g2" / design / "base"
     results = work / "results" / "ihp-sg13g2" / design / "base"
+    logs = work / "logs" / "ihp-sg13g2" / design / "base"
 
     figures = synthesis_figures(reports, design)
     print(f"design           {design}")
     print(f"cells            {figures['cells']} ({figures['standard_cells']} standard cells)")
     print(f"area             {figures['area_um2']:.0f} um2 ({figures['standard_cell_area_um2']:.0f} um2 standard cells)")
     print(f"flip-flops       {figures['flip_flops']}")
+    print(f"buffers          {figures['buffers']}")
     print(f"macros           {sum(figures['macros'].values())}")
     for name, count in sorted(figures["macros"].items()):
         print(f"  {count:4d}  {name}")
@@ -146,6 +162,9 @@ def main():
         figures["synthesis_timing"] = timing_figures(work / "timing_synthesis.txt")
         print_timing("setup, synthesis", figures["synthesis_timing"])
         if placed:
+            figures.update(placement_figures(logs))
+            print(f"placed cells     {figures['placed_standard_cells']} standard cells, "
+                  f"{figures['placed_standard_cell_area_um2']:.0f} um2")
             figures["placement_timing"] = timing_figures(work / "timing_placement.txt")
             print_timing("setup, placement", figures["placement_timing"])
         (work / "summary.json").write_text(json.dumps(figures, indent=1) + "\n")
