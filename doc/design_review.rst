@@ -398,8 +398,8 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - unit.chest.sync (a rising tap, the threshold run), top.sync/rising_path_k2_l255 (equalized EVM -1.43 dB with refreshes against +0.36 dB for the long training alone, seed 562, design equal to the model)
    * - A static channel with refreshes was 1.3 to 19 dB worse than the long training alone, and word 1's estimation error stayed in the store at full weight.
      - high
-     - The first 2^w channel words form the baseline as a warm-up, the chest chapter gives w and c per word length and chip level, and AVG_WEIGHT resets to the row for 255-chip words at the data level. Not met in every case: with the frequency loop off the words' taps turn with the residual frequency, which the refresh cannot follow (row below).
-     - unit.chest.sync, top.sync/static_l31_chips_0db (passes), static_l127_chips_6db_one_antenna and static_l255_chips_0db_k2 (fail), top.sync_static
+     - The first 2^w channel words form the baseline as a warm-up, the chest chapter gives w and c per word length and chip level, and AVG_WEIGHT resets to the row for 255-chip words at the data level. With the frequency loop off the words' taps turned with the residual frequency until each word was turned onto the phase of the level sent (row below).
+     - unit.chest.sync, top.sync/static_l31_chips_6db, static_l255_chips_6db, top.sync_full/static_l31_chips_0db, static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_0db_k2 (no change sent, 0.00 dB against the long training alone), top.sync_static
    * - An abort caused by a poisoned sync-word read let a data job that was already issued leave clean or not, depending on scheduling.
      - medium
      - A poisoned sync read is a missed word and never aborts the burst. Each data job stands or falls by its own reads.
@@ -438,12 +438,32 @@ Changes to a unit's structure, a memory or the job flow are reviewed the same wa
      - top.sync/poison_sync_*
    * - Static channel with the frequency loop off: the words' taps turn with the residual frequency (about half a turn over 66 data symbols at N = 64), the average of a turning tap shrinks, and the refresh writes a store too small (-5.4 dB against -28.3 dB for the long training alone, L = 255, chips at the data level, w = 3, c = 2). Changes sent tap by tap also bent the channel's shape (+4.9 dB at L = 127 and +3.1 dB at L = 255, chips 6 dB above).
      - high
-     - The tracked taps are sent together, which brought these two cases to +0.7 dB and +0.1 dB. Removing each word's common phase before the average is not built, and the chest chapter states the limit.
-     - top.sync/static_l255_chips_0db_k2 and static_l127_chips_6db_one_antenna (fail), static_l255_chips_6db
+     - The tracked taps are sent together, which brought these two cases to +0.7 dB and +0.1 dB. Each channel word after the first is then turned onto the phase of the level already sent before it is averaged (chest chapter, Word phase).
+     - unit.chest.sync (phase), top.sync_full/static_l255_chips_0db_k2, static_l127_chips_6db_one_antenna, top.sync/static_l255_chips_6db
    * - A 2-sample late move with the timing loop on: the word's correction replaces the loop's slip, but the timing loop adds back only its own slips, so its timing error jumps by the word's change and it slips against the word (word 1 applied +3 after a loop slip of -1, and symbols 5 to 8 lost bits at 16-QAM).
      - medium
-     - Not built. The loop needs the framer's applied correction of each symbol, which is an interface change between the framer and the pilot tracker. The run passes since the median rule, which did not remove the cause.
-     - top.sync/move_late_2_k1_l255_time_loop_one_antenna
+     - No interface change. The word is taken only when it differs by two samples or more from the loop's correction, and the loop, which counts its own slips only, then sees its own slips again and does not slip against the word (pilot chapter, Sync-word corrections). The run passes since the median rule.
+     - top.sync/move_late_2_k1_l255_time_loop_one_antenna, top.sync_full/slip_back_* (every data window against the sent path)
+   * - Review of the word phase: with the frequency loop off and K = 64 (N = 64, G = 16, L = 255, a residual of 1% of the subcarrier spacing), word 1 lies about 5,300 samples after the long training and carries about -61 degrees, so every change sent is stored with an error of 1.02 times the change.
+     - medium
+     - No commit rule, because a static channel sends no change and is not affected. The chest chapter requires the frequency loop for refreshes of a changing channel, which holds the common phase near its value at the first data symbol.
+     - top.sync_residual (frequency loop off and on, static channels), top.sync/rising_path_k2_l255
+   * - Review: the word phase raised J from 2 to 3 in some modes at N = 64 and 128 (N = 128, G = 24, K = 1, L = 31, two antennas). With the time loop on and back-off 0, a move of two samples is seen on two symbols, the loop sends a slip with update m_w + 2, the word is taken at m_w + 3, and the slip then read symbol m_w + 4 one sample late.
+     - medium
+     - After a taken word the framer drops the slip of update m_w + J - 1 when it has the sign of the word's change. The loop can still send one slip back and return it, which reads one symbol one sample early, inside the guard.
+     - unit.framer (sync_slip_drop_late, sync_slip_drop_early), top.sync_full/slip_back_*
+   * - Review: the fine timing chapter still gave about 300 cycles for the channel estimator's hold of ``sync_taps.ready`` with four lanes, then 325 for a word without a change set and 357 with one.
+     - low
+     - The fine timing chapter refers to the channel estimator chapter for the hold. The claim then made, that 357 cycles lay 23 under the shortest gap between channel words, left out the collection of the next word and is corrected by the next row.
+     - unit.chest.sync (first change and ready timing for one and four lanes)
+   * - Review: ``sync_taps.ready`` was high only while the sync path collected a word, so from one channel word's last tap to the next took at least 357 + 31 = 388 cycles against 380 at N = 64, G = 0, K = 1, L = 31, R = 1. Every word came about 8 cycles later than the one before, and in a burst of 120 data symbols symbol 119 left 1,060 cycles after its last sample against 512, with the LLRs equal to the model.
+     - high
+     - The next word is taken from the word phase on and waits, complete, until the word ahead of it has sent its changes. Each word keeps its header, count and settings from its product on. Channel words can follow each other every 356 cycles (channel estimator chapter, Sync words).
+     - top.sync/latency_n64_g0_k1_l31_long (425 cycles for every symbol after symbol 0), unit.chest.sync (ready, waiting and first-change timing for one and four lanes)
+   * - Stress run: a burst aborted on an overrun of its data symbol 0 ends with copy 2 or a refresh job followed at once by its end marker. The channel estimator let an end marker into the forwarding buffer while the job's last working-store writes were still being made, so a write came while a beat waited, and the marker could run ahead of the burst's SNR and NOISE_VAR. No LLR was affected, because data beats already waited for the update and the marker makes no store read.
+     - medium
+     - An end marker waits on ``fft_bins`` until no store update is in progress, as a data beat does (chest chapter, Job handling), and the checker asserts it for every forwarded beat.
+     - unit.chest/abort and abort_stall (copy 2 and two refresh jobs each followed at once by an abort marker), top.stress/seed_914, top.stress_full/seed_1012, 1016, 1025, 1027 and 1080
 
 Acquisition path
 ----------------
@@ -530,3 +550,137 @@ The changed specification was then given with the requirements to one further re
      - The drain counts the bubbles sent since the previous job's last sample. T gained the term 4N' + 500 for the previous burst's last symbol, which holds the new copy 2 in the channel estimator until it has been posted.
      - top.gap (at_gap_n64 to at_gap_n512 pass at 464 to 489 cycles with the drain fix; the at_gap_n1024 and at_gap_n2048 seeds give 497 and 493 cycles at the present T, run by hand with +gap, while the committed runs still place the burst at the first T and are listed), unit.framer (sizes)
 
+
+Re-arm index
+------------
+
+Every re-arm now names the first sample that the detector decides after it, 16 samples past the burst's re-arm sample, and the detector ends its wait at the live stage so that neither that sample nor the sample at which a new bank takes effect depends on the sample rate. One reviewer worked a search rejection at N = 2,048 with D = 16 and 64 at 20 and 1.25 MSps, a coarse rejection and a timeout at both rates, a bank change from D = 64 to 16 at the plan end of a 2,048-point burst with a 64-point burst starting on sample E, a re-arm that meets a soft reset or an abort, and the index wrap. The pulse led the live beat of the sample before the index by 13 sample periods less 18 cycles (34 cycles at 20 MSps, 814 at 1.25 MSps), the restart sample was the index at both rates, and nothing hung on a soft reset or an abort. The faults below held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 64-point burst that starts on sample E of a 2,048-point burst waits at its hand-over for about 2,173 samples, so its own plan-end re-arm comes about 1,050 samples after the live beat of E' + 15, and the chapters did not say which sample the detector then decides first.
+     - low
+     - The framer chapter names the three late cases, and the detector chapter gives the first decided sample and the restart sample for a late pulse. The reference model keeps the index, so such a burst is a known limit of the gap.
+     - unit.detect.rearm (a pulse after the live beat of the sample before the index at four cycles a beat), top.gap (inside_n2048, inside_n512)
+   * - The input stops 8 samples after a completed burst: the wait needs the live beat of E + 15, so a committed bank stays COMMITTED until the input resumes.
+     - medium
+     - Stated in the interface chapter (bank states) and the detector chapter. An end of the wait on a cycle count would make the resume depend on the sample rate, so none is built.
+     - None. The rule is stated for software.
+   * - With AGC on and the next burst 15 dB stronger, the freeze, which followed the detector's busy flag, now took in up to 17 samples of the next short training, and the detection could come too late for a kept coarse term.
+     - high
+     - ``acq.busy``, which freezes the DC estimate and the gain, is high in PLATEAU and HOLD only and falls after the pulse as before. ``status.detector_busy`` covers the wait for the register file.
+     - unit.detect (checker: status_follows, wait_not_in_burst), unit.detect.bank (case C)
+   * - Whether sample r was frozen depended on the strobe spacing (frozen at 20 and 16 MSps, not at 13.3 MSps or below).
+     - low
+     - Removed by the fix above.
+     - As above
+   * - A pulse held back by more than 2^31 samples read the re-arm sample as lying in the future, so the detector waited up to 2^31 further samples.
+     - medium
+     - The framer keeps the arrival of X - 1 once seen and names ``wr_index`` + 16 when X + 16 lies 2^30 or more behind ``wr_index``.
+     - None by simulation, since it needs a stall of 2^30 samples.
+   * - The timeout's lead rested on "about 40 cycles" from the live beat of T to the pulse.
+     - low
+     - The pulse comes at most 4 cycles after ``acq.timeout`` when no marker is owed, 26 cycles ahead of the live beat of T + 16 at 20 MSps.
+     - unit.framer (reject, coarse_reject, coarse_timeout check the pulse and the index T + 17)
+   * - The register file chapter still said that a bank committed before a re-arm waits when the first decision is a detection.
+     - low
+     - Reworded: that holds only for a late re-arm whose first cycle after the wait is a deciding cycle.
+     - unit.detect.bank (case B with a late re-arm, case C)
+   * - Found by the re-arm runs at 1.25 MSps after the RTL: N = 2,048, D = 64, c0 = 949. The ring word that holds c0 + N + 63 starts after the last search beat, so at this rate the rejection came before the pass had read it. The rejected pass stopped its reads and then waited for that word, the correlator feeder never took the next burst's pass, and the detector stayed busy (a hang that was already in the design before the re-arm index).
+     - high
+     - A rejected or poisoned search ends its pass once its outstanding reads have drained.
+     - top.rearm_full (reject_n2048_d64_1m25), unit.framer (reject_slow, reject_slow_words, which hang without the fix)
+
+Framer area
+-----------
+
+The fine angle was moved onto one CORDIC stage used 16 times, and the FFT feeder's buffer dropped the beat index, which the output now counts from the window start. One reviewer worked a second estimate reaching the angle within 18 cycles of the first (two bursts back to back at N = 64, G = 0, a rejection followed by a detection, a poisoned pass read and a soft reset) and found none, and found the index count right for two-antenna, one-antenna, refresh, poisoned and gapped jobs, between markers and across the index wrap. The faults below held and are fixed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A soft reset in the 18 cycles of an angle: without a reset of the angle's count, the angle would raise its valid after the release.
+     - low
+     - Reset clears the angle in progress, the acquisition half waits for an angle it has started, and x = y = 0 gives the angle 0.
+     - unit.framer_angle (reset in the iterations, zero input, 20,000 inputs against the model of ``ok_cordic``)
+   * - Where the output gets W and when the count moves were not stated, while the buffer can hold the tail of one job and the head of the next.
+     - low
+     - W is queued with the job's header, two deep, loaded on the first sample beat of each antenna and stepped on every later sample beat.
+     - unit.framer (every beat's index, refresh jobs, head gaps)
+   * - The library chapter still named the 18/16/16/4/4 configuration of ``ok_cordic`` as the fine frequency one.
+     - low
+     - Reworded.
+     - None needed
+
+Equalizer weight factor
+-----------------------
+
+The burst's weight factor K was moved onto the reciprocal and the multiplier of the bins, which take it in the empty pipeline slot of the latch cycle and four cycles later. One reviewer worked the latch cases, the first-symbol latency at N = 64 with G = 0, the throughput at N = 2,048 with two antennas and three reorder slots, back-to-back bursts and a reset after a latch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A zero noise variance (0x0000 or 0x8000) with LLR_SCALE above zero gives v_m = 0, where R(0) = 65,028. A bin reciprocal with a 16-bit f gives R(0) = 0, so K_m = 0 and every weight of the burst would be 0 instead of 65,535.
+     - high
+     - The bin reciprocal is the same unit as the one it replaces, with f 17 bits wide, so R(0) = 65,028 as before. The chapter now defines R at v = 0 and says why f has 17 bits.
+     - unit.eq (zero variance of either sign at LLR_SCALE 256, every weight 65,535, and at LLR_SCALE 0, every weight 0)
+   * - N = 64, NPILOT = 0: the chapter gave neither the cycle of the ``pilot_none`` beat after a latch nor the first cycle in which a data bin can be accepted, so the stated delay after the post could not be checked.
+     - low
+     - The chapter gives ``pilot_none`` on ``pilots`` in cycle L + 2, the post in L + 4 and the first data bin in L + 17, 13 cycles after the post.
+     - unit.eq (bursts without pilots), unit.eq_chain
+   * - A burst cut short with no marker after poisoned beats only, followed at once by the next burst: the second latch could fall while the first factor was still being formed, and the second burst's first data could take a factor mixed from both.
+     - medium (unit level only, since every burst at the top ends with its marker)
+     - A latch waits until the previous weight factor is formed.
+     - unit.eq (the window pairs, in which a burst of 1 to 13 poisoned beats with no marker is followed at once by a burst without pilots that reaches the head 4 to 16 cycles after the first latch) and mutant M37, which removes the wait
+   * - A marker accepted four cycles after the latch meets the multiplier slot that forms K.
+     - low
+     - The chapter says that a marker leaves with weight zero whatever the multiplier gives, which the RTL already did.
+     - unit.eq (a poisoned symbol without pilots, then its marker)
+
+Checked and found to hold: the latch cycle never accepts a beat, in every case of Beat handling. No data bin meets the borrowed slot, because data wait for K. With pilots the post comes at least 59 cycles after the latch, so symbol 0 at N = 64, G = 0 stays at 497 to 499 cycles against 512. Without pilots the first symbol's last LLR comes about 455 cycles after its last sample. At N = 2,048 with two antennas, K = 1, a refresh every word, G = 0 and L = 31, the hold is at most 17 cycles on the first symbol of a burst without pilots, against 124 spare cycles per sync period, so neither the FFT readout nor the ring backs up. A reset after a latch drops the factor in flight.
+
+Channel estimator converters
+----------------------------
+
+The channel estimator's three store jobs (copy 1, copy 2 and the sync-word refresh) were given one set of binary16 converters. A reviewer worked the bin throughput at N = 2,048 with two antennas, refresh and sync jobs arriving while the smoothing runs, and the latency at N = 64 with G = 0. The sharing adds no cycle, and the faults below held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A refresh job offered straight after copy 2, or two refresh jobs back to back: the specification let a refresh start once the forwarding buffer was empty and STORE_GUARD had passed, while copy 2's last bins were still in the smoothing and the shared converters.
+     - high
+     - Every job that writes a store starts only when the update of the job before it has completed, as the design already did.
+     - unit.chest/store_jobs (a refresh waits behind copy 2 and starts the cycle after the update completes, and a second refresh follows the first with no data job between)
+   * - The converter select read as the job at the head of ``fft_bins``: copy 2 waiting from c1 + 1 would have turned copy 1's last seven bins into copy-2 values.
+     - high
+     - The select is loaded when the first beat of a store job is accepted, and no other beat changes it.
+     - unit.chest/smooth_full_rate and store_jobs (copy 2 offered in the cycle after copy 1, every store word compared with the model)
+   * - The half-rate latency figure (486 and 510 cycles) disagreed with the 497 cycles of the implementation chapter.
+     - low
+     - The chapter names the tree on which both figures were measured and why half rate costs 24 cycles rather than N.
+     - top.latency/g0
+   * - A copy 2 whose bins no copy 1 wrote since reset reads undefined words, which the 8-fraction-bit read-back would turn into values other than a 7-fraction-bit conversion.
+     - low
+     - Reset states that such a copy 2 gives an undefined estimate. A copy 1 of another burst leaves multiples of 1/2, which are read back exactly.
+     - none, because the framer always sends copy 1 before copy 2

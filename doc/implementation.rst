@@ -134,7 +134,7 @@ The ports of a unit face other units, which the SDC treats like the sample ports
 Results
 -------
 
-The unit figures in this section were measured on the RTL of commit c017dc2, before this round's changes to the detector, the fine timing unit, the channel estimator, the pilot tracker and the register file. The macro table below comes from ``make elab`` on the current RTL, where the two sync matrices have moved to one 256 x 64 RAM each. The mapping follows the tiling rule of the RAM wrappers.
+The unit figures in this section were measured on the RTL of commit c017dc2, before this round's changes to the detector, the fine timing unit, the channel estimator, the pilot tracker and the register file. The macro table below comes from ``make elab`` on the current RTL, where the two sync matrices have moved to one 256 x 64 RAM each and the channel estimator's sync-word taps to one 32 x 384 two-port RAM. The mapping follows the tiling rule of the RAM wrappers.
 
 .. list-table:: SRAM macros (``make elab``)
    :header-rows: 1
@@ -162,13 +162,16 @@ The unit figures in this section were measured on the RTL of commit c017dc2, bef
      - 3
      - 402.6 x 385.4
    * - ``RM_IHPSG13_2P_256x16_c2_bm_bist``
-     - 6
+     - 11
      - 420.0 x 137.0
    * - ``RM_IHPSG13_2P_512x16_c2_bm_bist``
      - 3
      - 402.6 x 219.8
+   * - ``RM_IHPSG13_2P_64x32_c2``
+     - 12
+     - 702.8 x 74.9
 
-The 68 macros cover 6.74 mm2, or 8.61 mm2 with the 20 um placement halo. The two sync matrices are one 256x64 macro per bank, written a 16-bit lane at a time through the bit mask.
+The 85 macros cover 7.66 mm2, or 10.04 mm2 with the 20 um placement halo. The two sync matrices are one 256x64 macro per bank, written a 16-bit lane at a time through the bit mask.
 
 Units
 ~~~~~
@@ -392,7 +395,7 @@ Six units were synthesized again by ``make synth-unit`` on the RTL of this manua
      - 23
      - -29.35 / -29.35
 
-The detector shares its multipliers over the four cycles of a sample and is smaller. The pilot tracker nearly doubled with the banded common phase, and its worst path before placement runs from ``pilots.header`` into the band sums through 84 cells, 48 of them buffers. The fine timing unit's cell count did not fall in synthesis, but its worst slack before placement went from -583 ns to -2.3 ns, because the two control nets of about 6,000 loads are gone. The coarse unit grew with the per-term plateau check and the register file with the lane-written sync matrices. The framer was synthesized after the acquisition pass was built. It gained the pass's word reads, lag-N multipliers and running sum, and a history of 128 words of 80 bits in five two-port macros of 256 x 16 (0.29 mm2 of macro area). Its worst path runs through 38 cells from a register into the FFT feeder's count of clean jobs, 3.2 ns worse than the -26.10 ns before the change, whose path is not recorded here. No path of the acquisition pass or the correlator feeder is among the 20 worst, and the fix of the feeder path is still open.
+The detector shares its multipliers over the four cycles of a sample and is smaller. The pilot tracker nearly doubled with the banded common phase, and its worst path before placement runs from ``pilots.header`` into the band sums through 84 cells, 48 of them buffers. The fine timing unit's cell count did not fall in synthesis, but its worst slack before placement went from -583 ns to -2.3 ns, because the two control nets of about 6,000 loads are gone. The coarse unit grew with the per-term plateau check and the register file with the lane-written sync matrices. The framer was synthesized after the acquisition pass was built. It gained the pass's word reads, lag-N multipliers and running sum, and a history of 128 words of 80 bits in five two-port macros of 256 x 16 (0.29 mm2 of macro area). Its worst path runs through 38 cells from a register into the FFT feeder's count of clean jobs, 3.2 ns worse than the -26.10 ns before the change, whose path is not recorded here. No path of the acquisition pass or the correlator feeder is among the 20 worst. The feeder path is taken up under Framer area and depth below.
 
 The pilot tracker was rebuilt around the least-squares fit of its chapter after the figures above were taken. Its input is registered at the port, so ``pilots.pilot_value`` no longer feeds a multiplier, and the band sums, the neighbour products and the sequential divider are gone. The unit alone was synthesized to generic gates in Yosys 0.69 (``read_slang`` of ``rtl/common/common.f`` and the files of ``rtl/pilot/pilot.f``, ``synth -top ok_pilot -flatten``, ``stat``, then ``dffunmap`` and ``ltp -noff``), before the change and on the RTL that follows it.
 
@@ -416,6 +419,62 @@ The pilot tracker was rebuilt around the least-squares fit of its chapter after 
 ``make synth-unit UNIT=ok_pilot`` on the same RTL gives 82,082 cells and 0.90 mm2 of standard cells (128,550 and 1.42 mm2 in the table above), 3,423 flip-flops and no multiplier cell, since the multipliers are written as rows of full adders. Its worst slack before placement at the slow corner is +2.68 ns (-2.63 ns before), on a path of 54 cells, 29 of them buffers or inverters, from ``log2n`` into the frequency loop's ``u_loop.integral``, and no path from an input port is among the 20 worst. The unit was not placed on this RTL.
 
 The unit shares one 51 x 27-bit multiplier among the eight products that it forms once per symbol, and the two reciprocals run on their own small units. The longest path after the change lies in the loop filters, which did not change. The multipliers reduce their rows with full adders and add the last two words in a stage of their own, and the wide sums use ``ok_segmented_adder``. Alone, the shared multiplier measures 32 gates in its deepest stage and the reciprocal unit 27.
+
+Framer area and depth
+~~~~~~~~~~~~~~~~~~~~~
+
+The framer alone was synthesized to generic gates in Yosys 0.69 with its hierarchy kept (``read_slang -D SYNTHESIS --keep-hierarchy`` of ``rtl/common/common.f`` and ``rtl/framer/framer.f`` with the SRAM models read as black boxes, ``synth -top ok_framer``, ``stat``). The flow's figure of 189,609 cells comes from a synthesis without ABC, which maps every adder and comparator as written, so the generic count is the one to compare between versions. Before the changes below, the five complex multipliers (two derotator lanes and two lag-N products in the correlator feeder, one derotator lane in the FFT feeder, 24,500 cells together) and the fully pipelined fine-angle CORDIC (11,100 cells for one angle per burst) made up 43% of the unit.
+
+.. list-table:: ``ok_framer`` in generic gates by submodule (cells / flip-flops)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Submodule
+     - Before
+     - After
+   * - Acquisition half (``u_acq``), with the fine angle
+     - 15,034 / 1,954
+     - 6,293 / 898
+   * - Correlator feeder (``u_corr_feeder``)
+     - 29,841 / 2,557
+     - 29,869 / 2,557
+   * - FFT feeder (``u_fft_feeder``)
+     - 19,419 / 4,278
+     - 15,305 / 2,759
+   * - Plan half (``u_plan``)
+     - 11,226 / 1,728
+     - 11,363 / 1,760
+   * - Sync words (``u_sync``)
+     - 6,844 / 2,364
+     - 6,844 / 2,364
+   * - ``ok_framer``
+     - 82,507 / 12,882
+     - 69,849 / 10,339
+
+Two parts were far above what their datapath needs. The fine angle now runs the 16 iterations of ``ok_cordic`` on one stage, one a cycle, with the same angle and the same 18 cycles (``ok_framer_angle``, 1,775 cells against 11,127), and ``unit.framer_angle`` checks it against the model of ``ok_cordic`` on 20,012 inputs. The FFT feeder's 44-beat buffer and its derotator no longer carry the 32-bit beat index, which the output counts from the window start queued with each job, so the buffer fell from 3,016 to 1,608 flip-flops. The multipliers remain, since every one of them is busy in every cycle of its engine, and the sine tables (four of about 820 cells) cannot be shared because both engines rotate a sample in every cycle.
+
+The feeder's worst path before placement ran into the count of clean data jobs. Measured in generic gates (``synth -flatten`` of ``ok_framer_fft_feeder``, ``dffunmap``, and ``ltp -noff`` on the input cone of ``clean_jobs``), that cone was 17 gates deep, 16 of them the carry chain of its incrementer, so the -29.35 ns over 38 cells (about 1.1 ns a cell) points to unbuffered fanout before placement, such as that of the output handshake, rather than to depth. The flow's path report was not available to confirm the start point. The count is now taken when a job's last beat leaves, from a flag registered with that beat, and the next value is kept ready in a register, which brings the cone to 10 gates with the same marker counts (``unit.framer``, ``top.overrun``). The fine angle's stage measures 30 gates (``ltp -noff`` on ``ok_framer_angle`` alone), against 25 for a stage of ``ok_cordic``, because a variable shift lies ahead of its adders, so it uses 4-bit segments in place of 8. Flattened (``synth -flatten``, ``dffunmap``, ``ltp -noff``), the unit's longest path after these changes is 158 gates, from ``u_plan.symbol`` through the sync-word correction's step into ``u_plan.window``, with several 32-bit sums in series. ABC maps each of them as a ripple chain, which the flow's synthesis does not, so the figure overstates that path, but it is the one to check first when the framer is placed. The framer was not synthesized again by the flow on this RTL.
+
+The framer was then reworked so that no path between its flip-flops holds a carry chain wider than 8 bits outside its multipliers. Every result comes in the same cycle as before, so neither the reference model nor any latency changed. When a sync word's result is taken, the correction now keeps the word's offset from the correction in force, so the hysteresis test compares that offset with the slip alone, and the moved window is picked from sums formed ahead of the decision. The data symbol whose update is awaited is counted alongside the symbol. Terms that hold for a whole burst or job, such as N, the lead of a sync job and the coarse rotation over N, are registered while they hold, a sum of three terms goes through one carry-save row, and every other wide sum goes through ``ok_segmented_adder``. A position test is the sign of one such sum (``ok_framer_distance``). The low 16 x 16 product of the phase evaluation is formed as four 8 x 8 products. ``dv/unit/framer/depth.tcl`` measures the flattened unit as above, first whole and then with the multipliers cut out as ``dv/unit/cmul/depth.tcl`` does:
+
+.. list-table:: ``ok_framer`` in generic gates, before and after the rework
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - Longest path, whole unit (gates)
+     - 157
+     - 54
+   * - Longest path without the multipliers (gates)
+     - 157
+     - 45
+   * - Cells / flip-flops
+     - 67,835 / 10,295
+     - 72,190 / 10,544
+
+Before the rework the longest path ran from ``u_plan.symbol`` into ``u_plan.window`` and held no multiplier. It now lies in a product stage of the derotators' ``ok_cmul``, as in the other users of that multiplier, and outside the multipliers it runs from ``u_acq.search_offset`` into ``u_acq.search_start``. The carry-select sums cost 6% more cells. The framer has still not been placed on this RTL.
 
 Placement of six units
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -501,8 +560,284 @@ The equalizer's unpack-to-numerator path meets the clock after placement, so it 
      - 18 (+24 by a constant)
      - 66
      - the metric and weight products of a subcarrier and 30 threshold comparators
+   * - ``ok_timing``
+     - 82,582 to 80,645
+     - 10,485
+     - 12 byte products
+     - 98 to 97
+     - the 256 accumulators of the lag bank and their adders, 69% of the cells
 
-The complex multiplier's deepest stage after the products fell from 52 to 67 generic gates to at most 25 in the four configurations of its unit test, and the FFT twiddle stages from 57 to 69 to 24 to 27 (29 in the first stage), measured by ``dv/unit/cmul/depth.tcl`` and ``dv/unit/fft/depth.tcl``.
+The complex multiplier's deepest stage after the products fell from 52 to 67 generic gates to at most 25 in the four configurations of its unit test, and the FFT twiddle stages after the products from 57 to 69 to 24 to 27 (29 in the first stage), measured by ``dv/unit/cmul/depth.tcl`` and by ``dv/unit/fft/depth.tcl`` with the products cut out. That script now measures the product stages as well (below and in the FFT chapter).
+
+FFT, equalizer and demapper area
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FFT, the equalizer and the demapper were reworked for area with every result unchanged bit for bit, so the reference model did not change. Each unit was synthesized alone to generic gates in Yosys 0.69 with the SRAM macros as black boxes, and its multipliers were counted as ``syn/multipliers.tcl`` counts them, as ``$mul`` cells after flattening, ``opt -full`` and ``wreduce``:
+
+.. code-block:: text
+
+   yosys -p "read_verilog -lib -DFUNCTIONAL $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_*x*_c*.v;
+             read_slang -D SYNTHESIS --allow-toplevel-iface-ports --ignore-assertions -F rtl/ok_ofdm_rx.f --top ok_fft;
+             synth -flatten -top ok_fft; stat; dffunmap; ltp -noff"
+
+A product whose rows are formed from radix-4 digits (``ok_booth_rows``, eight rows for a 16-bit operand instead of sixteen) is written out in the RTL and is not a ``$mul`` cell, so those products are counted in their own column. The first figure of each pair is from the RTL before this work (commit 0f716ff).
+
+.. list-table:: Generic gates before and after (Yosys ``synth -flatten``)
+   :header-rows: 1
+   :widths: 12 14 12 16 12 10 24
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - ``$mul`` cells (by a constant)
+     - Products on digits
+     - Deepest path (gates)
+     - What dominates
+   * - ``ok_fft``
+     - 70,774 to 56,259
+     - 13,050 to 13,022
+     - 32 to 0
+     - 0 to 12
+     - 63 to 66
+     - The four general twiddle multipliers, which take 29,500 of 64,600 cells after the change and took 46,000 of 78,600 before, in runs that kept the hierarchy, and about 5,800 flip-flops of register delay lines in P2, P1 and P0, beside the 48 macros
+   * - ``ok_eq``
+     - 69,098 to 49,653
+     - 7,570 to 7,657
+     - 27 to 6
+     - 0 to 18
+     - 66 to 67
+     - Before, the two numerators (17,500 cells), the output buffer, the rotation (7,500) and the two reciprocals (6,600). After, the 32-entry output buffer in flip-flops is the largest block (8,300 cells, 2,805 of them flip-flops), ahead of the two numerators (10,000), the four products n r (6,300) and the rotation (5,300), in runs that kept the hierarchy
+   * - ``ok_demap``
+     - 35,652 to 28,399
+     - 1,985 to 2,027
+     - 18 (+24) to 2 (+24)
+     - 0 to 16
+     - 66 to 67
+     - The eight weight products and the eight metric products of a subcarrier, which take 13,072 and 6,920 of 31,412 cells after the change in a run that kept the hierarchy
+
+The FFT's general multipliers form each complex product from three real products, with the sums of the data parts made while the data waits for its twiddle and the sum of the twiddle parts made in the table stage. The twiddles reach them as radix-4 digits, and an octant reflection inverts the digit signs. In the equalizer, a channel part is kept as its 11-bit mantissa and a shift of 0 to 4, so each numerator product has the six rows of the signed mantissa's radix-4 digits instead of sixteen rows, and the squares are 11 x 11 bits instead of 16 x 16. The rotation, the product n r and the two products of the reciprocal also work on radix-4 digits, and the burst's weight factor is formed on the reciprocal and the multiplier of the bins, as the equalizer chapter states, which removes a reciprocal and a 16 x 16 multiplier. The demapper compares a negative projection in one's complement, so one comparator serves each pair of boundaries +-4 b A^2 (seven comparators and a test for zero per axis instead of fifteen comparators), and forms D u and the weighted metric on radix-4 digits of D and of the weight, which are encoded once per subcarrier in the stage before. A table of the multiples 2 i A^2 in place of the constant products S A^2 was tried and left out, because it came out 1,325 cells larger.
+
+The deepest path of the FFT now lies in a product stage, the data sum times the high twiddle digits in P1 (``minus_high``), three gates deeper than its worst path before. In the equalizer it is the product n r, which now includes the encoding of the reciprocal's digits, one gate deeper. The demapper's deepest path is still the subtraction u = p - S A^2, which did not change. None of the three units has been placed on this RTL.
+
+Channel estimator area
+~~~~~~~~~~~~~~~~~~~~~~
+
+The channel estimator was synthesized alone to generic gates in Yosys 0.69 with its hierarchy kept, before the changes below (commit b31d1e7) and on the RTL of this manual: ``read_verilog -lib`` of the SRAM models, ``read_slang -D SYNTHESIS --allow-toplevel-iface-ports --ignore-assertions`` of ``rtl/common/common.f`` and ``rtl/chest/chest.f`` with ``--keep-hierarchy``, ``synth -top ok_chest`` and ``stat``, then ``flatten``, ``stat``, ``dffunmap`` and ``ltp -noff``. Each row counts a submodule with everything below it. Multipliers are the ``$mul`` cells left after ``proc``, ``flatten``, ``opt -full`` and ``wreduce``, as in ``syn/multipliers.tcl``.
+
+.. list-table:: ``ok_chest`` in generic gates by submodule
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Submodule
+     - Cells before
+     - Cells after
+     - Flip-flops before
+     - Flip-flops after
+   * - ``u_sync`` (sync-word taps, word phase, product and decisions)
+     - 132,680
+     - 186,826
+     - 16,246
+     - 22,709
+   * - ``u_smooth``
+     - 91,301
+     - 61,805
+     - 5,240
+     - 3,834
+   * - ``u_stats``
+     - 26,959
+     - 19,167
+     - 1,596
+     - 1,596
+   * - ``u_combine``
+     - 8,785
+     - 3,147
+     - 2,276
+     - 936
+   * - ``u_refresh``
+     - 7,458
+     - 1,038
+     - 2,080
+     - 600
+   * - ``u_convert`` (shared binary16 converters)
+     -
+     - 6,520
+     -
+     - 1,500
+   * - forwarding buffer, job control and store ports
+     - 1,096
+     - 1,395
+     - 606
+     - 607
+   * - ``ok_chest``
+     - 268,279
+     - 279,898
+     - 28,044
+     - 31,782
+
+``u_sync`` gained the word phase of the sync-word refresh in this round (``ok_chest_sync_phase``: the reference sums, the CORDIC, a 32 x 128-bit RAM of the rows and the rotation of each row), which took it to 201,905 cells and 22,458 flip-flops. Its tap strength and change size are now taken from the row just averaged, and the sent level of each change from the register loaded with the change, so two of the seven 32:1 read ports of the tap arrays are gone (201,905 to 186,826 cells).
+
+Everything else in the unit went from 135,599 to 93,072 cells and from 11,798 to 9,073 flip-flops, with results bit for bit as before and no latency changed. The smoothing rotations form three products instead of four, and their phasors and the smoothing weights are recoded into radix-4 digits for ``ok_booth_rows``. The eight squares of the noise and power sums are squarers built from adders, with half the partial products. The sums S and D are 26 bits wide instead of 28 and the turned sums 27 (channel estimator chapter, Structure). A cleared SMOOTH_EN passes the centre tap through the filter with a weight of 128 on twice its value, so the bypass delay line of 336 flip-flops is gone. The binary16 conversions of copy 1, of the smoothing and of the refresh are one shared set of four, and the copy-store and refresh reads share four conversions from binary16.
+
+``make gates-unit UNIT=ok_chest``, which synthesizes the flattened unit, gives 277,298 cells, 30,798 flip-flops and 32 multipliers on the same RTL. The unit had 57 ``$mul`` cells before and has 32 after. The 28 products of the smoothing are rows of ``ok_booth_rows`` and the 8 squares are adders, so they are no longer counted, and 14 of the 32 belong to the word phase (six 16 x 16 and eight 32 x 16). The deepest path of the unit lies in ``u_sync``, from ``sent`` through the change size into ``row_size`` (132 generic gates, 135 before).
+
+The sync-word path now dominates the unit, with 67% of its cells and 71% of its flip-flops, most of them in the averaged taps A and the sent levels P (32 x 128 bits each, with five read ports left), the tap strengths and sizes that the decisions compare in parallel, and the word phase. The smoothing's rotations and filter products hold most of the rest, with one datapath per antenna, because copy 2 taken at half rate would miss the latency target at N = 64 and G = 0 (channel estimator chapter, Structure).
+
+The rows of h, A and P were then moved into one 32 x 384-bit ``ok_ram_2p`` with one word a tap, which the wrapper maps to twelve ``RM_IHPSG13_2P_64x32_c2`` macros. The word phase turns each row with three products as the smoothing does, and the changes are read from the RAM ahead of ``cir`` into a buffer of four. Results are bit for bit as before, with the same timing at the ports. ``make gates-unit UNIT=ok_chest`` went from 278,213 cells, 30,923 flip-flops, 32 multipliers and 2 macros (the RTL whose sync path takes the next word during the word phase) to 198,954 cells, 19,414 flip-flops, 24 multipliers and 14 macros. The submodule table above was not measured again.
+
+The ``ok_timing`` row was measured by ``make gates-unit UNIT=ok_timing``, which counts the 12 byte products of the four squares as gates and no multiplier cell, and its deepest path by ``ltp -noff`` after ``synth -flatten``. The lag bank holds 57,578 of the 82,278 generic cells when the hierarchy is kept (``read_slang --best-effort-hierarchy``), the first-path search 14,250 with its RAM wrapper and the rest of the unit 10,450. The cell adders were rewritten as ripple chains of gates, with the same results in the same cycles. The bank before and after was proven equivalent by ``equiv_make`` and ``equiv_simple`` in Yosys. In the generic count abc already builds ripple adders, so the unit fell by 2.3% there. The flow instead builds a Kogge-Stone tree for every ``+``. Mapped as the flow maps it (``synth -noabc`` with the flow's Kogge-Stone map, ``dfflibmap``, abc with the flow's speed script and the SG13G2 slow library, ``stat -liberty``), the bank alone went from 187,694 to 179,322 cells and from 1.91 to 1.84 mm2, about half of them buffers. The deepest generic path runs from ``mean_addend`` into the 48-bit quality product, which the flow also builds as a Kogge-Stone tree.
+
+The 256 accumulators and their adders are what the bank needs at the rate at which the framer sends beats (fine timing chapter, Implementation), so the unit was not restructured. Fewer adders would need the framer to send the sync words and the search at the sample rate, and the formula for the slot J and the latency budget would change with them.
+
+Placement and generic gates of this round
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The flow's synthesis netlists carry many buffers that placement removes and then rebuilds as the buffer trees it needs. ``syn/summary.py`` now reports the buffers of the synthesis netlist and the standard cells and their area after placement. About half of the cells that ``make synth-unit`` gives for ``ok_pilot`` and ``ok_fft`` are such buffers, so the cell counts of the tables above overstate every unit.
+
+Unit runs now remove those buffers at the floorplan (``REMOVE_ABC_BUFFERS = 1`` in ``syn/config.mk``) instead of running the floorplan's timing repair. Before placement no net has a buffer tree, so that repair works on misses of hundreds of nanoseconds that placement removes anyway. On ``ok_fft`` it took the worst slack from -328.4 ns to -323.7 ns in 684 moves over 29 minutes and was stopped. ``make place-unit`` therefore runs no timing repair, and the setup figures below are those of global placement, ``repair_design`` and detailed placement, before the repair that the flow runs after clock tree synthesis. ``ok_pilot`` was placed just before this change, with the floorplan repair.
+
+.. list-table:: Units placed on 0f716ff, the RTL at the start of this round (``make place-unit``, ``NUM_CORES=2``)
+   :header-rows: 1
+   :widths: 12 16 12 10 10 16 10 24
+
+   * - Unit
+     - Cells after synthesis (buffers)
+     - Cells after placement
+     - Cell area after placement (mm2)
+     - Flip-flops
+     - Setup, any path / register to register (ns)
+     - Hold, fast corner (ns)
+     - Worst setup path
+   * - ``ok_pilot``
+     - 82,082 (42,629)
+     - 44,797
+     - 0.58
+     - 3,423
+     - 2.612 / 2.612
+     - -0.064
+     - ``log2n`` into the frequency loop's ``u_loop.integral``, 31 cells
+   * - ``ok_fft``
+     - 204,105 (102,387)
+     - 121,895
+     - 1.74
+     - 13,066
+     - -1.828 / 1.198
+     - -0.161
+     - input ``job.header`` through the size compare, ``job.ready`` and the engine's advance into the delay line of ``u_pair2``, 43 cells
+   * - ``ok_regs``
+     - 49,887 (15,252)
+     - 51,629
+     - 0.87
+     - 8,950
+     - -0.531 / 2.562
+     - -0.083
+     - a transfer register through the read multiplexer to ``prdata``, 16 cells, against the 6.25 ns output delay
+
+Two units miss 12.5 ns through a port under the unit SDC, and every register-to-register path of the three meets it. ``ok_fft`` accepted a job beat in the cycle in which the beat's size is compared with the engine's, and the accept enables every stage of the engine, so the compare, the handshake and the fanout do not fit after the 3.75 ns input delay. In the block the header comes from a register of the framer's FFT feeder. ``ok_regs`` drove ``prdata`` from the read multiplexer in the access phase, which misses by 0.53 ns here and by 0.17 ns in the placement of the previous round with the floorplan repair. The flow's repair after clock tree synthesis was not run on either path. The FFT has since taken its job beats through an input register, so the engine's advance and the reorder's inputs no longer depend on the beat presented (FFT chapter, Input register). That cut the cone from the job inputs from 55 to 11 generic gates (``dv/unit/fft/depth.tcl``), at the cost of one cycle of latency. ``ok_regs`` now drives ``prdata``, ``pready`` and ``pslverr`` from flip-flops, at the cost of one more wait state on register reads and on table reads (register file chapter, Logic depth). Neither unit has been placed on that RTL. The hold figures are taken with the ideal clock before clock tree synthesis and hold repair. ``ok_framer`` and ``ok_timing`` were started on the same RTL after these runs, and ``ok_chest`` was not placed.
+
+``make gates-unit`` synthesizes one unit alone to generic gates in Yosys, with the SRAM models as black boxes, and counts its cells, flip-flops and ``$mul`` cells (products by a constant included) after flattening, ``opt -full`` and ``wreduce``. It runs in minutes and holds no flow buffers, so it is the figure to compare between versions. ``make gates-units`` runs it on every unit. The table gives every unit at the start of this round (commit 0f716ff) and on the RTL of this manual. The multipliers of the first column come from the same select on 0f716ff. A product written as rows of ``ok_booth_rows`` or as a squarer of adders is no ``$mul`` cell.
+
+.. list-table:: Generic gates by unit (``make gates-unit``), start of this round and this manual
+   :header-rows: 1
+   :widths: 16 18 18 18 30
+
+   * - Unit
+     - Cells
+     - Flip-flops
+     - ``$mul`` cells
+     - What dominates the unit
+   * - ``ok_chest``
+     - 262,177 / 199,640
+     - 26,080 / 19,414
+     - 58 / 24
+     - The smoothing and the sync-word path (its tap buffer, parallel tap decisions and word phase), with the sync-word rows, averages and sent levels in macros
+   * - ``ok_timing``
+     - 82,582 / 80,645
+     - 10,485 / 10,485
+     - 12 / 12
+     - The 256 cells of the sync-word lag bank, which the framer's beat rate needs one adder each
+   * - ``ok_framer``
+     - 78,768 / 72,167
+     - 12,755 / 10,544
+     - 23 / 26
+     - Five complex multipliers, each busy in every cycle of its engine
+   * - ``ok_fft``
+     - 70,780 / 56,681
+     - 13,050 / 13,097
+     - 32 / 0
+     - The four general twiddle multipliers and the register delay lines beside the 48 macros
+   * - ``ok_eq``
+     - 69,232 / 48,797
+     - 7,570 / 7,657
+     - 27 / 6
+     - The 32-entry output buffer and the two numerators
+   * - ``ok_demap``
+     - 35,747 / 27,899
+     - 1,985 / 2,027
+     - 42 / 26
+     - The weight and metric products
+   * - ``ok_pilot``
+     - 34,400 / 34,400
+     - 3,349 / 3,349
+     - 0 / 0
+     - The loop filters and the shared 51 x 27-bit multiplier
+   * - ``ok_regs``
+     - 33,953 / 33,993
+     - 8,951 / 8,987
+     - 0 / 0
+     - The two banks of settings and the read multiplexer
+   * - ``ok_cfo_coarse``
+     - 25,022 / 25,022
+     - 5,389 / 5,389
+     - 0 / 0
+     - The binary16 sum and the CORDIC
+   * - ``ok_detect``
+     - 23,659 / 24,222
+     - 4,639 / 4,706
+     - 20 / 20
+     - The shared metric multipliers and the sums
+   * - ``ok_frontend``
+     - 16,413 / 16,413
+     - 4,226 / 4,226
+     - 8 / 8
+     - The AGC, DC and power loops of two antennas
+   * - ``ok_packer``
+     - 1,097 / 1,097
+     - 589 / 589
+     - 0 / 0
+     - The output staging
+   * - Total
+     - 733,830 / 620,976
+     - 99,068 / 90,470
+     - 222 / 122
+     -
+
+The design fell by 15.4% in generic gates. The FFT, the equalizer and the demapper fell by 20 to 30%, the framer by 8% after its rework for logic depth (Framer area and depth), and the channel estimator outside its sync-word path by 31%, while the word phase added about 64,000 cells to that path, and moving the sync-word taps into macros then took 79,259 cells out of the unit. The three placed units hold 1.3 to 1.7 cells after placement for each generic cell, which puts the whole design at an estimated 0.80 to 1.05 million cells, above the aim of 800,000 cells and 10 mm2 of standard cells. That estimate is not a flow figure.
+
+The FFT's twiddle tables are a small part of ``ok_fft``. The script of ``make gates-unit UNIT=ok_fft`` gives 56,697 cells with the tables and 55,138 when ``ok_fft_twiddle_rom`` is read as a black box, so the tables cost 1,559 generic cells (2.7%). The full table of P4 (257 entries of two 16-bit values) synthesizes alone to 1,204 cells. The tables of P3 to P1 take the other 355, as their addresses reach only every 4th, 16th or 64th entry. The table of P0 is removed, because its multiplier uses only the octant. The tables were therefore left in gates. These figures are on the RTL with the FFT's input register, which the table above includes.
+
+Whole-design synthesis
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` was run once on the whole design, on commit f5801ca with ``NUM_CORES=2`` beside test runs. That RTL predates the FFT's input register, the register file's output registers, the framer's rework for logic depth, and the channel estimator's tap hand-over and sync-word macros described in this manual. The run finished in 5,402 s (90 minutes), of which the flow's post-synthesis report took 21 minutes.
+
+.. list-table:: Whole design after the flow's synthesis (``make synth``, commit f5801ca)
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,610,688, of which 1,610,615 are standard cells and 845,310 are buffers
+   * - Standard-cell area
+     - 18.75 mm2, of which the buffers take 6.28 mm2 and the 101,672 flip-flops 4.98 mm2
+   * - Area with the SRAM macros
+     - 25.78 mm2
+   * - Macros
+     - 73: 40 of 1024x16, 6 of 1024x32, 2 of 2048x64, 6 of 256x64 and 2 of 512x16 single-port, 3 of 1024x16, 11 of 256x16 and 3 of 512x16 two-port
+   * - Worst setup slack
+     - -261.95 ns, from ``rst_n`` into an FFT delay-line macro
+
+Without its buffers the netlist holds 765,305 cells in 12.47 mm2. Placement removes the synthesis buffers and builds the trees it needs, and the three placed units kept 1.3 to 1.7 placed cells for each generic cell, so that netlist was expected above the aim of 800,000 cells and 10 mm2 of standard cells. The worst slack lies on the reset net, which has no buffer tree before placement (Constraints), and no register-to-register figure was taken from this run. ``make pnr`` was not run, because at the placement rate of the unit runs, about 30,000 cells an hour, it would not finish within a session.
 
 Latency
 -------
@@ -542,7 +877,7 @@ The requirements allow two symbol periods from a symbol's last sample to its las
      - 
      - 98
      - 95
-     - top.latency/g0 with the monitor, unit.fft/back_to_back_64 (95)
+     - top.latency/g0 with the monitor, unit.fft/back_to_back_64 (95, and 96 with the FFT's input register)
    * - Channel estimator, data job passed through
      -
      - 2

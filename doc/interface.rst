@@ -111,7 +111,24 @@ Sample rates from 1.25 to 20 MSps per antenna are supported. Every window, delay
 APB
 ~~~
 
-The register port is an APB4 completer with a 32-bit data bus. Register accesses complete with no wait state. Accesses to the table regions of a bank take up to three wait states. A write to a read-only register is ignored and completes without error. ``pstrb`` selects the bytes written in registers. A write to a table region must have all four strobes set, and any other strobe pattern is refused with PSLVERR. An access to an address outside the map completes with PSLVERR, reads zero and changes nothing. The behavior of the port in reset is given in Resets.
+The register port is an APB4 completer with a 32-bit data bus. Every transfer takes a fixed number of wait states, set by its kind alone.
+
+.. list-table:: Wait states
+   :header-rows: 1
+   :widths: 75 25
+
+   * - Transfer
+     - Wait states
+   * - Register write, table write to DATA_LIST, PILOT_LIST or SYNC_MATRIX, and any refused transfer
+     - 0
+   * - Register read
+     - 1
+   * - Table write to LTS_VALUES
+     - 2
+   * - Table read
+     - 3
+
+A register read returns the value that the register holds in its first access cycle, which is the cycle before the one in which ``pready`` is high. A write to a read-only register is ignored and completes without error. ``pstrb`` selects the bytes written in registers. A write to a table region must have all four strobes set, and any other strobe pattern is refused with PSLVERR. An access to an address outside the map completes with PSLVERR, reads zero and changes nothing. The behavior of the port in reset is given in Resets.
 
 Stream output
 ~~~~~~~~~~~~~
@@ -402,7 +419,7 @@ DONE_COUNT, ABORT_COUNT and REJECT_COUNT count end markers as they leave the pac
 Status values
 ~~~~~~~~~~~~~
 
-Every status register is loaded when the unit behind it reports a new value, and holds it until the next report or a hard reset. A register read in the cycle of a report returns the value before it. Values of a burst are reported in this order: COARSE_CFO after the plateau fall, then FIRST_PATH, PEAK_INDEX and PEAK_MAGNITUDE together when the burst is accepted and handed to the symbol plan (the hand-over), then FINE_CFO, then SNR and NOISE_VAR after the long training, and during the data symbols LOOP_FREQ, the slips and the sync words. A rejected detection reports COARSE_CFO at most and leaves the others as they were.
+Every status register is loaded when the unit behind it reports a new value, and holds it until the next report or a hard reset. Values of a burst are reported in this order: COARSE_CFO after the plateau fall, then FIRST_PATH, PEAK_INDEX and PEAK_MAGNITUDE together when the burst is accepted and handed to the symbol plan (the hand-over), then FINE_CFO, then SNR and NOISE_VAR after the long training, and during the data symbols LOOP_FREQ, the slips and the sync words. A rejected detection reports COARSE_CFO at most and leaves the others as they were.
 
 .. list-table::
    :header-rows: 1
@@ -579,7 +596,7 @@ Each bank is in one of five states.
      - DRAINING
      - Replaced, but bursts opened on it are still in flight
 
-Software stages a mode by writing a FREE or STAGED bank and then writing COMMIT with the bank number. The commit checks the rules below, which takes up to 64 cycles while COMMIT_BUSY is set. A bank that breaks any rule stays STAGED, CFG_ERROR records the broken rules and COMMIT_REFUSED is raised. A bank that passes becomes COMMITTED. A COMMITTED bank becomes ACTIVE at the next burst boundary, or at once when no burst is open on the detector. A burst boundary is the moment the detector re-arms after a burst completes, aborts or is rejected. COMMIT_APPLIED is raised when the bank becomes ACTIVE. The bank it replaces becomes DRAINING, or FREE when no burst is open on it.
+Software stages a mode by writing a FREE or STAGED bank and then writing COMMIT with the bank number. The commit checks the rules below, which takes up to 64 cycles while COMMIT_BUSY is set. A bank that breaks any rule stays STAGED, CFG_ERROR records the broken rules and COMMIT_REFUSED is raised. A bank that passes becomes COMMITTED. A COMMITTED bank becomes ACTIVE at the next burst boundary, or at once when no burst is open on the detector. A burst boundary is the moment the detector resumes its search after a burst completes, aborts or is rejected. It lies at a sample that the burst fixes (framer chapter, End of a burst), and a bank that becomes ACTIVE there is used from that sample on. Two exceptions apply. A burst whose re-arm is held back by the back end resumes at a later sample (burst detector chapter, Re-arm). The boundary also needs the input to deliver the samples up to the one before that sample, up to 16 samples past the last sample of a completed burst, so a COMMITTED bank stays COMMITTED while the input is stopped. COMMIT_APPLIED is raised when the bank becomes ACTIVE. The bank it replaces becomes DRAINING, or FREE when no burst is open on it.
 
 Every detection opens a burst on the ACTIVE bank and adds one to that bank's open count. The burst's end marker closes it when it reaches the stream output, for a completed, aborted or rejected burst alike, and subtracts one. A DRAINING bank becomes FREE when its open count reaches zero. No detection is made while no bank is ACTIVE.
 
@@ -633,7 +650,7 @@ The rate rule of sync-word mode is not checked at commit. Per group of K data sy
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
-A transfer is checked against the bank states of its setup cycle and takes effect at the end of the cycle in which ``pready`` is high. Read data is the value of the register in that same cycle.
+A transfer is checked against the bank states of its setup cycle and takes effect at the end of the cycle in which ``pready`` is high.
 
 .. list-table::
    :header-rows: 1
@@ -647,8 +664,8 @@ A transfer is checked against the bank states of its setup cycle and takes effec
      - The bank becomes ACTIVE in that cycle, and the next detection uses it.
    * - COMMIT completes in the cycle of a detection
      - A detection is decided one cycle before it is reported, and activation waits in that cycle and while the detection is reported, so a detection never coincides with an activation. The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the next boundary.
-   * - A bank is COMMITTED at a re-arm, and the first decision after the re-arm is a detection
-     - The bank does not become ACTIVE in the deciding cycle. The detection opens its burst on the bank that was ACTIVE before, and the committed bank waits for the boundary after that burst.
+   * - A bank is COMMITTED while the detector waits after a re-arm
+     - The bank becomes ACTIVE when the wait ends, before the live beat of the first sample that the detector decides, so every decision after the re-arm uses it. When the re-arm is held back so late that a decision falls in the first cycle after the wait, and that decision is a detection, the bank waits for the boundary after that burst, as in the row above. A bank COMMITTED after the wait has ended follows the rows above.
    * - Table or register write to a bank while the datapath uses it
      - A bank in use is COMMITTED, ACTIVE or DRAINING, so the write is refused with PSLVERR and the datapath reads the bank unchanged. Writes to the other bank, when FREE or STAGED, go ahead in parallel with the datapath's reads, because each bank has its own memories.
    * - Table read of a bank in use
@@ -665,8 +682,8 @@ A transfer is checked against the bank states of its setup cycle and takes effec
      - Both take effect at the end of the cycle, and ``irq`` follows from the next cycle.
    * - COUNTER_CLEAR and a counted event in the same cycle
      - The counter is cleared and then counts the event, so it reads 1.
-   * - Read of a counter, status value or IRQ_STATUS in the cycle of an event
-     - The read returns the value before the event.
+   * - Read of a counter, status value or IRQ_STATUS with an event in its first access cycle or its completing cycle
+     - The read returns the value of its first access cycle, which does not include an event of that cycle or of the completing cycle.
    * - Hand-over of a new burst and a slip or sync word in the same cycle
      - The per-burst fields restart and count the event, so the field reads 1.
    * - Soft reset and an APB transfer

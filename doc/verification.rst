@@ -6,7 +6,7 @@ The block has one transaction-level reference model, ``dv/model``, written from 
 Simulation tests
 ----------------
 
-``make test`` runs every folder under ``dv`` that holds a ``sources.f``. A run passes when it exits with zero, prints a line starting with PASS and prints no line starting with FAIL. Runs listed in ``dv/known_issues.txt`` still run and are reported, but do not fail the target. Folders holding a file named ``extended`` run under ``make test-extended`` only, and the runner prints the reason. Folders whose ``sources.f`` hold the same text in the same parent folder share one build, every run works in a folder of its own under the build directory, and every top-level folder reads the one source list ``dv/tb/top.f``.
+``make test`` runs every folder under ``dv`` that holds a ``sources.f``. A run passes when it exits with zero, prints a line starting with PASS and prints no line starting with FAIL. Runs listed in ``dv/known_issues.txt`` still run and are reported, but do not fail the target. ``TESTS`` selects folders by name (``top.sync``) or single runs by folder and run name (``top.sync/latency_n64_g0_k1_l31_long``). Folders holding a file named ``extended`` run under ``make test-extended`` only, and the runner prints the reason. Folders whose ``sources.f`` hold the same text in the same parent folder share one build, every run works in a folder of its own under the build directory, and every top-level folder reads the one source list ``dv/tb/top.f``.
 
 .. list-table::
    :header-rows: 1
@@ -23,7 +23,7 @@ Simulation tests
    * - unit.fft, unit.fft.three_slots
      - Every size bit for bit against the model and within stated bounds of a long-double DFT, saturation, size changes, backpressure, lists, markers, poison
    * - unit.chest, unit.eq, unit.pilot, unit.demap, unit.packer, unit.eq_chain
-     - LS estimate with rotation and smoothing at back-off G/2, noise and SNR, data-job hold, MRC and Newton reciprocal, pilot phase and slope, every LLR decision boundary, stream rules, soft-reset close-out
+     - LS estimate with rotation and smoothing at back-off G/2, noise and SNR, data-job hold, MRC and Newton reciprocal, the weight factor at a zero noise variance of either sign and after bursts cut short, a second latch at every cycle of the weight factor window that the bench can reach, pilot phase and slope, every LLR decision boundary, stream rules, soft-reset close-out
    * - unit.regs
      - Every register through the C header against a cycle model of the register map, each commit rule and PSLVERR case, bank states including a detection rejected after a new commit, interrupts, accesses in the first cycle after each reset
    * - top.*
@@ -38,9 +38,9 @@ Simulation tests
 Top-level testbench
 -------------------
 
-The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst, step the carrier at a given sample, and insert ±1 sync words after every K-th data symbol, one of them moved early or late or sent as silence if asked. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
+The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. The model has no cycles, so it cannot know when the back end lets the framer re-arm. The testbench therefore holds the model's input from the sample before each resume index r that the model schedules until ``acq.rearm`` pulses with that index. A bound tap reports the pulse and every live beat of the front end with its index. When the pulse comes after the live beat of r - 1, the testbench gives the model the first sample decided (the first from r on whose decision, 33 cycles after its live beat, comes after the pulse) and the sample from which a bank activated there is in force (the first live beat two cycles or more after the pulse), as the burst detector chapter gives them (``late_rearm``), and then releases the input. A pulse that never names the model's index fails the run after 65,536 held samples. The model has no overrun and closes an aborted burst at its plan end, so once a test has seen the abort the wait ends at the block's first pulse after it, which names ``wr_index`` + 16 (framer chapter, End of a burst), and a later index than the model's own is given as above. Every reset restarts the sample index, so pulses and live beats from before it are dropped. Runs that resynchronize the model after an abort pass the input straight through. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst, step the carrier at a given sample, and insert ±1 sync words after every K-th data symbol, one of them moved early or late or sent as silence if asked. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
 
-In the range runs (``+test=range``) the mode of every burst is drawn on the run's seed from the lists given on the command line: FFT size, guard as a fraction of N, repeat length, antennas and constellation, in turn (``+cycle``), at random, or with every ordered pair of sizes following once (``+pairs``). Each mode is staged on the free bank and committed while the burst before it is in flight, so the change applies at the burst boundary. Every burst must leave complete, in order and in its own mode, with at most 10% of its hard decisions wrong, a bound that catches only a wrong map or order because the model decides every value. After every burst whose last symbol leaves before the next burst starts, the counters (OVERRUN_COUNT included), frequency words, first path, SNR, noise variance, last-burst and abort records, bank states, IRQ_STATUS and IRQ_MASKED are read and compared with the model, GAIN with the gain ports, and FIRST_PATH with the generated position. The peak, loop, slip and sync status registers (PEAK_INDEX to SYNC_MISSED_COUNT) are compared only in the runs given ``+status_all`` (top.range/n64 and n2048, top.resets/irq_sources). They were kept to those runs while the peak registers read zero, and the other runs have not been widened since the framer started to load them.
+In the range runs (``+test=range``) the mode of every burst is drawn on the run's seed from the lists given on the command line: FFT size, guard as a fraction of N, repeat length, antennas and constellation, in turn (``+cycle``), at random, or with every ordered pair of sizes following once (``+pairs``). Each mode is staged on the free bank and committed while the burst before it is in flight, so the change applies at the burst boundary. Every burst must leave complete, in order and in its own mode, with at most 10% of its hard decisions wrong, a bound that catches only a wrong map or order because the model decides every value. After every burst whose last symbol leaves before the next burst starts, the counters (OVERRUN_COUNT included), frequency words, first path, SNR, noise variance, last-burst and abort records, bank states, IRQ_STATUS and IRQ_MASKED are read and compared with the model, GAIN with the gain ports, and FIRST_PATH with the generated position. The first path must be one that the rule of the fine timing chapter can give on a float64 correlation of the received samples with the sign reference. Each candidate's magnitude is taken with the rounding of M(c), in which every part of C is floored after the derotator's gain of 8 and the shift by 256, so a magnitude can lie up to the sum of 2|y| + 1 over its parts y (Re C / 32 and Im C / 32, in ADC units) from the float value. A candidate whose ratio to the peak can fall on either side of the first-path ratio within these bounds may be taken or passed over, and a peak may be any candidate that can reach the largest magnitude. Every other candidate must fall on its own side of the rule. The peak, loop, slip and sync status registers (PEAK_INDEX to SYNC_MISSED_COUNT) are compared only in the runs given ``+status_all`` (top.range/n64 and n2048, top.resets/irq_sources). They were kept to those runs while the peak registers read zero, and the other runs have not been widened since the framer started to load them.
 
 .. list-table::
    :header-rows: 1
@@ -56,10 +56,12 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
      - Random mode mixes on three seeds with random backpressure, 1.25 MSps (one valid every 64 to 88 cycles) and 20 MSps with irregular spacing (4 to 6 cycles), a new burst zero to four samples after the last at one size and at two sizes, a commit staged while a 2,048-point burst is in flight, ADC clipping while the AGC loop settles, with the register reset values and with other loop settings (agc_*), every kind of APB transfer that the map refuses with bursts in flight (apb_refusals), and smoothing at 64, 512 and 2,048 points with a back-off of 8 (smoothing)
    * - top.range_extended
      - Every ordered pair of FFT sizes (37 bursts) with and without backpressure, 2,048 points at 1.25 MSps, 60 bursts of random modes (``make test-extended``). A range run raises its watchdog to its own length, every sample at the widest spacing plus the first staging and the drain and an eighth more, since two 2,048-point bursts at 1.25 MSps take about 3.2 million cycles
+   * - top.rearm, top.rearm_full
+     - The first sample decided after a re-arm (below), at 20 MSps and in top.rearm_full at 1.25 MSps (``make test-extended``)
    * - top.back_to_back, top.backpressure, top.overrun
      - Bursts with short gaps and in the tail of the last, random and long stream stalls, ring overrun aborts under a held stream
    * - top.resets
-     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed burst, and an overrun, which raises OVERRUN and BURST_ABORTED), with IRQ_ENABLE off, alone and masked, the ``irq`` pin and IRQ_MASKED, and write-one-to-clear of the other bits and of its own, then counters unchanged by reads and cleared by COUNTER_CLEAR (run irq_sources). SYNC_MISSED is raised in top.sync instead.
+     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. The input then waits while the block is programmed again after ``rst_n``, because the model applies each register write between two samples and the design applies AGC_CFG and the activation to samples around the write. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed burst, and an overrun, which raises OVERRUN and BURST_ABORTED), with IRQ_ENABLE off, alone and masked, the ``irq`` pin and IRQ_MASKED, and write-one-to-clear of the other bits and of its own, then counters unchanged by reads and cleared by COUNTER_CLEAR (run irq_sources). SYNC_MISSED is raised in top.sync instead.
    * - top.mode_change
      - A commit during a burst, applied to the next burst only, with the bank rules for locked banks
    * - top.input_errors
@@ -72,8 +74,12 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
      - The sample index deposited after ``rst_n`` a few thousand samples before its wrap, so that the wrap falls in the data symbols or the short training at N = 64 and in LTS copy 1 at N = 2,048, and once with a 200 ppm clock offset and the loops on, so that slips come before and after the wrap (5 slips)
    * - top.sync
      - Sync words (below)
+   * - top.sync_latency_long, top.sync_latency_long_full
+     - The latency of every symbol of bursts of 100 to 2,100 data symbols, with and without words (Sync words, below)
    * - top.sync_random
      - Random sync-word modes drawn on the run's seed within the commit rules and the rate rule (N, G, D, back-off, L, K, R, w, CHANGE, first-path ratio, antennas, constellation, loops, one to four taps), three bursts each, every LLR beat and the status compared with the model, SYNC_LAST word by word, the refresh slots m + J from the framer chapter's rule, and every symbol's latency, plus runs aimed at a dead-zone word followed by a real jump, an overrun with a refresh pending and N = 64 with small G
+   * - top.stress, top.stress_full
+     - Random burst mixes with staged commits, backpressure, soft resets and aborts (below), on 26 seeds, two of them with a 2,048-point first burst (``+first_log2n=11``), and on 100 seeds with a larger sample budget in top.stress_full (``make test-extended``)
    * - top.latency, top.evm, top.residual_cfo, top.residual_cfo_full, top.acquisition, top.acquisition_full
      - The targets (below)
 
@@ -81,7 +87,11 @@ The ports give no way to preset the sample index, so top.index_wrap deposits a s
 
 The loop runs (``+test=loops``) write FREQ_LOOP_EN, TIME_LOOP_EN and LOOP_GAIN after the bank is staged. After every burst they compare the status with the model (``+status_all``), and check BURST_SLIPS against the drift from the start of LTS copy 1 to the end of the last data symbol: the net count must be within 1 + 6r of it, r being the drift per symbol, and all slips of one sign (EARLY for a positive offset, which compresses the signal in time), and none with the timing loop off. LOOP_FREQ must be zero with the frequency loop off and within 5% of the carrier step after 130 symbols or more. For the EVM the recorded samples of the same bursts, offsets included, go to the float model, which runs its own frequency and timing loops with the enables and gain shifts of the bank, and the equalized EVM of the run must stay within 0.5 dB of the model's. The float loops are the second-order loops of the pilot tracker chapter in double precision, in turns and samples. The update of symbol m takes effect at symbol m + 2, its frequency step with the phase kept continuous at the window start and its slip as a move of that window and every later one. The float model takes the slope from neighbouring pilots and the common phase from the pilots turned back by that slope. A plain pilot sum cancels once the window drifts by a sample or more at 2,048 points. Runs with the loops off only report their EVM and bit errors.
 
-The gap runs (``+test=gap``, ``top.gap``) send one burst of the size under test and then a 64-point burst with G = 0 and D = 16, staged on the other bank and committed while the first burst is in flight. Both must leave complete and equal to the model, and each must meet its own latency target. The inside runs start the second burst on the sample after the last sample of the first, which lies inside the gap the framer chapter gives, so they are listed as a known limit. The at_gap runs place it at that gap. The first burst carries no sync words, so the chapter's T is the larger of 2^a' N' + delta (N' + 64) + 300 and 4N' + 500 cycles, from the first burst's last sample to the last sample of the second burst's fine window at four cycles a sample, is worked out by the test from the two modes, so the second burst starts ceil(T / 4) - (10 D + G + 2N) samples after the first ends (never less than zero).
+The gap runs (``+test=gap``, ``top.gap``) send one burst of the size under test and then a 64-point burst with G = 0 and D = 16, staged on the other bank and committed while the first burst is in flight. Both must leave complete and equal to the model, and each must meet its own latency target. The inside runs start the second burst on the sample after the last sample of the first, which lies inside the gap the framer chapter gives, so they are listed as a known limit. The third runs (``+third_gap``) add a third burst in the second one's mode 4, 200, 300 and 1,000 samples after the second ends, with D = 16 and 64 in the 2,048-point burst. The second burst's hand-over waits for the plan half, so its re-arm comes 347 samples after its resume index r has arrived, and the detector decides again only 337 samples past r. A third burst 4 samples after the second starts inside that burst's own re-arm lead. Each run prints every pulse against the model's resume indices and detections. It reports the latency of the second burst without holding it to the target (``+latency_report``), and holds the third burst to the target, because the third burst's fine window ends more than the gap T after the second burst (T = 756 cycles after a 64-point burst with G = 0). The at_gap runs place it at that gap. The first burst carries no sync words, so the chapter's T is the larger of 2^a' N' + delta (N' + 64) + 300 and 4N' + 500 cycles, from the first burst's last sample to the last sample of the second burst's fine window at four cycles a sample, is worked out by the test from the two modes, so the second burst starts ceil(T / 4) - (10 D + G + 2N) samples after the first ends (never less than zero).
+
+The re-arm runs check that the detector resumes at the index r of the framer chapter whatever the sample rate. In the rejection runs (``+test=rearm_reject``) a 2,048-point burst (G = 256) is sent as its short training, a stretch of silence and the first 256 samples of copy 1, with the silence placed so that copy 1 lies halfway between the limit Z and the end of the search window. Its search therefore finds a first path past Z and is rejected, and the detector resumes at r = c0 + N + 111. Once the model has the fall, the test adds a burst of the same mode to the samples still ahead of the input, starting ``+offset`` samples from r. With an offset of -3D the next burst's plateau already passes at r, so its rise count starts at r and its detection lies at r + 15 (runs reject_n2048_d16 and d64). The close runs put the first passing sample of the next plateau one sample before r and one sample after it (``+pass_at``, checked against the model), which gives detections at r + 15 and r + 16. In the timeout runs (``+test=rearm_timeout``) the short training has 25 repeats of D = 16 against a fall timeout of 8D, so the detector times out twice, resumes at T + 17 each time with the plateau still passing, and detects again at T + 32. The third detection falls and its burst completes. The bank runs use the gap test with the second burst on the other bank with another D (64 to 16 and 16 to 64, the second burst at 64 and 256 points) starting on the sample after the last sample of a 2,048-point burst. The new D is in force from E + 16, which restarts the sums there. These runs report the second burst's latency without holding it to the target (``+latency_report``), since it starts inside the gap, which top.gap covers. top.rearm_full repeats all of them at 1.25 MSps (``+period=64``), and adds top.range/pre_echo_below_ratio_n2048 at that rate, whose plateau still passes at the resume index r = fall_index + 64 after a coarse rejection. Every run compares every stream beat, every equalized subcarrier and the status registers with the model.
+
+The stress runs (``+test=stress``) draw five to eight bursts on the run's seed. Each burst has its own FFT size (64 to 2,048 points, weighted 30, 20, 20, 15, 10 and 5 from the smallest, and smaller where the run would pass its sample budget of 32,000 samples, 120,000 in top.stress_full), a guard of 0, N/16, N/8, N/4 or any value up to N/4, a repeat length with D + G < N, one or two antennas, a constellation, pilot loops on or off and a back-off up to G. Two bursts in five carry sync words of 31 to 255 chips, with K, R, w, CHANGE and the first-path ratio drawn within the commit rules. One burst in four keeps the mode and bank of the burst before, and every other one is staged on the free bank once the burst before it is detected. Its commit follows at once when the burst before carries an event, and otherwise at a drawn point up to 200 samples before its own burst, so it falls inside the burst before or in the gap. The gaps are 0 to 4 or 100 to 999 samples of noise, lengthened where a staging or an event needs room, at 27 to 33 dB over one to three taps. For each burst the sink is always ready, ready at a drawn rate of 0.35 to 0.95, or stalled for 200 to 3,000 cycles at a time. Every burst but the last may carry one event: SOFT_RESET held for 1 to 300 cycles, a data read overwritten by the overrun module, or a stream held until the ring overruns. The event falls at a drawn share of the data part, inside a word's correlation job or at a refresh. Every stream beat outside a soft reset and every equalized subcarrier is compared with the model. The model has no overrun, so after an abort the test takes the rest of the aborted burst from the model and checks ABORT_INFO, LAST_BURST, ABORT_COUNT, OVERRUN_COUNT and IRQ_STATUS against the symbols the stream carried. The block re-arms at the abort and can detect again in the rest of the burst, which the model is still receiving, and the model's wait at its own re-arm of the burst ends at the block's pulse. LAST_BURST may then hold the rejection of that detection, and a soft reset in the gap restarts the burst ids of both. The counters are compared by what they added since the last reset or abort, and the other status registers after every burst whose end marker is counted before the next begins. The end marker waits for the results of the burst's words, so it can come well after the last symbol. A burst without an event must leave whole, in order and in its own mode, and one cut by an event must carry no more symbols than were sent. A run fails when no burst leaves whole, or when fewer beats were compared with the model than the whole bursts carried. CLIP_EVENTS may lose up to two samples per soft reset (front end chapter). The watchdog allows every sample at 20 MSps, each staging and 80,000 cycles per event, and half as much again.
 
 Sync words
 ~~~~~~~~~~
@@ -90,7 +100,7 @@ The sync runs (``top.sync``) program SYNC, SYNC_QUALITY, AVG_WEIGHT, the chips a
 
 A mode with words needs a back-off or the timing loop (commit rule 16), so every run with a guard of 2 or more and the timing loop off reads its windows with a back-off of 2, and the runs with G = 0 or a ``time_loop`` in their name turn the timing loop on (kp = 3, ki = 8) with a back-off of 0. The first-path ratio is 128 unless a run says otherwise. A run that does not name w and CHANGE takes the row of the channel estimator chapter's Settings table for its word length and chip level, so the first 2^w channel words of a burst only warm up. Every sync run also reads AVG_WEIGHT of the untouched bank 1 after ``rst_n`` and requires the row for 255-chip words at the data level, equal to the model. A word's expected shift is the move sent, taken as none inside the dead zone (under two samples). Runs marked ``+word_shifts`` read SYNC_LAST from the port and from the model after every word decision and require both sequences to be equal and, with the timing loop off, to match the moves sent. A moved word may apply its move one sample off, because its reference lag is the median of the nominal lag, its first path and its peak's place, and either may lie one sample from the move. With the loop on, a word applies only what the loop's slips have not already taken, so only the model is compared. A run with a fractional delay may move its windows once, by a whole sample next to the delay, and never back.
 
-Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok_tb_sync_tap.sv``) reports each correlation job's first and last beats, the last tap to the channel estimator, the last CIR change accepted by the framer and the first beat of each refresh job. The overrun module (``dv/tb/ok_tb_ring_poison.sv``, bound into ``ok_frontend``) forces ``rsp_overwritten`` of the ``fft_ring`` or ``corr_ring`` port high for 12 cycles, starting a given number of cycles after the first response of the next request can come, and for the correlator port only on a request of L + 63 samples, which is a sync job. The reference model has no overruns, so a run that poisons a sync read names the word to the model (``poison_sync_word``), which then misses it.
+Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok_tb_sync_tap.sv``) reports each correlation job's first and last beats, the last tap to the channel estimator, every cycle in which a tap waits for ``sync_taps.ready``, the last CIR change accepted by the framer, the first beat of each refresh job, and the first beat of each data job with its ``index``, which is the window start W. Runs marked ``+windows`` compare W + B of every data job with the first sample of that symbol's useful part as it was sent, the move included. Every window before the moved word must keep the offset of data symbol 0 of its burst. From the word's slot m + J on, every window must lie within one sample of that offset and never further from it than the window before, so a word that leaves two samples of the move, or a slip of the timing loop against the word, fails the run even when it is returned one symbol later. A word that applies its move one sample short, as its first-path rule allows, passes when the loop takes the last sample. Symbols m + 1 to m + J - 1, which are read before the correction, are left out. The overrun module (``dv/tb/ok_tb_ring_poison.sv``, bound into ``ok_frontend``) forces ``rsp_overwritten`` of the ``fft_ring`` or ``corr_ring`` port high for 12 cycles, starting a given number of cycles after the first response of the next request can come, and for the correlator port only on a request of L + 63 samples, which is a sync job. The reference model has no overruns, so a run that poisons a sync read names the word to the model (``poison_sync_word``), which then misses it.
 
 .. list-table::
    :header-rows: 1
@@ -116,10 +126,16 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
      - Bank 1 staged ahead and committed during a one-word burst on bank 0, whose baseline product still runs when bank 0 becomes FREE, and bank 0 written at once
    * - word_late_k2, word_early_k4, word_late_k1
      - One word 3 samples late, 2 samples early, and 2 samples late at K = 1, each applied by its word. Symbols m + 1 to m + J - 1 after the word, read before the correction, and one cut short, are left out of the bit error bound.
+   * - stall_lag_fall_24_n64_g0_k1_l31, stall_early_12_n64_g0_k1_l31
+     - The channel estimator holding ``sync_taps`` after a channel word (R = 2) while the next word's reference lag falls against it, at N = 64, G = 0, K = 1, L = 31, with the timing loop on. In the first run word 10 arrives 24 samples late and word 11 on time again (``+return_word``, the symbol before it cut short), and word 10's shift is never applied because its slot lies past the last data symbol, so the reference lag falls from 40 to 16 between words whose jobs keep their places. In the second run words 1 to 4 arrive 12 samples early, and word 5's job comes 48 cycles early once the shift is applied. The tap reports every cycle in which a tap is offered and held (``+expect_stall``), and the run fails unless word 11 (word 5) is held longer than every other word in both bursts (``+stall_word``). Since the channel estimator takes the next word's taps during the word phase, no tap of either run is held and both fail that check, and they are listed. Every LLR and equalized subcarrier equals the model, and every symbol meets 512 cycles.
    * - word_early_1_b1, word_early_1_b0_time_loop
      - One word 1 sample early, inside the dead zone, with B = 1 and the loops off, and with B = 0 and the timing loop on. No word may move the windows and no symbol but the one cut short is left out of the bound.
    * - move_late_1_k1_l255 to move_early_3_k64_l255_time_loop
      - The rest of the burst moved at one word by 1, 2 and 3 samples, late (silence inserted) and early (the symbol before the word cut short), each with the timing loop off (B = 2) and on (B = 0), over K = 1, 8 and 64, L = 31, 127 and 255 and one and two antennas. A move of 2 or 3 must be applied by its word at slot m + J, and every move must leave the later symbols within the bit error bound, so a one-sample move must be followed by the tracked set of the refreshes. Symbols m + 1 to m + J - 1 and the one cut short are left out of the bound.
+   * - move_late_2_k2_l255_time_loop_windows to move_late_4_n256_k1_l255_time_loop_windows, and ``+windows`` on the time-loop moves of 2 and 3 samples
+     - Real moves of 2 samples (4 at N = 256) with the timing loop on and B = 0, over K = 1, 2 and 8, L = 31, 127 and 255, one and two antennas, one and four taps, at N = 64, 128 (G = 24, where J = 3 lets the loop see two moved symbols before the slot) and 256, each with the window check above
+   * - static_residual_k2_l255_turn0p5
+     - A static four-tap channel received twice as in the static runs below, K = 2, L = 255, chips at the data level, frequency loop off, with a carrier offset that starts at the end of the long training and turns the words by half a turn over the 120-symbol burst. Within 0.5 dB of the long training alone, and no tap change sent.
    * - rising_path_k2_l255
      - A second path 5 samples after the first, growing linearly from 0.05 of it to equal strength over a 60-symbol burst at N = 64, K = 2, L = 255, received twice as in evm_n2048_echo100. From symbol 30 the EVM with refreshes must beat the long training alone by 1 dB.
    * - static_l31_chips_6db, static_l255_chips_6db (and in ``top.sync_full`` static_l31_chips_0db, static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_0db_k2)
@@ -132,6 +148,8 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
      - K = 1, one tap, and everything from word 1 on delayed by 1.5 samples (windowed-sinc interpolation in the burst generator), B = 2, loops off
    * - latency_n64_g0_k1_l31 to latency_n64_g0_k64_l255
      - Latency at N = 64, G = 0, K = 1, 4 and 64, L = 31 and 255, one tap. Symbol 0, the later symbols and symbols m + 2 to m + J of each refreshed word are reported apart, and each must meet the target. The 31-chip runs carry QPSK.
+   * - latency_n64_g0_k1_l31_long
+     - The same check at K = 1, L = 31 and R = 1 over one burst of 120 data symbols, where channel words come at the shortest gap, so a channel estimator that takes longer than that gap per word falls further behind with every word and misses the target late in the burst
    * - n64_g8_k1_l31 to n128_g32_k1_l255
      - The same latency check with K = 1, L = 31 and 255 at N = 64 with G = N/8 and N/4 and at N = 128 with G = 0, N/8 and N/4. The folder ``top.sync_latency`` (``make test-extended``) repeats it from N = 256 to 2,048. The 31-chip runs use CHANGE = 1, as the channel estimator chapter gives for words 6 dB above the data.
    * - residual_0p2_n2048_d16
@@ -145,7 +163,15 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
    * - first_paths_static, first_paths_cfo_step_k64
      - The reference model's LTS search and word search run on the ADC samples of the bursts of seeds 600 to 629 (N = 64, G = 16, four taps, 35 dB, K = 2, two bursts of two words) and of cfo_step_k64, at first-path ratios of 16 to 192. Each word is read where the plan puts it from the LTS first path and measured against the search's distance from first path to peak. The run reports how far the two first paths lie apart and how many words move the windows. From the floor of rule 15 (ratio 80) on no word of these static channels may shift the windows.
 
-The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-extended``. ``top.sync_static`` repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, w = 0, CHANGE = 4 and seeds 518 and 540 to 545, the same pairs at the recommended settings for L = 31, 127 and 255 (runs rec_*, seed 518, with 50 or more channel words after the warm-up, at most 0.5 dB worse with refreshes and no tap change sent), and the first-path measurement over seeds 600 to 999. ``top.sync_full`` moves the rest of a burst by 1, 2 and 3 samples at N = 2,048 as the move runs do at 64 points, grows a second path 20 samples after the first at N = 2,048 (rising_path_n2048_k1_l255, EVM from symbol 12 at least 0.5 dB better with refreshes), and holds the four longest static runs at 64 points.
+The sync-word matrix crosses K = 1, 8 and 64, L = 31, 127 and 255, R = 1 and 16, w = 0 and 5 and one and two antennas, and adds words off (L = 0), at N = 64 in ``top.sync`` and at N = 2,048 in ``top.sync_full``. Every cell has a run that compares every stream beat, equalized subcarrier and status register with the model. A cell that an earlier run already covers keeps that run (k1_l255_r1_w0, k8_l127_r1_w5, k1_l255_r16_w5, never_l0, poison_sync_end_k1_l31_one_antenna and the latency runs at K = 1 or 64, L = 31 and w = 5, n2048_k1_l255_r1_w0, ``top.sync_full/move_late_2_n2048_k1_l31_one_antenna``, ``top.sync_latency`` n2048_g0_k1_l31 and the w = 0 pairs of ``top.sync_static``). Every other cell has a run named after it: k<K>_l<L>_r<R>_w<w>, with _one_antenna for one antenna and n2048\_ in front at N = 2,048, and never and never_one_antenna. These runs use G = 16 (G = 512 and D = 64 at N = 2,048), B = 2, four taps and QPSK at 35 dB, and read SYNC_LAST after every word (``+word_shifts``). Each burst holds as many words as a short run allows. At N = 64 and K = 1 it reaches the first refresh after the warm-up (38 data symbols, R = 1) or word 17 (22 data symbols, R = 16), at K = 8 three words and at K = 64 two words. Runs of up to 25 data symbols send two bursts and longer ones one. At N = 2,048 a run sends one burst, which reaches word 17 at K = 1 and R = 16, two words at K = 8 and one word at K = 64. No cell with R = 16 and w = 5 reaches a refresh, because that takes 513 words.
+
+Given ``+model_evm``, a paired run measures the EVM on the reference model's equalized symbols instead of the design's, which measures a rule of the specification before the design has it.
+
+The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-extended``. ``top.sync_static`` repeats the paired comparison of evm_n2048_echo100 with L = 31 and 255, chips at the data level and 6 dB above it, w = 0, CHANGE = 4 and seeds 518 and 540 to 545, the same pairs at the recommended settings for L = 31, 127 and 255 (runs rec_*, seed 518, with 50 or more channel words after the warm-up, at most 0.5 dB worse with refreshes and no tap change sent), and the first-path measurement over seeds 600 to 999. ``top.sync_full`` moves the rest of a burst by 1, 2 and 3 samples at N = 2,048 as the move runs do at 64 points, grows a second path 20 samples after the first at N = 2,048 (rising_path_n2048_k1_l255, EVM from symbol 12 at least 0.5 dB better with refreshes), and holds the four longest static runs at 64 points. It also runs the six slip_back_* moves with the timing loop on and the window check over bursts of up to 135 symbols.
+
+``top.sync_residual`` (also under ``make test-extended``) repeats the static pairs with a residual carrier, an offset that starts at the end of the long training, so the fine estimate cannot see it. It turns the words by a quarter or half a turn over the burst (``+residual``), or it is 1% of the subcarrier spacing (``+residual_spacing``). The runs cover K = 2 and 8 (and 64 at 1%), L = 127 and 255, chips at the data level and 6 dB above, one and two antennas, and N = 64 and 2,048, with the frequency loop off and, in the runs named ``_loop``, on at kp = 3 and ki = 8. The N = 64 pairs carry 50 or more channel words after the warm-up. Each must end within 0.5 dB of the long training alone with no tap change sent. The folder also grows a second path from 0.05 of the first to equal strength under a residual carrier (rising_path_*). Refreshes must beat the long training alone by 1 dB at N = 64 and by 0.5 dB at N = 2,048. In the K = 16 runs at 1% of the spacing the path starts to rise only after the warm-up (``+rise_start``), so that the refreshes, not the warm-up, follow it.
+
+``top.sync_latency_long`` holds the latency check to bursts of 100 to 150 data symbols, long enough for a delay that grows by a few cycles with every word to reach the target. It covers N = 64 and 128 at G = 0 and N/8 (and G = 1 at N = 64), K = 1 and 2, L = 31, 63, 127 and 255, R = 1 and 2, and one and two antennas, with one tap at 35 dB, the timing loop on, a back-off of 0 and no backpressure. The 31-chip runs carry QPSK and use CHANGE = 1 as in ``top.sync_latency``, except n64_g0_k1_l31_r1, which is top.sync/latency_n64_g0_k1_l31 stretched to one burst of 120 symbols. Four runs turn both loops on under a clock offset of +200 or -200 ppm, three of them without words, and must slip the windows along the offset at least once (``+min_slips``). Two runs take N = 256 (G = 0) and N = 512 (G = 64) with K = 1 and L = 255. Every run needs a latency for every data symbol sent, compares every stream beat with the model and names the first later symbol over the target. Under a clock offset the latency is counted from input sample i / (1 + ppm 10^-6), rounded, for the sent sample i, because the generator resamples each burst from its first sample. ``top.sync_latency_long_full`` (``make test-extended``) runs one burst of 2,100 symbols at N = 64, G = 0, K = 1 and L = 31.
 
 .. list-table:: Sync-word runs that measure a figure or fail
    :header-rows: 1
@@ -167,8 +193,17 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
      - 0.00 dB, no change sent
      - Pass
    * - static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_6db, static_l255_chips_0db_k2 (three of them in ``top.sync_full``)
-     - +0.04, +0.72, +0.13 and +22.89 dB, with 10, 6, 16 and 96 tap changes sent
-     - Fail. The recommended settings send changes on a static four-tap channel at N = 64, and the K = 2 run turns its taps with the residual frequency error (channel estimator chapter, Limits).
+     - 0.00 dB in all four (-28.83, -23.16, -30.16 and -28.46 dB), no tap change sent
+     - Pass since every channel word is turned onto the phase of the level sent. Before, they sent 10, 6, 16 and 96 changes, and the K = 2 run lost 22.92 dB to the residual frequency error.
+   * - static_residual_k2_l255_turn0p5
+     - -31.11 dB with and without refreshes, no tap change sent
+     - Passes. The int design without the word phase ended at -7.28 dB on the same samples.
+   * - move runs with ``+windows`` at N = 64 and 256
+     - From the slot on, every window keeps the first path of data symbol 0 of its burst. Only symbols m + 1 to m + J - 1 are off, by the move.
+     - Pass
+   * - move_late_2_n128_g24_k1_l31_time_loop_windows
+     - Offsets by symbol 1 1 1 -1 -1 1 1 0 1 ... and 0 0 0 -2 -2 0 0 -1 0 ... (slot 5). Symbol 7 is read one sample early in both bursts.
+     - Fails. The framer drops the slip after the taken word, but the loop has counted it and sends one slip the other way, which it returns at symbol 8 (pilot tracker chapter, Sync-word corrections).
    * - move runs
      - Every word of a 2- or 3-sample move applies it at its slot, and no 1-sample move moves the windows
      - Pass
@@ -178,6 +213,9 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
    * - abort_with_sets_held
      - The held stream overruns the ring at cycle 37,411 with no product under way
      - Fails its precondition, which a held stream cannot reach.
+   * - Sync-word matrix at N = 64 (k1_l31_r1_w0 to k64_l255_r16_w5)
+     - 31-chip words with w = 0 lose bits from the first refresh on at K = 1 and 8 (six runs, bit error rates 0.0043 to 0.024 for QPSK at 35 dB). Two one-antenna runs lose bits to their channel before or without a refresh (k8_l127_r1_w0_one_antenna 0.0025, k64_l255_r16_w5_one_antenna 0.0093).
+     - The eight runs fail the bound of 0.002 and are listed. The other 59 pass, and all equal the model beat for beat.
    * - latency runs
      - Symbol 0: 548 to 635 cycles. Later symbols, refreshed ones included: 428 to 469 cycles.
      - Fail against 512 for symbol 0 only, for the reason of top.latency/g0.
@@ -191,7 +229,7 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
      - Bank 0 FREE 728 cycles before a 1,032-cycle product from the last tap would end
      - Passes with the time loop on
 
-The figures above were measured on the reviewed sync path and the least-squares pilot tracker, and the design equaled the reference model beat for beat in every run.
+The figures above were measured on the sync path with the word phase and the slip drop merged onto int, and the design equaled the reference model beat for beat in every run.
 
 .. list-table:: Sync-word runs of the extended folders
    :header-rows: 1
@@ -202,19 +240,40 @@ The figures above were measured on the reviewed sync path and the least-squares 
      - Note
    * - top.sync_static rec_l31, rec_l127 and rec_l255, chips at the data level and 6 dB above
      - 0.00 dB in all six, no tap change sent
-     - Pass. -14.50, -14.08 and -14.66 dB for both bursts of each pair, measured before the median reference lag and the joint send of the tracked taps.
+     - Pass. -14.50, -14.08 and -14.66 dB for both bursts of each pair, measured before the median reference lag and the joint send of the tracked taps. With the word phase the six pairs gave -14.51, -13.93 and -14.64 dB and again no change.
    * - top.sync_static l31_chips_*, l255_chips_0db (w = 0, CHANGE = 4)
-     - +16.3 to +18.4 dB (L = 31 at the data level), +14.3 to +16.7 dB (L = 31, 6 dB above) and +3.35 to +5.67 dB (L = 255 at the data level) in all seven seeds
+     - +15.38 to +18.35 dB (L = 31 at the data level), +13.76 to +16.96 dB (L = 31, 6 dB above) and +3.50 to +7.13 dB (L = 255 at the data level) in all seven seeds
      - Fail. These runs keep w = 0 and CHANGE = 4, against the recommended settings, which send no change on the same pairs.
    * - top.sync_static l255_chips_6db (w = 0, CHANGE = 4)
-     - +3.97 dB in seed 518 with 10 changes sent, +0.17 dB in seed 545, 0.00 dB in the other five
+     - +2.74 dB in seed 518 with 10 changes sent, 0.00 dB and no change in the other six
      - Seed 518 fails, after passing with the mask fixed at word 1.
    * - top.sync_full move runs at N = 2,048
-     - Every move of 2 or 3 samples applied at its slot, a 3-sample early move at L = 127 by -2 (one sample off, as its first-path rule allows), no bit error
-     - Pass
+     - Every move of 2 or 3 samples with the time loop off applied at its slot, a 3-sample early move at L = 127 by -2 (one sample off, as its first-path rule allows), no bit error. With the time loop on, the 2-sample early move is applied by no word, and symbols 3, 4 and 5 are read 2, 2 and 1 samples late (offsets 0 0 2 2 2 1, slot 3).
+     - move_early_2_n2048_k1_l255_time_loop fails its window check, the others pass. The int design gives the same offsets.
+   * - top.sync_full sync-word matrix at N = 2,048 (n2048_k1_l31_r1_w0_one_antenna to n2048_k64_l255_r16_w5, n2048_never, n2048_never_one_antenna)
+     - No bit error bound missed, every word found and no shift applied on the static channels, and every refresh job in its slot
+     - All 70 pass and equal the model beat for beat, run on this branch with the matrix runs at N = 64 (10 to 92 s each)
    * - top.sync_full/rising_path_n2048_k1_l255
-     - -4.99 dB with refreshes against -3.00 dB with the long training alone
+     - -5.00 dB with refreshes against -3.00 dB with the long training alone
      - Passes by 1.99 dB
+   * - top.sync_full slip_back_* (time loop on, B = 0 unless named)
+     - Moves of +2 (K = 1 and 4, and N = 2,048) and -2 (K = 2) applied by their words with no slip. The -3 move at K = 64 applied by its word. The +3 move at K = 8 applied as +2 by the word, with the windows one sample early for symbols 20 to 25 until one late slip of the loop.
+     - Every window check passes. slip_back_late_3_k8_l127 fails its bit error bound at B = 0 (0.0076 for QPSK at 35 dB), and the same burst with no move loses as many bits (0.0081) with no window moved, so the four-tap channel of seed 583 needs a back-off. Its B = 2 twin passes with no bit error.
+   * - top.sync_residual static pairs, frequency loop off
+     - 0.00 dB and no tap change in all ten: K = 2 and 8, L = 127 and 255, a quarter and half a turn, chips at the data level and 6 dB above, one and two antennas, N = 64 (-22.08 to -31.63 dB) and N = 2,048 (-16.54 to -30.29 dB), and K = 64 at 1% of the spacing (-29.92 dB)
+     - Pass
+   * - top.sync_residual static pairs, frequency loop on
+     - 0.00 dB and no tap change in all five (-21.96 to -30.94 dB)
+     - Pass
+   * - top.sync_residual/rising_path_k2_l255_turn0p5, _loop
+     - -2.05 against +0.41 dB, and -2.19 against +0.27 dB with the loop on, from symbol 30
+     - Pass by 2.46 dB
+   * - top.sync_residual/rising_path_k16_l255_residual_1pct, _loop
+     - A residual of 1% of the spacing at K = 16, the second path rising after the warm-up: -0.90 against -2.30 dB with the frequency loop off, -5.26 against -2.31 dB with it on
+     - The run with the loop off fails, 1.40 dB worse than the long training alone, because word 1 lies about a quarter turn off it (channel estimator chapter, Limits). The run with the loop on passes by 2.95 dB.
+   * - top.sync_residual/rising_path_n2048_k1_l255_turn0p25
+     - -4.00 against -3.00 dB from symbol 12
+     - Passes by 1.00 dB, against 1.99 dB with no residual
 
 Targets
 ~~~~~~~
@@ -236,7 +295,7 @@ Each target is measured by the run named, with ``make test`` unless the table sa
      - top.evm, at every size at back-off 0 and at the default back-off G/2
    * - Latency, last LLR of a symbol after its last sample, no backpressure
      - 8(N + G) cycles
-     - top.latency, at every size at G = 0, N/8 and N/4, data symbol 0 and later symbols reported apart, the K = 1 runs of top.sync and top.sync_latency with L = 31 and 255, and top.gap after a burst of each size
+     - top.latency, at every size at G = 0, N/8 and N/4, data symbol 0 and later symbols reported apart, the K = 1 runs of top.sync and top.sync_latency with L = 31 and 255, bursts of 100 to 150 symbols in top.sync_latency_long, and top.gap after a burst of each size
    * - Detection at 6 dB over four taps, false detections on noise
      - 99% of 400 bursts, two per million samples
      - top.acquisition (40 bursts, 100,000 samples), top.acquisition_full (``make test-extended``)
@@ -441,7 +500,8 @@ The slip counts equal the model's and the drift from LTS copy 1 to the last data
      - -27.90
      - -27.88
      - -0.0073, +0.0366
-The first-path rule works on correlation magnitudes with the 64-sample sign reference, so the sidelobes of the long training can move it away from the path powers. In below_ratio_n64 the rule on a float64 correlation of the received samples takes the early path at 0.35 of the power, as the RTL and the model do, with the closest candidate of the span 0.8% to 2.2% of the peak from the ratio. In above_ratio_n2048_d16 it leaves the early path at 0.65, with the closest candidate 6.4% of the peak from the ratio. FINE_CFO takes out what COARSE_CFO misses, 0.037 spacing in the second burst at D = 16, and with both copies derotated by the sum every 2,048-point run lies within 0.03 dB of the float model. The float model resumes its plateau search 48 samples after a plateau with no kept term, as the design does after a coarse rejection. Its first plateau at D = 16 ends early where the strong path begins, 40 samples after the early one.
+
+The first-path rule works on correlation magnitudes with the 64-sample sign reference, so the sidelobes of the long training can move it away from the path powers. In below_ratio_n64 the rule on a float64 correlation of the received samples takes the early path at 0.35 of the power, as the RTL and the model do, with the closest candidate of the span 0.8% to 2.2% of the peak from the ratio. In above_ratio_n2048_d16 it leaves the early path at 0.65, with the closest candidate 6.4% of the peak from the ratio. FINE_CFO takes out what COARSE_CFO misses, 0.037 spacing in the second burst at D = 16, and with both copies derotated by the sum every 2,048-point run lies within 0.03 dB of the float model. The float model resumes its plateau search 48 samples after the fall of a plateau with no kept term, 16 samples before the design's resume index after a coarse rejection. Its coarse estimate in above_ratio_n2048_d16 keeps two terms that read the early path's long training and lands 0.44 spacing off, within 0.06 of the fine estimate's alias. Resuming at the design's index drops one good term, puts the word 0.61 spacing off and the float EVM at +3.03 dB, which would leave the comparison with nothing to hold the design to, so the float model keeps 48 until its term rule is made robust to a pre-echo. Its first plateau at D = 16 ends early where the strong path begins, 40 samples after the early one.
 
 .. list-table:: Latency, last LLR after the symbol's last sample, cycles, data symbol 0 and later symbols (target 8(N + G))
    :header-rows: 1
@@ -453,37 +513,37 @@ The first-path rule works on correlation magnitudes with the 64-sample sign refe
      - G = N/4
      - Target at G = 0, N/8 and N/4
    * - 64
-     - 486 and 419
-     - 455 and 422
-     - 431 and 430
+     - 487 and 420
+     - 456 and 423
+     - 432 and 431
      - 512, 576 and 640
    * - 128
-     - 726 and 661
-     - 669 and 668
-     - 666 and 665
+     - 727 and 662
+     - 670 and 669
+     - 667 and 666
      - 1,024, 1,152 and 1,280
    * - 256
-     - 1,221 and 1,156
-     - 1,154 and 1,153
-     - 1,151 and 1,150
+     - 1,222 and 1,157
+     - 1,155 and 1,154
+     - 1,152 and 1,151
      - 2,048, 2,304 and 2,560
    * - 512
-     - 2,206 and 2,141
-     - 2,142 and 2,141
-     - 2,146 and 2,145
+     - 2,207 and 2,142
+     - 2,143 and 2,142
+     - 2,147 and 2,146
      - 4,096, 4,608 and 5,120
    * - 1,024
-     - 4,156 and 4,091
-     - 4,089 and 4,088
-     - 4,078 and 4,077
+     - 4,157 and 4,092
+     - 4,090 and 4,089
+     - 4,079 and 4,078
      - 8,192, 9,216 and 10,240
    * - 2,048
-     - 8,008 and 8,007
-     - 8,008 and 8,007
-     - 8,002 and 8,001
+     - 8,009 and 8,008
+     - 8,009 and 8,008
+     - 8,003 and 8,002
      - 16,384, 18,432 and 20,480
 
-The latency target is met at every size and guard, data symbol 0 included, on the merge of the design branches. At N = 64 and G = 0 data symbol 0 leaves 26 cycles inside the target. The figures come from top.latency (n<N>_g<G> and g<G> at 64 points).
+The latency target is met at every size and guard, data symbol 0 included, on the merge of the design branches. At N = 64 and G = 0 data symbol 0 leaves 25 cycles inside the target. The FFT's input register added one cycle to every figure of the table. The figures come from top.latency (n<N>_g<G> and g<G> at 64 points).
 
 .. list-table:: Latency with a sync word after every data symbol (K = 1, R = 1, one tap), data symbol 0 and later symbols, cycles
    :header-rows: 1
@@ -520,6 +580,73 @@ The latency target is met at every size and guard, data symbol 0 included, on th
 
 Every run meets 8(N + G), and so do the N = 64, G = 0 runs with K = 4 and 64 (symbol 0 at most 494 cycles) and the random sync runs of top.sync_random. The N = 256 to 2,048 rows come from ``top.sync_latency``. In top.sync/residual_0p2_n2048_d16 the burst whose coarse word leaves 0.2 spacing gives -31.90 dB, the same as the burst without that residual.
 
+.. list-table:: Long bursts (top.sync_latency_long), data symbol 0 and the largest later symbol, cycles
+   :header-rows: 1
+   :widths: 52 14 20 14
+
+   * - Run
+     - Symbol 0
+     - Later symbols
+     - Target
+   * - n64_g0_k1_l31_r1, r1_change1, r2_change1, l63_r1, l127_r1, l255_r2, k2_l31_r1_change1
+     - 451 to 455
+     - 423 to 424
+     - 512
+   * - n64_g0_k1_l31_r1_change1_loops_sco_m200, 3 late slips
+     - 455
+     - 424
+     - 512
+   * - n64_g0_k1_l31_r1_change1_one_antenna
+     - 339
+     - 356
+     - 512
+   * - n64_g1_k1_l31_r1_change1
+     - 481
+     - 421
+     - 520
+   * - n64_g8_k1_l31_r1_change1
+     - 419
+     - 424
+     - 576
+   * - n64_g8_k2_l63_r2_one_antenna
+     - 339
+     - 355
+     - 576
+   * - n64_g0_no_words_loops_sco_p200, early slips over two bursts
+     - 453
+     - 423
+     - 512
+   * - n64_g8_no_words_loops_sco_m200_one_antenna, late slips over two bursts
+     - 341
+     - 357
+     - 576
+   * - n128_g0_k1_l31_r1_change1, k2_l127_r2
+     - 717
+     - 685
+     - 1,024
+   * - n128_g0_no_words_loops_sco_p200, early slips
+     - 703
+     - 671
+     - 1,024
+   * - n128_g16_k1_l31_r2_change1_one_antenna
+     - 536
+     - 553
+     - 1,152
+   * - n128_g16_k2_l63_r1_loops_sco_p200, early slips
+     - 664
+     - 689
+     - 1,152
+   * - n256_g0_k1_l255_r1
+     - 1,206
+     - 1,174
+     - 2,048
+   * - n512_g64_k1_l255_r1
+     - 2,138
+     - 2,159
+     - 4,608
+
+Every run passes, and the later symbols stay flat over the whole burst. The 2,100-symbol burst of top.sync_latency_long_full (``make test-extended``) gives 451 cycles for data symbol 0 and 424 for every later symbol, with 2,095 refreshed words. Before the channel estimator took the next word's taps during the word phase, the words' correlation jobs ran 388 cycles apart against 380 cycles between words at N = 64, G = 0, K = 1 and L = 31, so from about data symbol 40 each symbol left about 8 cycles later than the one before (1,060 cycles at symbol 119 of n64_g0_k1_l31_r1), and in the 2,100-symbol burst the reads of four late words fell out of the ring. These figures were measured on the tree of this manual.
+
 .. list-table:: Second burst (N = 64, G = 0) after a burst of each size, data symbol 0 and later symbols, cycles (target 512)
    :header-rows: 1
    :widths: 22 20 26 32
@@ -530,30 +657,86 @@ Every run meets 8(N + G), and so do the N = 64, G = 0 runs with K = 4 and 64 (sy
      - Result
    * - 64, G = 16
      - 0 (the gap)
-     - 454 and 405
+     - 453 and 404
      - Passes
    * - 128, G = 32
      - 0 (the gap)
-     - 451 and 397
+     - 450 and 396
      - Passes
    * - 256, G = 64
      - 93 (the gap)
-     - 480 and 414
+     - 479 and 413
      - Passes
    * - 512, G = 128
      - 349 (the gap), 0
-     - 480 and 414, 1,045 and 916
+     - 479 and 413, 1,045 and 916
      - Passes at the gap, listed inside it
    * - 1,024, G = 256
      - 861 (the gap)
-     - 484 and 414
+     - 483 and 413
      - Passes
    * - 2,048, G = 512
      - 1,885 (the gap), 0
-     - 480 and 414, 6,911 and 6,782
+     - 479 and 413, 6,911 and 6,782
      - Passes at the gap, listed inside it
 
-Every second burst arrives complete and equal to the model, and at the gap of the framer chapter it meets the target after a burst of every size. Inside the gap only its latency is over the target, which one shared FFT cannot avoid. The latency figures in this section were measured on the merge of the design branches.
+Every second burst arrives complete and equal to the model, and at the gap of the framer chapter it meets the target after a burst of every size. Inside the gap only its latency is over the target, which one shared FFT cannot avoid. The latency figures of this table were measured by the CI run on the tree of this manual.
+
+.. list-table:: Re-arm runs, on the merge with the detector's re-arm index (r is the resume index, E the plan end)
+   :header-rows: 1
+   :widths: 28 36 18 18
+
+   * - Run
+     - Model's first passing sample and detection
+     - 20 MSps
+     - 1.25 MSps
+   * - reject_n2048_d16
+     - r - 30, r + 15
+     - Passes
+     - Passes
+   * - reject_n2048_d64
+     - r - 104, r + 15
+     - Passes
+     - Passes
+   * - close_before_n2048_d16
+     - r - 1, r + 15
+     - Passes
+     - Passes
+   * - close_after_n2048_d16
+     - r + 1, r + 16
+     - Passes
+     - Passes
+   * - timeout_n2048_d16
+     - Two timeouts, each followed by a detection at r + 15
+     - Passes
+     - Passes
+   * - bank_d64_to_d16_n2048
+     - Sums restarted at E + 16, detection at E + 16 + 2D + 15
+     - Passes
+     - Passes
+   * - bank_d16_to_d64_n2048
+     - Sums restarted at E + 16, detection at E + 16 + 2D + 15
+     - Passes
+     - Passes
+
+Every passing run is equal to the model in every stream beat, equalized subcarrier and status register. On the design before the re-arm index every 20 MSps run but close_after_n2048_d16 differed from the model, because the detector resumed at the live sample of the pulse's cycle. top.range/pre_echo_below_ratio_n2048 and top.gap/inside_n2048_d64 now equal the model, and the second is listed only for the latency inside the gap. Before the correlator feeder ended a rejected pass once its reads had drained, the burst after the rejection at 1.25 MSps with D = 64 was detected and estimated but never handed over, so it stayed open and the detector stayed busy, also on the design before the re-arm index. At that rate the rejection came before the pass had read the ring word after its last search sample, and the pass waited for that word.
+
+.. list-table:: Third burst after a 64-point burst inside the gap of a 2,048-point burst (top.gap, ``make test``)
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Run
+     - Result
+   * - third_n2048_d16_gap4, third_n2048_d16_gap200
+     - The second burst's re-arm pulses 347 samples after its resume index r = 13,536 has arrived, and the detector decides again from 13,873. The third burst, starting 4 and 200 samples after the second, is never detected (DETECT_COUNT 2), in the design and the model alike (listed)
+   * - third_n2048_d64_gap4, third_n2048_d64_gap200
+     - The same with D = 64 in the first burst, r = 14,016 and decisions from 14,353 (listed)
+   * - third_n2048_d16_gap300, third_n2048_d64_gap300
+     - The third burst's short training passes the late resume, and it is detected 15 samples after it (13,888 and 14,368) and received whole, equal to the model. Its fine window ends 2,352 cycles after the second burst, past T, but data symbol 0 leaves 4,077 cycles after its last sample and later symbols up to 3,948, against 512 (listed)
+   * - third_n2048_d16_gap1000, third_n2048_d64_gap1000
+     - Detected after the late resume and received whole. The fine window ends 5,152 cycles after the second burst, and data symbol 0 leaves 1,277 cycles after its last sample and later symbols up to 1,148, against 512 (listed)
+
+Before the model followed a late re-arm, the gap4 and gap200 runs differed from the model in DETECT_COUNT and the status registers, because the model resumed at r and detected the third burst (at 13,559 in third_n2048_d16_gap4). With ``+model_rearm_on_time``, which gives the model every re-arm at its index as before, third_n2048_d16_gap300 detects the third burst at 13,859 in the model against 13,888 in the design, and 93 of its LLR beats, COARSE_CFO and FINE_CFO differ.
 
 .. list-table:: Corner cases at the top level
    :header-rows: 1
@@ -573,10 +756,10 @@ Every second burst arrives complete and equal to the model, and at the gap of th
      - Passes. With the register reset values and a 10-repeat training every burst 7 to 30 dB above the gain's starting point is detected and received, with 98 to 137 clipped samples before each detection and none after it. The 24-repeat runs pass with the reset values and with the long-training settings of agc_clip.
    * - Carrier offset just inside and outside the coarse limit
      - top.range/cfo_wrap_*
-     - The coarse word reads the offset inside and the alias outside at every size and D. Outside the limit most bursts whose first path lands late are now rejected by the search window rule, and one at 2,048 points and D = 64 still completes with its plan ending 492 samples after its last sample, before its status is read. Fails at 2,048 points and D = 16 outside the limit, where two bursts that the model rejects are aborted.
+     - The coarse word reads the offset inside and the alias outside at every size and D. Outside the limit most bursts whose first path lands late are now rejected by the search window rule, and one at 2,048 points and D = 64 still completes with its plan ending 492 samples after its last sample, before its status is read. At 2,048 points and D = 16 outside the limit one burst completes and three are rejected, as in the model.
    * - Pre-echo stronger or weaker than the first-path ratio
      - top.range/pre_echo_*
-     - FIRST_PATH lands on the early path above the ratio and on the strong path below it in every run. The 2,048-point bursts decode at D = 64 and fail at D = 16.
+     - FIRST_PATH lands on the early path above the ratio and on the strong path below it in every run, and every burst equals the model at D = 16 and 64, also at 1.25 MSps.
    * - Sample index across its 32-bit wrap
      - none
      - Not run at the top level (see above)
@@ -756,7 +939,7 @@ The test plan's cover points are checked at the ports of ``ok_ofdm_rx`` by ``ok_
 Results
 ~~~~~~~
 
-The figures below come from ``make test COVERAGE=1 JOBS=7`` and ``make coverage`` on the merged tree of this round, on a machine shared with a placement run (917 s for the tests, 43 s for the merge and check). 426 runs passed, the 6 listed runs failed, and no run failed that is not listed. Every one of the 169 cover points was hit, and no line or branch is excluded.
+The figures below come from ``make test COVERAGE=1 JOBS=6`` and ``make coverage`` on the merged tree of this round, on a machine shared with a placement run and Yosys runs (1,174 s for the tests). 453 runs passed, the 5 listed runs failed, and no run failed that is not listed. Every one of the 169 cover points was hit, and no line or branch is excluded.
 
 .. list-table:: Line and branch coverage per unit folder
    :header-rows: 1
@@ -769,26 +952,26 @@ The figures below come from ``make test COVERAGE=1 JOBS=7`` and ``make coverage`
      - 50 of 50 (100.0%)
      - 75 of 76 (98.7%)
    * - chest
-     - 198 of 212 (93.4%)
-     - 189 of 200 (94.5%)
+     - 247 of 263 (93.9%)
+     - 235 of 248 (94.8%)
    * - common
-     - 80 of 89 (89.9%)
-     - 168 of 174 (96.6%)
+     - 85 of 96 (88.5%)
+     - 170 of 176 (96.6%)
    * - demap
-     - 57 of 72 (79.2%)
-     - 55 of 56 (98.2%)
+     - 60 of 75 (80.0%)
+     - 57 of 58 (98.3%)
    * - detect
-     - 54 of 54 (100.0%)
-     - 94 of 96 (97.9%)
+     - 63 of 63 (100.0%)
+     - 110 of 112 (98.2%)
    * - eq
-     - 73 of 76 (96.1%)
-     - 81 of 84 (96.4%)
+     - 88 of 92 (95.7%)
+     - 86 of 90 (95.6%)
    * - fft
-     - 357 of 358 (99.7%)
-     - 179 of 180 (99.4%)
+     - 358 of 359 (99.7%)
+     - 177 of 178 (99.4%)
    * - framer
-     - 507 of 517 (98.1%)
-     - 434 of 442 (98.2%)
+     - 520 of 530 (98.1%)
+     - 475 of 482 (98.5%)
    * - frontend
      - 83 of 83 (100.0%)
      - 125 of 126 (99.2%)
@@ -802,17 +985,21 @@ The figures below come from ``make test COVERAGE=1 JOBS=7`` and ``make coverage`
      - 131 of 131 (100.0%)
      - 88 of 88 (100.0%)
    * - timing
-     - 86 of 87 (98.9%)
+     - 88 of 89 (98.9%)
      - 163 of 164 (99.4%)
    * - Total
-     - 1,765 of 1,820 (97.0%)
-     - 1,789 of 1,824 (98.1%)
+     - 1,862 of 1,922 (96.9%)
+     - 1,899 of 1,936 (98.1%)
 
 Without ``--output-split-cfuncs`` the top-level coverage build did not finish in 18 minutes, and with it the same build took 226 s at a load of about 8. The CI time of ``.ci/run`` is given in the README.
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, one-line faults drawn once by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the units' RTL, 15 by its control-logic rule and 15 others, each with its old text, new text and the unit test that must catch it. A fault is applied to a copy of the tree, never to the product, by ``dv/mutants/run.py``. A mutant is killed when its test fails through a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. A mutant's runs stop at its first killing run, and a survivor has run every run of its test. ``make mutants`` runs the rows of the units listed in ``dv/mutants/ci_units.txt`` and fails on a survivor that ``dv/mutants/waivers.tsv`` does not explain.
+``dv/mutants/mutants.tsv`` holds deliberate test bugs, 30 one-line faults drawn once by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the units' RTL, 15 by its control-logic rule and 15 others, and one placed by hand (M42, below). Each row gives the old text, the new text and the unit test that must catch it. A fault is applied to a copy of the tree, never to the product, by ``dv/mutants/run.py``. A mutant is killed when its test fails through a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. A mutant's runs stop at its first killing run, and a survivor has run every run of its test. ``make mutants`` runs the rows of the units listed in ``dv/mutants/ci_units.txt`` and fails on a survivor that ``dv/mutants/waivers.tsv`` does not explain.
 
-Of the 30 first drawn, 26 were killed on the first run. M09 left the table when the packer's burst-close register was renamed and M31 was drawn in its place, and M19 left when its framer line was rewritten and M32 was drawn. M08 left with the framer's acquisition rewrite and M24, M25 and M28 with the pilot tracker's, and M33 to M36 were drawn in their place by the same script. M13 survived once because the correlator feeder started on its own condition instead of the handshake, and the checker ``ok_framer_feeder_checker`` now kills it. On the tree of this manual 28 mutants are killed. M30 is proved equivalent by eqy and M29 by a SymbiYosys miter under the input rule that accepted pairs are at least 4 cycles apart (``make mutant-proofs``), and both are waived with that reason in ``dv/mutants/waivers.tsv``.
+Of the 30 first drawn, 26 were killed on the first run. M09 left the table when the packer's burst-close register was renamed and M31 was drawn in its place, and M19 left when its framer line was rewritten and M32 was drawn. M08 left with the framer's acquisition rewrite and M24, M25 and M28 with the pilot tracker's, and M33 to M36 were drawn in their place by the same script. M06, M20, M23, M34 and M36 left with the framer's rework for logic depth, and M37 to M41 were drawn in their place. M13 survived once because the correlator feeder started on its own condition instead of the handshake, and the checker ``ok_framer_feeder_checker`` now kills it. On the tree of this manual 29 mutants are killed, M42 (below) among them. M30 is proved equivalent by eqy and M29 by a SymbiYosys miter under the input rule that accepted pairs are at least 4 cycles apart (``make mutant-proofs``), and both are waived with that reason in ``dv/mutants/waivers.tsv``.
+
+M42 was not drawn. It is placed by hand on the equalizer's latch condition, where it removes the term that holds a latch while the previous weight factor is formed (``!weight_busy``), and its kind ``directed`` keeps it out of both halves of the draw. The window pairs of unit.eq catch it. In each pair a burst without pilots is cut short after 1 to 13 poisoned beats with no marker, and a burst without pilots follows with no input gaps, so its first beat reaches the head 4 to 16 cycles after the first latch, inside the 17 cycles in which the first factor is formed. The tracker stand-in posts for the second burst two cycles after its ``pilot_none`` beat, as early as the tracker does. The testbench fails when a second burst reaches the head 17 or more cycles after the first latch, or when the second burst of any pair goes unchecked.
+
+Without the term the second latch falls in the cycle its beat reaches the head. A latch 12 to 15 cycles after the first gives the second burst's first data bin a factor formed partly or wholly from the first burst's noise variance and LLR_SCALE, so its weight differs from the model's. Latches 4 to 11 and 16 cycles after the first still give the model's weights, because the second burst's settings reach the first factor in time, or the second factor is in place before the first data bin reaches the weight multiplier, or the second start clears the ready state that the first factor would set. With the mutant applied by ``dv/mutants/run.py M42``, unit.eq fails on both seeds with four weight mismatches, one in each pair whose second latch falls 12 to 15 cycles after the first. The same mutant applied to the tree before the window pairs passes both seeds.

@@ -23,9 +23,9 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 - DC removal, power measurement, AGC with clip fast-attack, deadband hysteresis once the gain has settled, and a settling flag that holds off detection until the gain has settled. The register reset values are loop settings that settle within a 10-repeat short training. A 4,096-sample ring buffer per antenna.
 - Delay-and-correlate burst detection with a binary16 normalized metric, minimum power, rise and fall dwell and a fall timeout. Every sample is decided on the bank it started with.
 - Coarse CFO from a binary16 sum of the repeat correlation, limited to the terms clear of the plateau fall whose plateau test also passed D samples later (a burst with no such term is rejected), aligned to 20 bits and taken through a pipelined CORDIC within 1.5 LSB.
-- One acquisition pass per burst streams the LTS search from just behind the live samples in whole ring words, beside a running sum of the lag-N products. The fine estimate is cut from that sum over a window placed once the first path is known, so both LTS copies are read after it and derotated by the coarse plus fine frequency from one stored anchor, and the channel estimator combines them with no further rotation. A rejected burst re-arms the detector from a sample fixed by the burst.
+- One acquisition pass per burst streams the LTS search from just behind the live samples in whole ring words, beside a running sum of the lag-N products. The fine estimate is cut from that sum over a window placed once the first path is known, so both LTS copies are read after it and derotated by the coarse plus fine frequency from one stored anchor, and the channel estimator combines them with no further rotation. Every re-arm names the first sample that the detector decides after it, a fixed number of samples after the burst's re-arm sample, so the detector restarts there whatever the sample rate and the processing latency.
 - LTS timing with a 64-tap adder-only correlator, a peak-quality check and a first-path search in blocks of 32 candidates at a fixed time, the search window placed with a margin before copy 1 and a late first path rejected.
-- Sync words of 31 to 255 chips after every K-th data symbol on the same adder cells as a 64-lag bank. A word is measured from a reference lag, the median of its nominal place, its first path and the place its peak gives the search's first path, so a static channel never moves the windows and a real move of the path is followed. Every R-th found word refreshes the channel estimate: its 32 taps, taken from the word's own reference lag, are averaged with weight 2^-w after a warm-up of 2^w channel words, a tap joins the tracked set once its average reaches 1/8 of the strongest, and the tracked taps are sent together through a CIR product with four matrix elements a cycle and an FFT job once one of them has moved by 2^-c of the strongest. A word's shift and refresh apply from data symbol m + J, and a poisoned word read counts as a missed word.
+- Sync words of 31 to 255 chips after every K-th data symbol on the same adder cells as a 64-lag bank. A word is measured from a reference lag, the median of its nominal place, its first path and the place its peak gives the search's first path, so a static channel never moves the windows and a real move of the path is followed. Every R-th found word refreshes the channel estimate: its 32 taps, taken from the word's own reference lag, are averaged with weight 2^-w after a warm-up of 2^w channel words, a tap joins the tracked set once its average reaches 1/8 of the strongest, and the tracked taps are sent together through a CIR product with four matrix elements a cycle and an FFT job once one of them has moved by 2^-c of the strongest. Each channel word after the first is turned onto the phase of the level already sent before it is averaged, so a residual carrier neither shrinks nor turns the average. A word's shift and refresh apply from data symbol m + J, a loop slip in the direction of a taken word is dropped, and a poisoned word read counts as a missed word.
 - Second-order residual-frequency and timing-drift loops from the pilots, applied from symbol m + 2 through the NCO anchor and sample slips. The common phase and slope come from one least-squares line through the unwrapped pilot phases, with every pilot weighted equally, so unequal magnitudes give no bias.
 - One radix-2² FFT engine for every size from 64 to 2,048 with full word growth, three reorder slots and a list-driven readout.
 - Least-squares channel estimation on both LTS copies with copy combining, noise variance and SNR, smoothing with the window phase ramp removed, and a binary16 channel store.
@@ -46,7 +46,7 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 
 ## Use
 
-The test command is `make lint test elab coverage formal mutants COVERAGE=1`. `.ci/run` installs what it needs and runs these targets in two make calls, `make -k lint elab formal` on two jobs beside `make -k test coverage mutants COVERAGE=1` on every core. With `COVERAGE=1` the tests are built with line, branch and user coverage and keep their data, and `make coverage` then merges and checks that data, so the suite runs once. A clean clone of commit 28f8bca ran `.ci/run` with an empty HOME in 20.6 minutes (1,237 s) on eight cores with no other work on the machine: 426 runs passed with the 6 listed failures, coverage and formal (15 of 15) passed, and 28 mutants were killed with M29 and M30 waived as proved equivalent. The tools are Verilator 5.052 with `verilator_coverage`, slang, Verible, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and ml-dtypes, ccache for the Verilator builds, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
+The test command is `make lint test elab coverage formal mutants COVERAGE=1`. `.ci/run` installs what it needs and runs these targets in two make calls, `make -k lint elab formal` on two jobs beside `make -k test coverage mutants COVERAGE=1` on every core. With `COVERAGE=1` the tests are built with line, branch and user coverage and keep their data, and `make coverage` then merges and checks that data, so the suite runs once. A clean clone of commit a6ca9c5 ran `.ci/run` with an empty HOME in 20.1 minutes (1,203 s) on eight cores: 562 runs passed with the 23 listed failures, coverage (97.0% of lines, 98.1% of branches, 169 of 169 cover points), lint, elab and formal (15 of 15) passed, and 29 mutants were killed with M29 and M30 waived as proved equivalent. The tools are Verilator 5.052 with `verilator_coverage`, slang, Verible, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and ml-dtypes, ccache for the Verilator builds, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
 
 | Target | What it does |
 |---|---|
@@ -65,7 +65,7 @@ ml-dtypes provides no IEEE binary16 type, so the binary16 reference values come 
 
 ## Measured results
 
-Each figure was measured by the named test under the named make target on 2026-12-21, two antennas unless stated. The `make test` figures come from the merged tree of this round before its last merge, which changed the sync-word testbench and the model's bookkeeping but no RTL, and the model, top.sync and top.sync_random runs were repeated after it. The `make test-extended` figures come from commit abe9d2c, whose RTL differs from this README's tree only by the removal of an unused interface file. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`, which derotates the LTS copies by the coarse plus fine estimate and runs its own pilot loops.
+Each figure was measured by the named test under the named make target on 2026-12-21, two antennas unless stated. The `make test` figures come from `make test COVERAGE=1` on the merged tree of this round, whose RTL is this README's. The `make test-extended` figures come from commit abe9d2c of the previous round, except the folders top.rearm_full, top.sync_full, top.sync_residual and top.sync_static, which were run in an earlier session of this round on the designers' and verifiers' merged branches, and top.sync_latency, top.sync_latency_long_full and the listed seeds of top.stress_full, which were run on the merged tree of this session, as the rows say. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`, which derotates the LTS copies by the coarse plus fine estimate and runs its own pilot loops.
 
 | Target (requirements) | Required | Measured | Make target, test |
 |---|---|---|---|
@@ -78,12 +78,13 @@ Each figure was measured by the named test under the named make target on 2026-1
 | Equalized EVM against the float64 receiver, 30 dB, 256-QAM, G = N/4 (G = 16 at N = 64), back-off 0 | within 0.5 dB at every FFT size | D = 16: 0.03, 0.03, 0.02, 0.02, 0.03 and 0.01 dB at N = 64 to 2,048. D = 64: 0.02, 0.02, 0.04, 0.03 and 0.04 dB at N = 128 to 2,048 | `make test`, top.evm |
 | Same, back-off G/2 | | D = 16: 0.01, 0.02, 0.04, 0.00, 0.03 and 0.03 dB at N = 64 to 2,048. D = 64: 0.01, 0.02, 0.03, 0.02 and 0.02 dB at N = 128 to 2,048 | `make test`, top.evm |
 | Same, an early path above the first-path ratio | | 0.02 dB at N = 64, 0.01 dB at N = 2,048 with D = 64 (also beyond the span) and 0.02 dB with D = 16 | `make test`, top.pre_echo |
-| Latency, last LLR after the symbol's last sample, no backpressure, N = 64 | two symbol periods, 8(64 + G) cycles | G = 0: 486 cycles for data symbol 0 and 419 for later symbols (limit 512). G = 8, 10, 12, 14 and 16: 455, 449, 439, 433 and 431 for symbol 0 (limits 576 to 640) | `make test`, top.latency/g0 to g16 |
-| Same, N = 128 to 2,048, G = 0, N/8 and N/4 | 8(N + G) cycles | Data symbol 0 at G = 0: 726 (limit 1,024), 1,221, 2,206, 4,156 and 8,008 cycles. At G = N/8: 669, 1,154, 2,142, 4,089 and 8,008. At G = N/4: 666, 1,151, 2,146, 4,078 and 8,002. Later symbols take no longer | `make test`, top.latency/n128_g0 to n2048_g512 |
-| Same, with a sync word after every symbol (K = 1) and refreshes, N = 64 | 8(64 + G) cycles | G = 0: symbol 0 485 (L = 255) and 494 (L = 31), later symbols 425 at most. G = 8: 453 and 450. G = 16: 424 and 425. K = 4 and 64: 482 to 484 | `make test`, top.sync/latency_n64_g0_*, n64_g8_*, n64_g16_* |
-| Same, K = 1, N = 128 to 2,048 | 8(N + G) cycles | Data symbol 0 at G = 0: 724 to 730 cycles at N = 128 (limit 1,024), 1,216 to 1,219 at 256, 2,176 to 2,198 at 512, 4,129 to 4,157 at 1,024 and 7,989 to 8,006 at 2,048, with L = 31 and 255. At G = N/8 and N/4 and for later symbols no run takes longer than at G = 0 | `make test` (N = 128, top.sync/n128_*), `make test-extended` (top.sync_latency) |
+| Latency, last LLR after the symbol's last sample, no backpressure, N = 64 | two symbol periods, 8(64 + G) cycles | G = 0: 485 cycles for data symbol 0 and 418 for later symbols (limit 512). G = 8, 10, 12, 14 and 16: 454, 448, 438, 432 and 430 for symbol 0 (limits 576 to 640) | `make test`, top.latency/g0 to g16 |
+| Same, N = 128 to 2,048, G = 0, N/8 and N/4 | 8(N + G) cycles | Data symbol 0 at G = 0: 725 (limit 1,024), 1,220, 2,205, 4,155 and 8,007 cycles. At G = N/8: 668, 1,153, 2,141, 4,088 and 8,007. At G = N/4: 665, 1,150, 2,145, 4,077 and 8,001. Later symbols take no longer | `make test`, top.latency/n128_g0 to n2048_g512 |
+| Same, with a sync word after every symbol (K = 1) and refreshes, N = 64 | 8(64 + G) cycles | G = 0: symbol 0 484 (L = 255) and 493 (L = 31), later symbols 424 at most, also over a burst of 120 data symbols (L = 31, latency_n64_g0_k1_l31_long). G = 8: 452 and 449. G = 16: 420 both. K = 4 and 64: symbol 0 451 to 483, later symbols 456 at most | `make test`, top.sync/latency_n64_g0_*, n64_g8_*, n64_g16_* |
+| Same, K = 1, N = 128 to 2,048 | 8(N + G) cycles | Data symbol 0 at G = 0: 739 and 745 cycles at N = 128 (limit 1,024), 1,231 and 1,234 at 256, 2,191 and 2,213 at 512, 4,144 and 4,172 at 1,024 and 8,004 and 8,021 at 2,048, with L = 31 and 255. At G = N/8 and N/4 symbol 0 takes less, and later symbols take at most 685, 1,174, 2,159, 4,112 and 8,025 cycles | `make test` (N = 128, top.sync/n128_*), `make test-extended` (top.sync_latency, run on the merged tree of this round) |
+| Same, bursts of 100 to 150 data symbols, N = 64 to 512, with and without words, loops and clock offsets | 8(N + G) cycles | Every run holds the limit over its whole burst. Later symbols take at most 424 cycles at N = 64 (G = 0, 1 and 8, two antennas, K = 1 and 2, L = 31 to 255, R = 1 and 2), 689 at N = 128, 1,174 at N = 256 and 2,159 at N = 512 (G = 64). Data symbol 0 takes at most 481 cycles at N = 64 (G = 1) | `make test`, top.sync_latency_long |
 
-A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 451 to 484 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below).
+A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). Such a burst re-arms only once the plan half is free, 347 samples after its resume index has arrived after a 2,048-point burst, and the detector decides again 337 samples past that index, in the design and the model alike (`make test`, top.gap/third_*). A third burst that starts 300 or 1,000 samples after it is received whole, but its data symbol 0 leaves 4,077 and 1,277 cycles after its last sample although its fine window ends past the gap after the second burst, and one that starts 4 or 200 samples after it is lost (both listed below).
 
 Loops on and off, 256-QAM at 30 dB, equalized EVM of the RTL against the float64 receiver running its own loops on the same samples:
 
@@ -96,11 +97,21 @@ Loops on and off, 256-QAM at 30 dB, equalized EVM of the RTL against the float64
 | Same, 100 data symbols, D = 16 and 64 | D = 16: -23.19 against -23.20 dB and -23.04 against -23.07 dB. D = 64: -23.14 against -23.15 dB and -23.44 against -23.44 dB. 13 slips each | not run | `make test-extended`, top.loops_full/sco_*_n2048* |
 | +2% left after the long training, N = 2,048, D = 16 and 64 | D = 16: -27.78 against -27.79 dB. D = 64: -31.50 against -31.55 dB | -25.28 and -27.07 dB | `make test-extended`, top.loops_full/residual_p2pct_n2048, residual_p2pct_n2048_d64 |
 
-Sync words (`make test`, top.sync, with the channel estimator chapter's recommended w and c for each word): on a channel that turns over a 60-symbol burst, refreshes and averaging give -7.56 dB against -5.24 dB with the long training alone (one tap, evm_slow_channel) and -17.80 against -7.98 dB (four taps, evm_slow_channel_4taps). A second path 8 samples after the first, rising from 1/16 of its amplitude to equal strength over the burst, gives -1.44 dB against +0.35 dB (rising_path_k2_l255). On a static channel with two equal paths 100 samples apart at N = 2,048 the same burst gives -14.33 dB with its refreshes and without them (evm_n2048_echo100, bound 0.2 dB). A 0.01-spacing carrier step 40 symbols after a word at K = 64 is followed to 0.01007 spacing (cfo_step_k64). Moves of the whole channel by 1, 2 and 3 samples in both directions, with the timing loop on and off, are received within the bit error bound, and a poisoned word read at four delays counts as a missed word. These EVM figures are against the transmitted points, since the float64 receiver has no sync words.
+Sync words (`make test`, top.sync, with the channel estimator chapter's recommended w and c for each word): on a channel that turns over a 60-symbol burst, refreshes and averaging give -15.24 dB against -5.24 dB with the long training alone (one tap, evm_slow_channel) and -16.28 against -7.98 dB (four taps, evm_slow_channel_4taps). A second path 5 samples after the first, rising from 0.05 of its amplitude to equal strength over the burst, gives -2.22 dB against +0.35 dB (rising_path_k2_l255). On a static channel with two equal paths 100 samples apart at N = 2,048 the same burst gives -14.33 dB with its refreshes and without them (evm_n2048_echo100, bound 0.2 dB). A static four-tap channel whose words turn by half a turn over the burst with the frequency loop off gives -31.11 dB both ways with no change sent (static_residual_k2_l255_turn0p5), and the static runs at the recommended settings give 0.00 dB with no change sent (static_l255_chips_6db, static_l31_chips_6db). A 0.01-spacing carrier step 40 symbols after a word at K = 64 is followed to 0.01007 spacing (cfo_step_k64). Moves of the whole channel by 1, 2 and 3 samples in both directions, with the timing loop on and off, are received within the bit error bound, the time-loop runs check every data window against the path (one listed run reads one symbol a sample early), and a poisoned word read at four delays counts as a missed word. These EVM figures are against the transmitted points, since the float64 receiver has no sync words.
 
-Coverage (`make test COVERAGE=1` and `make coverage`, the whole `make test` suite): 97.0% of the RTL's lines, 98.1% of its branches, and 169 of 169 cover points of the test plan, with no exclusion.
+The sync-word matrix (K = 1, 8 and 64 and never, L = 31, 127 and 255, R = 1 and 16, w = 0 and 5, one and two antennas) has a run in every cell at N = 64 (`make test`, top.sync, 67 runs added to 7 cells already covered) and at N = 2,048 (`make test-extended`, top.sync_full, 70 runs added to 4 cells already covered), and every run equals the model beat for beat. All 70 runs at N = 2,048 pass. At N = 64 six runs with 31-chip words and w = 0 lose bits from the first refresh on, and two one-antenna runs lose bits to their channel without a refresh (listed below).
 
-Implementation: the units at the start of this round came to about 1.58 million standard cells and 18.4 mm2 of cells (`make synth-unit` on c017dc2). Six units were placed this round on the RTL at its start (`make place-unit`, slow corner): the front end (+1.48 ns), detector (+1.05 ns), coarse unit (+3.87 ns) and equalizer (+1.29 ns) meet 12.5 ns, the register file misses by 1.16 ns from `penable` (removed from the RTL since) and the banded pilot tracker by 0.24 ns. The least-squares pilot tracker synthesizes to 82,082 cells and 0.90 mm2 (128,550 and 1.42 mm2 before) with +2.68 ns before placement. The per-unit tables and what was not run are in the implementation chapter. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft).
+The channel estimator takes the next word's taps during the word phase of the word before, so channel words can follow each other every 356 cycles against 380 cycles between words at N = 64, G = 0, K = 1 and L = 31. The two runs written to reach a hold of `sync_taps` after a fall of the reference lag (`make test`, top.sync/stall_*, R = 2) find no tap held, so their state is no longer reached, and their symbols leave within 484 cycles (listed below).
+
+Sync words, longer runs (`make test-extended`, run in this round on the merged sync branches): the four static runs that sent changes before each word was turned onto the phase of the level sent now send none and end at 0.00 dB, among them static_l255_chips_0db_k2 (K = 2, frequency loop off) at -28.46 dB both ways, which lost 22.92 dB before (top.sync_full). The static pairs of top.sync_residual put a residual carrier of a quarter or half a turn over the burst, or 1% of the spacing, on static channels at K = 2, 8 and 64, L = 127 and 255, one and two antennas, N = 64 and 2,048, with the frequency loop off and on, and each ends at 0.00 dB against the long training alone with no change sent. A rising second path under a half-turn residual gives -2.05 dB against +0.41 dB (loop off) and -2.19 against +0.27 dB (loop on), and at N = 2,048 under a quarter turn -4.00 against -3.00 dB. With the loop off and a 1% residual at K = 16 the rising path loses 1.40 dB (listed below).
+
+Re-arm (`make test`, top.rearm at 20 MSps, and `make test-extended`, top.rearm_full at 1.25 MSps, the latter run on the merged acquisition branches): after a search rejection, a fall timeout and a plan end that changes D from 16 to 64 or back at N = 2,048, the detector decides again from the sample that the specification names, 16 samples after the burst's re-arm sample, and restarts its sums there, equal to the model at both rates. A rejected pass at 1.25 MSps with D = 64 hung the next burst before this round, which top.rearm_full/reject_n2048_d64_1m25 found and which is fixed.
+
+Random stress (`make test`, top.stress, 26 runs of random burst mixes over every FFT size, guards, training lengths, constellations, one and two antennas, sync words on and off, output backpressure, commits staged during bursts, soft resets and forced ring overruns): every run passes, compared with the model beat by beat. They found that an aborted burst's end marker could enter the channel estimator's forwarding buffer during the last store writes of copy 2 or a refresh, which is fixed (the design review table gives the covering runs). The 100-seed sweep top.stress_full (`make test-extended`) was run whole before the fixes of this session, and on the final tree only its six seeds that had failed on the channel estimator and two that had failed on the testbench's re-arm handling: all pass except seed_1061 (listed below).
+
+Coverage (`make test COVERAGE=1` and `make coverage`, the whole `make test` suite): 96.9% of the RTL's lines, 98.1% of its branches, and 169 of 169 cover points of the test plan, with no exclusion.
+
+Implementation: in generic gates (`make gates-units` on the RTL of this README) the design went from 733,830 cells at the start of this round to 620,976, with 90,470 flip-flops, all bit for bit. The FFT, equalizer and demapper fell by 20 to 30%, and the channel estimator by 24%, most of it from moving its sync-word rows, averaged taps and sent levels into twelve two-port macros. The framer grew to 72,167 cells in its rework for logic depth, which took its longest generic path from 157 to 54 gates (`dv/unit/framer/depth.tcl`). The whole design went through the flow's synthesis once (`make synth`, on commit f5801ca, before this round's changes to the FFT, register file, framer and channel estimator), in 90 minutes: 1,610,688 cells, of which 845,310 are buffers that placement removes, 18.75 mm2 of standard cells (12.47 mm2 without the buffers) and 73 macros, 25.78 mm2 in all. Three units were placed on the RTL at the start of this round (`make place-unit`, slow corner, before the flow's timing repair): the pilot tracker meets 12.5 ns (+2.61 ns, 44,797 cells after placement), the FFT meets it from register to register (+1.20 ns) and missed by 1.83 ns from its `job.header` input, and the register file meets it from register to register (+2.56 ns) and missed by 0.53 ns at `prdata`. Both port paths were changed in the RTL after those runs and were not placed again. The per-unit tables and what was not run are in the implementation chapter. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft).
 
 ## Known issues
 
@@ -108,21 +119,33 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 
 | Issue | Kind | Reason or state |
 |---|---|---|
-| A static four-tap channel with refreshes at the recommended settings still sends tap changes, and at K = 2 with the frequency loop off loses 22.92 dB against the long training alone (top.sync/static_l255_chips_6db, top.sync_full/static_l127_chips_0db, static_l127_chips_6db_one_antenna, static_l255_chips_0db_k2) | data corruption | The residual frequency turns each word's taps between words, and averaging a turning tap shrinks it, so the refresh writes a store that is too small. Removing each word's common phase before the average was proposed and not built. |
-| The paired static-channel runs at w = 0 and CHANGE = 4, settings the channel estimator chapter does not recommend, lose 3 to 18 dB against the long training alone (top.sync_static) | limit | The chapter's Settings table gives w and c for each word length and chip level. |
-| After a re-arm that changes D, the detector restarts its sums at the live sample of the activation cycle, which follows the ring word that completes the re-arm sample by 6 to 21 cycles, where the model restarts at a fixed sample (top.gap/inside_n2048_d64, top.range/pre_echo_below_ratio_n2048) | design differs from the model | The re-arm sample of a rejection is fixed in the design and the model. A sample index carried with the re-arm, so that the detector decides again from a fixed sample, was specified for the interface and not built. |
-| A 64-point burst inside the gap after a larger burst leaves data symbol 0 1,045 cycles (after 512 points) and 6,911 cycles (after 2,048 points) after its last sample, against 512 (top.gap/inside_n512, inside_n2048) | limit | One shared FFT. Every LLR arrives and equals the model. The framer chapter gives the gap from which the target holds, and the at-gap runs meet it. |
-| The first-symbol budget at N = 64, G = 0 holds only while the fall dwell plus D plus the window margin stays within about 44 samples | limit | Stated in the framer chapter. No top-level run places the fall that late. Removing it needs the pass to start at the fall and hold the search beats until the coarse word is known. |
+| With the frequency loop off, word 1 of a burst keeps the angle that the residual frequency gave it, so the changes of a channel that really changes reach the store turned by that angle (top.sync_residual/rising_path_k16_l255_residual_1pct: -0.90 dB with refreshes against -2.30 dB with the long training alone at a residual of 1% of the spacing, K = 16) | limit | Every later word is turned onto the phase of the level sent, so a static channel sends no change with the loop off or on. The channel estimator chapter asks for the frequency loop when refreshes must follow a changing channel. No commit rule enforces it. |
+| After a taken word the framer drops a loop slip in the word's direction, but the pilot tracker has counted it and later slips back, so one data symbol is read one sample early (top.sync/move_late_2_n128_g24_k1_l31_time_loop_windows, N = 128, G = 24, J = 3, symbol 7 of both bursts) | weakness | The design equals the model. Telling the tracker of the dropped slip, or of each window's applied correction, is an interface change that was not made. An early read lies in the guard. |
+| A real move of 2 samples early at N = 2,048 is measured one sample short by its word, which the dead zone turns into no shift, so the timing loop takes the move one slip at a time and data symbols 3 and 4 are read 2 samples late (top.sync_full/move_early_2_n2048_k1_l255_time_loop, B = 0, time loop on) | limit | The design equals the model and the 16-QAM bits stay clean at 35 dB. A back-off of 2 or more covers it. |
+| At back-off 0 a four-tap channel loses bits with or without a 3-sample move (top.sync_full/slip_back_late_3_k8_l127: 0.0076 with the move, 0.0081 with none) | limit | The windows follow the move. The same run at back-off 2 passes. |
+| The paired static-channel runs at w = 0 and CHANGE = 4, settings the channel estimator chapter does not recommend, lose 2.7 to 18.4 dB against the long training alone (top.sync_static) | limit | The chapter's Settings table gives w and c for each word length and chip level, and its recommended settings give 0.00 dB with no change sent (top.sync_static/rec_*). |
+| top.sync/stall_lag_fall_24_n64_g0_k1_l31 and stall_early_12_n64_g0_k1_l31 no longer reach their state, a hold of `sync_taps` after a fall of the reference lag | test cannot reach its state | The channel estimator now takes the next word's taps during the word phase, and no tap of these runs is held. A complete word still waits while the word ahead sends its changes (channel estimator chapter, Sync words), and no run was written to reach that wait at the top level. The unit bench of the sync path reaches it in every run. |
+| The word phase floors each tap to an integer before the reference sum, which biases the angle by up to 3.1 degrees when the strongest tap is 32 units | weakness | Found in the review. Rounding instead would halve it and was not built. |
+| A burst inside the gap after a larger burst re-arms only once the plan half is free, so a burst whose short training ends before the late resume is lost: after a 2,048-point burst the detector decides again 337 samples past the resume index, and a third burst 4 or 200 samples after the second is never detected (top.gap/third_n2048_d16_gap4, gap200, d64_gap4, d64_gap200) | burst lost, blocks the release | The framer holds one accepted burst at its hand-over, so while the second burst waits there for the plan half no detection can be taken. A receiver without that hold would detect the third burst. The float64 receiver was not run on these bursts. The design equals the model, which takes the late re-arm from the testbench. A queue of accepted bursts at the hand-over, each with its search result, fine estimate and anchor, is the change in view, and it needs a review of the ring margin for the bursts held behind it. |
+| A burst that follows a burst inside the gap of a larger burst misses the latency target although its fine window ends past the gap T after the burst before it: 4,077 cycles for data symbol 0 when it starts 300 samples after a 64-point burst that followed a 2,048-point burst, and 1,277 cycles at 1,000 samples, against 512 (top.gap/third_n2048_d16_gap300, d64_gap300, d16_gap1000, d64_gap1000) | specification | The framer chapter's Gap between bursts counts T from the last sample of the burst before, and does not cover a burst before that is itself still held by a larger one. Every LLR arrives and equals the model. |
+| In the sync-word matrix, 31-chip words with w = 0 lose bits from the first refresh on, at K = 1 and 8, R = 1 and 16, one and two antennas (top.sync/k1_l31_r1_w0 and five more runs, bit error rates 0.0043 to 0.024 for QPSK at 35 dB against 0.002) | limit | The channel estimator chapter recommends w = 5 for 31-chip words, and the w = 5 cells pass. The design equals the model beat by beat. |
+| Two one-antenna runs of the sync-word matrix lose bits to their four-tap channel before or without a refresh (top.sync/k8_l127_r1_w0_one_antenna 0.0025, k64_l255_r16_w5_one_antenna 0.0093, QPSK at 35 dB against 0.002) | limit | The loss is the long-training estimate's on the drawn channel. The design equals the model beat by beat. |
+| The model ends the front end's freeze at a fixed sample after the re-arm, which is exact only at low sample rates | model gap | It matters only with DC removal or the AGC on across a re-arm. |
+| A bank committed after a burst becomes active only once the input has delivered the sample before the re-arm index, so a stopped input leaves it committed | limit | Stated for software in the interface chapter. No run stops the input. |
+| A 64-point burst inside the gap after a larger burst leaves data symbol 0 1,045 cycles (after 512 points) and 6,911 cycles (after 2,048 points) after its last sample, against 512 (top.gap/inside_n512, inside_n2048, inside_n2048_d64) | limit | One shared FFT. Every LLR arrives and equals the model, and the detector restarts on the re-arm index after a change of D. The framer chapter gives the gap from which the target holds, and the at-gap runs meet it. |
+| The first-symbol budget at N = 64, G = 0 holds only while the fall dwell plus D plus the window margin stays within about 44 samples | limit | Stated in the framer chapter. No top-level run places the fall that late. |
 | top.sync/abort_with_sets_held never reaches its precondition, a CIR set held by the framer and the next in the product at the overrun | test cannot reach its state | A held output stream stops the sync jobs with the data jobs, as the framer chapter states. top.sync/abort_with_sets_held_forced reaches the state with a poisoned data read and passes. |
-| top.range_extended/mix_random_60: in burst 58 the FIRST_PATH check on a float64 correlation puts the first path at the earliest path with its nearest candidate 0.001 of the peak from the ratio, and the design (equal to the model) one sample later | test fails | The check has no margin for candidates that lie on the ratio. Found by the new check in `make test-extended`. |
-| With the timing loop on, a word's correction replaces the loop's slip, but the loop adds back only its own slips, so it can slip against the word | weakness | top.sync/move_late_2_k1_l255_time_loop_one_antenna passes since the median reference lag. The loop needs the framer's applied correction of each symbol, an interface change that was not built. |
+| The float64 receiver resumes 48 samples after a coarse rejection's fall where the design resumes 64 samples after it | reference differs | With 64 the float coarse word of top.pre_echo/above_ratio_n2048_d16 takes two long-training terms and aliases (+3.03 dB), which would hold the design to nothing. The top.pre_echo check bounds the design against the float receiver only from one side. |
 | Channel changes during the first 2^w refresh words are never sent, and the Settings table was derived from measurements and scaling rather than measured row by row | weakness | Stated in the channel estimator chapter. |
 | Long-training products can still enter the coarse sum when the plateau test keeps passing on the long training or passes by chance on a term's check sample. In the float64 receiver at 10 dB this aliases 8.7% of bursts at N = 2,048, D = 16 with the rule alone and up to 25.7% with a spurious pass (0 at N = 64, 0.7% at 512, 0.3% at 2,048 with D = 64) | limit | The float64 receiver loses the same bursts. A term test that does not rest on the plateau test was not built. The coarse chapter gives the table (`dv/pymodel/coarse_leak.py`). |
 | A faded band of pilots at 10 dB can slip the pilot unwrap by a whole turn, and the symbol's post is then wrong | weakness | Such a symbol is not reliable, so the loops freeze on it. The pilot chapter states it. |
 | The pilot list must be loaded in increasing frequency order for the stated slope range | weakness | No commit rule checks it. |
-| Timing after placement: only the packer, demapper, register file, front end, detector, coarse unit, equalizer and the banded pilot tracker have been placed, all on RTL before this round's changes. The register file's `prdata` outputs miss by up to 0.17 ns once the `penable` path is gone (OpenSTA on the placed netlist) | timing not closed | The FFT, fine timing unit, framer and channel estimator were not placed. The framer's worst path before placement is -29.35 ns into the FFT feeder's count of clean jobs. `make synth` and `make pnr` were not run on this RTL. |
-| Area: about 1.5 million standard cells over the twelve units against an aim of 800,000 | area | This round took the pilot tracker from 128,550 to 82,082 cells and the FFT's generic gates by 6%. The channel estimator (about 488,000 cells), the fine timing unit and the FFT were not restructured. |
+| Timing after placement: `ok_fft` missed by 1.83 ns from its `job.header` input through the job handshake into the engine, and `ok_regs` by 0.53 ns at `prdata`, both under the unit SDC on the RTL at the start of this round and before the flow's timing repair (`make place-unit`). Their register-to-register paths meet 12.5 ns | timing not closed | Listed after the second round of unit placement, resolved with this entry. The FFT now takes job beats through an input register, which cuts the cone from the job inputs from 55 to 11 generic gates (`dv/unit/fft/depth.tcl`) at the cost of one cycle of latency, and `ok_regs` drives the APB outputs from flip-flops (register file chapter, Logic depth). Neither unit was placed again. The framer, the fine timing unit and the channel estimator were never placed. The framer's longest generic path is now a product stage of a derotator multiplier (54 gates, 45 outside the multipliers, `dv/unit/framer/depth.tcl`), unchecked by placement. `make synth` finished on the whole design (worst slack -261.95 ns on the unbuffered reset net, no register-to-register figure), and `make pnr` was not run. |
+| Area: 620,976 generic gates over the twelve units (733,830 at the start of this round). The flow's synthesis of the whole design on f5801ca, before this round's area changes, gave 1,610,688 cells with 845,310 buffers, 18.75 mm2 of standard cells and 12.47 mm2 without the buffers (`make synth`), against an aim of 800,000 cells and 10 mm2 | area | Listed after the second round, resolved with this entry. The channel estimator's sync-word arrays are now in macros (-79,000 generic cells). The fine timing unit's 256 lag cells (80,645 cells) are needed at the framer's beat rate, and the flip-flops took 4.98 mm2 of that synthesis. The flow's synthesis was not run again on the RTL of this README. |
+| The FFT's formal cover task (fft/reach) reached its 600 s limit under a heavily loaded machine in one helper run | weakness | It passed in `make formal` on the merged tree. |
+| The slot rule J is computed in five places (framer, top checker, framer unit bench, top-level sync helpers, model) | weakness | They are kept apart as independent expectations. The checker's copy had drifted and was corrected in this round. |
 | `ok_segmented_adder` keeps its logic, so a user of `ok_cmul` that reads only one part of the product pays for both | weakness | Stated in the library chapter. |
 | The packer's order proof is bounded at 15 cycles | bounded proof | abc pdr did not converge. |
 | The PILOT_LIST tables (256 x 12 bits per bank) are flip-flops | area | The RAM wrapper keeps arrays of 4,096 bits or less in flip-flops. |
+| After a commit in the search that changes D (16 to 512) 216 samples before a 1,024-point burst, COARSE_CFO and FINE_CFO differ from the model with the same sum, while every LLR equals it (top.stress_full/seed_1061) | design or model | The interface chapter does not fix to a sample when such a commit takes effect. Not analysed. |
 | Gate-level simulation of the netlist | not run | Icarus cannot read the interface ports of the units, so it needs a flat wrapper. |
