@@ -55,6 +55,10 @@ def run_one(row, build, python, timeout):
            row["test"]]
     result = subprocess.run(cmd, capture_output=True, text=True)
     (work / "result.log").write_text(result.stdout + result.stderr)
+
+    # the compiler cache keeps what later mutants reuse, so the copy and its build can go
+    shutil.rmtree(work / "tree", ignore_errors=True)
+    shutil.rmtree(work / "build", ignore_errors=True)
     if "build error" in result.stdout or "exit build error" in result.stdout:
         return row, "no build"
     if "exit timeout" in result.stdout:
