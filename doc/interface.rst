@@ -795,7 +795,7 @@ The block has two resets. ``rst_n`` is the hard reset of everything. SOFT_RESET 
      - Low
      - Follows IRQ_STATUS and IRQ_ENABLE
 
-``rst_n`` acts in the cycles in which it is sampled low, and registered outputs (``gain_index``, ``gain_freeze``, ``irq``) take the values of the table at the first clock edge with ``rst_n`` low. Outputs that could complete a transfer (``pready``, ``pslverr`` and ``m_axis_tvalid``) are forced low in the same cycles, the first one included, so a transfer in progress when ``rst_n`` falls is dropped and never completes, and the write it carried has no effect. A stream beat that was waiting is lost. A requester that keeps ``psel`` high across the end of the reset starts a new transfer in the first cycle after it: the completer takes that cycle as the setup cycle whatever ``penable`` is, and completes the transfer in a later cycle by the usual rules. Table contents are undefined after the hard reset.
+``rst_n`` acts in the cycles in which it is sampled low. ``gain_freeze`` and ``irq`` take the values of the table at the first clock edge with ``rst_n`` low, and ``gain_index`` at the second. At the first edge ``gain_index`` takes the GAIN_INIT value held before the reset (undefined at power-up), because the AGC loads GAIN_INIT in reset so that the soft reset returns the gain to GAIN_INIT. Outputs that could complete a transfer (``pready``, ``pslverr`` and ``m_axis_tvalid``) are forced low in the same cycles, the first one included, so a transfer in progress when ``rst_n`` falls is dropped and never completes, and the write it carried has no effect. A stream beat that was waiting is lost. A requester that keeps ``psel`` high across the end of the reset starts a new transfer in the first cycle after it: the completer takes that cycle as the setup cycle whatever ``penable`` is, and completes the transfer in a later cycle by the usual rules. Table contents are undefined after the hard reset.
 
 SOFT_RESET in CTRL resets the datapath while it is set: every burst in flight is dropped, the sample index and the burst id restart at zero, the detector's history is cleared and the input strobes are ignored. It takes effect from the cycle after the write that sets it and ends in the cycle after the write that clears it. The register file keeps every register and table, and the counters, status values and IRQ_STATUS keep their values. In every cycle while SOFT_RESET is set the open counts are cleared, the ACTIVE bank stays ACTIVE, and every other bank returns to FREE, so staging writes made meanwhile leave their bank FREE. A COMMITTED bank becomes ACTIVE at once because the detector is idle. End markers of dropped bursts are never reported, so no counter or interrupt follows from them.
 
