@@ -99,7 +99,7 @@ While ``datapath_rst_n`` is low the buffer and the symbol count are cleared, ``s
    * - m_axis_tuser
      - The value of the last accepted beat of the open symbol, with bit 28 set
 
-The close-out beat is presented in the cycle after the waiting beat's handshake, or in the second cycle of the soft reset when no beat is waiting. No beat is taken from the buffer from the first cycle of the soft reset until the close-out beat has been presented, or until the output stage has found no open symbol. When no symbol is open, the output stage simply goes idle.
+The close-out beat is presented in the cycle after the waiting beat's handshake, and not before the third cycle of the soft reset. A waiting beat accepted in the first cycle of the soft reset, and a soft reset with no beat waiting, both give the close-out beat in the third cycle. No beat is taken from the buffer from the first cycle of the soft reset until the close-out beat has been presented, or until the output stage has found no open symbol. When no symbol is open, the output stage simply goes idle.
 
 Checks
 ------
