@@ -43,7 +43,7 @@ Every port is synchronous to ``clk``. Inputs are sampled on the rising edge and 
    * - gain_freeze
      - out
      - 1
-     - High from a detection until the burst ends (completion, abort or rejection)
+     - Rises in the cycle after a detection (``acq.detect``) and falls two cycles after the burst's re-arm (``acq.rearm``, framer chapter, End of a burst), which for a completed burst is its plan end
    * - paddr
      - in
      - 17
