@@ -199,7 +199,7 @@ The rules that the tests check are the flag's clearing by sample 7B + 2 = 114 of
 Ring buffer
 -----------
 
-Each antenna has a ring of 4,096 DC-removed samples in one ``ok_ram_sp`` of 1,024 words of 96 bits. Sample n is kept in word floor(n / 4) mod 1,024 at bits [24 (n mod 4) + 23 : 24 (n mod 4)], as a sample_t. Four samples are gathered in registers and written as one word, so ``wr_index``, the index below which every sample is in the RAM, is a multiple of 4. It starts at 0 after reset and advances by 4 in the cycle after each word write. Each read port (``ok_frontend_port``) drives it on its own interface, so that every interface signal has its driver inside the module that owns the modport. The word that completes with sample 4j + 3 is written between 6 and 21 cycles after that sample's strobe.
+Each antenna has a ring of 4,096 DC-removed samples in one ``ok_ram_sp`` of 1,024 words of 96 bits. Sample n is kept in word floor(n / 4) mod 1,024 at bits [24 (n mod 4) + 23 : 24 (n mod 4)], as a sample_t. Four samples are gathered in registers and written as one word, so ``wr_index``, the index below which every sample is in the RAM, is a multiple of 4. It starts at 0 after reset and advances by 4 in the cycle after each word write. Each read port (``ok_frontend_port``) drives it on its own interface, so that every interface signal has its driver inside the module that owns the modport. The word that completes with sample 4j + 3 is written in the first cycle of slot 0 (table below) that lies 5 or more cycles after that sample's strobe, which is 5 to 20 cycles after it, and ``wr_index`` includes the word from the next cycle. Slots are counted from the first cycle after the last reset, hard or soft, which is slot 0.
 
 The RAMs of both antennas share one address and a 16-cycle slot schedule that starts at reset. Every owner is served only in its own slots, so none of them waits for another.
 
