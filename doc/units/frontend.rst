@@ -61,7 +61,7 @@ Ports
 Input acceptance
 ----------------
 
-The strobes and samples are registered on entry. In two-antenna mode a pair is present when both bits of ``adc_valid`` are high in the same cycle. In one-antenna mode only ``adc_valid[0]`` counts, and the antenna 1 sample is replaced by zero from this point on, so it contributes nothing to clipping, power or the ring. The mode is ``two_ant`` of the active bank in the cycle after the strobe.
+The strobes and samples are registered on entry. In two-antenna mode a pair is present when both bits of ``adc_valid`` are high in the same cycle. In one-antenna mode only ``adc_valid[0]`` counts, and the antenna 1 sample is replaced by zero from this point on, so it contributes nothing to clipping, power or the ring. The mode is ``two_ant`` of the active bank in the cycle after the strobe. While no bank is ACTIVE, TWO_ANT of bank 0 is used as written (zero after the hard reset).
 
 A pair is accepted when it is present and at least 4 cycles (``CYCLES_PER_SAMPLE``) have passed since the previous accepted pair, that is, strobes in cycles t and t + 4 are both accepted. A cycle with any counted strobe bit high that does not lead to an accepted pair (antennas out of step, or too close to the previous pair) raises ``status.input_error`` for one cycle and the sample is dropped. A dropped strobe does not restart the spacing count.
 
