@@ -107,7 +107,7 @@ The AGC runs one step per accepted sample, in the cycle that the sample's square
 
 At the step of a sample:
 
-#. If stage 2 holds a block, ``AGC_ENABLE`` is set and the sample is not frozen, the gain takes the proposal below. The settle count is reloaded with ``SETTLE`` if the gain changed. Otherwise the settle count is decreased by one if it is not zero.
+#. If stage 2 holds a block, ``AGC_ENABLE`` is set and the sample is not frozen, the gain takes the proposal below. The settle count is reloaded with ``SETTLE`` if the proposal changed the gain, so a change of ``GAIN_INIT`` while ``AGC_ENABLE`` is low does not reload it. Otherwise the settle count is decreased by one if it is not zero.
 #. Stage 2 takes stage 1. If stage 1 holds a block, ``status.power`` takes its two levels.
 #. If this sample ends a block, stage 1 takes the block (its sums including this sample, its ``clean`` flag and its clip flag), and the running sums, clip count and ``clean`` are restarted. Otherwise stage 1 is emptied and the sample is added to the running block.
 
