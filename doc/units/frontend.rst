@@ -129,7 +129,7 @@ The proposal for the block in stage 2 is formed from the current gain g and the 
 
 A positive step raises the gain. The fast attack on clipping applies during settling as well, because it ignores ``clean``. The decision for a block ending at sample n is therefore applied at the step of sample n + 2 and reaches ``gain_index`` 6 cycles after that sample's strobe. While ``AGC_ENABLE`` is low the gain follows ``GAIN_INIT`` in every cycle.
 
-The freeze also stops the fast attack, so a freeze must start from a settled gain. The front end therefore drives ``acq.settling``, and the detector counts no rise on a sample that came with it high. The flag is set by reset, in every cycle with ``AGC_ENABLE`` low and at every step that changes the gain. A step that keeps the gain sets it to the inverse of the decided block's ``clean`` flag, so it clears only when a block whose samples all came after the settle count ran out has been decided without a change. A clipped block at ``GAIN_MIN`` keeps the gain, and so does a weak block at ``GAIN_MAX``. The output is low while ``AGC_ENABLE`` is low. A frozen sample makes no step, so the flag keeps its value through a burst. The live beat of a sample and its AGC step come in the same cycle, so the flag seen with the beat is the value before that sample's step.
+The freeze also stops the fast attack, so a freeze must start from a settled gain. The front end therefore drives ``acq.settling``, and the detector counts no rise on a sample that came with it high. The flag is set by reset, in every cycle with ``AGC_ENABLE`` low and at every step that changes the gain. A step that keeps the gain sets it to the inverse of the decided block's ``clean`` flag, so it clears only when a block whose samples all came after the settle count ran out has been decided without a change. A clipped block at ``GAIN_MIN`` keeps the gain, and so does a weak block at ``GAIN_MAX``. The output is low while ``AGC_ENABLE`` is low. A frozen sample changes neither the gain nor the flag, so the flag keeps its value through a burst. The settle count, the block sums and both stages run on. The live beat of a sample and its AGC step come in the same cycle, so the flag seen with the beat is the value before that sample's step.
 
 The loop settles to within DEADBAND of the target and then holds its gain until the level is more than DEADBAND + HYSTERESIS off. Without the wider band a level that settles near the edge of the deadband steps again a few blocks after the flag has cleared, because the block power moves with the noise and, with ``DC_ENABLE`` set, with the DC estimate. The flag is then set again and the detector's rise count starts over. A clipped block still attacks at once, whatever the band.
 
