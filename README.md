@@ -84,6 +84,8 @@ Each figure was measured by the named test under the named make target on 2026-1
 | Same, K = 1, N = 128 to 2,048 | 8(N + G) cycles | Data symbol 0 at G = 0: 739 and 745 cycles at N = 128 (limit 1,024), 1,231 and 1,234 at 256, 2,191 and 2,213 at 512, 4,144 and 4,172 at 1,024 and 8,004 and 8,021 at 2,048, with L = 31 and 255. At G = N/8 and N/4 symbol 0 takes less, and later symbols take at most 685, 1,174, 2,159, 4,112 and 8,025 cycles | `make test` (N = 128, top.sync/n128_*), `make test-extended` (top.sync_latency, run on the merged tree of this round) |
 | Same, bursts of 100 to 150 data symbols, N = 64 to 512, with and without words, loops and clock offsets | 8(N + G) cycles | Every run holds the limit over its whole burst. Later symbols take at most 424 cycles at N = 64 (G = 0, 1 and 8, two antennas, K = 1 and 2, L = 31 to 255, R = 1 and 2), 689 at N = 128, 1,174 at N = 256 and 2,159 at N = 512 (G = 64). Data symbol 0 takes at most 481 cycles at N = 64 (G = 1) | `make test`, top.sync_latency_long |
 
+The burst detection and false detection rows use one bank setting at 20 MSps: N = 64, G = 16, D = 16 with 10 repeats of the short training, a DET_THRESHOLD of 0.3, a rise dwell of 16 and a fall dwell of 8 samples, and a DET_MIN_POWER of 4,096. The AGC and DC removal are off, and the gain stays at GAIN_INIT = 40, the RF model's unity step. The noise has a power of 22,607 (150 LSB RMS) per antenna sample in every run, 6 dB below a signal of 300 LSB RMS, so the mean noise-only R over both antennas and 2D samples is 1.45 million and DET_MIN_POWER is 0.0028 times it. A burst counts as detected when `gain_freeze` rises between its first sample and the end of its long training.
+
 A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). Such a burst re-arms only once the plan half is free, 347 samples after its resume index has arrived after a 2,048-point burst, and the detector decides again 337 samples past that index, in the design and the model alike (`make test`, top.gap/third_*). A third burst that starts 300 or 1,000 samples after it is received whole, but its data symbol 0 leaves 4,077 and 1,277 cycles after its last sample although its fine window ends past the gap after the second burst, and one that starts 4 or 200 samples after it is lost (both listed below).
 
 Loops on and off, 256-QAM at 30 dB, equalized EVM of the RTL against the float64 receiver running its own loops on the same samples:
