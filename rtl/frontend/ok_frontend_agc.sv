@@ -59,6 +59,8 @@ module ok_frontend_agc
   logic [STEP_W-1:0] deadband;
   logic signed [GAIN_SUM_W-1:0] step;
   logic signed [GAIN_SUM_W-1:0] wanted;
+  logic signed [GAIN_SUM_W-1:0] gain_max;
+  logic signed [GAIN_SUM_W-1:0] gain_min;
   logic [GAIN_W-1:0] proposal;
   logic apply;
   logic unsettled;
@@ -155,6 +157,10 @@ module ok_frontend_agc
   assign deadband = unsettled ? STEP_W'(settings.agc_deadband)
                               : STEP_W'(settings.agc_deadband) + STEP_W'(settings.agc_hysteresis);
 
+  // limits widened as signed numbers, to keep a sum below zero under GAIN_MIN
+  assign gain_max = $signed(GAIN_SUM_W'(settings.gain_max));
+  assign gain_min = $signed(GAIN_SUM_W'(settings.gain_min));
+
   always_comb begin
     if (decide_clip) begin
       step = -GAIN_SUM_W'(settings.clip_step);
@@ -166,11 +172,11 @@ module ok_frontend_agc
       step = GAIN_SUM_W'(step_db);
     end
     wanted = GAIN_SUM_W'(gain) + step;
-    if (wanted > GAIN_SUM_W'(settings.gain_max)) begin
-      wanted = GAIN_SUM_W'(settings.gain_max);
+    if (wanted > gain_max) begin
+      wanted = gain_max;
     end
-    if (wanted < GAIN_SUM_W'(settings.gain_min)) begin
-      wanted = GAIN_SUM_W'(settings.gain_min);
+    if (wanted < gain_min) begin
+      wanted = gain_min;
     end
   end
 

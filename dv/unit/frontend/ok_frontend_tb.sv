@@ -41,6 +41,8 @@ module ok_frontend_tb;
   // run settings
   int seed;
   bit two_ant;
+  bit clip_floor;
+  bit lag_steps;
   int errors = 0;
   longint cycle = 0;
 
@@ -88,6 +90,8 @@ module ok_frontend_tb;
   longint error_cycle[$];
   longint clip_cycle[$];
   int live_seen = 0;
+  int lag_checks = 0;
+  int lag_changes = 0;
   int gain_checks = 0;
   int error_checks = 0;
   int clip_checks = 0;
@@ -167,8 +171,8 @@ module ok_frontend_tb;
       step = d < 0 ? -int'(cfg.global_cfg.agc_step_max) : int'(cfg.global_cfg.agc_step_max);
     else step = d;
     wanted = model_gain + step;
-    if (wanted > cfg.global_cfg.gain_max) wanted = cfg.global_cfg.gain_max;
-    if (wanted < cfg.global_cfg.gain_min) wanted = cfg.global_cfg.gain_min;
+    if (wanted > int'(cfg.global_cfg.gain_max)) wanted = cfg.global_cfg.gain_max;
+    if (wanted < int'(cfg.global_cfg.gain_min)) wanted = cfg.global_cfg.gain_min;
     return wanted;
   endfunction
 
@@ -347,6 +351,7 @@ module ok_frontend_tb;
 
   // input driver state
   int gap_left = 0;
+  bit steady = 1'b0;
   bit quiet = 1'b0;
   int error_rate = 0;
   int rf_gain;
@@ -369,7 +374,7 @@ module ok_frontend_tb;
       gap_left--;
       if (error_rate == 0 || ($urandom % 1000) >= error_rate) return;
     end else begin
-      gap_left = ($urandom % 4 == 0) ? 3 + ($urandom % 5) : 3;
+      gap_left = (!steady && $urandom % 4 == 0) ? 3 + ($urandom % 5) : 3;
     end
     gain_line.push_back(int'(gain_index));
     if (!rf_delay_on || gain_line.size() > RF_DELAY) rf_gain = gain_line.pop_front();
@@ -427,6 +432,7 @@ module ok_frontend_tb;
         if (live.current[0] != beat.current[0] || (two_ant && live.current[1] != beat.current[1]))
           fail($sformatf(
                "live current %h at %0d, expected %h", live.current, beat.index, beat.current));
+        if (beat.lag_one_known && beat.lag_two_known) lag_checks++;
         if (beat.lag_one_known && (live.lag_one[0] != beat.lag_one[0]
                                    || (two_ant && live.lag_one[1] != beat.lag_one[1])))
           fail($sformatf("lag_one %h at %0d, expected %h", live.lag_one, beat.index, beat.lag_one));
@@ -707,11 +713,125 @@ module ok_frontend_tb;
              hysteresis, edge_changes, step_changes);
   endtask
 
+  // A loop that starts below CLIP_STEP and STEP_MAX and is driven past zero must end at GAIN_MIN.
+  // The expected gain after the first change follows the clamp of the AGC rule.
+  task automatic floor_case(string name, int gain_min, bit clipping);
+    int start_gain;
+    int expected;
+    int changes;
+    int last_gain;
+    int highest;
+    start_gain = 10;
+    settle_inputs();
+    cfg.global_cfg.agc_enable = 1'b0;
+    cfg.global_cfg.dc_enable = 1'b0;
+    cfg.global_cfg.power_log2 = 4'd4;
+    cfg.global_cfg.agc_settle = 12'd12;
+    cfg.global_cfg.agc_step_max = 4'd15;
+    cfg.global_cfg.agc_deadband = 4'd3;
+    cfg.global_cfg.agc_hysteresis = 4'd2;
+    cfg.global_cfg.clip_step = 4'd15;
+    cfg.global_cfg.clip_count = 4'd12;
+    cfg.global_cfg.clip_level = 11'd2000;
+    cfg.global_cfg.agc_target = clipping ? 16'h691B : 16'(30 * 512);
+    cfg.global_cfg.gain_init = 7'(start_gain);
+    cfg.global_cfg.gain_min = 7'(gain_min);
+    cfg.global_cfg.gain_max = 7'd127;
+    dc_offset_re = 0.0;
+    dc_offset_im = 0.0;
+    amplitude = clipping ? 1.0e6 : 1.0e4;
+    run_samples(64);
+
+    settle_inputs();
+    cfg.global_cfg.agc_enable = 1'b1;
+    expected = start_gain - (clipping ? int'(cfg.global_cfg.clip_step)
+                                      : int'(cfg.global_cfg.agc_step_max));
+    if (expected > int'(cfg.global_cfg.gain_max)) expected = cfg.global_cfg.gain_max;
+    if (expected < gain_min) expected = gain_min;
+    changes   = 0;
+    last_gain = start_gain;
+    highest   = start_gain;
+    for (int k = 0; k < 400; k++) begin
+      run_samples(1);
+      if (int'(gain_index) != last_gain) begin
+        changes++;
+        if (changes == 1 && int'(gain_index) != expected)
+          fail($sformatf("%s: first gain change to %0d, expected %0d", name, gain_index, expected));
+        last_gain = int'(gain_index);
+      end
+      if (int'(gain_index) > highest) highest = int'(gain_index);
+    end
+    $display("%s: gain %0d to %0d in %0d changes, highest %0d", name, start_gain, last_gain,
+             changes, highest);
+    if (changes != 1 || last_gain != gain_min || highest != start_gain)
+      fail($sformatf(
+           "%s: gain ends at %0d after %0d changes, expected %0d after one",
+           name,
+           last_gain,
+           changes,
+           gain_min
+           ));
+  endtask
+
+  task automatic floor_cases();
+    $display("phase: AGC steps below zero");
+    floor_case("clip attack, GAIN_MIN 0", 0, 1'b1);
+    floor_case("clip attack, GAIN_MIN 3", 3, 1'b1);
+    floor_case("down step, GAIN_MIN 0", 0, 1'b0);
+    floor_case("down step, GAIN_MIN 3", 3, 1'b0);
+  endtask
+
+  // The banks take turns as the active bank at 20 MSps, each change lowering D by 2 or 3. A tap
+  // that moves into the word it is still fetching is allowed to lag for 8 samples.
+  task automatic lag_step_cases();
+    int   next_repeat;
+    logic next_bank;
+    $display("phase: D lowered at every bank change");
+    steady = 1'b1;
+    settle_inputs();
+    cfg.mode[0].repeat_len = 10'd199;
+    cfg.mode[1].repeat_len = 10'd199;
+    cfg.active_bank = 1'b0;
+    repeat_len = 199;
+    repeat_change_index = next_index;
+    run_samples(2 * 199 + 16);
+    next_repeat = 199;
+    next_bank   = 1'b0;
+    for (int change = 0; next_repeat > 103; change++) begin
+      next_repeat -= change % 2 == 0 ? 2 : 3;
+      next_bank = !next_bank;
+      settle_inputs();
+      cfg.mode[next_bank].repeat_len = 10'(next_repeat);
+      cfg.active_bank = next_bank;
+      repeat_len = next_repeat;
+      repeat_change_index = next_index;
+      lag_changes++;
+      run_samples(24 + int'($urandom % 16));
+    end
+
+    // the two cases that failed outside the sweep
+    foreach (lag_pairs[pair]) begin
+      settle_inputs();
+      next_bank = !next_bank;
+      cfg.mode[next_bank].repeat_len = 10'(lag_pairs[pair]);
+      cfg.active_bank = next_bank;
+      repeat_len = lag_pairs[pair];
+      repeat_change_index = next_index;
+      lag_changes++;
+      run_samples(pair % 2 == 0 ? 2 * lag_pairs[pair] + 16 : 40);
+    end
+    steady = 1'b0;
+  endtask
+
+  int lag_pairs[4] = '{112, 108, 38, 36};
+
   bit ports_enabled = 1'b0;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("two_ant=%d", two_ant)) two_ant = 1'b1;
+    if (!$value$plusargs("clip_floor=%d", clip_floor)) clip_floor = 1'b0;
+    if (!$value$plusargs("lag_steps=%d", lag_steps)) lag_steps = 1'b0;
     void'($urandom(seed));
     for (int i = 0; i < HISTORY; i++) history_index[i] = -1;
     set_defaults();
@@ -728,6 +848,24 @@ module ok_frontend_tb;
     rst_n = 1'b1;
     ports_enabled = 1'b1;
 
+    if (clip_floor) begin
+      floor_cases();
+      finish_run(gain_changes >= 4 && gain_checks > 0);
+    end else if (lag_steps) begin
+      lag_step_cases();
+      finish_run(lag_changes >= 30 && lag_checks > 1000);
+    end else begin
+      all_cases();
+      finish_run(
+          gain_changes >= 5 && clip_checks > 0 && error_checks > 0
+                 && fft_driver.flagged > 0 && corr_driver.flagged > 0
+                 && fft_driver.responses >= 10000 && clip_attacks_settling > 0
+                 && settled_decisions > 0 && settling_beats > 0 && settling_beats != live_seen
+                 && training_clear_max >= 0);
+    end
+  end
+
+  task automatic all_cases();
     // DC steps with the gain fixed
     $display("phase: DC steps");
     dc_offset_re = 150.0;
@@ -919,6 +1057,9 @@ module ok_frontend_tb;
     rst_n = 1'b1;
     run_samples(6000);
 
+  endtask
+
+  task automatic finish_run(bit reached);
     quiet = 1'b1;
     repeat (40) @(negedge clk);
     if (live_queue.size() != 0) fail("live beats missing at the end");
@@ -933,15 +1074,11 @@ module ok_frontend_tb;
              fft_driver.flagged, fft_driver.edge_requests,
              $sformatf("corr_ring responses %0d (%0d flagged, %0d edge requests)",
                        corr_driver.responses, corr_driver.flagged, corr_driver.edge_requests));
-    if (gain_changes < 5 || clip_checks == 0 || error_checks == 0 || fft_driver.flagged == 0
-        || corr_driver.flagged == 0 || fft_driver.responses < 10000 || clip_attacks_settling == 0
-        || settled_decisions == 0 || settling_beats == 0 || settling_beats == live_seen
-        || training_clear_max < 0)
-      fail("stimulus did not reach its corner cases");
+    if (!reached) fail("stimulus did not reach its corner cases");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL %0d errors", errors);
     $finish;
-  end
+  endtask
 
   bit busy_previous;
 
