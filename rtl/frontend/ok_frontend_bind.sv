@@ -18,6 +18,8 @@ bind ok_frontend ok_frontend_checker u_ok_frontend_checker (
       u_ring.write, u_ring.lag_one_fetch, u_ring.lag_two_fetch, u_ring.fft_fetch, u_ring.corr_fetch
     }),
     .tap_sample(clean_valid),
+    .lag_one_index(clean_lag_one),
+    .lag_two_index(clean_lag_two),
     .lag_one_resync(!u_ring.u_lag_one.hit_current && !u_ring.u_lag_one.hit_upcoming),
     .lag_one_ready(u_ring.u_lag_one.hit_upcoming ? u_ring.u_lag_one.upcoming_valid
                                                  : u_ring.u_lag_one.current_valid),

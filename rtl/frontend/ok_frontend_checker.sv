@@ -18,6 +18,8 @@ module ok_frontend_checker
     input logic                      write,
     input logic   [             4:0] fetches,
     input logic                      tap_sample,
+    input index_t                    lag_one_index,
+    input index_t                    lag_two_index,
     input logic                      lag_one_resync,
     input logic                      lag_one_ready,
     input logic                      lag_two_resync,
@@ -52,6 +54,10 @@ module ok_frontend_checker
   logic corr_expected_valid;
   logic [3:0] lag_one_age;
   logic [3:0] lag_two_age;
+  index_t lag_one_last;
+  index_t lag_two_last;
+  logic lag_one_restart;
+  logic lag_two_restart;
 
   // live stream
   always_ff @(posedge clk) begin
@@ -100,24 +106,33 @@ module ok_frontend_checker
       wr_index
   ) + 32'd4);
 
-  // a tap window that has not jumped for a while always holds the word in time
+  // A tap that does not step by exactly one sample starts a refill, which covers a change of D
+  // that leaves the tap inside its window. The age counts the samples of the refill, so the
+  // REFILL-th sample after the change is the first one checked.
+  assign lag_one_restart = lag_one_resync || lag_one_index != lag_one_last + 1'b1;
+  assign lag_two_restart = lag_two_resync || lag_two_index != lag_two_last + 1'b1;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lag_one_age <= '0;
-      lag_two_age <= '0;
+      lag_one_age  <= '0;
+      lag_two_age  <= '0;
+      lag_one_last <= '0;
+      lag_two_last <= '0;
     end else if (tap_sample) begin
-      lag_one_age <= lag_one_resync ? '0 : lag_one_age == '1 ? lag_one_age : lag_one_age + 1'b1;
-      lag_two_age <= lag_two_resync ? '0 : lag_two_age == '1 ? lag_two_age : lag_two_age + 1'b1;
+      lag_one_age  <= lag_one_restart ? 4'd1 : lag_one_age == '1 ? lag_one_age : lag_one_age + 1'b1;
+      lag_two_age  <= lag_two_restart ? 4'd1 : lag_two_age == '1 ? lag_two_age : lag_two_age + 1'b1;
+      lag_one_last <= lag_one_index;
+      lag_two_last <= lag_two_index;
     end
   end
 
   lag_one_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tap_sample && !lag_one_resync && lag_one_age >= 4'(REFILL) |-> lag_one_ready);
+      tap_sample && !lag_one_restart && lag_one_age >= 4'(REFILL) |-> lag_one_ready);
 
   lag_two_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tap_sample && !lag_two_resync && lag_two_age >= 4'(REFILL) |-> lag_two_ready);
+      tap_sample && !lag_two_restart && lag_two_age >= 4'(REFILL) |-> lag_two_ready);
 
   // read ports
   fft_request_held :
