@@ -133,14 +133,15 @@ module ok_detect
   assign restart_sample = restart_pending || mode_change;
   assign warmup_sample = restart_sample ? '0 : warmup;
 
-  // both antennas share one set of sums
+  // Both antennas share one set of sums. A restart sample takes no lag term and is not decided,
+  // because used_repeat still holds the old D in the cycle of a change.
   ok_detect_sums u_sums (
       .clk(clk),
       .rst_n(rst_n),
       .sample_valid(live.valid),
       .restart(restart_sample),
-      .use_lag_one(warmup_sample >= WARMUP_W'(used_repeat)),
-      .use_lag_two(warmup_sample >= double_repeat),
+      .use_lag_one(!restart_sample && warmup_sample >= WARMUP_W'(used_repeat)),
+      .use_lag_two(!restart_sample && warmup_sample >= double_repeat),
       .two_antennas(two_antennas),
       .current(live.current),
       .lag_one(live.lag_one),
@@ -194,7 +195,7 @@ module ok_detect
     if (live.valid) begin
       meta_sample <= '{
           index: live.index,
-          decide: warmup_sample >= double_repeat,
+          decide: !restart_sample && warmup_sample >= double_repeat,
           bank: cfg.active_bank,
           active: cfg.active_valid,
           stale: 1'b0,

@@ -43,6 +43,8 @@ module ok_detect_tb;
   index_t rearm_resume[$];
   int rearm_activate[$];
   int spacing = 5;
+  int start_repeat = 16;
+  bit settings_on_beat = 1'b0;
   int activation = -1;
   bit reset_done = 1'b0;
   bit replay_first = 1'b0;
@@ -148,6 +150,8 @@ module ok_detect_tb;
     cfg.soft_reset = 1'b0;
     cfg.global_cfg = '0;
     void'($value$plusargs("spacing=%d", spacing));
+    void'($value$plusargs("start_repeat=%d", start_repeat));
+    void'($value$plusargs("settings_on_beat=%d", settings_on_beat));
     if (spacing < 4) $fatal(1, "FAIL live beats closer than four cycles");
     modes_file = $fopen("modes.txt", "r");
     if (modes_file == 0) $fatal(1, "FAIL modes.txt missing");
@@ -170,7 +174,7 @@ module ok_detect_tb;
       cfg.mode[bank].min_power = 32'(min_power);
       cfg.mode[bank].fall_timeout = 16'(timeout);
     end
-    set_mode(0, 16, 1);
+    set_mode(0, start_repeat, 1);
     live.valid = 1'b0;
     acq.rearm = 1'b0;
     acq.settling = 1'b0;
@@ -233,9 +237,9 @@ module ok_detect_tb;
         rearm_resume.delete();
         rearm_activate.delete();
         activation = -1;
-        // every stimulus starts on bank 0 with D = 16, and the replay's first beat is sent in
-        // the first cycle after reset
-        set_mode(0, 16, 1);
+        // every stimulus starts on bank 0 with the starting D, and the replay's first beat is
+        // sent in the first cycle after reset
+        set_mode(0, start_repeat, 1);
         void'($fseek(stimulus_file, 0, 0));
         void'($fseek(expected_file, 0, 0));
         beats_checked = 0;
@@ -246,9 +250,15 @@ module ok_detect_tb;
         replay_first = 1'b1;
         continue;
       end
-      // settings change two cycles ahead of the beat
+      // settings change two cycles ahead of the beat, or with it
       if (replay_first) begin
         replay_first = 1'b0;
+      end else if (settings_on_beat) begin
+        repeat (spacing - 1) @(negedge clk);
+        if (bank != cfg.active_bank || repeat_len != cfg.mode[bank].repeat_len
+            || two != cfg.mode[bank].two_ant)
+          set_mode(bank, repeat_len, two);
+        cfg.active_valid = 1'(active);
       end else begin
         repeat (spacing - 3) @(negedge clk);
         if (bank != cfg.active_bank || repeat_len != cfg.mode[bank].repeat_len
