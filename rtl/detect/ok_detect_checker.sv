@@ -40,8 +40,15 @@ module ok_detect_checker
   busy_rises_with_detect :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(busy) |-> detect);
 
+  // a reset of one cycle also ends the burst, and its fall is seen in the cycle after it
   busy_falls_after_rearm :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> $past(rearm));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      busy
+  ) |-> $past(
+      rearm
+  ));
 
   wait_after_rearm :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(waiting) |-> $past(rearm));

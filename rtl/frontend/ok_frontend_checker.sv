@@ -82,9 +82,11 @@ module ok_frontend_checker
       counted_strobe && !accept
   ));
 
+  // reset loads GAIN_INIT, which may lie outside the range
   gain_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agc_enable && gain_min <= gain_max && $changed(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && agc_enable && gain_min <= gain_max && $changed(
       gain_index
   ) && $past(
       agc_enable

@@ -47,6 +47,9 @@ module ok_detect_tb;
   bit settings_on_beat = 1'b0;
   int activation = -1;
   bit reset_done = 1'b0;
+  int reset_cycles = 2;
+  int reset_after_detect = -1;
+  longint first_detect_cycle = -1;
   bit replay_first = 1'b0;
 
   task automatic fail(string text);
@@ -115,6 +118,7 @@ module ok_detect_tb;
                ));
         if (acq.detect) begin
           detects++;
+          if (first_detect_cycle < 0) first_detect_cycle = cycle;
           if (acq.detect_index != 32'(index) || acq.burst_id != 8'(burst_id)
               || acq.bank != 1'(bank))
             fail($sformatf(
@@ -152,6 +156,8 @@ module ok_detect_tb;
     void'($value$plusargs("spacing=%d", spacing));
     void'($value$plusargs("start_repeat=%d", start_repeat));
     void'($value$plusargs("settings_on_beat=%d", settings_on_beat));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    void'($value$plusargs("reset_after_detect=%d", reset_after_detect));
     if (spacing < 4) $fatal(1, "FAIL live beats closer than four cycles");
     modes_file = $fopen("modes.txt", "r");
     if (modes_file == 0) $fatal(1, "FAIL modes.txt missing");
@@ -228,10 +234,11 @@ module ok_detect_tb;
           ) != 21)
         break;
       // reset in mid-burst once, then replay from the start in the first cycle after it
-      if (beats_sent == RESET_AT && !reset_done) begin
+      if (!reset_done && (reset_after_detect < 0 ? beats_sent == RESET_AT
+          : first_detect_cycle >= 0 && cycle >= first_detect_cycle + reset_after_detect)) begin
         @(negedge clk);
         rst_n = 1'b0;
-        repeat (2) @(negedge clk);
+        repeat (reset_cycles) @(negedge clk);
         reset_done = 1'b1;
         rearm_cycle.delete();
         rearm_resume.delete();
@@ -291,6 +298,7 @@ module ok_detect_tb;
     if (beats_checked != beats_total || detects != detects_total || falls != falls_total
         || timeouts != timeouts_total)
       fail("counts differ from the model");
+    if (reset_after_detect >= 0 && !reset_done) fail("no reset after the first detection");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL %0d errors", errors);
     $finish;

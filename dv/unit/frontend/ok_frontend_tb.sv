@@ -779,6 +779,12 @@ module ok_frontend_tb;
     floor_case("clip attack, GAIN_MIN 3", 3, 1'b1);
     floor_case("down step, GAIN_MIN 0", 0, 1'b0);
     floor_case("down step, GAIN_MIN 3", 3, 1'b0);
+
+    // a reset of one cycle loads a GAIN_INIT below GAIN_MIN, and the next step clamps it
+    cfg.global_cfg.gain_init = 7'd2;
+    apply_reset(1);
+    run_samples(100);
+    if (int'(gain_index) != 3) fail($sformatf("gain %0d after the reset, expected 3", gain_index));
   endtask
 
   // The banks take turns as the active bank at 20 MSps, each change lowering D by 2 or 3. A tap
@@ -1036,8 +1042,15 @@ module ok_frontend_tb;
 
     // reset in mid-traffic, then samples from the first cycle after it
     $display("phase: reset");
+    apply_reset(5);
+    run_samples(6000);
+
+  endtask
+
+  // reset, clearing the model and the port drivers
+  task automatic apply_reset(int cycles);
     rst_n = 1'b0;
-    repeat (5) @(negedge clk);
+    repeat (cycles) @(negedge clk);
     live_queue.delete();
     gain_check_cycle.delete();
     gain_check_value.delete();
@@ -1055,8 +1068,6 @@ module ok_frontend_tb;
     model_reset();
     gap_left = 0;
     rst_n = 1'b1;
-    run_samples(6000);
-
   endtask
 
   task automatic finish_run(bit reached);
