@@ -190,7 +190,7 @@ Verification
 
 The rules that the tests check are the flag's clearing by sample 7B + 2 = 114 of a 10-repeat training and a detection by sample 136, for bursts 15 to 40 dB above a loop settled on noise, and no second settling within the training once the flag has cleared.
 
-``unit.frontend`` checks the flag's bound and the absence of a second settling on 8 trainings per run, each 15 to 40 dB above a loop settled on noise, with the loop fields at their reset values, ``DC_ENABLE`` set and an RF delay of 8 samples on the gain. Without hysteresis it saw a second settling in 2 of its 24 trainings, and with HYSTERESIS 2 in none (latest clearing at sample 101). Its deadband case settles a tone 3.25 dB below the target and then moves it between 3.25 and 3.75 dB below, three blocks at a time, with HYSTERESIS 0 and 2. The gain must step on the edge with 0 and must not with 2, and a move to 6.5 dB below must step with 2.
+``unit.frontend`` checks the flag's bound and the absence of a second settling on 8 trainings in each of its runs two_ant_seed1, two_ant_seed2 and one_ant_seed3, each 15 to 40 dB above a loop settled on noise, with the loop fields at their reset values, ``DC_ENABLE`` set and an RF delay of 8 samples on the gain. Without hysteresis it saw a second settling in 2 of its 24 trainings, and with HYSTERESIS 2 in none (latest clearing at sample 101). Its deadband case settles a tone 3.25 dB below the target and then moves it between 3.25 and 3.75 dB below, three blocks at a time, with HYSTERESIS 0 and 2. The gain must step on the edge with 0 and must not with 2, and a move to 6.5 dB below must step with 2.
 
 ``model.agc`` runs the reference model through the testbench's burst generator and RF model on 252 bursts, 15 to 45 dB above a loop settled on noise, with a threshold of 0.3, a rise dwell of 16 and the reset values with HYSTERESIS 0. Its run ``short_training`` has 10 repeats, ``long_training`` 24, and ``short_training_dc8`` 10 with ``DC_ENABLE`` set. In all three the latest clearing came at sample 114 and the latest detection at sample 129.
 
