@@ -43,8 +43,13 @@ module ok_detect_tb;
   index_t rearm_resume[$];
   int rearm_activate[$];
   int spacing = 5;
+  int start_repeat = 16;
+  bit settings_on_beat = 1'b0;
   int activation = -1;
   bit reset_done = 1'b0;
+  int reset_cycles = 2;
+  int reset_after_detect = -1;
+  longint first_detect_cycle = -1;
   bit replay_first = 1'b0;
 
   task automatic fail(string text);
@@ -113,6 +118,7 @@ module ok_detect_tb;
                ));
         if (acq.detect) begin
           detects++;
+          if (first_detect_cycle < 0) first_detect_cycle = cycle;
           if (acq.detect_index != 32'(index) || acq.burst_id != 8'(burst_id)
               || acq.bank != 1'(bank))
             fail($sformatf(
@@ -148,6 +154,10 @@ module ok_detect_tb;
     cfg.soft_reset = 1'b0;
     cfg.global_cfg = '0;
     void'($value$plusargs("spacing=%d", spacing));
+    void'($value$plusargs("start_repeat=%d", start_repeat));
+    void'($value$plusargs("settings_on_beat=%d", settings_on_beat));
+    void'($value$plusargs("reset_cycles=%d", reset_cycles));
+    void'($value$plusargs("reset_after_detect=%d", reset_after_detect));
     if (spacing < 4) $fatal(1, "FAIL live beats closer than four cycles");
     modes_file = $fopen("modes.txt", "r");
     if (modes_file == 0) $fatal(1, "FAIL modes.txt missing");
@@ -170,7 +180,7 @@ module ok_detect_tb;
       cfg.mode[bank].min_power = 32'(min_power);
       cfg.mode[bank].fall_timeout = 16'(timeout);
     end
-    set_mode(0, 16, 1);
+    set_mode(0, start_repeat, 1);
     live.valid = 1'b0;
     acq.rearm = 1'b0;
     acq.settling = 1'b0;
@@ -224,18 +234,19 @@ module ok_detect_tb;
           ) != 21)
         break;
       // reset in mid-burst once, then replay from the start in the first cycle after it
-      if (beats_sent == RESET_AT && !reset_done) begin
+      if (!reset_done && (reset_after_detect < 0 ? beats_sent == RESET_AT
+          : first_detect_cycle >= 0 && cycle >= first_detect_cycle + reset_after_detect)) begin
         @(negedge clk);
         rst_n = 1'b0;
-        repeat (2) @(negedge clk);
+        repeat (reset_cycles) @(negedge clk);
         reset_done = 1'b1;
         rearm_cycle.delete();
         rearm_resume.delete();
         rearm_activate.delete();
         activation = -1;
-        // every stimulus starts on bank 0 with D = 16, and the replay's first beat is sent in
-        // the first cycle after reset
-        set_mode(0, 16, 1);
+        // every stimulus starts on bank 0 with the starting D, and the replay's first beat is
+        // sent in the first cycle after reset
+        set_mode(0, start_repeat, 1);
         void'($fseek(stimulus_file, 0, 0));
         void'($fseek(expected_file, 0, 0));
         beats_checked = 0;
@@ -246,9 +257,15 @@ module ok_detect_tb;
         replay_first = 1'b1;
         continue;
       end
-      // settings change two cycles ahead of the beat
+      // settings change two cycles ahead of the beat, or with it
       if (replay_first) begin
         replay_first = 1'b0;
+      end else if (settings_on_beat) begin
+        repeat (spacing - 1) @(negedge clk);
+        if (bank != cfg.active_bank || repeat_len != cfg.mode[bank].repeat_len
+            || two != cfg.mode[bank].two_ant)
+          set_mode(bank, repeat_len, two);
+        cfg.active_valid = 1'(active);
       end else begin
         repeat (spacing - 3) @(negedge clk);
         if (bank != cfg.active_bank || repeat_len != cfg.mode[bank].repeat_len
@@ -281,6 +298,7 @@ module ok_detect_tb;
     if (beats_checked != beats_total || detects != detects_total || falls != falls_total
         || timeouts != timeouts_total)
       fail("counts differ from the model");
+    if (reset_after_detect >= 0 && !reset_done) fail("no reset after the first detection");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL %0d errors", errors);
     $finish;
