@@ -811,7 +811,7 @@ Every proof also has a ``reach`` task, a cover run that shows the checked situat
      - abc pdr
      - unbounded
 
-The regs proof assumes that a detection is made only on the ACTIVE bank and that no more than 15 bursts are open on one bank. The first is asserted in simulation by the register file checker. The second is the system bound that the 4-bit count relies on, and it is checked as an assumption in ``formal.regs``. The commit request is refused, as the register file refuses it, while a commit runs or when the target bank is not FREE or STAGED. The packer wrapper ties ``datapath_rst_n`` low in any cycle after a cycle with ``rst_n`` low, as the top level does. The fft wrapper follows the FFT feeder's framing: a job opens with ``first``, carries 2N samples (N with one antenna) of one size with only bubbles between them, and ends with ``last``.
+The regs proof assumes that a detection is made only on the ACTIVE bank and never while ``active_full`` is high. The first is asserted in simulation by the register file checker. The second is the detector's hold at the bound of open bursts (burst detector chapter, Decision), which the detector checker asserts, and it is checked as an assumption in ``formal.regs``. Without it the proof fails at step 47, when the sixteenth burst wraps a count. The commit request is refused, as the register file refuses it, while a commit runs or when the target bank is not FREE or STAGED. The packer wrapper ties ``datapath_rst_n`` low in any cycle after a cycle with ``rst_n`` low, as the top level does. The fft wrapper follows the FFT feeder's framing: a job opens with ``first``, carries 2N samples (N with one antenna) of one size with only bubbles between them, and ends with ``last``.
 
 ``make formal`` runs ``dv/formal/run.py``, which runs every task of every ``.sby`` file under ``dv/formal`` in ``build/formal`` and prints one line per task and a closing count. A task passes only when sby reports PASS. A failure, an error, an undecided proof or a time-out fails the target.
 

@@ -20,7 +20,7 @@ Ports
      - Clock and synchronous active-low reset
    * - cfg
      - ok_cfg_if.reader
-     - ``mode`` of the active bank and of each sample's bank (``repeat_len``, ``two_ant``, ``det_threshold``, ``rise_dwell``, ``fall_dwell``, ``min_power``, ``fall_timeout``), ``active_valid``, ``active_bank`` and ``bank_activate``
+     - ``mode`` of the active bank and of each sample's bank (``repeat_len``, ``two_ant``, ``det_threshold``, ``rise_dwell``, ``fall_dwell``, ``min_power``, ``fall_timeout``), ``active_valid``, ``active_bank``, ``bank_activate`` and ``active_full``
    * - live
      - ok_sample_if.sink
      - Live samples with their lag-D and lag-2D taps
@@ -110,7 +110,7 @@ The decision runs in sample order in one of four states. After reset it is in SE
    * - State
      - Per decided sample
    * - SEARCH
-     - A passing sample adds one to the rise count and a failing one clears it. A sample whose live beat came with ``acq.settling`` high counts as failing here. When the count reaches ``rise_dwell`` the sample is a detection: ``acq.detect`` pulses, ``detect_index`` is the index of this sample, and the state becomes PLATEAU with the fall count and the age cleared.
+     - A passing sample adds one to the rise count and a failing one clears it. A sample whose live beat came with ``acq.settling`` high counts as failing here, and so does a sample decided in a cycle with ``cfg.active_full`` high. When the count reaches ``rise_dwell`` the sample is a detection: ``acq.detect`` pulses, ``detect_index`` is the index of this sample, and the state becomes PLATEAU with the fall count and the age cleared.
    * - PLATEAU
      - The age (samples since the detection) goes up by one. A failing sample adds one to the fall count and a passing one clears it. When the count reaches ``fall_dwell`` the sample is the fall: ``acq.fall`` pulses, ``fall_index`` is the index of this sample, and the state becomes HOLD. Otherwise, when the age reaches ``fall_timeout``, ``acq.timeout`` pulses and the state becomes HOLD.
    * - HOLD
@@ -121,6 +121,8 @@ The decision runs in sample order in one of four states. After reset it is in SE
      - In a cycle with ``acq.rearm`` high the state becomes WAIT, the rise count is cleared and ``acq.rearm_index`` is kept as the resume index r. A sample decided in that cycle changes nothing else.
 
 The dwells and ``fall_timeout`` are those of the decided sample's bank. A dwell of 0 acts as 1, and a ``fall_timeout`` of 0 acts as 1 (the commit rules refuse all three), so without a fall the timeout comes with the sample at ``detect_index`` + max(``fall_timeout``, 1). A fall and a timeout on the same sample give the fall. The counts saturate at their register widths (10 bits for the dwells, 16 bits for the age).
+
+The register file sets ``cfg.active_full`` while the open count of the ACTIVE bank is at its bound (interface chapter, Configuration banks), and the rule above then holds detections, so the count cannot wrap. The hold changes only the rise count. The unit stays in SEARCH with ``status.detector_busy`` low, the resume index and the stale rule apply as usual, and ``acq.corr_pass`` still gives the plateau test. The flag comes from the registered count. A detection reaches that count two cycles after its deciding cycle, when the unit is already in PLATEAU, so no second detection is decided on the old count.
 
 ``status.detector_busy`` is high in every state but SEARCH, so it rises with the detection pulse and falls in the cycle after the wait ends. No detection is made while it is high. ``acq.busy``, which freezes the front end's DC estimate and gain, is high in PLATEAU and HOLD only and falls in the cycle after ``acq.rearm``, so the freeze does not take in the samples of the wait, which belong to the next burst's short training when bursts follow closely.
 
@@ -181,4 +183,4 @@ Verification
 
 ``unit.detect`` and ``unit.detect.inflight`` drive the unit from stimulus files with one live beat every 5 cycles and compare every decision, bit for bit, with a sample-level model written from this chapter (``dv/unit/detect/detect_model.py``). The model marks a sample stale when the bank or the valid flag of any of the next seven beats differs from its own, since the testbench applies a beat's settings 2 cycles ahead of it and a decision comes 33 cycles after the beat. ``unit.detect`` also holds ``acq.settling`` high through a whole training (no detection), until the middle of one (a later detection) and from the middle of a plateau on (no effect). ``unit.detect.inflight`` gives the two banks the same D and antenna count, a threshold no sample passes on bank 0 and a low one on bank 1, and changes the bank or the valid flag while samples are in flight: bank 0 to bank 1 and the flag rising in the middle of a plateau, and bank 1 to bank 0 and back, and the flag falling and rising, each for one beat just before a plateau reaches the rise count.
 
-Every re-arm in these runs names its resume index 16, 3 or 0 samples after the sample at which the model re-arms, so the pulse comes before the live beat of the sample before the index, after it, or after the index itself was decided. ``unit.detect.rearm`` runs one stimulus at 4, 16 and 64 cycles a beat (20, 5 and 1.25 MSps) against the same expected results. Each short training already passes when the unit resumes, so the rise count starts on the resume index, and three re-arms bring in a bank with another D (16 to 64, 64 to 16, and after a timeout inside a training), which the testbench activates as the register file does, in the first cycle in which ``status.detector_busy`` is low. A restart anywhere but on the index moves the detection and fails the run. ``unit.detect.bank`` runs the unit with the register file's bank state machine. Its case C re-arms 6 samples ahead of the index with a bank of another D committed in the burst, and checks that ``status.detector_busy`` stays high to the live beat of the sample before the index, that the new D is in force on the index and that the sums restart there and nowhere else.
+Every re-arm in these runs names its resume index 16, 3 or 0 samples after the sample at which the model re-arms, so the pulse comes before the live beat of the sample before the index, after it, or after the index itself was decided. ``unit.detect.rearm`` runs one stimulus at 4, 16 and 64 cycles a beat (20, 5 and 1.25 MSps) against the same expected results. Each short training already passes when the unit resumes, so the rise count starts on the resume index, and three re-arms bring in a bank with another D (16 to 64, 64 to 16, and after a timeout inside a training), which the testbench activates as the register file does, in the first cycle in which ``status.detector_busy`` is low. A restart anywhere but on the index moves the detection and fails the run. ``unit.detect.bank`` runs the unit with the register file's bank state machine. Its case C re-arms 6 samples ahead of the index with a bank of another D committed in the burst, and checks that ``status.detector_busy`` stays high to the live beat of the sample before the index, that the new D is in force on the index and that the sums restart there and nowhere else. Its case D sends 20 short trainings to bank 1 with no end markers. The first 15 must be detected and the rest not, and after one end marker the next training must be detected again. Bank 0 is then committed and must become ACTIVE at once with bank 1 DRAINING at 15 open bursts, take a detection of its own, and bank 1 must stay DRAINING until its last end marker. The testbench counts the open bursts of each bank from the detections and end markers and compares them with the register file's counts at every clock edge.

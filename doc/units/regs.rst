@@ -46,7 +46,7 @@ Ports
      - OR over the bits set in both IRQ_STATUS and IRQ_ENABLE, from flip-flops through gates only
    * - cfg
      - ok_cfg_if.regs
-     - Bank settings, active bank, global settings, soft reset and the three table read ports
+     - Bank settings, active bank, the open-burst bound of the active bank (``active_full``), global settings, soft reset and the three table read ports
    * - status
      - ok_status_if.regs
      - Events and values from the datapath
@@ -219,6 +219,8 @@ Each bank has a state (``bank_state_e``) and a 4-bit open-burst count. ``cfg.act
 5. Draining. A DRAINING bank whose count after step 1 is zero becomes FREE.
 6. Soft reset. While SOFT_RESET is 1 every bank that is not ACTIVE becomes FREE.
 
+``cfg.active_full`` is high while ``cfg.active_valid`` is set and the registered count of the ACTIVE bank equals ``OPEN_BURSTS_MAX``, the bound of open bursts in :doc:`../interface`. The detector makes no detection while it is high, so a count never passes the bound and BANKx_OPEN always reads the number of bursts open. A ``burst_open`` that would take a count past the bound is a protocol error that the checker flags.
+
 ``cfg.bank_activate`` is high for exactly the first cycle in which ``cfg.active_bank`` names the new bank, and COMMIT_APPLIED is set in IRQ_STATUS at the same clock edge. The detector latches ``cfg.active_bank`` in its deciding cycle, one cycle before ``burst_open``, and reports that cycle on ``status.detector_deciding``. Because activation waits in the deciding cycle and while ``status.burst_open`` is high, a detection never coincides with an activation and always opens its burst on the bank that was ACTIVE before. This holds also when a commit completes in the deciding cycle, and when a late re-arm makes the first cycle after the detector's wait a deciding cycle (burst detector chapter, Re-arm). The committed bank then waits for the next boundary. Otherwise the wait after a re-arm ends before the first decision, so a bank COMMITTED during the wait becomes ACTIVE before it. The detector must give ``burst_open_bank`` equal to ``cfg.active_bank`` of the cycle in which ``burst_open`` is high, and the checker asserts this.
 
 A bank stays locked from an accepted commit until it is FREE again. A detection that is rejected after a new bank was committed still closes with its end marker, so its bank drains and comes free. End markers of bursts dropped by the soft reset must not be reported, because the counts were cleared. One that arrives anyway on a zero count is ignored.
@@ -301,7 +303,7 @@ These points are not fixed by :doc:`../interface` and are settled here as descri
 Verification
 ------------
 
-The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB and the status inputs and compares the unit in every cycle with a cycle model written from this chapter and :doc:`../interface`: every APB response, ``irq``, the active bank outputs, every field of ``cfg.mode`` and ``cfg.global_cfg``, and the data of every datapath table read. Every address, field and reset value comes from the C register header.
+The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB and the status inputs and compares the unit in every cycle with a cycle model written from this chapter and :doc:`../interface`: every APB response, ``irq``, the active bank outputs with ``active_full``, every field of ``cfg.mode`` and ``cfg.global_cfg``, and the data of every datapath table read. Every address, field and reset value comes from the C register header.
 
 .. list-table::
    :header-rows: 1
@@ -325,6 +327,8 @@ The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB a
      - Every D from 16 to 512 and every LTS_USED from 1 to 2,048 against a floating-point reference and an integer one
    * - Bank sequence
      - A detection rejected on the old bank after a new commit, the close before or after the re-arm, a commit ending in the cycle of a detection, a detection and an end marker in one cycle
+   * - Open bound
+     - 24 detections offered on bank 0 with no end marker, each taken only while ``cfg.active_full`` is low as the detector does, with BANK_STATUS read after each and BANK0_OPEN expected to stop at 15. A commit of bank 1 then, which must leave bank 0 DRAINING and refusing writes, three detections on bank 1, and the 15 end markers of bank 0 with BANK_STATUS read after each, bank 0 FREE and writable only after the last
    * - Soft reset
      - In mid-burst with a DRAINING bank, staging and commit during it, an access in the first cycle after it, staging again
    * - Tables
@@ -338,4 +342,4 @@ The unit test ``unit.regs`` is a C++ testbench on Verilator. It drives the APB a
    * - Random traffic
      - 150,000 cycles of random transfers, detections, end markers, soft resets and datapath reads, with a hard reset in mid-traffic, on three seeds
 
-The bound checker ``ok_regs_checker`` asserts the APB rules (no response while ``rst_n`` is low, bounded wait states, zero read data on an error), the bank state rules, and for every IRQ_STATUS bit that its source sets it in the next cycle, that it stays set until a clear, and that nothing else sets it. The SymbiYosys proof ``regs/status`` proves the same three interrupt rules and, for every running counter and per-burst field, that it adds exactly its event, stops at its largest value, restarts from the event of a clearing cycle and never wraps. It is a k-induction proof of depth 3 on ``ok_regs_status`` with all inputs free.
+The bound checker ``ok_regs_checker`` asserts the APB rules (no response while ``rst_n`` is low, bounded wait states, zero read data on an error), the bank state rules, each open count against a count of its own one bit wider that must stay within the bound, and for every IRQ_STATUS bit that its source sets it in the next cycle, that it stays set until a clear, and that nothing else sets it. The SymbiYosys proof ``regs/status`` proves the same three interrupt rules and, for every running counter and per-burst field, that it adds exactly its event, stops at its largest value, restarts from the event of a clearing cycle and never wraps. It is a k-induction proof of depth 3 on ``ok_regs_status`` with all inputs free.

@@ -6,6 +6,8 @@ interface ok_cfg_if;
   logic active_valid;
   logic active_bank;
   logic bank_activate;
+  // open count of the ACTIVE bank at OPEN_BURSTS_MAX
+  logic active_full;
   global_t global_cfg;
   logic soft_reset;
 
@@ -29,7 +31,7 @@ interface ok_cfg_if;
   logic [SYNC_LANES*FP16_W-1:0] sync_rd_data;
 
   modport regs(
-      output mode, active_valid, active_bank, bank_activate, global_cfg, soft_reset,
+      output mode, active_valid, active_bank, bank_activate, active_full, global_cfg, soft_reset,
       input lts_rd_en, lts_rd_bank, lts_rd_addr,
       output lts_rd_data,
       input list_rd_en, list_rd_bank, list_rd_pilot, list_rd_addr,
@@ -37,7 +39,9 @@ interface ok_cfg_if;
       input sync_rd_en, sync_rd_bank, sync_rd_addr,
       output sync_rd_data
   );
-  modport reader(input mode, active_valid, active_bank, bank_activate, global_cfg, soft_reset);
+  modport reader(
+      input mode, active_valid, active_bank, bank_activate, active_full, global_cfg, soft_reset
+  );
   modport fft(
       input mode, active_valid, active_bank, bank_activate, global_cfg, soft_reset,
       output list_rd_en, list_rd_bank, list_rd_pilot, list_rd_addr,

@@ -56,6 +56,7 @@ package ok_pkg;
   localparam int unsigned SMOOTH_TAPS = 4;
   localparam int unsigned BURST_ID_W = 8;
   localparam int unsigned OPEN_COUNT_W = 4;
+  localparam int unsigned OPEN_BURSTS_MAX = (1 << OPEN_COUNT_W) - 1;
   localparam int unsigned RECIP_W = 25;
 
   // ring buffer

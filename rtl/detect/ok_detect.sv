@@ -290,8 +290,9 @@ module ok_detect
   // rise dwell, fall dwell and timeout
   assign test = pass && meta_decide.decide && meta_decide.active && !meta_decide.stale
       && !bank_change;
-  // a sample taken while the AGC settles never counts towards a rise
-  assign rising = test && !meta_decide.settling;
+  // a sample taken while the AGC settles, or decided while the ACTIVE bank has its most bursts
+  // open, never counts towards a rise
+  assign rising = test && !meta_decide.settling && !cfg.active_full;
   // Each count is compared before its increment, with the limits less one taken a cycle ahead.
   // A zero limit acts as one. The settings of a bank in use never change, so the lag is unseen.
   always_ff @(posedge clk) begin

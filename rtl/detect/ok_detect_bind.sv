@@ -13,5 +13,6 @@ bind ok_detect ok_detect_checker u_ok_detect_checker (
     .burst_open(status.burst_open),
     .detector_busy(status.detector_busy),
     .detector_deciding(status.detector_deciding),
-    .active_bank(cfg.active_bank)
+    .active_bank(cfg.active_bank),
+    .active_full(cfg.active_full)
 );

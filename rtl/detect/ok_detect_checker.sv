@@ -15,7 +15,8 @@ module ok_detect_checker
     input logic      burst_open,
     input logic      detector_busy,
     input logic      detector_deciding,
-    input logic      active_bank
+    input logic      active_bank,
+    input logic      active_full
 );
 
   // one decision per sample
@@ -77,6 +78,9 @@ module ok_detect_checker
 
   detect_after_deciding :
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> $past(detector_deciding));
+
+  no_detection_at_open_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) detector_deciding |-> !active_full);
 
   settings_held_in_burst :
   assert property (@(posedge clk) disable iff (!rst_n) $past(

@@ -440,7 +440,8 @@ module ok_regs
       .active_bank(active_bank),
       .active_valid(active_valid),
       .bank_activate(bank_activate),
-      .activate(activate)
+      .activate(activate),
+      .active_full(cfg.active_full)
   );
 
   assign cfg.active_bank   = active_bank;

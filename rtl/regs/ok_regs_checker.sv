@@ -72,6 +72,21 @@ module ok_regs_checker
     end
   end
 
+  // open bursts counted one bit wider than the design, a close on none open ignored
+  logic [1:0][OPEN_COUNT_W:0] tracked;
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (!rst_n || soft_reset) begin
+        tracked[b] <= '0;
+      end else if (opened[b] && !closed[b]) begin
+        tracked[b] <= tracked[b] + 1'b1;
+      end else if (closed[b] && !opened[b] && tracked[b] != '0) begin
+        tracked[b] <= tracked[b] - 1'b1;
+      end
+    end
+  end
+
   // APB transfer rules
   apb_no_response_in_reset :
   assert property (@(posedge clk) !rst_n |-> !pready && !pslverr);
@@ -141,6 +156,11 @@ module ok_regs_checker
     open_count_no_overflow :
     assert property (@(posedge clk) disable iff (!rst_n)
         opened[b] && !closed[b] |-> open_count[b] != '1);
+
+    open_count_tracks_bursts :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tracked[b] <= (OPEN_COUNT_W + 1)'(OPEN_BURSTS_MAX)
+        && open_count[b] == OPEN_COUNT_W'(tracked[b]));
 
     bursts_only_on_used_banks :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,7 +20,8 @@ module ok_regs_state
     output logic                                active_bank,
     output logic                                active_valid,
     output logic                                bank_activate,
-    output logic                                activate
+    output logic                                activate,
+    output logic                                active_full
 );
 
   bank_state_e [1:0] resolved;
@@ -85,6 +86,11 @@ module ok_regs_state
       end
     end
   end
+
+  // The detector decides no detection while this is high, so a count never passes
+  // OPEN_BURSTS_MAX. The registered count is early enough, because a detection reaches it two
+  // cycles after its deciding cycle and the detector is in PLATEAU until then.
+  assign active_full = active_valid && open_count[active_bank] == OPEN_COUNT_W'(OPEN_BURSTS_MAX);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

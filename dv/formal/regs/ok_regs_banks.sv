@@ -15,11 +15,11 @@ module ok_regs_banks
     input bank_state_e [1:0]                   state,
     input logic        [1:0][OPEN_COUNT_W-1:0] open_count,
     input logic                                active_bank,
-    input logic                                active_valid
+    input logic                                active_valid,
+    input logic                                active_full
 );
 
   localparam int OUTSTANDING_W = OPEN_COUNT_W + 1;
-  localparam logic [OUTSTANDING_W-1:0] OPEN_LIMIT = OUTSTANDING_W'((1 << OPEN_COUNT_W) - 1);
 
   logic [1:0] opened;
   logic [1:0] closed;
@@ -80,13 +80,11 @@ module ok_regs_banks
   end
 
 `ifdef FORMAL
-  // detections on the ACTIVE bank, at most OPEN_LIMIT bursts open
+  // detections on the ACTIVE bank and none while it is full
   always_comb begin
     if (rst_n && !soft_reset) begin
       assume (!burst_open || (active_valid && burst_open_bank == active_bank));
-      for (int b = 0; b < 2; b++) begin
-        assume (!(opened[b] && !closed[b]) || outstanding[b] < OPEN_LIMIT);
-      end
+      assume (!burst_open || !active_full);
     end
   end
 
@@ -106,6 +104,7 @@ module ok_regs_banks
       assert (!active_valid_before || active_valid);
       cover (state_before[1] == BANK_DRAINING && state[1] == BANK_FREE && is_active[0]);
       cover (became_active[0] && state_before[1] == BANK_ACTIVE && open_count[1] > 4'd1);
+      cover (active_full);
     end
   end
 `else
@@ -121,11 +120,10 @@ module ok_regs_banks
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_before)
       active_valid_before |-> active_valid);
 
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    open_bursts_bounded :
-    assume property (@(posedge clk) disable iff (!rst_n || soft_reset)
-        opened[b] && !closed[b] |-> outstanding[b] < OPEN_LIMIT);
+  detection_held_when_full :
+  assume property (@(posedge clk) disable iff (!rst_n || soft_reset) burst_open |-> !active_full);
 
+  for (genvar b = 0; b < 2; b++) begin : g_bank
     state_legal :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_before)
         state[b] <= BANK_DRAINING);

@@ -13,5 +13,6 @@ bind ok_regs_state ok_regs_banks u_ok_regs_banks (
     .state(state),
     .open_count(open_count),
     .active_bank(active_bank),
-    .active_valid(active_valid)
+    .active_valid(active_valid),
+    .active_full(active_full)
 );

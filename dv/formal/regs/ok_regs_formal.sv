@@ -28,6 +28,7 @@ module ok_regs_formal
   logic active_valid;
   logic bank_activate;
   logic activate;
+  logic active_full;
   logic commit_start;
   logic started = 1'b0;
 
@@ -78,7 +79,8 @@ module ok_regs_formal
       .active_bank(active_bank),
       .active_valid(active_valid),
       .bank_activate(bank_activate),
-      .activate(activate)
+      .activate(activate),
+      .active_full(active_full)
   );
 
   ok_regs_banks banks (
@@ -96,7 +98,8 @@ module ok_regs_formal
       .state(state),
       .open_count(open_count),
       .active_bank(active_bank),
-      .active_valid(active_valid)
+      .active_valid(active_valid),
+      .active_full(active_full)
   );
 
 endmodule

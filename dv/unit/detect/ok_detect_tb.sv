@@ -145,6 +145,7 @@ module ok_detect_tb;
     cfg.mode = '0;
     cfg.active_valid = 1'b1;
     cfg.bank_activate = 1'b0;
+    cfg.active_full = 1'b0;
     cfg.soft_reset = 1'b0;
     cfg.global_cfg = '0;
     void'($value$plusargs("spacing=%d", spacing));

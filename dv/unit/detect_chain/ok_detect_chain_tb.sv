@@ -271,6 +271,7 @@ module ok_detect_chain_tb;
     cfg.active_bank = 1'b0;
     cfg.active_valid = 1'b1;
     cfg.bank_activate = 1'b0;
+    cfg.active_full = 1'b0;
     cfg.soft_reset = 1'b0;
     cfg.global_cfg = '0;
     cfg.global_cfg.dc_enable = 1'b1;

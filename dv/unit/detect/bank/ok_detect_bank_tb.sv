@@ -24,6 +24,7 @@ module ok_detect_bank_tb;
   logic active_valid;
   logic bank_activate;
   logic activate;
+  logic active_full;
 
   ok_detect u_dut (
       .clk(clk),
@@ -53,12 +54,14 @@ module ok_detect_bank_tb;
       .active_bank(active_bank),
       .active_valid(active_valid),
       .bank_activate(bank_activate),
-      .activate(activate)
+      .activate(activate),
+      .active_full(active_full)
   );
 
   assign cfg.active_bank   = active_bank;
   assign cfg.active_valid  = active_valid;
   assign cfg.bank_activate = bank_activate;
+  assign cfg.active_full   = active_full;
 
   always #5 clk = !clk;
 
@@ -117,6 +120,27 @@ module ok_detect_bank_tb;
       end
       if (acq.busy && (active_bank != burst_bank || u_dut.used_repeat != 10'(burst_repeat)))
         fail("detector settings changed in a burst");
+    end
+  end
+
+  // open bursts counted from the detections and end markers, compared at every edge
+  int expected_open[2] = '{0, 0};
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int b = 0; b < 2; b++) begin
+        logic opened;
+        logic closed;
+        opened = status.burst_open && status.burst_open_bank == 1'(b);
+        closed = burst_close && burst_close_bank == 1'(b);
+        if (int'(open_count[b]) != expected_open[b])
+          fail($sformatf("bank %0d open count %0d, expected %0d", b, open_count[b], expected_open[b]
+               ));
+        if (opened && expected_open[b] >= OPEN_BURSTS_MAX)
+          fail($sformatf("detection on bank %0d with %0d bursts open", b, expected_open[b]));
+        if (opened && !closed) expected_open[b]++;
+        else if (closed && !opened && expected_open[b] > 0) expected_open[b]--;
+      end
     end
   end
 
@@ -181,6 +205,23 @@ module ok_detect_bank_tb;
       @(negedge clk);
       if (++guard > WATCHDOG) $fatal(1, "FAIL no end of plateau");
     end
+  endtask
+
+  // one short training, re-armed once the plateau has left the sums
+  task automatic training(output bit found);
+    int guard = 0;
+    found = 1'b0;
+    level = 1'b1;
+    while (!found && guard < 160 * CYCLES_PER_SAMPLE) begin
+      @(negedge clk);
+      found = acq.detect;
+      guard++;
+    end
+    if (found) wait_idle_end();
+    level = 1'b0;
+    wait_samples(100);
+    if (found) rearm(index_t'(sample_count));
+    wait_samples(4);
   endtask
 
   task automatic expect_state(int bank, bank_state_e want, string what);
@@ -305,9 +346,44 @@ module ok_detect_bank_tb;
     expect_state(1, BANK_ACTIVE, "case C: bank 1 active from the index");
     if (!restart_on_index) fail("case C: sums did not restart on the index");
     close_burst(1'b0);
+    if (detections != 4) fail("expected four detections in cases A to C");
+
+    // case D: trainings on bank 1 with no end markers, so the detector holds at the bound
+    for (int n = 0; n < 20; n++) begin
+      bit found;
+      bit expected;
+      expected = expected_open[1] < OPEN_BURSTS_MAX;
+      training(found);
+      if (found != expected)
+        fail($sformatf(
+             "case D: training %0d detected %0d with %0d bursts open", n, found, expected_open[1]));
+    end
+    if (expected_open[1] != OPEN_BURSTS_MAX) fail("case D: bank 1 not at the bound");
+    expect_state(1, BANK_ACTIVE, "case D: bank 1 at the bound");
+
+    // one end marker lets the next training through
+    close_burst(1'b1);
+    training(hit);
+    if (!hit) fail("case D: no detection after an end marker");
+
+    // the other bank takes over while bank 1 drains its bursts
+    commit(1'b0);
+    @(negedge clk);
+    expect_state(0, BANK_ACTIVE, "case D: bank 0 active");
+    expect_state(1, BANK_DRAINING, "case D: bank 1 draining at the bound");
+    training(hit);
+    if (!hit) fail("case D: no detection on bank 0");
+    for (int n = OPEN_BURSTS_MAX; n > 0; n--) begin
+      expect_state(1, BANK_DRAINING, "case D: bank 1 draining");
+      close_burst(1'b1);
+    end
+    @(negedge clk);
+    expect_state(1, BANK_FREE, "case D: bank 1 free after its last end marker");
+    close_burst(1'b0);
+    @(negedge clk);
 
     $display("detections %0d", detections);
-    if (detections != 4) fail("expected four detections");
+    if (detections != 4 + OPEN_BURSTS_MAX + 2) fail("case D: detection count");
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL %0d errors", errors);
     $finish;
