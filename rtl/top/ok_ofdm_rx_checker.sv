@@ -48,8 +48,9 @@ module ok_ofdm_rx_checker
 );
 
   localparam int unsigned BURSTS = 1 << BURST_ID_W;
-  localparam int unsigned FIFO_DEPTH = 1 << OPEN_COUNT_W;
-  localparam int unsigned FIFO_W = OPEN_COUNT_W;
+  // an ACTIVE and a DRAINING bank can each hold OPEN_BURSTS_MAX bursts
+  localparam int unsigned FIFO_W = OPEN_COUNT_W + 1;
+  localparam int unsigned FIFO_DEPTH = 1 << FIFO_W;
 
   logic   running;
   logic   job_take;
@@ -138,6 +139,10 @@ module ok_ofdm_rx_checker
     settings_fixed_while_bursts_open :
     assert property (@(posedge clk) disable iff (!running)
         bank_open[b] != '0 |-> mode[b] == bank_mode[b]);
+
+    open_bursts_bounded :
+    assert property (@(posedge clk) disable iff (!running)
+        bank_open[b] <= (OPEN_COUNT_W + 1)'(OPEN_BURSTS_MAX));
   end
 
   job_on_its_burst_bank :
