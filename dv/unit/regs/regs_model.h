@@ -14,6 +14,8 @@ constexpr int kCommitCycles = 28;
 constexpr int kRegReadWait = 1;
 constexpr int kLtsWriteWait = 2;
 constexpr int kTableReadWait = 3;
+// the most bursts open on one bank, the largest BANKx_OPEN value
+constexpr int kOpenMax = OK_RX_BANK_STATUS_BANK0_OPEN_MASK >> OK_RX_BANK_STATUS_BANK0_OPEN_SHIFT;
 
 enum Table { kLts = 0, kData = 1, kPilot = 2, kSync = 3 };
 
@@ -106,6 +108,8 @@ class Model {
   static uint32_t recip(uint32_t divisor);
   uint32_t rules(int bank) const;
   bool irq() const { return (irq_status & irq_enable) != 0; }
+  // the detector holds its detections while this is true
+  bool active_full() const { return active_valid && open[active_bank] == kOpenMax; }
 
   // register state
   uint32_t ctrl = 0;

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
@@ -213,6 +214,9 @@ class Bench {
     check_outputs();
     int before[2] = {model.state[0], model.state[1]};
     model.step(apb_, status);
+    for (int b = 0; b < 2; b++) {
+      if (model.open[b] > regs::kOpenMax) fail("bank %d has %d bursts open", b, model.open[b]);
+    }
     if (model.last_activate) stat_activations++;
     if (model.last_commit_done && model.state[model.commit_bank] == OK_RX_BANK_STATE_STAGED)
       stat_refused_commits++;
@@ -294,6 +298,7 @@ class Bench {
   }
 
   void set_detector_busy(bool busy) { manual_busy = busy; }
+  bool active_full() const { return dut_->active_full; }
 
   // load one running counter of the design, in the order of its counter enumeration
   void preload_counter(int index, uint32_t value) {
@@ -424,7 +429,8 @@ class Bench {
         detector_release_ = cycle + hold_min + rng_.below(hold_max - hold_min + 1);
         inflight_.push_back(
             {s.burst_open_bank, burst_id_++, cycle + close_min + rng_.below(close_max - close_min + 1)});
-      } else if (!detector_busy_ && dut_->active_valid && rng_.chance(detect_rate)) {
+      } else if (!detector_busy_ && dut_->active_valid && !dut_->active_full &&
+                 rng_.chance(detect_rate)) {
         s.detector_deciding = true;
         deciding_ = true;
         deciding_bank_ = dut_->active_bank;
@@ -604,6 +610,8 @@ class Bench {
     if (dut_->active_valid != model.active_valid) fail("active_valid mismatch");
     if (model.active_valid && dut_->active_bank != model.active_bank) fail("active_bank mismatch");
     if (dut_->bank_activate != model.bank_activate) fail("bank_activate mismatch");
+    if (dut_->active_full != model.active_full())
+      fail("active_full %d, expected %d", dut_->active_full, model.active_full());
     if (dut_->soft_reset != static_cast<bool>(model.ctrl & OK_RX_CTRL_SOFT_RESET_MASK))
       fail("soft_reset mismatch");
     for (int b = 0; b < 2; b++) {
@@ -1379,6 +1387,79 @@ void test_deciding(Bench &bench) {
   expect_state(bench, 1, OK_RX_BANK_STATE_FREE, "bank 1 free");
 }
 
+// a detection as the detector makes it: a deciding cycle unless the ACTIVE bank is full, then the
+// open on that bank
+bool offer_detection(Bench &bench) {
+  if (bench.active_full()) {
+    bench.idle(1);
+    return false;
+  }
+  int bank = bench.model.active_bank;
+  bench.hook = [](StatusIn &s) { s.detector_deciding = true; };
+  bench.idle(1);
+  bench.hook = [bank](StatusIn &s) {
+    s.burst_open = true;
+    s.burst_open_bank = bank;
+  };
+  bench.idle(1);
+  bench.hook = nullptr;
+  return true;
+}
+
+void close_one(Bench &bench, int bank) {
+  bench.hook = [bank](StatusIn &s) {
+    s.burst_close = true;
+    s.burst_close_bank = bank;
+    s.burst_close_kind = OK_RX_END_KIND_REJECT;
+  };
+  bench.idle(1);
+  bench.hook = nullptr;
+}
+
+// more detections offered on one bank than BANKx_OPEN can count, with no end marker
+void test_open_bound(Bench &bench) {
+  bench.test_name = "open bound";
+  bench.auto_datapath = false;
+  bench.set_detector_busy(false);
+  bench.hard_reset(3);
+  write_config(bench, 0, Config());
+  commit(bench, 0);
+
+  uint32_t opened = 0;
+  for (int offer = 0; offer < 24; offer++) {
+    if (offer_detection(bench)) opened++;
+    uint32_t want = std::min<uint32_t>(offer + 1, regs::kOpenMax);
+    bench.expect_eq(opened, want, "detections taken");
+    bench.expect_eq(open_count(bench, 0), want, "BANK0_OPEN");
+  }
+  bench.expect_eq(bench.read_ok(OK_RX_DETECT_COUNT), regs::kOpenMax, "DETECT_COUNT");
+  expect_state(bench, 0, OK_RX_BANK_STATE_ACTIVE, "bank 0 active at the bound");
+
+  // the other bank takes over, and bank 0 drains with every burst still open
+  bench.test_name = "open bound commit";
+  write_config(bench, 1, Config());
+  commit(bench, 1);
+  expect_state(bench, 1, OK_RX_BANK_STATE_ACTIVE, "bank 1 active");
+  expect_state(bench, 0, OK_RX_BANK_STATE_DRAINING, "bank 0 draining at the bound");
+  bench.write_refused(bank_addr(0, OK_RX_BANK_LLR_SCALE), 0x1234);
+  for (int offer = 0; offer < 3; offer++) {
+    bench.expect(offer_detection(bench), "detection on bank 1 taken");
+  }
+  bench.expect_eq(open_count(bench, 1), 3, "BANK1_OPEN");
+
+  bench.test_name = "open bound drain";
+  for (uint32_t left = regs::kOpenMax; left > 0; left--) {
+    expect_state(bench, 0, OK_RX_BANK_STATE_DRAINING, "bank 0 draining");
+    bench.write_refused(bank_addr(0, OK_RX_BANK_LLR_SCALE), 0x1234);
+    close_one(bench, 0);
+    bench.expect_eq(open_count(bench, 0), left - 1, "BANK0_OPEN while draining");
+  }
+  expect_state(bench, 0, OK_RX_BANK_STATE_FREE, "bank 0 free after its last end marker");
+  bench.write_ok(bank_addr(0, OK_RX_BANK_LLR_SCALE), 0x1234);
+  for (int close = 0; close < 3; close++) close_one(bench, 1);
+  bench.expect_eq(open_count(bench, 1), 0, "BANK1_OPEN after its end markers");
+}
+
 void test_write_after_commit(Bench &bench) {
   bench.test_name = "write_after_commit";
   bench.auto_datapath = false;
@@ -2070,6 +2151,7 @@ int main(int argc, char **argv) {
   test_recip(*bench);
   test_bank_sequence(*bench);
   test_deciding(*bench);
+  test_open_bound(*bench);
   test_soft_reset(*bench);
   test_interrupts(*bench);
   test_status_values(*bench);

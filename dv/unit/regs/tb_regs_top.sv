@@ -55,6 +55,7 @@ module tb_regs_top
     output logic active_valid,
     output logic active_bank,
     output logic bank_activate,
+    output logic active_full,
     output logic soft_reset,
     output logic [1:0][47:0][31:0] mode_words,
     output logic [4:0][31:0] global_words,
@@ -150,6 +151,7 @@ module tb_regs_top
   assign active_valid = cfg.active_valid;
   assign active_bank = cfg.active_bank;
   assign bank_activate = cfg.bank_activate;
+  assign active_full = cfg.active_full;
   assign soft_reset = cfg.soft_reset;
 
   // settings rebuilt in register layout, so the C++ side compares them word by word
