@@ -89,6 +89,16 @@ bool Receiver::rearm_scheduled(uint32_t &index) const {
 
 uint32_t Receiver::next_sample_index() const { return state_->frontend.index; }
 
+void Receiver::hold_end_markers(bool held) {
+  State &state = *state_;
+  state.markers_held = held;
+  while (!held && !state.held_closes.empty()) {
+    HeldClose close = state.held_closes.front();
+    state.held_closes.pop_front();
+    state.close_burst(close.bank, close.id, close.kind, close.symbols);
+  }
+}
+
 bool Receiver::pop_beat(Beat &beat) {
   if (state_->beats.empty()) return false;
   beat = state_->beats.front();

@@ -51,6 +51,9 @@ class Receiver {
   // the resume index of a re-arm that the model has scheduled and not yet reached, and the index of the next sample
   bool rearm_scheduled(uint32_t &index) const;
   uint32_t next_sample_index() const;
+  // end markers held at the stream output: closes wait in order with their counts, counters and interrupts,
+  // and are all applied when the hold is cleared
+  void hold_end_markers(bool held);
   bool pop_beat(Beat &beat);
   bool pop_symbol(std::vector<std::complex<double>> &equalized);
 

@@ -96,8 +96,10 @@ void State::detect(uint32_t n) {
 
   // decision
   if (det.state == kSearch) {
-    // a sample taken while the AGC settles never counts towards a rise
-    bool rising = pass && !frontend.settling_seen;
+    // a sample taken while the AGC settles, or decided while the ACTIVE bank has its most bursts open,
+    // never counts towards a rise
+    bool full = regs.active_valid && regs.bank[regs.active_bank].open == kOpenMax;
+    bool rising = pass && !frontend.settling_seen && !full;
     det.rise = rising ? std::min(det.rise + 1, 1023) : 0;
     if (det.rise >= rise_dwell && !burst_open) {
       det.state = kPlateau;

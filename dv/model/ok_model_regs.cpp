@@ -363,6 +363,10 @@ void State::try_activate(bool wait_over) {
 }
 
 void State::close_burst(int bank, uint8_t id, int kind, int symbols) {
+  if (markers_held) {
+    held_closes.push_back({bank, id, kind, symbols});
+    return;
+  }
   BankStore &store = regs.bank[bank];
   if (store.open > 0) store.open--;
   if (store.state == kDraining && store.open == 0) store.state = kFree;
@@ -387,6 +391,7 @@ void State::soft_reset() {
   }
   frontend = Frontend();
   detector = Detector();
+  held_closes.clear();
   burst_open = false;
   rearm_pending = false;
   late = LateRearm();

@@ -12,6 +12,16 @@ namespace okm {
 enum BankCode { kFree = 0, kStaged = 1, kCommitted = 2, kActive = 3, kDraining = 4 };
 enum EndKind { kEndDone = 0, kEndAbort = 1, kEndReject = 2 };
 
+// the most bursts open on one bank, the largest BANKx_OPEN value
+constexpr int kOpenMax = OK_RX_BANK_STATUS_BANK0_OPEN_MASK >> OK_RX_BANK_STATUS_BANK0_OPEN_SHIFT;
+
+struct HeldClose {
+  int bank;
+  uint8_t id;
+  int kind;
+  int symbols;
+};
+
 inline void bump(uint32_t &counter, uint32_t limit = 0xFFFFFFFFu) {
   if (counter < limit) counter++;
 }
@@ -198,6 +208,8 @@ struct State {
   std::deque<Beat> beats;
   std::deque<std::vector<std::complex<double>>> symbols;
   std::vector<std::pair<uint8_t, int>> poisoned_words;  // sync words read from an overwritten ring position
+  bool markers_held = false;
+  std::deque<HeldClose> held_closes;
 
   // register file
   void write(uint32_t addr, uint32_t data);

@@ -1028,6 +1028,66 @@ bool check_rearm(const Setup &setup, const char *name) {
   return ok && at_end;
 }
 
+// short trainings on bank 0 whose end markers wait behind a stalled output: detections stop at the
+// bound of open bursts and resume once the markers are released
+bool check_open_bound() {
+  const uint32_t bound = OK_RX_BANK_STATUS_BANK0_OPEN_MASK >> OK_RX_BANK_STATUS_BANK0_OPEN_SHIFT;
+  okm::Receiver model;
+  auto put = [&](uint32_t offset, uint32_t value) { model.apb_write(OK_RX_BANK_BASE(0) + offset, value); };
+  put(OK_RX_BANK_MODE, OK_RX_FIELD_PUT(OK_RX_BANK_MODE_LOG2N, 6) | OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TWO_ANT, 1));
+  put(OK_RX_BANK_GUARD, 16);
+  put(OK_RX_BANK_REPEAT, 16);
+  put(OK_RX_BANK_NSYM, 1);
+  put(OK_RX_BANK_NDATA, 48);
+  put(OK_RX_BANK_NPILOT, 4);
+  put(OK_RX_BANK_LTS_USED, 52);
+  put(OK_RX_BANK_DET_THRESHOLD, 0x3800);
+  put(OK_RX_BANK_DET_DWELL, 8 | (8u << 16));
+  put(OK_RX_BANK_DET_MIN_POWER, 1000);
+  put(OK_RX_BANK_DET_TIMEOUT, 20);
+  model.apb_write(OK_RX_COMMIT, 0);
+
+  // four repeats of D = 16, rejected by the fall timeout, which resumes after the plateau
+  Random random(7);
+  int pattern[16][2];
+  for (auto &value : pattern) {
+    value[0] = 300 * random.sign();
+    value[1] = 300 * random.sign();
+  }
+  auto training = [&]() {
+    for (int t = 0; t < 64; t++) model.sample(pattern[t % 16][0], pattern[t % 16][1], pattern[t % 16][0], pattern[t % 16][1]);
+    for (int t = 0; t < 200; t++) model.sample(0, 0, 0, 0);
+  };
+  auto open_count = [&]() {
+    return (model.apb_read(OK_RX_BANK_STATUS) & OK_RX_BANK_STATUS_BANK0_OPEN_MASK) >> OK_RX_BANK_STATUS_BANK0_OPEN_SHIFT;
+  };
+
+  bool ok = true;
+  model.hold_end_markers(true);
+  for (uint32_t k = 1; k <= 24; k++) {
+    training();
+    uint32_t want = std::min(k, bound);
+    uint32_t detections = static_cast<uint32_t>(model.detect_indices().size());
+    uint32_t open = open_count();
+    if (detections != want || open != want) {
+      std::printf("ERROR open_bound training %u: %u detections and BANK0_OPEN %u, expected %u\n", k, detections, open,
+                  want);
+      ok = false;
+    }
+  }
+  model.hold_end_markers(false);
+  uint32_t released = open_count();
+  uint32_t rejected = model.apb_read(OK_RX_REJECT_COUNT);
+  training();
+  training();
+  uint32_t total = static_cast<uint32_t>(model.detect_indices().size());
+  bool after = released == 0 && rejected == bound && total == bound + 2;
+  std::printf("%s open_bound: %u detections held at the bound, BANK0_OPEN %u and REJECT_COUNT %u after the release "
+              "(expected 0 and %u), %u detections after two more trainings (expected %u)\n",
+              ok && after ? "ok  " : "ERROR", bound, released, rejected, bound, total, bound + 2);
+  return ok && after;
+}
+
 bool check(const Setup &setup, const char *name) {
   Result result = run_burst(setup);
   // the lts copies carry the coarse error as a small frequency shift, which leaves a few percent of
@@ -1259,6 +1319,9 @@ int main(int argc, char **argv) {
         setup.offset = 0.1 * (constellation - 2);
         setup.seed = 500 + constellation;
         ok &= check_rearm(setup, "rearm");
+        runs++;
+      } else if (which == "open_bound") {
+        if (constellation == 0) ok &= check_open_bound();
         runs++;
       } else if (which == "sync_rules") {
         if (constellation == 0) ok &= check_sync_rules();
