@@ -1,8 +1,11 @@
 #pragma once
 
 #include <cstdint>
+#include <map>
+#include <string>
 #include <vector>
 
+#include "tb_bench.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -26,5 +29,36 @@ SyncWord draw_sync_word(Env &env, int length, Rng &rng);
 // count samples (0 for any) on port 0 (FFT feeder) or 1 (correlator feeder)
 bool arm_ring_poison(Env &env, int port, int count, int delay);
 void check_refresh_jobs(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs);
+
+struct SyncSetup {
+  int length = 255;
+  int period = 1;
+  int refresh = 1;
+  int weight = 0;
+  uint32_t quality = 0x0400;
+  double amplitude = 2.0;
+  int change = 4;
+};
+
+void recommended(int length, double amplitude, int &weight, int &change);
+SyncSetup read_setup(Env &env, const std::string &suffix = "");
+void apply_setup(Env &env, const std::map<int, SyncWord> &words, const SyncSetup &setup, BurstMode &mode,
+                 RxConfig &rx);
+long symbol_start(const BurstMode &mode, int m);
+int found_words(const BurstMode &mode, const RxConfig &rx);
+int applied_shift(int shift);
+void check_sync_counts(Env &env, const std::vector<BurstMode> &modes, const std::vector<RxConfig> &configs,
+                       int bursts_counted);
+void check_refresh_slots(Env &env, const Bench &bench, const std::vector<BurstMode> &modes,
+                         const std::vector<RxConfig> &configs);
+
+struct Evm {
+  double error = 0.0;
+  double power = 0.0;
+  long count = 0;
+  double db() const { return count && power > 0.0 ? 10.0 * std::log10(error / power) : 0.0; }
+};
+
+void add_evm(Env &env, const Bench &bench, int g, int first, Evm &evm);
 
 }  // namespace tb
