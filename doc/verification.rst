@@ -171,6 +171,8 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
 
 ``top.sync_residual`` (also under ``make test-extended``) repeats the static pairs with a residual carrier, an offset that starts at the end of the long training, so the fine estimate cannot see it. It turns the words by a quarter or half a turn over the burst (``+residual``), or it is 1% of the subcarrier spacing (``+residual_spacing``). The runs cover K = 2 and 8 (and 64 at 1%), L = 127 and 255, chips at the data level and 6 dB above, one and two antennas, and N = 64 and 2,048, with the frequency loop off and, in the runs named ``_loop``, on at kp = 3 and ki = 8. The N = 64 pairs carry 50 or more channel words after the warm-up. Each must end within 0.5 dB of the long training alone with no tap change sent. The folder also grows a second path from 0.05 of the first to equal strength under a residual carrier (rising_path_*). Refreshes must beat the long training alone by 1 dB at N = 64 and by 0.5 dB at N = 2,048. In the K = 16 runs at 1% of the spacing the path starts to rise only after the warm-up (``+rise_start``), so that the refreshes, not the warm-up, follow it.
 
+``top.sync_static_residual`` receives one burst twice from the same samples, once with its words and once with every word missed. The burst carries 16-QAM at 35 dB on one antenna over a static channel of a main path and three weaker ones of random phase, at most 0.25, 0.17 and 0.13 of it. It has a carrier of 0.128 subcarrier and, from the first sample of data symbol 0 on, a further offset of a fraction of the subcarrier spacing that the long training cannot see. The runs use N = 64, G = 16, K = 1, R = 1, chips 6 dB above the data, the recommended w and c and the timing loop on. They take L = 234 at +0.8% of the spacing, L = 255 at -0.4% and L = 100 at +0.4%, each with the frequency loop off and on (``_freq_loop``). Every LLR beat must equal the model, the model must send no tap change, and the EVM from the first refresh on must lie within 0.5 dB of the long training alone. The burst with refreshes may have no more bit errors than the one without. ``top.sync_static_residual_full`` (``make test-extended``) runs the same check at every row of the Settings table with residuals from -1% to +1% of the spacing, two antennas in one run, the frequency loop on in four runs and the three cases above on further seeds.
+
 ``top.sync_latency_long`` holds the latency check to bursts of 100 to 150 data symbols, long enough for a delay that grows by a few cycles with every word to reach the target. It covers N = 64 and 128 at G = 0 and N/8 (and G = 1 at N = 64), K = 1 and 2, L = 31, 63, 127 and 255, R = 1 and 2, and one and two antennas, with one tap at 35 dB, the timing loop on, a back-off of 0 and no backpressure. The 31-chip runs carry QPSK and use CHANGE = 1 as in ``top.sync_latency``, except n64_g0_k1_l31_r1, which is top.sync/latency_n64_g0_k1_l31 stretched to one burst of 120 symbols. Four runs turn both loops on under a clock offset of +200 or -200 ppm, three of them without words, and must slip the windows along the offset at least once (``+min_slips``). Two runs take N = 256 (G = 0) and N = 512 (G = 64) with K = 1 and L = 255. Every run needs a latency for every data symbol sent, compares every stream beat with the model and names the first later symbol over the target. Under a clock offset the latency is counted from input sample i / (1 + ppm 10^-6), rounded, for the sent sample i, because the generator resamples each burst from its first sample. ``top.sync_latency_long_full`` (``make test-extended``) runs one burst of 2,100 symbols at N = 64, G = 0, K = 1 and L = 31.
 
 .. list-table:: Sync-word runs that measure a figure or fail
@@ -228,6 +230,9 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
    * - bank_free_in_product
      - Bank 0 FREE 728 cycles before a 1,032-cycle product from the last tap would end
      - Passes with the time loop on
+   * - top.sync_static_residual, all six runs
+     - 0.00 dB with and without the words (-31.67 to -32.59 dB), no tap change and no bit error
+     - Pass
 
 The figures above were measured on the sync path with the word phase and the slip drop merged onto int, and the design equaled the reference model beat for beat in every run.
 
@@ -274,6 +279,9 @@ The figures above were measured on the sync path with the word phase and the sli
    * - top.sync_residual/rising_path_n2048_k1_l255_turn0p25
      - -4.00 against -3.00 dB from symbol 12
      - Passes by 1.00 dB, against 1.99 dB with no residual
+   * - top.sync_static_residual_full, all 17 runs
+     - 0.00 dB with and without the words (-29.73 to -33.21 dB), no tap change and no bit error
+     - Pass
 
 Targets
 ~~~~~~~
