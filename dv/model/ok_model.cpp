@@ -89,6 +89,12 @@ bool Receiver::rearm_scheduled(uint32_t &index) const {
 
 uint32_t Receiver::next_sample_index() const { return state_->frontend.index; }
 
+int Receiver::agc_gain() const {
+  const State &state = *state_;
+  if (state.frontend.gain >= 0) return state.frontend.gain;
+  return static_cast<int>((state.regs.agc_gain & OK_RX_AGC_GAIN_GAIN_INIT_MASK) >> OK_RX_AGC_GAIN_GAIN_INIT_SHIFT);
+}
+
 bool Receiver::pop_beat(Beat &beat) {
   if (state_->beats.empty()) return false;
   beat = state_->beats.front();

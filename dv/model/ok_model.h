@@ -51,6 +51,8 @@ class Receiver {
   // the resume index of a re-arm that the model has scheduled and not yet reached, and the index of the next sample
   bool rearm_scheduled(uint32_t &index) const;
   uint32_t next_sample_index() const;
+  // the AGC gain after the step of the last sample passed in
+  int agc_gain() const;
   bool pop_beat(Beat &beat);
   bool pop_symbol(std::vector<std::complex<double>> &equalized);
 

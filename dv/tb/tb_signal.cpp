@@ -146,7 +146,16 @@ std::vector<cd> sts_pattern(int repeat, Rng &rng) {
   for (int f = -half; f <= half; f++) {
     if (f != 0) freq[(f + repeat) % repeat] = qpsk[rng.below(4)];
   }
-  fft(freq, true);
+  if ((repeat & (repeat - 1)) == 0) {
+    fft(freq, true);
+  } else {
+    // fft() takes powers of two only
+    std::vector<cd> time(repeat);
+    for (int n = 0; n < repeat; n++) {
+      for (int k = 0; k < repeat; k++) time[n] += freq[k] * std::polar(1.0, 2.0 * M_PI * k * n / repeat);
+    }
+    freq = time;
+  }
   double power = 0;
   for (auto &v : freq) power += std::norm(v);
   double scale = 1.0 / std::sqrt(power / repeat);

@@ -115,6 +115,7 @@ class Stream {
   void repeat(size_t from, size_t to, size_t length);
   // an extra carrier over samples from to to - 1, with the phase back at zero at sample to
   void turn(size_t from, size_t to, double cycles_per_sample);
+  void set(int antenna, size_t index, const cd &value) { antenna_[antenna][index] = value; }
   size_t size() const { return antenna_[0].size(); }
   const cd &at(int antenna, size_t index) const { return antenna_[antenna][index]; }
   std::vector<std::vector<cd>> last_taps;
