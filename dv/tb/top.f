@@ -12,6 +12,7 @@ tb_tests_regs.cpp
 tb_tests_loops.cpp
 tb_tests_acq.cpp
 tb_tests_rearm.cpp
+tb_tests_corners.cpp
 tb_tests_sync.cpp
 tb_sync.cpp
 tb_env.cpp
