@@ -69,7 +69,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.agc_floor
      - Full-scale input on both antennas from GAIN_INIT 10 with GAIN_MIN 0 and 3, and with every AGC field at its reset value but AGC_ENABLE. ``gain_index`` is compared in every cycle with the model's AGC, 6 cycles after each strobe, until the burst that follows the clipping is detected, and must end the clipping at max(GAIN_INIT - CLIP_STEP, GAIN_MIN). The burst must then be received
    * - top.open_count
-     - ``m_axis_tready`` low throughout, one burst held on bank 0, then short trainings rejected on bank 1 (24 of them, PEAK_QUALITY 0xFFFF) or on bank 0 until 16 bursts are open there before bank 1 is committed. At every detection BANKx_OPEN must equal the bursts that the testbench saw detected on the bank less the end markers it saw leave, and a bank with a burst open must not be FREE. Bank 0 must refuse a write while its burst waits and be FREE once the stream drains
+     - ``m_axis_tready`` low throughout, one burst held on bank 0, then short trainings rejected on bank 1 (24 of them, PEAK_QUALITY 0xFFFF) or on bank 0 until the 16th detection, or the training that would make it, before bank 1 is committed. At every detection BANKx_OPEN must equal the bursts that the testbench saw detected on the bank less the end markers it saw leave, and a bank with a burst open must not be FREE. Bank 0 must refuse a write while its burst waits and be FREE once the stream drains
    * - top.bank_turns
      - Banks 0 and 1 take turns as the ACTIVE bank on noise, D lowered by 2 or 3 at each change (199 to 100 at N = 256, 112 to 108, 38 to 36 at N = 64), then a burst on the last bank, received and equal to the model
    * - top.mode_change

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <deque>
 #include <string>
@@ -241,8 +242,21 @@ int test_open_count(Env &env) {
   auto closed_count = [&] {
     return bench.read(OK_RX_DONE_COUNT) + bench.read(OK_RX_ABORT_COUNT) + bench.read(OK_RX_REJECT_COUNT);
   };
+  // Bank 1 is committed after detection commit_after, or halfway between the training that would make that
+  // detection and the next one, since a design may hold detections at a bound of open bursts.
+  bool committed = false;
+  size_t commit_position = SIZE_MAX;
+  if (commit_after >= 2 && commit_after - 2 < trainings) {
+    commit_position = starts[commit_after - 2] + training_length + static_cast<size_t>(spacing / 2);
+  }
   while (!env.source.done()) {
     env.tick();
+    if (!committed && env.source.position() >= commit_position) {
+      std::printf("bank 1 committed at sample %zu after %zu detections\n", env.source.position(),
+                  detection_bank.size());
+      env.commit(1);
+      committed = true;
+    }
     if (env.freeze_rises.size() == seen) continue;
     seen = env.freeze_rises.size();
 
@@ -254,7 +268,7 @@ int test_open_count(Env &env) {
       if (closed_count() == closed) break;
     }
     int detections = static_cast<int>(detection_bank.size()) + 1;
-    int bank = detections <= commit_after ? 0 : 1;
+    int bank = committed ? 1 : 0;
     int active =
         static_cast<int>(field(status, OK_RX_BANK_STATUS_ACTIVE_BANK_MASK, OK_RX_BANK_STATUS_ACTIVE_BANK_SHIFT));
     char text[200];
@@ -284,7 +298,10 @@ int test_open_count(Env &env) {
     std::printf("detection %d at sample %zu: BANK_STATUS 0x%08x, open %d %d, closed %u\n", detections,
                 env.source.position(), status, open[0], open[1], closed);
     std::fflush(stdout);
-    if (detections == commit_after) env.commit(1);
+    if (!committed && detections == commit_after) {
+      env.commit(1);
+      committed = true;
+    }
   }
   env.run(4000);
 
