@@ -61,7 +61,7 @@ Ports
 Input acceptance
 ----------------
 
-The strobes and samples are registered on entry. In two-antenna mode a pair is present when both bits of ``adc_valid`` are high in the same cycle. In one-antenna mode only ``adc_valid[0]`` counts, and the antenna 1 sample is replaced by zero from this point on, so it contributes nothing to clipping, power or the ring. The mode is ``two_ant`` of the active bank in the cycle after the strobe.
+The strobes and samples are registered on entry. In two-antenna mode a pair is present when both bits of ``adc_valid`` are high in the same cycle. In one-antenna mode only ``adc_valid[0]`` counts, and the antenna 1 sample is replaced by zero from this point on, so it contributes nothing to clipping, power or the ring. The mode is ``two_ant`` of the active bank in the cycle after the strobe. While no bank is ACTIVE, TWO_ANT of bank 0 is used as written (zero after the hard reset).
 
 A pair is accepted when it is present and at least 4 cycles (``CYCLES_PER_SAMPLE``) have passed since the previous accepted pair, that is, strobes in cycles t and t + 4 are both accepted. A cycle with any counted strobe bit high that does not lead to an accepted pair (antennas out of step, or too close to the previous pair) raises ``status.input_error`` for one cycle and the sample is dropped. A dropped strobe does not restart the spacing count.
 
@@ -107,7 +107,7 @@ The AGC runs one step per accepted sample, in the cycle that the sample's square
 
 At the step of a sample:
 
-#. If stage 2 holds a block, ``AGC_ENABLE`` is set and the sample is not frozen, the gain takes the proposal below. The settle count is reloaded with ``SETTLE`` if the gain changed. Otherwise the settle count is decreased by one if it is not zero.
+#. If stage 2 holds a block, ``AGC_ENABLE`` is set and the sample is not frozen, the gain takes the proposal below. The settle count is reloaded with ``SETTLE`` if the proposal changed the gain, so a change of ``GAIN_INIT`` while ``AGC_ENABLE`` is low does not reload it. Otherwise the settle count is decreased by one if it is not zero.
 #. Stage 2 takes stage 1. If stage 1 holds a block, ``status.power`` takes its two levels.
 #. If this sample ends a block, stage 1 takes the block (its sums including this sample, its ``clean`` flag and its clip flag), and the running sums, clip count and ``clean`` are restarted. Otherwise stage 1 is emptied and the sample is added to the running block.
 
@@ -129,7 +129,7 @@ The proposal for the block in stage 2 is formed from the current gain g and the 
 
 A positive step raises the gain. The fast attack on clipping applies during settling as well, because it ignores ``clean``. The decision for a block ending at sample n is therefore applied at the step of sample n + 2 and reaches ``gain_index`` 6 cycles after that sample's strobe. While ``AGC_ENABLE`` is low the gain follows ``GAIN_INIT`` in every cycle.
 
-The freeze also stops the fast attack, so a freeze must start from a settled gain. The front end therefore drives ``acq.settling``, and the detector counts no rise on a sample that came with it high. The flag is set by reset, in every cycle with ``AGC_ENABLE`` low and at every step that changes the gain. A step that keeps the gain sets it to the inverse of the decided block's ``clean`` flag, so it clears only when a block whose samples all came after the settle count ran out has been decided without a change. A clipped block at ``GAIN_MIN`` keeps the gain, and so does a weak block at ``GAIN_MAX``. The output is low while ``AGC_ENABLE`` is low. A frozen sample makes no step, so the flag keeps its value through a burst. The live beat of a sample and its AGC step come in the same cycle, so the flag seen with the beat is the value before that sample's step.
+The freeze also stops the fast attack, so a freeze must start from a settled gain. The front end therefore drives ``acq.settling``, and the detector counts no rise on a sample that came with it high. The flag is set by reset, in every cycle with ``AGC_ENABLE`` low and at every step that changes the gain. A step that keeps the gain sets it to the inverse of the decided block's ``clean`` flag, so it clears only when a block whose samples all came after the settle count ran out has been decided without a change. A clipped block at ``GAIN_MIN`` keeps the gain, and so does a weak block at ``GAIN_MAX``. The output is low while ``AGC_ENABLE`` is low. A frozen sample changes neither the gain nor the flag, so the flag keeps its value through a burst. The settle count, the block sums and both stages run on. The live beat of a sample and its AGC step come in the same cycle, so the flag seen with the beat is the value before that sample's step.
 
 The loop settles to within DEADBAND of the target and then holds its gain until the level is more than DEADBAND + HYSTERESIS off. Without the wider band a level that settles near the edge of the deadband steps again a few blocks after the flag has cleared, because the block power moves with the noise and, with ``DC_ENABLE`` set, with the DC estimate. The flag is then set again and the detector's rise count starts over. A clipped block still attacks at once, whatever the band.
 
@@ -190,7 +190,7 @@ Verification
 
 The rules that the tests check are the flag's clearing by sample 7B + 2 = 114 of a 10-repeat training and a detection by sample 136, for bursts 15 to 40 dB above a loop settled on noise, and no second settling within the training once the flag has cleared.
 
-``unit.frontend`` checks the flag's bound and the absence of a second settling on 8 trainings per run, each 15 to 40 dB above a loop settled on noise, with the loop fields at their reset values, ``DC_ENABLE`` set and an RF delay of 8 samples on the gain. Without hysteresis it saw a second settling in 2 of its 24 trainings, and with HYSTERESIS 2 in none (latest clearing at sample 101). Its deadband case settles a tone 3.25 dB below the target and then moves it between 3.25 and 3.75 dB below, three blocks at a time, with HYSTERESIS 0 and 2. The gain must step on the edge with 0 and must not with 2, and a move to 6.5 dB below must step with 2.
+``unit.frontend`` checks the flag's bound and the absence of a second settling on 8 trainings in each of its runs two_ant_seed1, two_ant_seed2 and one_ant_seed3, each 15 to 40 dB above a loop settled on noise, with the loop fields at their reset values, ``DC_ENABLE`` set and an RF delay of 8 samples on the gain. Without hysteresis it saw a second settling in 2 of its 24 trainings, and with HYSTERESIS 2 in none (latest clearing at sample 101). Its deadband case settles a tone 3.25 dB below the target and then moves it between 3.25 and 3.75 dB below, three blocks at a time, with HYSTERESIS 0 and 2. The gain must step on the edge with 0 and must not with 2, and a move to 6.5 dB below must step with 2.
 
 ``model.agc`` runs the reference model through the testbench's burst generator and RF model on 252 bursts, 15 to 45 dB above a loop settled on noise, with a threshold of 0.3, a rise dwell of 16 and the reset values with HYSTERESIS 0. Its run ``short_training`` has 10 repeats, ``long_training`` 24, and ``short_training_dc8`` 10 with ``DC_ENABLE`` set. In all three the latest clearing came at sample 114 and the latest detection at sample 129.
 
@@ -199,7 +199,7 @@ The rules that the tests check are the flag's clearing by sample 7B + 2 = 114 of
 Ring buffer
 -----------
 
-Each antenna has a ring of 4,096 DC-removed samples in one ``ok_ram_sp`` of 1,024 words of 96 bits. Sample n is kept in word floor(n / 4) mod 1,024 at bits [24 (n mod 4) + 23 : 24 (n mod 4)], as a sample_t. Four samples are gathered in registers and written as one word, so ``wr_index``, the index below which every sample is in the RAM, is a multiple of 4. It starts at 0 after reset and advances by 4 in the cycle after each word write. Each read port (``ok_frontend_port``) drives it on its own interface, so that every interface signal has its driver inside the module that owns the modport. The word that completes with sample 4j + 3 is written between 6 and 21 cycles after that sample's strobe.
+Each antenna has a ring of 4,096 DC-removed samples in one ``ok_ram_sp`` of 1,024 words of 96 bits. Sample n is kept in word floor(n / 4) mod 1,024 at bits [24 (n mod 4) + 23 : 24 (n mod 4)], as a sample_t. Four samples are gathered in registers and written as one word, so ``wr_index``, the index below which every sample is in the RAM, is a multiple of 4. It starts at 0 after reset and advances by 4 in the cycle after each word write. Each read port (``ok_frontend_port``) drives it on its own interface, so that every interface signal has its driver inside the module that owns the modport. The word that completes with sample 4j + 3 is written in the first cycle of slot 0 (table below) that lies 5 or more cycles after that sample's strobe, which is 5 to 20 cycles after it, and ``wr_index`` includes the word from the next cycle. Slots are counted from the first cycle after the last reset, hard or soft, which is slot 0.
 
 The RAMs of both antennas share one address and a 16-cycle slot schedule that starts at reset. Every owner is served only in its own slots, so none of them waits for another.
 

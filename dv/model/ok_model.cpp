@@ -95,6 +95,16 @@ int Receiver::agc_gain() const {
   return static_cast<int>((state.regs.agc_gain & OK_RX_AGC_GAIN_GAIN_INIT_MASK) >> OK_RX_AGC_GAIN_GAIN_INIT_SHIFT);
 }
 
+void Receiver::hold_end_markers(bool held) {
+  State &state = *state_;
+  state.markers_held = held;
+  while (!held && !state.held_closes.empty()) {
+    HeldClose close = state.held_closes.front();
+    state.held_closes.pop_front();
+    state.close_burst(close.bank, close.id, close.kind, close.symbols);
+  }
+}
+
 bool Receiver::pop_beat(Beat &beat) {
   if (state_->beats.empty()) return false;
   beat = state_->beats.front();

@@ -53,6 +53,9 @@ class Receiver {
   uint32_t next_sample_index() const;
   // the AGC gain after the step of the last sample passed in
   int agc_gain() const;
+  // end markers held at the stream output: closes wait in order with their counts, counters and interrupts,
+  // and are all applied when the hold is cleared
+  void hold_end_markers(bool held);
   bool pop_beat(Beat &beat);
   bool pop_symbol(std::vector<std::complex<double>> &equalized);
 

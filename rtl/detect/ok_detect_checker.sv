@@ -15,7 +15,8 @@ module ok_detect_checker
     input logic      burst_open,
     input logic      detector_busy,
     input logic      detector_deciding,
-    input logic      active_bank
+    input logic      active_bank,
+    input logic      active_full
 );
 
   // one decision per sample
@@ -40,8 +41,15 @@ module ok_detect_checker
   busy_rises_with_detect :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(busy) |-> detect);
 
+  // a reset of one cycle also ends the burst, and its fall is seen in the cycle after it
   busy_falls_after_rearm :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(busy) |-> $past(rearm));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      busy
+  ) |-> $past(
+      rearm
+  ));
 
   wait_after_rearm :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(waiting) |-> $past(rearm));
@@ -77,6 +85,9 @@ module ok_detect_checker
 
   detect_after_deciding :
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> $past(detector_deciding));
+
+  no_detection_at_open_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) detector_deciding |-> !active_full);
 
   settings_held_in_burst :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
