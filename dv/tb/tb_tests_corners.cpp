@@ -233,6 +233,9 @@ int test_open_count(Env &env) {
 
   env.sink.set_policy(Backpressure::kHold);
   bench.start(mode);
+#ifdef TB_MODEL
+  env.model->hold_end_markers(true);
+#endif
   env.program_bank(1, mode, rejecting);
 
   // bank of every detection seen, in detection order, which is also the order in which end markers leave
@@ -315,6 +318,9 @@ int test_open_count(Env &env) {
   env.measures.push_back("open_count_most_open " + std::to_string(max_open));
 
   env.sink.set_policy(Backpressure::kNone);
+#ifdef TB_MODEL
+  env.model->hold_end_markers(false);
+#endif
   env.run(20000);
   status = bench.read(OK_RX_BANK_STATUS);
   std::snprintf(text, sizeof(text),
