@@ -186,7 +186,7 @@ int test_open_count(Env &env) {
   Bench bench(env);
   bench.spec.snr_db = env.plusarg_double("snr", 35.0);
   bench.spec.taps = 1;
-  // high enough that the search of a short training alone fails, which a one-tap burst passes
+  // the one-tap burst stays well above this quality, and a search on noise mostly fails it
   bench.rx.peak_quality = static_cast<uint32_t>(env.plusarg("peak_quality", 0x1000));
   BurstMode mode = bench.base_mode();
   int trainings = static_cast<int>(env.plusarg("trainings", 24));
