@@ -23,7 +23,7 @@ Simulation tests
    * - unit.fft, unit.fft.three_slots
      - Every size bit for bit against the model and within stated bounds of a long-double DFT, saturation, size changes, backpressure, lists, markers, poison
    * - unit.chest, unit.eq, unit.pilot, unit.demap, unit.packer, unit.eq_chain
-     - LS estimate with rotation and smoothing at back-off G/2, noise and SNR, data-job hold, MRC and Newton reciprocal, the weight factor at a zero noise variance of either sign and after bursts cut short, a second latch at every cycle of the weight factor window that the bench can reach, pilot phase and slope, every LLR decision boundary, stream rules, soft-reset close-out
+     - LS estimate with rotation and smoothing at back-off G/2, noise and SNR, data-job hold, two bursts with the same id after 255 rejections, MRC and Newton reciprocal, the weight factor at a zero noise variance of either sign and after bursts cut short, a second latch at every cycle of the weight factor window that the bench can reach, pilot phase and slope, every LLR decision boundary, stream rules, soft-reset close-out
    * - unit.regs
      - Every register through the C header against a cycle model of the register map, each commit rule and PSLVERR case, bank states including a detection rejected after a new commit, interrupts, accesses in the first cycle after each reset
    * - top.*

@@ -59,6 +59,8 @@ Settings
 
 At ``acq.detect`` the framer latches ``burst_id``, ``bank`` and these fields of ``cfg.mode[bank]``: ``log2n``, ``two_ant``, ``guard`` (G), ``backoff`` (B), ``nsym``, ``freq_loop_en``, ``time_loop_en``, ``sync_len`` (L), ``sync_period`` (K) and ``refresh_period`` (R, where 0 is taken as 1). ``repeat_len`` (D) and ``fall_dwell`` are read at the plateau fall. N is 2^``log2n``. The settings stay in force for the whole burst. A burst with ``two_ant`` clear reads antenna 0 only.
 
+Coarse words, search and sync results, loop updates and CIR sets are matched to a burst by ``burst_id`` alone. Ids wrap at 256, so two bursts with the same id have the end markers of 255 other bursts between them, and each of these is accepted by the FFT before the next burst takes the plan half. The FFT and the units behind it hold far fewer than 255 markers, and no correlator job starts while a sync result is owed, so nothing sent for the earlier burst can still reach the framer while the later one is open.
+
 Burst sequence
 --------------
 

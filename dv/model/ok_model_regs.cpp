@@ -364,6 +364,8 @@ void State::try_activate(bool wait_over) {
 
 void State::close_burst(int bank, uint8_t id, int kind, int symbols) {
   BankStore &store = regs.bank[bank];
+  // ids wrap, so the end marker of the last word's burst also starts a new word count
+  if (chest.word_seen && chest.word_burst == id) chest.word_seen = false;
   if (store.open > 0) store.open--;
   if (store.state == kDraining && store.open == 0) store.state = kFree;
   if (kind == kEndDone) {

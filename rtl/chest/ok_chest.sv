@@ -58,7 +58,6 @@ module ok_chest
   burst_id_t                        job_burst;
   settings_t                        settings;
   logic                             settings_held;
-  burst_id_t                        settings_burst;
 
   // input routing
   logic                             head_forward;
@@ -249,7 +248,8 @@ module ok_chest
     end
   end
 
-  // settings latched at the first job of a burst
+  // settings latched at every copy 1 rather than per burst id, which wraps, and at a copy 2 with
+  // no copy 1 since reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settings_held <= 1'b0;
@@ -259,8 +259,7 @@ module ok_chest
   end
 
   always_ff @(posedge clk) begin
-    if (accept_start && (!settings_held || settings_burst != fft_bins.header.burst_id)) begin
-      settings_burst <= fft_bins.header.burst_id;
+    if (accept_start && (!head_copy2 || !settings_held)) begin
       settings <= '{
           log2n: cfg.mode[fft_bins.header.bank].log2n,
           two_ant: cfg.mode[fft_bins.header.bank].two_ant,

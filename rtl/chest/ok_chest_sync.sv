@@ -88,7 +88,7 @@ module ok_chest_sync
   // word bookkeeping
   logic signed [SYNC_CORR_W-1:0] corr[CIR_TAPS][PARTS];
   job_header_t word_header;
-  logic burst_held;
+  logic burst_open;
   burst_id_t burst;
   logic [REFRESH_W-1:0] countdown;
   logic [AVG_WEIGHT_W-1:0] weight;
@@ -267,10 +267,13 @@ module ok_chest_sync
   assign tap_ready = rst_n && state != SYNC_MULTIPLY && !pending;
   assign tap_accept = tap_valid && tap_ready;
   assign word_done = tap_accept && tap_last;
-  assign new_burst = !burst_held || burst != tap_header.burst_id;
-  // a word whose end marker has passed gets no product, because its bank may be free by now
+  // a word whose end marker has passed gets no product, because its bank may be free by now, and
+  // is not counted
   assign stale = closing && closing_burst == tap_header.burst_id
       || closed_held && closed_burst == tap_header.burst_id;
+
+  // ids wrap at 256, so the end marker of the last counted word's burst also ends its count
+  assign new_burst = !burst_open || burst != tap_header.burst_id;
   assign pending_stale = closing && closing_burst == burst || closed_held && closed_burst == burst;
   assign channel_word = !stale && (new_burst || countdown == REFRESH_W'(1));
   assign product_busy = state == SYNC_MULTIPLY;
@@ -294,11 +297,13 @@ module ok_chest_sync
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= SYNC_COLLECT;
-      burst_held <= 1'b0;
+      burst_open <= 1'b0;
       pending <= 1'b0;
     end else begin
-      if (word_done) begin
-        burst_held <= 1'b1;
+      if (word_done && !stale) begin
+        burst_open <= 1'b1;
+      end else if (closing && closing_burst == burst) begin
+        burst_open <= 1'b0;
       end
       if (word_free) begin
         state   <= start ? SYNC_MULTIPLY : SYNC_COLLECT;
@@ -331,7 +336,7 @@ module ok_chest_sync
   end
 
   always_ff @(posedge clk) begin
-    if (word_done) begin
+    if (word_done && !stale) begin
       burst <= tap_header.burst_id;
       word_header <= tap_header;
       if (new_burst) begin

@@ -291,6 +291,12 @@ class SyncWords:
         self.measured = 0
         self.kept = 0
 
+    def close(self, burst):
+        """End marker of a burst. Once the last counted word's burst has closed, the next word starts a
+        burst whatever its id."""
+        if burst == self.burst:
+            self.burst = None
+
     def word(self, burst, taps, matrix, refresh_period, avg_weight, change_shift):
         """taps[c][p] with p = ant0 re, ant0 im, ant1 re, ant1 im. Returns the 32 changes or None."""
         if burst != self.burst:

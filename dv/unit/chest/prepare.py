@@ -15,6 +15,7 @@ JOB_DATA = 3
 JOB_SYNC_REFRESH = 5
 JOB_END = 7
 END_ABORT = 1
+END_REJECT = 2
 BIN_ALL = 0
 BIN_PILOT = 1
 BIN_DATA = 2
@@ -105,6 +106,12 @@ class Scenario:
     def marker(self, burst, bank, two_ant, end_kind=0):
         self.beat(burst, bank, JOB_END, BIN_ALL, 0, [(0, 0), (0, 0)], True, True, two_ant, marker=1,
                   end_kind=end_kind)
+        self.sync.close(burst)
+
+    def wrap_ids(self, burst, bank, two_ant):
+        """End markers of the 255 rejected bursts after burst, so that the next burst has its id again."""
+        for step in range(1, 256):
+            self.marker((burst + step) % 256, bank, two_ant, end_kind=END_REJECT)
 
     def mode_line(self, bank, mode):
         self.stim.append(f"M {bank} {mode.log2n} {int(mode.two_ant)} {mode.backoff} {int(mode.smooth_en)} "
@@ -457,6 +464,30 @@ def main():
     s.burst(71, 1, 25, symbols=0, end_kind=END_ABORT)
     s.burst(72, 0, 25, refresh_early=True, symbols=0, end_kind=END_ABORT)
     s.burst(73, 1, 25)
+    scenarios.append(s)
+
+    # two bursts with one id, 255 rejected detections apart: the second counts its words from word 1
+    s = Scenario("wrap_sync", 26)
+    standard_modes(s, True, False, 0)
+    s.set_matrix(0, [int(c) for c in s.rng.choice([-1, 1], 31)], 4.0)
+    s.modes[0].refresh_period = 1
+    s.modes[0].avg_weight = 1
+    s.modes[0].change_shift = 0
+    s.mode_line(0, s.modes[0])
+    s.burst(80, 0, 25, symbols=6, words=4)
+    s.wrap_ids(80, 1, True)
+    s.burst(80, 0, 25, symbols=6, words=4)
+    scenarios.append(s)
+
+    # the same with no words, and bank 0 staged again between the bursts
+    s = Scenario("wrap_settings", 27)
+    standard_modes(s, True, True, 8)
+    s.burst(81, 0, 25)
+    s.wrap_ids(81, 1, True)
+    mode = s.modes[0]
+    s.set_mode(0, Mode(mode.log2n, mode.two_ant, 3, not mode.smooth_en, [200, 28, 0, 0], mode.lts_used),
+               s.lts[0])
+    s.burst(81, 0, 18)
     scenarios.append(s)
 
     s = Scenario("extreme", 17)
