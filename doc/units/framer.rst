@@ -130,7 +130,7 @@ Word w takes effect at data symbol m_w + J, its slot. J depends on the mode alon
    A_j = j(N + G) + \lfloor (j - 1) / K \rfloor L \ge T_R, \quad
    T_R = 182 + \lfloor (1024 / \mathtt{SYNC\_LANES} + 110) / 4 \rfloor + \lfloor L / 4 \rfloor + \lfloor 2^a N / 4 \rfloor
 
-with a = 1 when ``two_ant`` is set and 0 otherwise. A_j is the number of samples from the word's last chip to the last sample of data symbol m_w + j, and T_R bounds, in samples at the highest input rate, the time from the word's last chip to the end of its refresh job's FFT input (correlation, product and CIR set in the channel estimator, refresh job). With ``SYNC_LANES`` = 4 the first two terms of T_R are 273. The second term counts the matrix product, the word phase and the decisions of the channel estimator (channel estimator chapter, Sync words). J is at most 4 for K = 1 and at most 6 in every mode, and it is 2 in every mode at N >= 256. Some values at N = 64, G = 0 with two antennas:
+with a = 1 when ``two_ant`` is set and 0 otherwise. A_j is the number of samples from the word's last chip to the last sample of data symbol m_w + j, and T_R bounds, in samples at the highest input rate, the time from the word's last chip to the end of its refresh job's FFT input (correlation, product and CIR set in the channel estimator, refresh job). The first two terms of T_R are the package constant ``SYNC_SLOT_BASE``, which the top-level checker uses too, and with ``SYNC_LANES`` = 4 they are 273. The second term counts the matrix product, the word phase and the decisions of the channel estimator (channel estimator chapter, Sync words). J is at most 4 for K = 1 and at most 6 in every mode, and it is 2 in every mode at N >= 256. Some values at N = 64, G = 0 with two antennas:
 
 .. list-table::
    :header-rows: 1

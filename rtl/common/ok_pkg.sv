@@ -53,6 +53,8 @@ package ok_pkg;
   localparam int unsigned SYNC_MAX_PATH_RATIO = 144;
   localparam int unsigned SYNC_DEAD_ZONE = 2;
   localparam int unsigned SYNC_PRE_TAPS = 2;
+  // correlation start, product and set, less the refresh job and the quarter of the word, in samples
+  localparam int unsigned SYNC_SLOT_BASE = 182 + (1024 / SYNC_LANES + 110) / 4;
   localparam int unsigned SMOOTH_TAPS = 4;
   localparam int unsigned BURST_ID_W = 8;
   localparam int unsigned OPEN_COUNT_W = 4;

@@ -35,9 +35,6 @@ module ok_framer_slot
   localparam int SLOT_W = 3;
   localparam int SLOT_MIN = 2;
 
-  // correlation start, product and set, less the refresh job and the quarter of the word, in samples
-  localparam int SLOT_BASE = 182 + (1024 / SYNC_LANES + 110) / 4;
-
   // the slot J of the burst, stepped up from 2 at the hand-over
   logic [SLOT_W-1:0] slot;
   logic slot_busy;
@@ -71,7 +68,7 @@ module ok_framer_slot
       slot_phase <= acq_mode.sync_period <= SYNC_PERIOD_W'(SLOT_MIN) ? '0 : SYNC_PERIOD_W'(SLOT_MIN);
       slot_reach <= ((slot_size + REACH_W'(acq_mode.guard)) << 1) +
           (acq_mode.sync_period == SYNC_PERIOD_W'(1) ? REACH_W'(acq_mode.sync_len) : '0);
-      slot_need <= REACH_W'(SLOT_BASE) + REACH_W'(acq_mode.sync_len >> 2) +
+      slot_need <= REACH_W'(SYNC_SLOT_BASE) + REACH_W'(acq_mode.sync_len >> 2) +
           ((slot_size << acq_mode.two_ant) >> 2);
     end else if (slot_busy && !slot_reached) begin
       slot <= slot + 1'b1;

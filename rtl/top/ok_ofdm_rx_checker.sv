@@ -224,9 +224,8 @@ module ok_ofdm_rx_checker
     int needed;
     int reach;
     length = 1 << log2n;
-    needed = 182 + (1024 / SYNC_LANES + 110) / 4 + int'(sync_len) / 4 +
-        (two_ant ? 2 * length : length) / 4;
-    reach = 2 * (length + int'(guard)) + (sync_period == SYNC_PERIOD_W'(1) ? int'(sync_len) : 0);
+    needed = int'(SYNC_SLOT_BASE) + int'(sync_len) / 4 + (two_ant ? 2 * length : length) / 4;
+    reach  = 2 * (length + int'(guard)) + (sync_period == SYNC_PERIOD_W'(1) ? int'(sync_len) : 0);
     for (int j = 2; j < HISTORY; j++) begin
       if (reach >= needed) return j;
       reach += length + int'(guard) + (j % int'(sync_period) == 0 ? int'(sync_len) : 0);
