@@ -157,10 +157,20 @@ module ok_chest_checker
   assert property (@(posedge clk) disable iff (!rst_n) store_req |-> ##STORE_RD_LATENCY
       store_rsp_valid);
 
+  // requests in flight, dropped by a reset so that no response is matched across it
+  logic [STORE_RD_LATENCY:1] request_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_age <= '0;
+    end else begin
+      request_age <= {request_age[STORE_RD_LATENCY-1:1], store_req};
+    end
+  end
+
   response_has_request :
-  assert property (@(posedge clk) disable iff (!rst_n) store_rsp_valid |-> $past(
-      store_req, STORE_RD_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) store_rsp_valid |->
+      request_age[STORE_RD_LATENCY]);
 
   snr_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) snr_valid |=> !snr_valid);
