@@ -466,7 +466,8 @@ def main():
     s.burst(73, 1, 25)
     scenarios.append(s)
 
-    # two bursts with one id, 255 rejected detections apart: the second counts its words from word 1
+    # two bursts with one id, 255 rejected detections apart: the second counts its words from word 1, and a
+    # late word of the first after its end marker does not carry its count on
     s = Scenario("wrap_sync", 26)
     standard_modes(s, True, False, 0)
     s.set_matrix(0, [int(c) for c in s.rng.choice([-1, 1], 31)], 4.0)
@@ -474,7 +475,7 @@ def main():
     s.modes[0].avg_weight = 1
     s.modes[0].change_shift = 0
     s.mode_line(0, s.modes[0])
-    s.burst(80, 0, 25, symbols=6, words=4)
+    s.burst(80, 0, 25, symbols=6, words=4, late_word=True)
     s.wrap_ids(80, 1, True)
     s.burst(80, 0, 25, symbols=6, words=4)
     scenarios.append(s)
