@@ -363,6 +363,8 @@ void State::try_activate(bool wait_over) {
 }
 
 void State::close_burst(int bank, uint8_t id, int kind, int symbols) {
+  // the next sync word starts a new burst even when its burst id has wrapped to this one's
+  chest.word_seen = false;
   BankStore &store = regs.bank[bank];
   if (store.open > 0) store.open--;
   if (store.state == kDraining && store.open == 0) store.state = kFree;
