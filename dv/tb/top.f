@@ -13,6 +13,7 @@ tb_tests_loops.cpp
 tb_tests_acq.cpp
 tb_tests_rearm.cpp
 tb_tests_sync.cpp
+tb_tests_alias.cpp
 tb_sync.cpp
 tb_env.cpp
 tb_signal.cpp
