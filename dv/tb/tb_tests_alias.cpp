@@ -51,7 +51,12 @@ long model_beats_left(Env &env) {
   long left = 0;
 #ifdef TB_MODEL
   okm::Beat beat;
-  while (env.model && env.model->pop_beat(beat)) left++;
+  while (env.model && env.model->pop_beat(beat)) {
+    if (left++ == 0) {
+      std::printf("first model beat never carried: burst %u symbol %u data %016llx user %08x\n", beat.user & 0xFF,
+                  (beat.user >> 8) & 0xFFFF, static_cast<unsigned long long>(beat.data), beat.user);
+    }
+  }
 #else
   (void)env;
 #endif
@@ -72,9 +77,8 @@ void compare_sync_counts(Env &env) {
 #endif
 }
 
-// Burst 1 on bank 0, then short trainings that bank 1 rejects until the burst id has wrapped, so that
-// burst 2, again on bank 0, carries the id of burst 1; burst 3 of the same mode follows after noise.
-// With +restage bank 0 is written again while FREE with other smoothing and back-off for bursts 2 and 3.
+// burst 1 on bank 0, then short trainings that bank 1 rejects until the burst id has wrapped, so that
+// burst 2, again on bank 0, carries the id of burst 1, and burst 3 of the same mode after noise
 int test_id_wrap(Env &env) {
   Bench bench(env);
   bench.spec.snr_db = env.plusarg_double("snr", 35.0);
@@ -86,6 +90,7 @@ int test_id_wrap(Env &env) {
   int length = static_cast<int>(env.plusarg("sync_len", 0));
   if (length > 0) add_words(env, mode, bench.rx, length, static_cast<int>(env.plusarg("sync_period", 1)));
 
+  // bursts 2 and 3 with other smoothing and back-off, written to bank 0 while it is FREE
   bool restage = env.has_plusarg("restage");
   RxConfig later_rx = bench.rx;
   if (restage) {
@@ -294,8 +299,7 @@ int test_stall_abort(Env &env) {
   return 0;
 }
 
-// the whole channel moves at a word with the time loop on, so the windows move at that word's slot;
-// +stall holds the stream for that many cycles from data symbol stall_at of burst 0
+// the whole channel moves at a word with the time loop on, so the windows move at that word's slot
 int test_window_step(Env &env) {
   Bench bench(env);
   bench.spec.snr_db = env.plusarg_double("snr", 35.0);
@@ -314,6 +318,7 @@ int test_window_step(Env &env) {
   std::printf("N %d G %d L %zu K %d J %d, word %d moved by %d samples\n", mode.n(), mode.guard, mode.sync_chips.size(),
               mode.sync_period, refresh_offset(mode), mode.sync_jump_word, mode.sync_jump);
 
+  // stream held for +stall cycles from data symbol stall_at of burst 0
   uint64_t stall = env.plusarg("stall", 0);
   if (stall > 0) {
     const PlacedBurst &placed = bench.bursts[0];
