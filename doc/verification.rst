@@ -77,7 +77,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.id_wrap, top.id_wrap_full
      - A burst on bank 0, then 255 short trainings (five repeats of D = 16) that bank 1 rejects by its search (PEAK_QUALITY 0xFFFF) or by DET_TIMEOUT, so that the next burst on bank 0 carries burst id 0 again, then a third burst after 6,000 samples of noise. The sync-word runs (K = 1, R = 3, w = 1 and 2, one and two antennas, and bank 1 with the same words) must deliver every burst whole and equal to the model, with DONE_COUNT 3 and no burst left open. In the restage runs bank 0 carries no words and is written again while FREE with smoothing toggled, other SMOOTH_COEF and another back-off, and the second burst comes 17 dB weaker, so it must be estimated with its own settings. A run ends by the test's own cycle bound, 40,000 cycles after the input, when the bursts are not all done. The runs with 254 trainings give the second burst id 255. top.id_wrap holds one sync-word run, one restage run and the 254-training control, and top.id_wrap_full the rest (``make test-extended``)
    * - top.stall_abort
-     - The stream held from the data of burst A until the ring overruns in burst B, 0 to 300 samples after A, before B's first symbol, and burst C after B, at K = 1 and 2. A and C must leave whole and equal to the model, B must be counted once in OVERRUN_COUNT and ABORT_COUNT with no symbol in ABORT_INFO, and the model must skip exactly B's beats
+     - The stream held for 27,000 cycles from the data of a three-symbol burst A, so that the ring overruns in burst B, 0 to 300 samples after A, before B's first symbol, and burst C 2,000 samples after B, at K = 1 and 2, and once with the shortest hold that still aborts B (18,625 cycles). A and C must leave whole and equal to the model, B must be counted once in OVERRUN_COUNT and ABORT_COUNT with no symbol in ABORT_INFO, and the model must skip exactly B's beats. A burst C 1,600 samples or less after B can overrun as well, which is why C is placed later
    * - top.window_step
      - The whole channel moved 3 samples early after data symbol 5 at N = 64, G = 16, L = 42, 64-QAM, one antenna, w = 0, CHANGE = 0 and the time loop on, at K = 2 (J = 4, A_3 = 282) and at K = 1 with the stream held for 8,000 cycles after the move. Every beat, equalized subcarrier and status register is compared with the model
    * - top.sync_latency_long, top.sync_latency_long_full
