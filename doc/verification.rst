@@ -79,7 +79,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.stall_abort
      - The stream held for 27,000 cycles from the data of a three-symbol burst A, so that the ring overruns in burst B, 0 to 300 samples after A, before B's first symbol, and burst C 2,000 samples after B, at K = 1 and 2, and once with the shortest hold that still aborts B (18,625 cycles). A and C must leave whole and equal to the model, B must be counted once in OVERRUN_COUNT and ABORT_COUNT with no symbol in ABORT_INFO, and the model must skip exactly B's beats. A burst C 1,600 samples or less after B can overrun as well, which is why C is placed later
    * - top.window_step
-     - The whole channel moved 3 samples early after data symbol 5 at N = 64, G = 16, L = 42, 64-QAM, one antenna, w = 0, CHANGE = 0 and the time loop on, at K = 2 (J = 4, A_3 = 282) and at K = 1 with the stream held for 8,000 cycles after the move. Every beat, equalized subcarrier and status register is compared with the model
+     - The whole channel moved 3 samples early after data symbol 5 at N = 64, G = 16, L = 42, 64-QAM, one antenna, w = 0, CHANGE = 0 and the time loop on, at K = 2 (J = 4, A_3 = 282) and at K = 1 with the stream held for 8,000 cycles after the move and for 10,000 cycles from data symbol 2. Every beat, equalized subcarrier and status register is compared with the model
    * - top.sync_latency_long, top.sync_latency_long_full
      - The latency of every symbol of bursts of 100 to 2,100 data symbols, with and without words (Sync words, below)
    * - top.sync_random
