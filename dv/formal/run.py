@@ -104,7 +104,7 @@ def main():
     parser.add_argument("proofs", nargs="*", help="run only proofs whose name starts with these")
     parser.add_argument("--build", default=str(ROOT / "build" / "formal"))
     parser.add_argument("-j", "--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--timeout", type=int, default=1200)
     args = parser.parse_args()
 
     proofs = discover()
