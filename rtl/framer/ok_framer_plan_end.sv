@@ -15,7 +15,6 @@ module ok_framer_plan_end
     input index_t first_path,
     input index_t symbol_step,
     input index_t sync_step,
-    input index_t expected_correction,
 
     input  logic   idle,
     output index_t plan_end,
@@ -97,19 +96,9 @@ module ok_framer_plan_end
     end
   end
 
-  // corrections move the end once they are decided
-  ok_segmented_adder #(
-      .WIDTH(INDEX_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_corrected_end (
-      .a(walk_end),
-      .b(expected_correction),
-      .carry_in(1'b0),
-      .sum(corrected_end)
-  );
-
+  // corrections stay out of the end, because a held stream can delay them past the re-arm
   always_ff @(posedge clk) begin
-    plan_end <= corrected_end;
+    plan_end <= walk_end;
   end
 
   always_ff @(posedge clk) begin
