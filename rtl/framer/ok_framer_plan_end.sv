@@ -53,7 +53,6 @@ module ok_framer_plan_end
   index_t walk_first;
   index_t walk_symbol;
   index_t walk_word;
-  index_t corrected_end;
 
   ok_segmented_adder #(
       .WIDTH(INDEX_W),
