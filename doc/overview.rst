@@ -64,7 +64,7 @@ The detector reports a detection index and a plateau-fall index. The LTS correla
    * - Data symbol m
      - S1 + 2N + m (N + G) + G + floor(m / K) L - BACKOFF
 
-The plan ends after the last data symbol as this layout places it, before any timing correction, and the detector re-arms there.
+The plan ends at the last sample of the last data symbol, where the detector re-arms.
 
 Jobs
 ----

@@ -108,13 +108,13 @@ The plan is anchored at S1. Each FFT job reads a window of N samples per antenna
 
 Here sigma(m) is the timing correction of symbol m, built from loop slips and sync words as described below, and the sync term is zero when L or K is zero. Jobs are issued one at a time in the order above, with the refresh jobs of sync words placed between data jobs as described in Sync words. A job starts when its window is complete, and each waits for the one before it to be accepted in full by the FFT. Copy 1 also waits for the fine estimate, data symbol m waits for loop update m - 2 when a loop is enabled, and it waits for the result of the sync word whose slot is m (Sync words). After the last data symbol and the results of every word of the burst comes an end marker with ``END_DONE``.
 
-The plan ends at E, one past the last sample of the last data symbol as the layout places it before any timing correction. E is worked out at the hand-over,
+The plan ends at E = W + B + N for the last data symbol's window W, one past the last sample of that symbol. E is worked out at the hand-over from the layout above,
 
 .. math::
 
-   E = S1 + 2N + N_{sym}(N + G) + \lfloor (N_{sym} - 1) / K \rfloor L
+   E = S1 + 2N + N_{sym}(N + G) + \lfloor (N_{sym} - 1) / K \rfloor L + \Sigma
 
-where the sync term is zero when Nsym, L or K is zero. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent, with ``acq.rearm_index`` = E + 16 (End of a burst). The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. Loop slips and sync words are left out of E because they are decided only as the data jobs are issued, which a held stream delays past the re-arm, and the resume index must not depend on the back end. They still move the windows, so the last window ends at E + sigma(Nsym - 1). When sigma(Nsym - 1) is positive, the re-arm comes before the last samples of the burst have arrived, and the front end's gain and DC estimate are no longer frozen for them.
+where the sync term is zero when Nsym, L or K is zero and Σ is the correction decided so far. A found word with a nonzero shift counts from the cycle its result is taken until the correction of its data symbol is decided, and a slip from the cycle it is applied. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent, with ``acq.rearm_index`` = E + 16 (End of a burst). The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
 
 Sync words
 ----------

@@ -30,19 +30,6 @@ uint32_t data_window(const BurstPlan &plan, int job) {
          static_cast<uint32_t>(plan.slips);
 }
 
-// the plan end E as laid out, without the loop slips and sync-word corrections, which a held stream can
-// decide after the re-arm
-uint32_t plan_end(const BurstPlan &plan) {
-  const Mode &mode = plan.mode;
-  uint32_t size = static_cast<uint32_t>(mode.n());
-  uint32_t symbols = static_cast<uint32_t>(mode.nsym);
-  uint32_t sync = 0;
-  if (mode.sync_on() && symbols > 0) {
-    sync = (symbols - 1) / static_cast<uint32_t>(mode.sync_period) * static_cast<uint32_t>(mode.sync_len);
-  }
-  return plan.first_path + 2 * size + symbols * (size + static_cast<uint32_t>(mode.guard)) + sync;
-}
-
 uint32_t phase_at(const BurstPlan &plan, uint32_t index) {
   return plan.anchor_phase + plan.anchor_freq * (index - plan.anchor);
 }
@@ -140,6 +127,7 @@ void State::rearm() {
     late.active = true;
     detector.resumes.push_back(late.decided);
     detector.rise = 0;
+    burst_open = false;
     rearm_pending = false;
     resume_late(frontend.index);
     return;
@@ -147,6 +135,7 @@ void State::rearm() {
   detector.resumes.push_back(frontend.index);
   detector.state = kSearch;
   detector.rise = 0;
+  burst_open = false;
   rearm_pending = false;
   try_activate();
 }
@@ -223,7 +212,6 @@ void State::advance_plan(uint32_t n) {
     regs.burst_missed = 0;
     plan.phase = BurstPlan::kRunning;
     plan.next_job = kCopy1;
-    rearm_at(plan_end(plan), after_ring_word(plan_end(plan)));
   }
   if (plan.phase != BurstPlan::kRunning) return;
 
@@ -303,6 +291,7 @@ void State::advance_plan(uint32_t n) {
     if (arrived(n, word_end)) {
       close_burst(plan.bank, plan.id, kEndDone, mode.nsym);
       burst_open = false;
+      rearm_at(end, after_ring_word(end));
     }
   }
 }

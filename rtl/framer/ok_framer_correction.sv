@@ -22,6 +22,7 @@ module ok_framer_correction
     input logic signed [1:0] loop_slip,
     input index_t position,
     output index_t corrected,
+    output index_t expected,
 
     output logic signed [1:0] slip_applied,
     output logic report_valid,
@@ -125,6 +126,9 @@ module ok_framer_correction
   end
 
   assign take = pending && pending_moves && (!time_loop || far);
+
+  // the plan end follows a found word from the moment its result is taken
+  assign expected = pending && pending_moves ? target : correction;
 
   // moved and slipped values, summed ahead of the decision
   index_t correction_up;

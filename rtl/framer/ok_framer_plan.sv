@@ -148,6 +148,7 @@ module ok_framer_plan
   logic correction_apply;
   logic signed [1:0] loop_slip;
   index_t window_corrected;
+  index_t expected_correction;
   logic signed [1:0] slip_applied;
   logic report_valid;
   logic report_found;
@@ -582,6 +583,7 @@ module ok_framer_plan
       .loop_slip(loop_slip),
       .position(window),
       .corrected(window_corrected),
+      .expected(expected_correction),
       .slip_applied(slip_applied),
       .report_valid(report_valid),
       .report_found(report_found),
@@ -820,6 +822,7 @@ module ok_framer_plan
       .first_path(first_path),
       .symbol_step(symbol_step),
       .sync_step(sync_step),
+      .expected_correction(expected_correction),
       .idle(plan_state == P_IDLE),
       .plan_end(plan_end),
       .plan_end_known(plan_end_known)

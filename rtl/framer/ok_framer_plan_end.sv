@@ -15,6 +15,7 @@ module ok_framer_plan_end
     input index_t first_path,
     input index_t symbol_step,
     input index_t sync_step,
+    input index_t expected_correction,
 
     input  logic   idle,
     output index_t plan_end,
@@ -53,6 +54,7 @@ module ok_framer_plan_end
   index_t walk_first;
   index_t walk_symbol;
   index_t walk_word;
+  index_t corrected_end;
 
   ok_segmented_adder #(
       .WIDTH(INDEX_W),
@@ -95,9 +97,19 @@ module ok_framer_plan_end
     end
   end
 
-  // corrections stay out of the end, because a held stream can delay them past the re-arm
+  // corrections move the end once they are decided
+  ok_segmented_adder #(
+      .WIDTH(INDEX_W),
+      .SEGMENT_W(SUM_SEGMENT_W)
+  ) u_corrected_end (
+      .a(walk_end),
+      .b(expected_correction),
+      .carry_in(1'b0),
+      .sum(corrected_end)
+  );
+
   always_ff @(posedge clk) begin
-    plan_end <= walk_end;
+    plan_end <= corrected_end;
   end
 
   always_ff @(posedge clk) begin

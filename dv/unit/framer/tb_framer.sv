@@ -204,6 +204,7 @@ module tb_framer;
   bit word_found[MAX_WORDS];
   int word_shift[MAX_WORDS];
   bit word_refresh[MAX_WORDS];
+  bit shift_applied[MAX_WORDS];
   bit word_moved[MAX_WORDS];
   int word_reference[MAX_WORDS];
   index_t word_start[MAX_WORDS];
@@ -603,6 +604,21 @@ module tb_framer;
     end
   endtask
 
+  // the plan applies a word's shift as soon as the symbol after the word is issued, which can be
+  // before the model applies it at that symbol's last beat
+  function automatic int shifts_ahead();
+    int total;
+    total = 0;
+    for (int w = 0; w < words; w++) begin
+      if (word_found[w] && word_shift[w] != 0 && !shift_applied[w] && word_decided(w)) begin
+        total += (word_shift[w] < 0 ? -word_shift[w] : word_shift[w]) + 4;
+      end
+    end
+    // so can the slip of the next data symbol
+    if (b.time_loop) total += 1;
+    return total;
+  endfunction
+
   function automatic bit sync_on();
     return b.sync_len != 0 && b.sync_period != 0;
   endfunction
@@ -706,7 +722,8 @@ module tb_framer;
       established[w] = w >= 1 ? established[w-1] : 0;
       if (word_found[w] && word_shift[w] != 0) established[w] = carried + word_shift[w];
       word_refresh[w] = 1'b0;
-      word_moved[w]   = 1'b0;
+      shift_applied[w] = 1'b0;
+      word_moved[w] = 1'b0;
       if (w < words && word_found[w]) begin
         found_count++;
         if (found_count > 1 && (found_count - 1) % (b.refresh_period == 0 ? 1 : b.refresh_period) == 0)
@@ -920,6 +937,7 @@ module tb_framer;
     if (take) begin
       data_window = data_window + index_t'(target - correction);
       sync_total += target - correction;
+      shift_applied[w] = 1'b1;
       word_moved[w] = target != correction;
     end else begin
       data_window = data_window + index_t'(slip);
@@ -1146,14 +1164,25 @@ module tb_framer;
   // the first sample the detector decides after the re-arm
   task automatic check_rearm_index();
     index_t expected;
+    index_t plan;
     bit at_plan_end;
+    plan = plan_end + index_t'(slip_total + sync_total);
     at_plan_end = !acquisition_outcome() && fine_seen && (expected_end == END_DONE || !marker_seen);
     if (b.timeout) begin
       expected = timeout_index + index_t'(17);
     end else if (coarse_rejection || search_outcome()) begin
       expected = rearm_sample() + index_t'(16);
     end else if (at_plan_end) begin
-      expected = plan_end + index_t'(16);
+      // the plan end as the framer knew it, within the corrections still in flight
+      expected = acq.rearm_index;
+      if ($signed(
+              written_before - (acq.rearm_index - index_t'(16))
+          ) < 0 || abs_distance(
+              acq.rearm_index - index_t'(16), plan
+          ) > shifts_ahead()) begin
+        fail($sformatf(
+             "re-arm index %0d, plan end %0d, written %0d", acq.rearm_index, plan, written_before));
+      end
     end else begin
       expected = written_before + index_t'(16);
     end
@@ -1162,19 +1191,27 @@ module tb_framer;
     end
   endtask
 
+  function automatic int abs_distance(index_t a, index_t b);
+    int difference;
+    difference = int'($signed(a - b));
+    return difference < 0 ? -difference : difference;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (acq.rearm) begin
         rearms++;
         if (!burst_open) fail("re-arm outside a burst");
-        if (expected_end == END_DONE && $signed(written_before - plan_end) < 0) begin
+        if (expected_end == END_DONE && $signed(
+                written_before - plan_end - index_t'(slip_total + sync_total)
+            ) + shifts_ahead() < 0) begin
           fail($sformatf("re-arm before the plan end %0d (written %0d)", plan_end, written_before));
         end
         // an aborted burst can have been re-armed at its plan end before the abort, and one that
         // ends in the acquisition half is re-armed at its own sample whatever the marker does
         if (expected_end != END_DONE && !acquisition_outcome() && !marker_seen && (!fine_seen ||
                                                                                    $signed(
-                written_before - plan_end
+                written_before - plan_end - index_t'(slip_total + sync_total)
             ) < 0)) begin
           fail("re-arm before the end marker");
         end
@@ -1196,13 +1233,13 @@ module tb_framer;
           if (next_job > b.nsym + 1 || (next_job == b.nsym + 1 && in_job)) begin
             fail("re-arm waited for the last job");
           end
-          if ($signed(written_before - plan_end) > 2) begin
+          if ($signed(written_before - plan_end - index_t'(slip_total + sync_total)) > 2) begin
             fail($sformatf("re-arm late: plan end %0d, written %0d", plan_end, written_before));
           end
         end
         // the last job is issued within a few jobs' time of its window
         if (expected_end == END_DONE && bubble_percent >= 85 && !delayed_start && $signed(
-                written_before - plan_end
+                written_before - plan_end - index_t'(slip_total + sync_total)
             ) > n + 64) begin
           fail($sformatf("re-arm late: plan end %0d, written %0d", plan_end, written_before));
         end
