@@ -1,6 +1,7 @@
 set clk_period 12.5
+set setup_uncertainty 0.25
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
 set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 # A unit taken as top has only some of the block's ports, so a group may be
@@ -54,8 +55,16 @@ port_delay output $irq_ports 3.75 -0.2
 port_delay output $gain_ports 5.0 -0.2
 port_delay output $stream_out_ports 3.75 -0.2
 
-# Ports of a unit taken as top face another unit. Each one is given the
-# budget of the sample ports, 3.75 ns for the logic of the other unit.
+# Ports of a unit taken as top face another unit, and a path between two units
+# shares one period. The unit that launches it and the unit that captures it
+# get 4.0 ns each, and a unit that passes it from an input to an output without
+# a register (a ready formed from the beat it gates) gets 4.25 ns. Each port
+# delay is the rest of the period, so the two sides of every port add up to one
+# period for a path through at most one such unit.
+set unit_share 4.0
+set pass_share 4.25
+set unit_port_delay [expr {$clk_period - $setup_uncertainty - $unit_share}]
+
 set block_ports [concat $sample_ports $reset_ports $apb_in_ports $ready_ports \
   $apb_out_ports $irq_ports $gain_ports $stream_out_ports]
 set unit_inputs {}
@@ -70,5 +79,12 @@ foreach port [all_outputs] {
     lappend unit_outputs $port
   }
 }
-port_delay input $unit_inputs 3.75 0.3
-port_delay output $unit_outputs 3.75 -0.2
+port_delay input $unit_inputs $unit_port_delay 0.3
+port_delay output $unit_outputs $unit_port_delay -0.2
+
+# A max delay between two ports still counts both port delays and the
+# uncertainty, so they are added to the pass share.
+if {[llength $unit_inputs] > 0 && [llength $unit_outputs] > 0} {
+  set_max_delay [expr {$pass_share + 2 * $unit_port_delay + $setup_uncertainty}] \
+    -from $unit_inputs -to $unit_outputs
+}

@@ -84,9 +84,9 @@ def timing_figures(path):
     if not path.exists():
         return None
     text = path.read_text()
-    lists = {"path": [], "internal": [], "hold": []}
+    lists = {"path": [], "internal": [], "hold": [], "input": [], "output": []}
     for label, slack, depth, buffers, start, end in re.findall(
-        r"^(path|internal|hold) (\S+) (\d+) (\d+) (\S+) (\S+)$", text, re.M
+        r"^(path|internal|hold|input|output) (\S+) (\d+) (\d+) (\S+) (\S+)$", text, re.M
     ):
         lists[label].append(
             {"slack_ns": float(slack), "depth": int(depth), "buffers": int(buffers), "from": start, "to": end}
@@ -103,6 +103,8 @@ def timing_figures(path):
         "paths": lists["path"],
         "internal_paths": lists["internal"],
         "hold_paths": lists["hold"],
+        "input_paths": lists["input"],
+        "output_paths": lists["output"],
     }
 
 
@@ -124,7 +126,12 @@ def check_memories(results):
 
 def print_timing(label, timing):
     print(f"{label:17s}{timing['worst_slack_ns']:.3f} ns, tns {timing['tns_ns']:.3f} ns (slow corner)")
-    for kind, worst in (("any path", timing["paths"][0]), ("register to register", timing["internal_paths"][0])):
+    worst_paths = [("any path", timing["paths"][0]), ("register to register", timing["internal_paths"][0])]
+    if timing["input_paths"]:
+        worst_paths.append(("from an input", timing["input_paths"][0]))
+    if timing["output_paths"]:
+        worst_paths.append(("to an output", timing["output_paths"][0]))
+    for kind, worst in worst_paths:
         print(f"  {kind}, {worst['slack_ns']:.3f} ns")
         print(f"    from         {worst['from']}")
         print(f"    to           {worst['to']}")
