@@ -120,6 +120,21 @@ place-unit:
 		$(UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing_placement
 	$(PYTHON) syn/summary.py $(UNIT_WORK) $(UNIT) placement
 
+# placed units timed as one design, every output joined to the inputs of its name
+JOINED ?= ok_regs ok_detect
+JOINED_REPORT = $(abspath $(BUILD))/syn_units/joined.txt
+SLOW_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+	$(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
+
+.PHONY: time-joined
+time-joined:
+	rm -f $(JOINED_REPORT)
+	JOINED_UNITS="$(JOINED)" JOINED_WORK=$(abspath $(BUILD))/syn_units JOINED_REPORT=$(JOINED_REPORT) \
+		JOINED_SDC=$(CURDIR)/syn/constraints.sdc JOINED_LIBS="$(SLOW_LIBS)" \
+		sta -no_init -exit syn/joined.tcl
+	test -s $(JOINED_REPORT)
+	tail -n +2 $(JOINED_REPORT) | sort -g -k 3 | head -20
+
 synth-units:
 	for unit in $(UNITS); do $(MAKE) synth-unit UNIT=$$unit || exit 1; done
 
