@@ -47,8 +47,10 @@ export HOLD_SLACK_MARGIN = 0.2
 ifneq ($(UNIT_FLOORPLAN),)
 -include $(UNIT_FLOORPLAN)
 endif
-export DIE_AREA ?= 0 0 5800 5800
-export CORE_AREA ?= 20 20 5780 5780
+# The block core follows the same rule as a unit core, from the standard-cell
+# area of the whole-design synthesis and the macros of make elab.
+export DIE_AREA ?= 0 0 7440 7440
+export CORE_AREA ?= 20 20 7420 7420
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(SYN_DIR)/pdn.tcl
 export PLACE_DENSITY ?= 0.60
