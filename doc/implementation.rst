@@ -25,6 +25,8 @@ The block is taken from RTL to layout by the stock OpenROAD flow on IHP SG13G2 a
      - Collects the multiplier cells of one unit before technology mapping
    * - ``syn/floorplan.py``
      - Sizes the die of one unit from its synthesis area and port count
+   * - ``syn/joined.tcl``
+     - Times placed units as one design in OpenSTA, their ports joined by name
 
 Flow settings
 -------------
@@ -34,6 +36,25 @@ Synthesis reads the sources with the slang front end (``SYNTH_HDL_FRONTEND = sla
 The flow refuses any array above ``SYNTH_MEMORY_MAX_BITS`` (4,096 bits by default). The sine tables of the framer derotators and the equalizer and the FFT twiddle tables are constant arrays of up to 1,024 x 15 bits, which synthesis maps to gates, so the limit is raised to 16,384 bits. ``make synth`` checks the flow's memory list and fails if any writable array above 4,096 bits is found outside the RAM wrappers.
 
 Every macro of the SRAM library is given to the flow as LEF, GDS and Liberty at the slow, typical and fast corners, so a change in the wrappers' macro choice needs no change in ``syn/``. The slow corner is 1.08 V at 125 °C. The fast corner is 1.32 V, at -40 °C for the standard cells and -55 °C for the macros, which are the temperatures of the PDK's Liberty files. The Liberty files are also listed in ``ADDITIONAL_LIBS``, because the slang front end treats only those cells as black boxes. Timing is analyzed at the slow and the fast corner (``CORNERS = slow fast``). Hold repair works to a margin of 0.2 ns (``HOLD_SLACK_MARGIN``).
+
+The block's core is sized by the rule of the unit runs (Unit runs), from the standard-cell area of the flow's synthesis of the whole design, 18.75 mm2 with its buffers (Whole-design synthesis), and the 85 macros of ``make elab``, which take 10.04 mm2 with their 20 um halo (Results).
+
+.. list-table:: Block floorplan
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Standard cells at 45% utilization, 18.75 / 0.45
+     - 41.67 mm2
+   * - Macros with halo and 30% room to place them, 10.04 x 1.3
+     - 13.05 mm2
+   * - Core (``CORE_AREA``), 54.72 mm2 rounded up to a 7,400 um square
+     - 54.76 mm2
+   * - Die (``DIE_AREA``), with a 20 um edge
+     - 7,440 um square
+
+Outside the macros and their halo the core then has 44.72 mm2, so global placement starts at a utilization of 0.42 with the synthesis buffers and 0.28 without them (12.47 mm2), below ``PLACE_DENSITY`` (0.60). The earlier core of 5,760 um (33.18 mm2) left 23.14 mm2 outside the halos, a utilization of 0.81, above the target density, which global placement does not accept.
 
 The power grid is the platform's grid (TopMetal1 and TopMetal2 ring and stripes, Metal1 rails) with a macro grid added. The macro pins ``VDD!`` and ``VDDARRAY!`` are joined to ``VDD`` and ``VSS!`` to ``VSS``. Every macro gets Metal5 stripes at a 24 um pitch across its Metal4 supply pins, and the Metal5 stripes are joined to the TopMetal1 stripes of the core grid. The pitch is below the 64 um height of the smallest macro, so every macro has at least two crossings of each supply.
 
@@ -115,6 +136,8 @@ Running the flow
      - Runs one unit through floorplan and placement with the flow's buffering and sizing and prints the worst setup paths after placement
    * - ``make synth-units``, ``make place-units``
      - The same for every unit in turn, smallest first
+   * - ``make time-joined JOINED="ok_regs ok_detect"``
+     - Times placed units as one design in OpenSTA and lists the worst path through each joined port
 
 Both targets work in ``build/syn`` and take ``NUM_CORES`` (2 by default). ``TMPDIR`` is set to ``/tmp``, because Yosys's ABC hangs with a long ``TMPDIR``. The flow's reports are in ``build/syn/reports/ihp-sg13g2/ok_ofdm_rx/base`` and its logs in ``build/syn/logs/ihp-sg13g2/ok_ofdm_rx/base``. ``RTL_FILELIST`` can name another file list, such as that of a copy of ``rtl/`` taken so that a long run is not disturbed by edits to the tree.
 
@@ -127,9 +150,33 @@ A unit run sets ``DESIGN_NAME`` to one unit module and changes nothing else in `
 
 ``make synth-unit`` runs the flow's synthesis. It then counts the unit's multipliers and lists its worst setup paths at the slow corner before placement, with the reset ports excluded because their nets have no buffer tree yet. A multiplier is a ``$mul`` cell left after the unit is flattened, constants are folded and widths are reduced (``syn/multipliers.tcl``). A product with a constant operand is counted apart from the others. Last, ``syn/floorplan.py`` sizes a square core for the unit: the standard cells at 45% utilization, plus the SRAM macros with their 20 um halo and 30% more for their placement, with at least 100 um a side and at least 1.05 um of die edge for each port bit. The die is 20 um larger than the core on every side.
 
-``make place-unit`` takes the flow from the floorplan, whose timing repair sizes and swaps cells, through global placement, buffering and sizing (``repair_design``) and detailed placement (``3_place``), and lists the worst setup paths again with parasitics estimated from placement. The path lists are in ``timing_synthesis.txt`` and ``timing_placement.txt`` of the unit's folder, with the slack, the number of cells between the two registers (and how many of them are buffers or inverters), the start point and the end point. A second list holds only the paths from register to register, macros included, because a path through a port of the unit depends on the budget given to the neighbouring unit. ``summary.json`` holds every figure of the run.
+``make place-unit`` takes the flow from the floorplan, whose timing repair sizes and swaps cells, through global placement, buffering and sizing (``repair_design``) and detailed placement (``3_place``), and lists the worst setup paths again with parasitics estimated from placement. The path lists are in ``timing_synthesis.txt`` and ``timing_placement.txt`` of the unit's folder, with the slack, the number of cells between the two registers (and how many of them are buffers or inverters), the start point and the end point. A second list holds only the paths from register to register, macros included, and two more the worst path from each input and to each output of the unit, one line per port, because the other side of a port is timed in the neighbouring unit. ``summary.json`` holds every figure of the run.
 
-The ports of a unit face other units, which the SDC treats like the sample ports. Every input that is not a port of the block gets a maximum input delay of 3.75 ns and every such output a maximum output delay of 3.75 ns, with the same minimum delays as the block's ports. A path from a unit's input to its own output therefore has 4.75 ns. The ports of the block keep their own delays where a unit has them, for example ``m_axis_tready`` in the packer.
+``make time-joined`` reads the netlists and placement parasitics that ``make place-unit`` leaves in each unit's folder (``placed.v`` and ``placed_slow.spef``), joins every output of one unit to the inputs of the same name in the others, and reads the SDC over the joined design, so the ports that are left keep their block or unit delays. It writes the wrapper to ``build/syn_units/joined.v`` and two lines for each joined port to ``joined.txt``, the worst path through the port at the slow corner and the worst one that starts at a register of the joined units, each with its slack, start and end. A path from a port that is left still carries that port's budget. Ports are joined by name, which matches the block's connections where two units take the same interface (``cfg`` and ``status`` of the register file and the detector). The detector's reset is then the block's ``rst_n`` without the soft reset.
+
+The ports of a unit face other units, and a path from a register in one unit to a register in another must fit in one period. The SDC splits the 12.25 ns left after the setup uncertainty into three shares: 4.0 ns for the unit that launches the path, 4.0 ns for the unit that captures it, and 4.25 ns for a unit that passes it from an input to an output without a register, as a ready formed from the beat it gates does (``job.ready`` of the FFT). Every input and output that is not a port of the block therefore gets a maximum delay of 8.25 ns, and a path from such an input to such an output is limited to 4.25 ns. That limit is written as a maximum delay of 21.0 ns, because OpenSTA still counts both port delays and the uncertainty on a path between two ports. The minimum delays are those of the block's ports. The ports of the block keep their own delays where a unit has them, for example ``m_axis_tready`` in the packer.
+
+.. list-table:: Shares of one period on a path between units (ns)
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Part of the path
+     - Share
+     - Timed in
+   * - Launching register to the output port
+     - 4.0
+     - the launching unit
+   * - Input port to output port of a unit in between
+     - 4.25
+     - that unit
+   * - Input port to the capturing register
+     - 4.0
+     - the capturing unit
+   * - Setup uncertainty
+     - 0.25
+     -
+
+The shares add up to one period for a path that passes through at most one unit between its ends. A longer chain is checked only where its units are timed together by ``make time-joined``. One is known: the packer passes its ``datapath_rst_n`` input into ``llrs.ready``, and the demapper passes ``llrs.ready`` into ``symbols.ready``.
 
 Results
 -------
@@ -528,7 +575,7 @@ Six units that had never been placed, or whose RTL had changed, were taken throu
      - -0.072
      - ``u_unpack.h`` into the first stage of a complex multiplier, 36 cells
 
-The register file's path from ``penable`` is gone from the RTL of this manual: the table strobes now come from the registered transfer state, and in the access phase the protocol holds ``psel`` and ``penable`` high. The placed netlist was timed again in OpenSTA with ``psel`` and ``penable`` as false paths, as a stand-in for that change, and its worst paths are then the ``prdata`` outputs at -0.17 to -0.05 ns, through 13 cells of the read multiplexer against the 6.25 ns output delay of the APB bridge. That change was not placed again. The pilot tracker that misses here was replaced by the least-squares fit above, which registers ``pilot_value`` at the port and was not placed. The worst hold paths end at SRAM data inputs or start at input ports, and no clock tree was built. ``ok_fft``, ``ok_timing``, ``ok_framer`` and ``ok_chest`` were not placed in this round.
+The register file's path from ``penable`` to the table read registers is gone from the RTL of this manual, because the table strobes now come from the registered transfer state. Its placement on that RTL is given under Register file and unit budgets. The pilot tracker that misses here was replaced by the least-squares fit above, which registers ``pilot_value`` at the port and was not placed. The worst hold paths end at SRAM data inputs or start at input ports, and no clock tree was built. ``ok_fft``, ``ok_timing``, ``ok_framer`` and ``ok_chest`` were not placed in this round.
 
 The equalizer's unpack-to-numerator path meets the clock after placement, so it was not split. The complex multiplier's sum stage and the FFT's twiddle products were reworked on segmented adders with the same latency and results, and the first FFT stage, whose twiddle is one of four values, multiplies by shifts and adds. Generic-gate counts of a Yosys synthesis of each unit alone (``synth -flatten`` with the SRAM models as black boxes) before and after:
 
@@ -732,7 +779,7 @@ Unit runs now remove those buffers at the floorplan (``REMOVE_ABC_BUFFERS = 1`` 
      - -0.083
      - a transfer register through the read multiplexer to ``prdata``, 16 cells, against the 6.25 ns output delay
 
-Two units miss 12.5 ns through a port under the unit SDC, and every register-to-register path of the three meets it. ``ok_fft`` accepted a job beat in the cycle in which the beat's size is compared with the engine's, and the accept enables every stage of the engine, so the compare, the handshake and the fanout do not fit after the 3.75 ns input delay. In the block the header comes from a register of the framer's FFT feeder. ``ok_regs`` drove ``prdata`` from the read multiplexer in the access phase, which misses by 0.53 ns here and by 0.17 ns in the placement of the previous round with the floorplan repair. The flow's repair after clock tree synthesis was not run on either path. The FFT has since taken its job beats through an input register, so the engine's advance and the reorder's inputs no longer depend on the beat presented (FFT chapter, Input register). That cut the cone from the job inputs from 55 to 11 generic gates (``dv/unit/fft/depth.tcl``), at the cost of one cycle of latency. ``ok_regs`` now drives ``prdata``, ``pready`` and ``pslverr`` from flip-flops, at the cost of one more wait state on register reads and on table reads (register file chapter, Logic depth). Neither unit has been placed on that RTL. The hold figures are taken with the ideal clock before clock tree synthesis and hold repair. ``ok_framer`` and ``ok_timing`` were started on the same RTL after these runs, and ``ok_chest`` was not placed.
+Two units miss 12.5 ns through a port under the unit SDC, and every register-to-register path of the three meets it. ``ok_fft`` accepted a job beat in the cycle in which the beat's size is compared with the engine's, and the accept enables every stage of the engine, so the compare, the handshake and the fanout do not fit after the 3.75 ns input delay. In the block the header comes from a register of the framer's FFT feeder. ``ok_regs`` drove ``prdata`` from the read multiplexer in the access phase, which misses by 0.53 ns here and by 0.17 ns in the placement of the previous round with the floorplan repair. The flow's repair after clock tree synthesis was not run on either path. The FFT has since taken its job beats through an input register, so the engine's advance and the reorder's inputs no longer depend on the beat presented (FFT chapter, Input register). That cut the cone from the job inputs from 55 to 11 generic gates (``dv/unit/fft/depth.tcl``), at the cost of one cycle of latency. ``ok_regs`` now drives ``prdata``, ``pready`` and ``pslverr`` from flip-flops, at the cost of one more wait state on register reads and on table reads (register file chapter, Logic depth), and was placed again on that RTL (Register file and unit budgets). The FFT has not been placed on that RTL. The hold figures are taken with the ideal clock before clock tree synthesis and hold repair. ``ok_framer`` and ``ok_timing`` were started on the same RTL after these runs, and ``ok_chest`` was not placed.
 
 ``make gates-unit`` synthesizes one unit alone to generic gates in Yosys, with the SRAM models as black boxes, and counts its cells, flip-flops and ``$mul`` cells (products by a constant included) after flattening, ``opt -full`` and ``wreduce``. It runs in minutes and holds no flow buffers, so it is the figure to compare between versions. ``make gates-units`` runs it on every unit. The table gives every unit at the start of this round (commit 0f716ff) and on the RTL of this manual. The multipliers of the first column come from the same select on 0f716ff. A product written as rows of ``ok_booth_rows`` or as a squarer of adders is no ``$mul`` cell.
 
@@ -815,6 +862,78 @@ The design fell by 15.4% in generic gates. The FFT, the equalizer and the demapp
 
 The FFT's twiddle tables are a small part of ``ok_fft``. The script of ``make gates-unit UNIT=ok_fft`` gives 56,697 cells with the tables and 55,138 when ``ok_fft_twiddle_rom`` is read as a black box, so the tables cost 1,559 generic cells (2.7%). The full table of P4 (257 entries of two 16-bit values) synthesizes alone to 1,204 cells. The tables of P3 to P1 take the other 355, as their addresses reach only every 4th, 16th or 64th entry. The table of P0 is removed, because its multiplier uses only the octant. The tables were therefore left in gates. These figures are on the RTL with the FFT's input register, which the table above includes.
 
+Register file and unit budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ok_regs`` and ``ok_detect`` were placed on commit 788a7a0 by ``make place-unit`` with ``NUM_CORES=2``, under the unit budgets of Unit runs, with no timing exception beyond those of the SDC. The figures are at the slow corner after detailed placement, before clock tree synthesis and the flow's timing repair.
+
+.. list-table:: Units placed on 788a7a0 (``make place-unit``, slow corner)
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Figure
+     - ``ok_regs``
+     - ``ok_detect``
+   * - Cells after placement
+     - 54,497
+     - 34,065
+   * - Cell area after placement (mm2)
+     - 0.90
+     - 0.52
+   * - Register to register (ns)
+     - +2.941, into the ``prdata`` register, 16 cells
+     - +4.219, in a product of the metric sums, 27 cells
+   * - Worst path from a unit input (ns)
+     - -0.808, ``cfg.list_rd_addr`` into the PILOT_LIST read register, 18 cells
+     - -1.749, ``cfg.active_bank`` into ``u_sums.operand_b``, 27 cells
+   * - Worst path to a unit output (ns)
+     - +1.579, ``cfg.list_rd_data``
+     - -0.144, ``cfg.active_bank`` to ``status.detector_deciding``, 18 cells against the 4.25 ns limit
+   * - Worst path from ``psel`` / ``penable`` (ns)
+     - -0.117 / -0.157, into a bank register through ``done``, 14 cells
+     -
+   * - ``prdata`` output (ns)
+     - +5.007, from its register
+     -
+   * - Hold, fast corner, ideal clock (ns)
+     - -0.066, ``prdata`` register to ``prdata``
+     - -0.068, ``acq.detect`` register to ``acq.detect``
+
+The register file misses 12.5 ns on two groups of paths. ``psel`` and ``penable`` arrive 6.25 ns into the cycle from the APB bridge and still reach ``done`` (``in_transfer && psel && penable && pready``), which enables every register, bank, commit, counter-clear and interrupt-clear write. In the placed netlist ``psel`` reaches 2,005 timing endpoints and ``penable`` 1,979, and 15 and 16 of them miss. In the access phase the protocol holds both high, so ``done`` can be formed from ``in_transfer`` and ``pready`` alone, which removes these paths. That change lies in ``rtl/regs/ok_regs.sv`` and has not been made. The second group starts at ``cfg.list_rd_addr``, which the FFT's reorder drives from its ``read_index`` register. Against the 4.0 ns share of Unit runs the PILOT_LIST read misses by 0.81 ns, but the FFT spends only its clock-to-output time and route on this path, which the joined timing below would show once ``ok_fft`` is placed.
+
+Seven ports of the detector miss their budget: ``cfg.active_bank``, ``cfg.mode``, ``live.valid``, ``live.index``, ``acq.rearm`` and ``acq.rearm_index`` at its inputs, and ``status.detector_deciding``, which ``cfg.active_bank`` reaches through 18 cells. ``make time-joined JOINED="ok_regs ok_detect"`` times the two placed units together, so the ``cfg`` and ``status`` paths between them are timed whole. Each row gives the worst path through the joined port that starts at a register of either unit.
+
+.. list-table:: Register file and detector timed together (``make time-joined``, slow corner)
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Joined port
+     - Slack (ns)
+     - Path
+   * - ``status.detector_deciding``, ``cfg.active_bank``
+     - +3.935
+     - ``u_state.active_bank`` of the register file through the detector into the register file's ``u_state.state``
+   * - ``cfg.mode``
+     - +5.946
+     - a bank register into the detector's ``u_sums.operand_b``
+   * - ``cfg.active_valid``
+     - +6.114
+     - ``u_state.active_valid`` through the detector into ``u_state.state``
+   * - ``cfg.bank_activate``
+     - +6.610
+     - ``u_state.bank_activate`` through the detector into ``u_state.state``
+   * - ``status.detector_busy``
+     - +8.464
+     - the detector's ``state`` into ``u_state.state``
+   * - ``status.burst_open``
+     - +8.689
+     - the detector's ``acq.detect`` register into ``u_state.state``
+   * - ``status.burst_open_bank``
+     - +9.833
+     - the detector's ``acq.bank`` register into ``u_state.state``
+
+So the handshake from ``cfg.active_bank`` through ``status.detector_deciding`` meets 12.5 ns by 3.9 ns, although both units miss their budgets on it. Through ``status.detector_deciding`` the worst path of any start comes from ``acq.rearm`` at -1.235 ns, which is a port of the joined design with the framer's budget, because the framer was not placed. The ``live`` and ``acq`` misses wait in the same way on placed front end and framer netlists.
+
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -837,7 +956,7 @@ Whole-design synthesis
    * - Worst setup slack
      - -261.95 ns, from ``rst_n`` into an FFT delay-line macro
 
-Without its buffers the netlist holds 765,305 cells in 12.47 mm2. Placement removes the synthesis buffers and builds the trees it needs, and the three placed units kept 1.3 to 1.7 placed cells for each generic cell, so that netlist was expected above the aim of 800,000 cells and 10 mm2 of standard cells. The worst slack lies on the reset net, which has no buffer tree before placement (Constraints), and no register-to-register figure was taken from this run. ``make pnr`` was not run, because at the placement rate of the unit runs, about 30,000 cells an hour, it would not finish within a session.
+Without its buffers the netlist holds 765,305 cells in 12.47 mm2. Placement removes the synthesis buffers and builds the trees it needs, and the three placed units kept 1.3 to 1.7 placed cells for each generic cell, so that netlist was expected above the aim of 800,000 cells and 10 mm2 of standard cells. The worst slack lies on the reset net, which has no buffer tree before placement (Constraints), and no register-to-register figure was taken from this run. ``make pnr`` was not run, because at the placement rate of the unit runs, about 30,000 cells an hour, it would not finish within a session. The floorplan of Flow settings was sized from these figures and has not been taken through global placement.
 
 Latency
 -------
