@@ -121,7 +121,7 @@ place-unit:
 	$(PYTHON) syn/summary.py $(UNIT_WORK) $(UNIT) placement
 
 # placed units timed as one design, every output joined to the inputs of its name
-JOINED ?= ok_regs ok_detect
+JOINED ?= ok_regs ok_detect ok_frontend
 JOINED_REPORT = $(abspath $(BUILD))/syn_units/joined.txt
 SLOW_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
 	$(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)

@@ -136,7 +136,7 @@ Running the flow
      - Runs one unit through floorplan and placement with the flow's buffering and sizing and prints the worst setup paths after placement
    * - ``make synth-units``, ``make place-units``
      - The same for every unit in turn, smallest first
-   * - ``make time-joined JOINED="ok_regs ok_detect"``
+   * - ``make time-joined JOINED="ok_regs ok_detect ok_frontend"``
      - Times placed units as one design in OpenSTA and lists the worst path through each joined port
 
 Both targets work in ``build/syn`` and take ``NUM_CORES`` (2 by default). ``TMPDIR`` is set to ``/tmp``, because Yosys's ABC hangs with a long ``TMPDIR``. The flow's reports are in ``build/syn/reports/ihp-sg13g2/ok_ofdm_rx/base`` and its logs in ``build/syn/logs/ihp-sg13g2/ok_ofdm_rx/base``. ``RTL_FILELIST`` can name another file list, such as that of a copy of ``rtl/`` taken so that a long run is not disturbed by edits to the tree.
@@ -152,7 +152,7 @@ A unit run sets ``DESIGN_NAME`` to one unit module and changes nothing else in `
 
 ``make place-unit`` takes the flow from the floorplan, whose timing repair sizes and swaps cells, through global placement, buffering and sizing (``repair_design``) and detailed placement (``3_place``), and lists the worst setup paths again with parasitics estimated from placement. The path lists are in ``timing_synthesis.txt`` and ``timing_placement.txt`` of the unit's folder, with the slack, the number of cells between the two registers (and how many of them are buffers or inverters), the start point and the end point. A second list holds only the paths from register to register, macros included, and two more the worst path from each input and to each output of the unit, one line per port, because the other side of a port is timed in the neighbouring unit. ``summary.json`` holds every figure of the run.
 
-``make time-joined`` reads the netlists and placement parasitics that ``make place-unit`` leaves in each unit's folder (``placed.v`` and ``placed_slow.spef``), joins every output of one unit to the inputs of the same name in the others, and reads the SDC over the joined design, so the ports that are left keep their block or unit delays. It writes the wrapper to ``build/syn_units/joined.v`` and two lines for each joined port to ``joined.txt``, the worst path through the port at the slow corner and the worst one that starts at a register of the joined units, each with its slack, start and end. A path from a port that is left still carries that port's budget. Ports are joined by name, which matches the block's connections where two units take the same interface (``cfg`` and ``status`` of the register file and the detector). The detector's reset is then the block's ``rst_n`` without the soft reset.
+``make time-joined`` reads the netlists and placement parasitics that ``make place-unit`` leaves in each unit's folder (``placed.v`` and ``placed_slow.spef``), joins every output of one unit to the inputs of the same name in the others, and reads the SDC over the joined design, so the ports that are left keep their block or unit delays. It writes the wrapper to ``build/syn_units/joined.v`` and two lines for each joined port to ``joined.txt``, the worst path through the port at the slow corner and the worst one that starts at a register of the joined units, each with its slack, start and end. A path from a port that is left still carries that port's budget. Ports are joined by name, which matches the block's connections where units take the same interface (``cfg``, ``status``, ``live`` and ``acq`` of the register file, the detector and the front end). The reset of each unit is then the block's ``rst_n``, without the soft reset.
 
 The ports of a unit face other units, and a path from a register in one unit to a register in another must fit in one period. The SDC splits the 12.25 ns left after the setup uncertainty into three shares: 4.0 ns for the unit that launches the path, 4.0 ns for the unit that captures it, and 4.25 ns for a unit that passes it from an input to an output without a register, as a ready formed from the beat it gates does (``job.ready`` of the FFT). Every input and output that is not a port of the block therefore gets a maximum delay of 8.25 ns, and a path from such an input to such an output is limited to 4.25 ns. That limit is written as a maximum delay of 21.0 ns, because OpenSTA still counts both port delays and the uncertainty on a path between two ports. The minimum delays are those of the block's ports. The ports of the block keep their own delays where a unit has them, for example ``m_axis_tready`` in the packer.
 
@@ -865,45 +865,54 @@ The FFT's twiddle tables are a small part of ``ok_fft``. The script of ``make ga
 Register file and unit budgets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``ok_regs`` and ``ok_detect`` were placed on commit 788a7a0 by ``make place-unit`` with ``NUM_CORES=2``, under the unit budgets of Unit runs, with no timing exception beyond those of the SDC. The figures are at the slow corner after detailed placement, before clock tree synthesis and the flow's timing repair.
+``ok_regs``, ``ok_detect`` and ``ok_frontend`` were placed on commit 788a7a0 by ``make place-unit`` with ``NUM_CORES=2``, under the unit budgets of Unit runs, with no timing exception beyond those of the SDC. The figures are at the slow corner after detailed placement, before clock tree synthesis and the flow's timing repair.
 
 .. list-table:: Units placed on 788a7a0 (``make place-unit``, slow corner)
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 22 26 26 26
 
    * - Figure
      - ``ok_regs``
      - ``ok_detect``
+     - ``ok_frontend``
    * - Cells after placement
      - 54,497
      - 34,065
+     - 31,544
    * - Cell area after placement (mm2)
      - 0.90
      - 0.52
+     - 0.49
    * - Register to register (ns)
      - +2.941, into the ``prdata`` register, 16 cells
      - +4.219, in a product of the metric sums, 27 cells
+     - +1.040, in the ring's lag-one shift, 32 cells
    * - Worst path from a unit input (ns)
      - -0.808, ``cfg.list_rd_addr`` into the PILOT_LIST read register, 18 cells
      - -1.749, ``cfg.active_bank`` into ``u_sums.operand_b``, 27 cells
+     - -2.360, ``corr_ring.req_start`` into the correlator port's ``last_word``, 30 cells
    * - Worst path to a unit output (ns)
      - +1.579, ``cfg.list_rd_data``
      - -0.144, ``cfg.active_bank`` to ``status.detector_deciding``, 18 cells against the 4.25 ns limit
+     - +2.541, ``corr_ring.req_ready``
    * - Worst path from ``psel`` / ``penable`` (ns)
      - -0.117 / -0.157, into a bank register through ``done``, 14 cells
+     -
      -
    * - ``prdata`` output (ns)
      - +5.007, from its register
      -
+     -
    * - Hold, fast corner, ideal clock (ns)
      - -0.066, ``prdata`` register to ``prdata``
      - -0.068, ``acq.detect`` register to ``acq.detect``
+     - -0.242, a ring register into a ring macro's data input
 
 The register file misses 12.5 ns on two groups of paths. ``psel`` and ``penable`` arrive 6.25 ns into the cycle from the APB bridge and still reach ``done`` (``in_transfer && psel && penable && pready``), which enables every register, bank, commit, counter-clear and interrupt-clear write. In the placed netlist ``psel`` reaches 2,005 timing endpoints and ``penable`` 1,979, and 15 and 16 of them miss. In the access phase the protocol holds both high, so ``done`` can be formed from ``in_transfer`` and ``pready`` alone, which removes these paths. That change lies in ``rtl/regs/ok_regs.sv`` and has not been made. The second group starts at ``cfg.list_rd_addr``, which the FFT's reorder drives from its ``read_index`` register. Against the 4.0 ns share of Unit runs the PILOT_LIST read misses by 0.81 ns, but the FFT spends only its clock-to-output time and route on this path, which the joined timing below would show once ``ok_fft`` is placed.
 
-Seven ports of the detector miss their budget: ``cfg.active_bank``, ``cfg.mode``, ``live.valid``, ``live.index``, ``acq.rearm`` and ``acq.rearm_index`` at its inputs, and ``status.detector_deciding``, which ``cfg.active_bank`` reaches through 18 cells. ``make time-joined JOINED="ok_regs ok_detect"`` times the two placed units together, so the ``cfg`` and ``status`` paths between them are timed whole. Each row gives the worst path through the joined port that starts at a register of either unit.
+Seven ports of the detector miss their budget: ``cfg.active_bank``, ``cfg.mode``, ``live.valid``, ``live.index``, ``acq.rearm`` and ``acq.rearm_index`` at its inputs, and ``status.detector_deciding``, which ``cfg.active_bank`` reaches through 18 cells. The front end misses at ``cfg.active_bank``, ``cfg.global_cfg``, ``cfg.mode`` and at ``req_start`` and ``req_count`` of both ring ports, where the start and count of a request are added in the cycle in which it arrives. ``make time-joined JOINED="ok_regs ok_detect ok_frontend"`` times the three placed units together, so the ``cfg``, ``status``, ``live`` and ``acq`` paths among them are timed whole. Each row gives the worst path through a joined port that starts at a register of one of the units. The 10 joined ports not listed meet by 9.0 ns or more.
 
-.. list-table:: Register file and detector timed together (``make time-joined``, slow corner)
+.. list-table:: Register file, detector and front end timed together (``make time-joined``, slow corner)
    :header-rows: 1
    :widths: 28 12 60
 
@@ -913,6 +922,12 @@ Seven ports of the detector miss their budget: ``cfg.active_bank``, ``cfg.mode``
    * - ``status.detector_deciding``, ``cfg.active_bank``
      - +3.935
      - ``u_state.active_bank`` of the register file through the detector into the register file's ``u_state.state``
+   * - ``cfg.global_cfg``
+     - +5.131
+     - ``dc_cfg`` of the register file into the front end's DC integrator
+   * - ``live.valid``
+     - +5.633
+     - the front end's ``power_valid`` into the detector's ``u_sums.operand_a``
    * - ``cfg.mode``
      - +5.946
      - a bank register into the detector's ``u_sums.operand_b``
@@ -922,17 +937,20 @@ Seven ports of the detector miss their budget: ``cfg.active_bank``, ``cfg.mode``
    * - ``cfg.bank_activate``
      - +6.610
      - ``u_state.bank_activate`` through the detector into ``u_state.state``
+   * - ``live.index``
+     - +6.940
+     - the front end's ``live.index`` register into the detector's ``state``
    * - ``status.detector_busy``
      - +8.464
      - the detector's ``state`` into ``u_state.state``
+   * - ``status.clip``
+     - +8.525
+     - the AGC's ``clip_event`` into a status counter
    * - ``status.burst_open``
      - +8.689
      - the detector's ``acq.detect`` register into ``u_state.state``
-   * - ``status.burst_open_bank``
-     - +9.833
-     - the detector's ``acq.bank`` register into ``u_state.state``
 
-So the handshake from ``cfg.active_bank`` through ``status.detector_deciding`` meets 12.5 ns by 3.9 ns, although both units miss their budgets on it. Through ``status.detector_deciding`` the worst path of any start comes from ``acq.rearm`` at -1.235 ns, which is a port of the joined design with the framer's budget, because the framer was not placed. The ``live`` and ``acq`` misses wait in the same way on placed front end and framer netlists.
+So every path among the three units meets 12.5 ns, the handshake from ``cfg.active_bank`` through ``status.detector_deciding`` by 3.9 ns, although the detector alone misses its budget on it. The misses that remain are on ports driven by the framer, which was not placed. Through ``status.detector_deciding`` the worst path of any start comes from ``acq.rearm`` at -1.235 ns, because that port keeps the framer's budget. The ring ports' ``req_start`` and ``req_count`` (-2.360 ns at ``corr_ring``) and the framer's side of ``corr_ring.req_valid`` wait in the same way on a placed framer. The front end drives ``wr_index`` from a register (+2.72 ns against its 4.0 ns share).
 
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -60,7 +60,7 @@ The test command is `make lint test elab coverage formal mutants COVERAGE=1`. `.
 | `make mutant-proofs` | The eqy and SymbiYosys proofs of the two mutants shown equivalent (M29, M30) |
 | `make synth`, `make pnr` | The OpenROAD flow for IHP SG13G2 on the whole design on a 7.44 mm die (outside CI). `make pnr` has not been run |
 | `make synth-unit UNIT=ok_fft`, `make place-unit UNIT=ok_fft`, `make synth-units`, `make place-units` | The same flow, config and SDC on one unit (or every unit in turn) through synthesis, or through placement with buffering, with the worst setup paths at the slow corner and, after placement, the worst hold paths at the fast corner (outside CI) |
-| `make time-joined JOINED="ok_regs ok_detect"` | Placed units timed as one design in OpenSTA, each output joined to the inputs of the same name, with the worst slack through each joined port (outside CI) |
+| `make time-joined JOINED="ok_regs ok_detect ok_frontend"` | Placed units timed as one design in OpenSTA, each output joined to the inputs of the same name, with the worst slack through each joined port (outside CI) |
 
 ml-dtypes provides no IEEE binary16 type, so the binary16 reference values come from NumPy's float16, with ml-dtypes used for the format limits.
 
@@ -112,7 +112,7 @@ Random stress (`make test`, top.stress, 26 runs of random burst mixes over every
 
 Coverage (`make test COVERAGE=1` and `make coverage`, the whole `make test` suite): 96.9% of the RTL's lines, 98.1% of its branches, and 169 of 169 cover points of the test plan, with no exclusion.
 
-Implementation: in generic gates (`make gates-units` on the RTL of this README) the design went from 733,830 cells at the start of this round to 620,976, with 90,470 flip-flops, all bit for bit. The FFT, equalizer and demapper fell by 20 to 30%, and the channel estimator by 24%, most of it from moving its sync-word rows, averaged taps and sent levels into twelve two-port macros. The framer grew to 72,167 cells in its rework for logic depth, which took its longest generic path from 157 to 54 gates (`dv/unit/framer/depth.tcl`). The whole design went through the flow's synthesis once (`make synth`, on commit f5801ca, before this round's changes to the FFT, register file, framer and channel estimator), in 90 minutes: 1,610,688 cells, of which 845,310 are buffers that placement removes, 18.75 mm2 of standard cells (12.47 mm2 without the buffers) and 73 macros, 25.78 mm2 in all. Three units were placed on the RTL at the start of this round (`make place-unit`, slow corner, before the flow's timing repair): the pilot tracker meets 12.5 ns (+2.61 ns, 44,797 cells after placement), the FFT meets it from register to register (+1.20 ns) and missed by 1.83 ns from its `job.header` input, and the register file meets it from register to register (+2.56 ns) and missed by 0.53 ns at `prdata`. The FFT's port path was changed in the RTL after those runs and was not placed again. The unit SDC now splits each period between the two units at a port (4.0 ns each, 4.25 ns for a unit that passes a path from an input to an output). Under it the register file on commit 788a7a0 meets 12.5 ns from register to register (+2.94 ns) and at `prdata` (+5.01 ns), and misses by 0.16 ns from `penable` and by 0.81 ns from `cfg.list_rd_addr` (`make place-unit UNIT=ok_regs`, listed below). The register file and the detector, placed on the same commit and timed together (`make time-joined`), meet 12.5 ns on every path between their registers, by 3.94 ns on the handshake from `cfg.active_bank` through `status.detector_deciding`, where the detector alone misses its budget by 0.14 ns. The per-unit tables and what was not run are in the implementation chapter. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft).
+Implementation: in generic gates (`make gates-units` on the RTL of this README) the design went from 733,830 cells at the start of this round to 620,976, with 90,470 flip-flops, all bit for bit. The FFT, equalizer and demapper fell by 20 to 30%, and the channel estimator by 24%, most of it from moving its sync-word rows, averaged taps and sent levels into twelve two-port macros. The framer grew to 72,167 cells in its rework for logic depth, which took its longest generic path from 157 to 54 gates (`dv/unit/framer/depth.tcl`). The whole design went through the flow's synthesis once (`make synth`, on commit f5801ca, before this round's changes to the FFT, register file, framer and channel estimator), in 90 minutes: 1,610,688 cells, of which 845,310 are buffers that placement removes, 18.75 mm2 of standard cells (12.47 mm2 without the buffers) and 73 macros, 25.78 mm2 in all. Three units were placed on the RTL at the start of this round (`make place-unit`, slow corner, before the flow's timing repair): the pilot tracker meets 12.5 ns (+2.61 ns, 44,797 cells after placement), the FFT meets it from register to register (+1.20 ns) and missed by 1.83 ns from its `job.header` input, and the register file meets it from register to register (+2.56 ns) and missed by 0.53 ns at `prdata`. The FFT's port path was changed in the RTL after those runs and was not placed again. The unit SDC now splits each period between the two units at a port (4.0 ns each, 4.25 ns for a unit that passes a path from an input to an output). Under it the register file on commit 788a7a0 meets 12.5 ns from register to register (+2.94 ns) and at `prdata` (+5.01 ns), and misses by 0.16 ns from `penable` and by 0.81 ns from `cfg.list_rd_addr` (`make place-unit UNIT=ok_regs`, listed below). The register file, the detector and the front end, placed on the same commit and timed together (`make time-joined`), meet 12.5 ns on every path among their registers, by 3.94 ns on the handshake from `cfg.active_bank` through `status.detector_deciding`, where the detector alone misses its budget by 0.14 ns. The per-unit tables and what was not run are in the implementation chapter. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft).
 
 ## Known issues
 
@@ -144,8 +144,9 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | Timing after placement: `ok_fft` missed by 1.83 ns from its `job.header` input through the job handshake into the engine, under the earlier unit SDC on the RTL at the start of this round and before the flow's timing repair (`make place-unit`). Its register-to-register paths meet 12.5 ns | timing not closed | The FFT now takes job beats through an input register, which cuts the cone from the job inputs from 55 to 11 generic gates (`dv/unit/fft/depth.tcl`) at the cost of one cycle of latency. It was not placed again. The framer, the fine timing unit and the channel estimator were never placed. The framer's longest generic path is now a product stage of a derotator multiplier (54 gates, 45 outside the multipliers, `dv/unit/framer/depth.tcl`), unchecked by placement. `make synth` finished on the whole design (worst slack -261.95 ns on the unbuffered reset net, no register-to-register figure). |
 | Register file on 788a7a0: `psel` and `penable` reach `done`, which enables every register write, and miss by 0.117 and 0.157 ns through 14 cells after the 6.25 ns APB input delay (`make place-unit UNIT=ok_regs`, slow corner, before timing repair) | timing not closed | In the access phase the protocol holds both inputs high, so `done` can be formed from `in_transfer` and `pready` alone. The change lies in `rtl/regs/ok_regs.sv` and was not made. `prdata` now leaves a register and meets the clock by 5.0 ns. |
 | Register file on 788a7a0: `cfg.list_rd_addr` into the PILOT_LIST read register misses the unit budget by 0.808 ns through 18 cells (`make place-unit UNIT=ok_regs`) | timing not closed | The FFT drives the address from a register, so the block path keeps most of the FFT's share. Only `make time-joined` with a placed `ok_fft` can show it. |
-| The unit budgets add up to one period for a path through at most one unit between its registers. The packer passes `datapath_rst_n` into `llrs.ready` and the demapper passes `llrs.ready` into `symbols.ready`, which makes a chain of two | limit | Only the register file and the detector were timed together (`make time-joined`). The handshakes `job.ready`, `fft_bins.ready`, `data_bins.ready` and `corr_ring.req_valid` lie between units that were not placed under these budgets and were not measured. |
-| The detector on 788a7a0 misses its unit budget at seven ports, by up to 1.749 ns (`cfg.active_bank` into `u_sums.operand_b`, 27 cells), and by 0.144 ns from `cfg.active_bank` to `status.detector_deciding` (`make place-unit UNIT=ok_detect`) | timing not closed | Timed together with the register file the `cfg` and `status` paths meet by 3.94 ns or more (`make time-joined`). The misses from `live.valid`, `live.index` (front end), `acq.rearm` and `acq.rearm_index` (framer), down to -1.722 ns, wait on those units being placed. |
+| The unit budgets add up to one period for a path through at most one unit between its registers. The packer passes `datapath_rst_n` into `llrs.ready` and the demapper passes `llrs.ready` into `symbols.ready`, which makes a chain of two | limit | Only the register file, the detector and the front end were timed together (`make time-joined`). The handshakes `job.ready`, `fft_bins.ready`, `data_bins.ready` and `corr_ring.req_valid` lie between units that were not placed under these budgets and were not measured. |
+| The detector on 788a7a0 misses its unit budget at seven ports, by up to 1.749 ns (`cfg.active_bank` into `u_sums.operand_b`, 27 cells), and by 0.144 ns from `cfg.active_bank` to `status.detector_deciding` (`make place-unit UNIT=ok_detect`) | timing not closed | Timed together with the register file and the front end the `cfg`, `status` and `live` paths meet by 3.94 ns or more (`make time-joined`). The misses from `acq.rearm` and `acq.rearm_index`, down to -1.350 ns, wait on a placed framer. |
+| The front end on 788a7a0 misses its unit budget at `req_start` and `req_count` of both ring ports, by up to 2.360 ns (`corr_ring.req_start` into the correlator port's `last_word`, 30 cells, `make place-unit UNIT=ok_frontend`), where the start and count of a request are added in the cycle in which it arrives | timing not closed | The framer drives these ports and was not placed, so the block path is not known. If it misses, the sum moves behind a register in `rtl/frontend` or ahead of the port in the framer. The `cfg` misses of the front end (down to -2.317 ns) meet when timed with the register file. |
 | `make pnr` was not run, and the block floorplan (7.44 mm die, implementation chapter, Flow settings) has not been taken through global placement | not run | The flow would take many hours at the placement rate of the unit runs. |
 | Area: 620,976 generic gates over the twelve units (733,830 at the start of this round). The flow's synthesis of the whole design on f5801ca, before this round's area changes, gave 1,610,688 cells with 845,310 buffers, 18.75 mm2 of standard cells and 12.47 mm2 without the buffers (`make synth`), against an aim of 800,000 cells and 10 mm2 | area | Listed after the second round, resolved with this entry. The channel estimator's sync-word arrays are now in macros (-79,000 generic cells). The fine timing unit's 256 lag cells (80,645 cells) are needed at the framer's beat rate, and the flip-flops took 4.98 mm2 of that synthesis. The flow's synthesis was not run again on the RTL of this README. |
 | The FFT's formal cover task (fft/reach) reached its 600 s limit under a heavily loaded machine in one helper run | weakness | It passed in `make formal` on the merged tree. |
