@@ -908,7 +908,7 @@ Register file and unit budgets
      - -0.068, ``acq.detect`` register to ``acq.detect``
      - -0.242, a ring register into a ring macro's data input
 
-The register file misses 12.5 ns on two groups of paths. ``psel`` and ``penable`` arrive 6.25 ns into the cycle from the APB bridge and still reach ``done`` (``in_transfer && psel && penable && pready``), which enables every register, bank, commit, counter-clear and interrupt-clear write. In the placed netlist ``psel`` reaches 2,005 timing endpoints and ``penable`` 1,979, and 15 and 16 of them miss. In the access phase the protocol holds both high, so ``done`` can be formed from ``in_transfer`` and ``pready`` alone. That change lies in ``rtl/regs/ok_regs.sv`` and has not been made. A copy of ``rtl/`` with it was placed the same way (``RTL_FILELIST``), and there ``psel`` and ``penable`` meet by 3.753 and 4.307 ns, while the ``cfg.list_rd_addr`` miss of that placement grew to 1.616 ns and its register-to-register slack fell to +1.076 ns, from ``word_q`` into a bank register. The second group starts at ``cfg.list_rd_addr``, which the FFT's reorder drives from its ``read_index`` register. Against the 4.0 ns share of Unit runs the PILOT_LIST read misses by 0.81 ns, but the FFT spends only its clock-to-output time and route on this path, which the joined timing below would show once ``ok_fft`` is placed.
+On the placed commit the register file missed 12.5 ns on two groups of paths. ``psel`` and ``penable`` arrive 6.25 ns into the cycle from the APB bridge and reached ``done`` (then ``in_transfer && psel && penable && pready``), which enables every register, bank, commit, counter-clear and interrupt-clear write. In the placed netlist ``psel`` reaches 2,005 timing endpoints and ``penable`` 1,979, and 15 and 16 of them miss. In the access phase the protocol holds both high, so ``done`` is now formed from ``in_transfer`` and ``pready`` alone, and the unit has not been placed again on that RTL. A copy of ``rtl/`` with the same change was placed the same way (``RTL_FILELIST``), and there ``psel`` and ``penable`` meet by 3.753 and 4.307 ns, while the ``cfg.list_rd_addr`` miss of that placement grew to 1.616 ns and its register-to-register slack fell to +1.076 ns, from ``word_q`` into a bank register. The second group starts at ``cfg.list_rd_addr``, which the FFT's reorder drives from its ``read_index`` register. Against the 4.0 ns share of Unit runs the PILOT_LIST read misses by 0.81 ns, but the FFT spends only its clock-to-output time and route on this path, which the joined timing below would show once ``ok_fft`` is placed.
 
 Seven ports of the detector miss their budget: ``cfg.active_bank``, ``cfg.mode``, ``live.valid``, ``live.index``, ``acq.rearm`` and ``acq.rearm_index`` at its inputs, and ``status.detector_deciding``, which ``cfg.active_bank`` reaches through 18 cells. The front end misses at ``cfg.active_bank``, ``cfg.global_cfg``, ``cfg.mode`` and at ``req_start`` and ``req_count`` of both ring ports, where the start and count of a request are added in the cycle in which it arrives. ``make time-joined JOINED="ok_regs ok_detect ok_frontend"`` times the three placed units together, so the ``cfg``, ``status``, ``live`` and ``acq`` paths among them are timed whole. Each row gives the worst path through a joined port that starts at a register of one of the units. The 10 joined ports not listed meet by 9.0 ns or more.
 

@@ -286,7 +286,9 @@ module ok_regs
   assign pready = rst_n && response_q;
   assign pslverr = rst_n && error_response_q;
   assign prdata = read_data_q;
-  assign done = in_transfer && psel && penable && pready;
+  // an access phase always has psel and penable high, so they are left out of the completion
+  // and the late APB inputs reach no register enable
+  assign done = in_transfer && pready;
   assign write_done = done && write_q && !error_q;
 
   // the access phase always follows the setup phase, so the table strobes leave psel and penable

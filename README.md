@@ -144,7 +144,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | A faded band of pilots at 10 dB can slip the pilot unwrap by a whole turn, and the symbol's post is then wrong | weakness | Such a symbol is not reliable, so the loops freeze on it. The pilot chapter states it. |
 | The pilot list must be loaded in increasing frequency order for the stated slope range | weakness | No commit rule checks it. |
 | Timing after placement: `ok_fft` missed by 1.83 ns from its `job.header` input through the job handshake into the engine, under the earlier unit SDC on the RTL at the start of this round and before the flow's timing repair (`make place-unit`). Its register-to-register paths meet 12.5 ns | timing not closed | The FFT now takes job beats through an input register, which cuts the cone from the job inputs from 55 to 11 generic gates (`dv/unit/fft/depth.tcl`) at the cost of one cycle of latency. It was not placed again. The framer, the fine timing unit and the channel estimator were never placed. The framer's longest generic path is now a product stage of a derotator multiplier (54 gates, 45 outside the multipliers, `dv/unit/framer/depth.tcl`), unchecked by placement. `make synth` finished on the whole design (worst slack -261.95 ns on the unbuffered reset net, no register-to-register figure). |
-| Register file on 788a7a0: `psel` and `penable` reach `done`, which enables every register write, and miss by 0.117 and 0.157 ns through 14 cells after the 6.25 ns APB input delay (`make place-unit UNIT=ok_regs`, slow corner, before timing repair) | timing not closed | In the access phase the protocol holds both inputs high, so `done` can be formed from `in_transfer` and `pready` alone. The change lies in `rtl/regs/ok_regs.sv` and was not made. Placed with it on a copy of `rtl/` (`make place-unit UNIT=ok_regs RTL_FILELIST=...`), `psel` and `penable` meet by 3.753 and 4.307 ns, and the `cfg.list_rd_addr` miss of that placement is 1.616 ns. `prdata` now leaves a register and meets the clock by 5.0 ns. |
+| Register file on 788a7a0: `psel` and `penable` reach `done`, which enables every register write, and miss by 0.117 and 0.157 ns through 14 cells after the 6.25 ns APB input delay (`make place-unit UNIT=ok_regs`, slow corner, before timing repair) | timing not closed | In the access phase the protocol holds both inputs high, so `done` can be formed from `in_transfer` and `pready` alone. `done` is now formed that way (`rtl/regs/ok_regs.sv`), and the unit was not placed again on that RTL. Placed with the same change on a copy of `rtl/` (`make place-unit UNIT=ok_regs RTL_FILELIST=...`), `psel` and `penable` met by 3.753 and 4.307 ns, and the `cfg.list_rd_addr` miss of that placement is 1.616 ns. `prdata` now leaves a register and meets the clock by 5.0 ns. |
 | Register file on 788a7a0: `cfg.list_rd_addr` into the PILOT_LIST read register misses the unit budget by 0.808 ns through 18 cells (`make place-unit UNIT=ok_regs`) | timing not closed | The FFT drives the address from a register, so the block path keeps most of the FFT's share. Only `make time-joined` with a placed `ok_fft` can show it. |
 | The unit budgets add up to one period for a path through at most one unit between its registers. The packer passes `datapath_rst_n` into `llrs.ready` and the demapper passes `llrs.ready` into `symbols.ready`, which makes a chain of two | limit | Only the register file, the detector and the front end were timed together (`make time-joined`). The handshakes `job.ready`, `fft_bins.ready`, `data_bins.ready` and `corr_ring.req_valid` lie between units that were not placed under these budgets and were not measured. |
 | The detector on 788a7a0 misses its unit budget at seven ports, by up to 1.749 ns (`cfg.active_bank` into `u_sums.operand_b`, 27 cells), and by 0.144 ns from `cfg.active_bank` to `status.detector_deciding` (`make place-unit UNIT=ok_detect`) | timing not closed | Timed together with the register file and the front end the `cfg`, `status` and `live` paths meet by 3.94 ns or more (`make time-joined`). The misses from `acq.rearm` and `acq.rearm_index`, down to -1.350 ns, wait on a placed framer. |
