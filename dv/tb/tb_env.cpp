@@ -812,12 +812,12 @@ void Env::compare_symbols_with_model(bool partial_tail) {
 void Env::compare_status_with_model() {
 #ifdef TB_MODEL
   if (!model || scoreboard.allow_model_resync) return;
+  compare_power_with_model("status");
   static const std::pair<uint32_t, const char *> registers[] = {
       {OK_RX_DETECT_COUNT, "DETECT_COUNT"}, {OK_RX_REJECT_COUNT, "REJECT_COUNT"}, {OK_RX_DONE_COUNT, "DONE_COUNT"},
       {OK_RX_ABORT_COUNT, "ABORT_COUNT"},   {OK_RX_COARSE_CFO, "COARSE_CFO"},     {OK_RX_FINE_CFO, "FINE_CFO"},
       {OK_RX_FIRST_PATH, "FIRST_PATH"},     {OK_RX_SNR, "SNR"},                   {OK_RX_NOISE_VAR, "NOISE_VAR"},
-      {OK_RX_LAST_BURST, "LAST_BURST"},     {OK_RX_ABORT_INFO, "ABORT_INFO"},     {OK_RX_POWER0, "POWER0"},
-      {OK_RX_POWER1, "POWER1"},
+      {OK_RX_LAST_BURST, "LAST_BURST"},     {OK_RX_ABORT_INFO, "ABORT_INFO"},
   };
   for (const auto &reg : registers) {
     uint32_t got = apb.read(reg.first);
@@ -826,6 +826,47 @@ void Env::compare_status_with_model() {
     std::snprintf(text, sizeof(text), "%s reads 0x%08x, reference model 0x%08x", reg.second, got, expected);
     check(got == expected, text);
   }
+#endif
+}
+
+// Input held for a re-arm whose index no pulse has named leaves the model behind the block, and a level
+// that moves with every sample cannot be compared then.
+bool Env::model_has_every_sample(const std::string &label) {
+#ifdef TB_MODEL
+  if (model_held.empty()) return true;
+  std::string named = rearms.empty() ? "none" : std::to_string(rearms.back().index);
+  check(false, label + ": the model's input is held from sample " + std::to_string(model->next_sample_index()) +
+                   " for a re-arm at " + std::to_string(model_held_for) + ", the last acq.rearm named " + named +
+                   ", so POWER0 and POWER1 cannot be compared");
+  return false;
+#else
+  (void)label;
+  return true;
+#endif
+}
+
+// The level of a sample reaches POWER0 and POWER1 seven cycles after its strobe, and the model has it from the
+// strobe on, so the input is paused for the reads.
+void Env::compare_power_with_model(const std::string &label) {
+#ifdef TB_MODEL
+  if (!model || scoreboard.allow_model_resync || model_paused) return;
+  bool hold = source.hold;
+  source.hold = true;
+  run(8);
+  if (model_has_every_sample(label)) {
+    static const std::pair<uint32_t, const char *> registers[] = {{OK_RX_POWER0, "POWER0"}, {OK_RX_POWER1, "POWER1"}};
+    for (const auto &reg : registers) {
+      uint32_t got = apb.read(reg.first);
+      uint32_t expected = model->apb_read(reg.first);
+      char text[160];
+      std::snprintf(text, sizeof(text), "%s: %s reads 0x%08x, reference model 0x%08x", label.c_str(), reg.second, got,
+                    expected);
+      check(got == expected, text);
+    }
+  }
+  source.hold = hold;
+#else
+  (void)label;
 #endif
 }
 

@@ -231,6 +231,8 @@ class Env {
   void finish_checks();
   void compare_symbols_with_model(bool partial_tail);
   void compare_status_with_model();
+  void compare_power_with_model(const std::string &label);
+  bool model_has_every_sample(const std::string &label);
   void model_soft_reset_begin();
   void model_soft_reset_end();
   bool model_paused = false;
