@@ -61,11 +61,11 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.back_to_back, top.backpressure, top.overrun
      - Bursts with short gaps and in the tail of the last, random and long stream stalls, ring overrun aborts under a held stream
    * - top.resets
-     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. The input then waits while the block is programmed again after ``rst_n``, because the model applies each register write between two samples and the design applies AGC_CFG and the activation to samples around the write. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed burst, and an overrun, which raises OVERRUN and BURST_ABORTED), with IRQ_ENABLE off, alone and masked, the ``irq`` pin and IRQ_MASKED, and write-one-to-clear of the other bits and of its own, then counters unchanged by reads and cleared by COUNTER_CLEAR (run irq_sources). SYNC_MISSED is raised in top.sync instead.
+     - ``rst_n`` and SOFT_RESET each alone with a burst in flight and a stream beat stalled, ``rst_n`` during the access phase of an APB write (``pready`` must stay low and the write must not land), an APB access and a sample strobe in the first cycle after each reset. The input then waits while the block is programmed again after ``rst_n``, because the model applies each register write between two samples and the design applies the activation to samples around the write. Every interrupt source raised alone by its own event (input error, refused commit, applied commit, rejected detection, completed burst, and an overrun, which raises OVERRUN and BURST_ABORTED), with IRQ_ENABLE off, alone and masked, the ``irq`` pin and IRQ_MASKED, and write-one-to-clear of the other bits and of its own, then counters unchanged by reads and cleared by COUNTER_CLEAR (run irq_sources). SYNC_MISSED is raised in top.sync instead.
    * - top.short_reset
      - ``rst_n`` low for one cycle (and for two) 200 cycles after the detection of a 64-point burst, an APB read and a strobe in the first cycle after it, then the next burst received complete and equal to the model
    * - top.reset_restart
-     - ``rst_n`` for 3 cycles, 2 cycles after a strobe, near the end of a short training (N = 64, G = 0, D = 43), then bank 0 written and committed while the samples go on, with the writes 1 to 4 cycles after a strobe so that the REPEAT write meets a live beat in one phase. Two bursts 1,400 and 2,600 samples after the reset must equal the model in every beat, COARSE_CFO included
+     - ``rst_n`` for 3 cycles, 2 cycles after a strobe, near the end of a short training (N = 64, G = 0, D = 43), then bank 0 written and committed while the samples go on, with the writes 1 to 4 cycles after a strobe so that the REPEAT write meets a live beat in one phase. Two bursts 1,400 and 2,600 samples after the reset must equal the model in every beat, COARSE_CFO included, and in POWER0 and POWER1 after each burst. The globals runs also write DC_CFG, AGC_CFG (POWER_LOG2 from 4 to 0) and CLIP_CFG in each of the four phases, and the globals_agc runs then start the loop with AGC_CFG at its reset value and AGC_ENABLE set, in two phases. Their loop can raise rejected detections while it settles, so the burst id of C is left to the model there
    * - top.agc_floor
      - Full-scale input on both antennas from GAIN_INIT 10 with GAIN_MIN 0 and 3, and with every AGC field at its reset value but AGC_ENABLE. ``gain_index`` is compared in every cycle with the model's AGC, 6 cycles after each strobe, until the burst that follows the clipping is detected, and must end the clipping at max(GAIN_INIT - CLIP_STEP, GAIN_MIN). The burst must then be received
    * - top.open_count

@@ -65,6 +65,8 @@ The strobes and samples are registered on entry. In two-antenna mode a pair is p
 
 A pair is accepted when it is present and at least 4 cycles (``CYCLES_PER_SAMPLE``) have passed since the previous accepted pair, that is, strobes in cycles t and t + 4 are both accepted. A cycle with any counted strobe bit high that does not lead to an accepted pair (antennas out of step, or too close to the previous pair) raises ``status.input_error`` for one cycle and the sample is dropped. A dropped strobe does not restart the spacing count.
 
+Every accepted sample is processed with the values that DC_CFG, AGC_CFG, AGC_TARGET, AGC_GAIN and CLIP_CFG held in the cycle of its strobe, from DC removal and clipping to its AGC step. A write to one of them therefore applies from the first sample whose strobe comes after the cycle in which the write completes, and a sample already in the pipeline keeps the old values. The one exception is the gain while ``AGC_ENABLE`` is low (see AGC), which follows the register in every cycle.
+
 The sample index is a 32-bit count of accepted pairs. The first pair after reset has index 0, and the count wraps.
 
 The count is held in ``next_index`` of ``ok_frontend`` (``ok_ofdm_rx.u_frontend.next_index``), the index that the next accepted pair will get. The ring keeps the write position in ``wr_index`` of ``ok_frontend_ring`` (``ok_ofdm_rx.u_frontend.u_ring.wr_index``), the index below which every sample is in the RAM. A testbench that starts the count at a value S other than 0 must deposit S into both registers in the same cycle, after ``rst_n`` has risen and before the first pair is accepted. S must be a multiple of 4, because the ring packs samples 4j to 4j + 3 into one word. Every other index in the front end is copied from ``next_index`` when a pair is accepted, so nothing else needs a deposit.
@@ -129,7 +131,7 @@ The proposal for the block in stage 2 is formed from the current gain g and the 
 
 A positive step raises the gain. The fast attack on clipping applies during settling as well, because it ignores ``clean``. The decision for a block ending at sample n is therefore applied at the step of sample n + 2 and reaches ``gain_index`` 6 cycles after that sample's strobe. While ``AGC_ENABLE`` is low the gain follows ``GAIN_INIT`` in every cycle.
 
-The freeze also stops the fast attack, so a freeze must start from a settled gain. The front end therefore drives ``acq.settling``, and the detector counts no rise on a sample that came with it high. The flag is set by reset, in every cycle with ``AGC_ENABLE`` low and at every step that changes the gain. A step that keeps the gain sets it to the inverse of the decided block's ``clean`` flag, so it clears only when a block whose samples all came after the settle count ran out has been decided without a change. A clipped block at ``GAIN_MIN`` keeps the gain, and so does a weak block at ``GAIN_MAX``. The output is low while ``AGC_ENABLE`` is low. A frozen sample changes neither the gain nor the flag, so the flag keeps its value through a burst. The settle count, the block sums and both stages run on. The live beat of a sample and its AGC step come in the same cycle, so the flag seen with the beat is the value before that sample's step.
+The freeze also stops the fast attack, so a freeze must start from a settled gain. The front end therefore drives ``acq.settling``, and the detector counts no rise on a sample that came with it high. The flag is set by reset, by every sample that came with ``AGC_ENABLE`` low and at every step that changes the gain. A step that keeps the gain sets it to the inverse of the decided block's ``clean`` flag, so it clears only when a block whose samples all came after the settle count ran out has been decided without a change. A clipped block at ``GAIN_MIN`` keeps the gain, and so does a weak block at ``GAIN_MAX``. The output is low with the live beat of a sample that came with ``AGC_ENABLE`` low. A frozen sample changes neither the gain nor the flag, so the flag keeps its value through a burst. The settle count, the block sums and both stages run on. The live beat of a sample and its AGC step come in the same cycle, so the flag seen with the beat is the value before that sample's step.
 
 The loop settles to within DEADBAND of the target and then holds its gain until the level is more than DEADBAND + HYSTERESIS off. Without the wider band a level that settles near the edge of the deadband steps again a few blocks after the flag has cleared, because the block power moves with the noise and, with ``DC_ENABLE`` set, with the DC estimate. The flag is then set again and the detector's rise count starts over. A clipped block still attacks at once, whatever the band.
 

@@ -317,8 +317,7 @@ int test_reset(Env &env) {
                          OK_RX_BANK_STATUS_BANK1_STATE_MASK)) == 0,
               "BANK_STATUS after rst_n: " + std::to_string(status));
     // hold the input while the block is programmed again, because the model applies each write
-    // between two samples, but the front end applies AGC_CFG to the samples in its pipeline and
-    // the detector restarts at the activation, 28 cycles after the COMMIT write
+    // between two samples, but the detector restarts at the activation, 28 cycles after the COMMIT write
     env.source.hold = true;
     env.program_globals(bench.rx);
     env.program_bank(0, mode, bench.rx);

@@ -149,11 +149,19 @@ int test_restart_after_reset(Env &env) {
   env.run(4 * static_cast<uint64_t>(delay) + static_cast<uint64_t>(phase));
   uint64_t since_strobe = env.cycle - env.source.strobe_cycle.back();
   std::printf("programming starts %llu cycles after a strobe\n", static_cast<unsigned long long>(since_strobe));
-  // only the RF gain is restored, because the front end applies AGC_CFG to the samples in its pipeline and the
-  // model between two samples
-  env.check(env.apb.write(OK_RX_AGC_GAIN, OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_INIT, RfAdc::kUnityIndex) |
-                                             OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MAX, 127)),
-            "AGC_GAIN write");
+  // +globals writes DC_CFG, AGC_CFG and CLIP_CFG too, which change POWER_LOG2 and CLIP_LEVEL while samples
+  // arrive, and +agc_enable then starts the loop with the reset values of AGC_CFG
+  if (env.has_plusarg("globals")) {
+    env.program_globals(bench.rx);
+    if (env.has_plusarg("agc_enable")) {
+      env.check(env.apb.write(OK_RX_AGC_CFG, OK_RX_AGC_CFG_RESET | OK_RX_FIELD_PUT(OK_RX_AGC_CFG_AGC_ENABLE, 1)),
+                "AGC_CFG write");
+    }
+  } else {
+    env.check(env.apb.write(OK_RX_AGC_GAIN, OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_INIT, RfAdc::kUnityIndex) |
+                                               OK_RX_FIELD_PUT(OK_RX_AGC_GAIN_GAIN_MAX, 127)),
+              "AGC_GAIN write");
+  }
   env.program_bank(0, mode, bench.rx);
   env.commit(0);
   env.check(env.wait_bank_state(0, OK_RX_BANK_STATE_ACTIVE, 2000), "bank 0 never became ACTIVE");
@@ -165,6 +173,7 @@ int test_restart_after_reset(Env &env) {
     const PlacedBurst &placed = bench.bursts[b];
     env.run_until_position(placed.start + placed.burst.tx.size() + 2 * (mode.n() + mode.guard) + 300);
     compare_burst_status(env, std::string("after burst ") + names[b - 1]);
+    env.compare_power_with_model(std::string("after burst ") + names[b - 1]);
   }
   bench.drain(4000);
 
@@ -174,8 +183,11 @@ int test_restart_after_reset(Env &env) {
     if (result.matched >= 1 && result.last_seen && result.symbols == mode.nsym) complete++;
   }
   env.check(complete == 2, "bursts B and C received complete: " + std::to_string(complete));
-  env.check(!results.empty() && results.back().burst_id == 1,
-            "burst id of C " + std::to_string(results.empty() ? -1 : results.back().burst_id));
+  // a settling loop can raise detections that are rejected, which the model counts with the burst ids
+  if (!env.has_plusarg("agc_enable")) {
+    env.check(!results.empty() && results.back().burst_id == 1,
+              "burst id of C " + std::to_string(results.empty() ? -1 : results.back().burst_id));
+  }
   env.check(env.scoreboard.model_compared > 0, "no beat compared with the model");
   return 0;
 }

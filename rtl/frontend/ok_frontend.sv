@@ -21,6 +21,8 @@ module ok_frontend
 
   logic [REPEAT_W-1:0] repeat_len;
   global_t settings;
+  global_t raw_settings;
+  global_t sample_settings;
 
   logic [NANT-1:0] strobe;
   sample_t [NANT-1:0] raw;
@@ -76,7 +78,18 @@ module ok_frontend
 
   always_ff @(posedge clk) begin
     raw <= adc_sample;
+    raw_settings <= settings;
     strobe_busy <= acq.busy;
+  end
+
+  // A sample is processed with the DC, AGC and clip settings of its strobe cycle. The next sample is
+  // accepted no earlier than the cycle of this one's AGC step, so one copy covers the whole pipeline.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sample_settings <= settings;
+    end else if (accept) begin
+      sample_settings <= raw_settings;
+    end
   end
 
   // pair check and spacing
@@ -121,8 +134,8 @@ module ok_frontend
         .sample_valid(input_valid),
         .sample(input_sample[antenna].re),
         .freeze(input_frozen),
-        .enable(settings.dc_enable),
-        .shift(settings.dc_shift),
+        .enable(sample_settings.dc_enable),
+        .shift(sample_settings.dc_shift),
         .result(clean_sample[antenna].re)
     );
 
@@ -132,8 +145,8 @@ module ok_frontend
         .sample_valid(input_valid),
         .sample(input_sample[antenna].im),
         .freeze(input_frozen),
-        .enable(settings.dc_enable),
-        .shift(settings.dc_shift),
+        .enable(sample_settings.dc_enable),
+        .shift(sample_settings.dc_shift),
         .result(clean_sample[antenna].im)
     );
   end
@@ -161,9 +174,9 @@ module ok_frontend
       error_index <= input_index;
       error_frozen <= input_frozen;
       error_clipped <= clipped(
-          input_sample[0], settings.clip_level
+          input_sample[0], sample_settings.clip_level
       ) || clipped(
-          input_sample[1], settings.clip_level
+          input_sample[1], sample_settings.clip_level
       );
       error_lag_one <= input_lag_one;
       error_lag_two <= input_lag_two;
@@ -238,6 +251,7 @@ module ok_frontend
       .clipped(power_clipped),
       .frozen(power_frozen),
       .settings(settings),
+      .sample_settings(sample_settings),
       .gain(gain_index),
       .power(status.power),
       .clip_event(status.clip),

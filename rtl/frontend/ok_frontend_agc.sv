@@ -7,9 +7,10 @@ module ok_frontend_agc
     input  logic    [  NANT-1:0][ 1:0][2*SAMPLE_W-2:0] square,
     input  logic                                       clipped,
     input  logic                                       frozen,
-    // the DC fields of the global settings are not used here
+    // only some fields of each settings copy are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  global_t                                    settings,
+    input  global_t                                    sample_settings,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic    [GAIN_W-1:0]                       gain,
     output logic    [  NANT-1:0][15:0]                 power,
@@ -66,8 +67,8 @@ module ok_frontend_agc
   logic unsettled;
 
   // block bookkeeping
-  assign block_log2 = settings.power_log2 < 4'(BLOCK_LOG2_MIN) ? 4'(BLOCK_LOG2_MIN)
-                                                              : settings.power_log2;
+  assign block_log2 = sample_settings.power_log2 < 4'(BLOCK_LOG2_MIN) ? 4'(BLOCK_LOG2_MIN)
+                                                              : sample_settings.power_log2;
   assign block_last = COUNT_W'((17'(1) << block_log2) - 17'(1));
   assign block_end = count >= block_last;
   assign dirty = settle != '0;
@@ -107,7 +108,7 @@ module ok_frontend_agc
       block_sum   <= sum_next;
       block_shift <= block_log2;
       block_clean <= clean && !dirty;
-      block_clip  <= settings.clip_count != '0 && clips_next >= settings.clip_count;
+      block_clip  <= sample_settings.clip_count != '0 && clips_next >= sample_settings.clip_count;
     end
   end
 
@@ -144,7 +145,7 @@ module ok_frontend_agc
 
   // gain decision, settles two cycles after the power update
   assign loudest = power[0] > power[NANT-1] ? power[0] : power[NANT-1];
-  assign rounded_diff = (DIFF_W + 1)'(settings.agc_target) - (DIFF_W + 1)'(loudest) + HALF_DB;
+  assign rounded_diff = (DIFF_W + 1)'(sample_settings.agc_target) - (DIFF_W + 1)'(loudest) + HALF_DB;
 
   always_ff @(posedge clk) begin
     step_db <= STEP_W'(rounded_diff >>> LEVEL_FRAC);
@@ -154,20 +155,20 @@ module ok_frontend_agc
 
   // A settled loop holds its gain over a wider band, so a level near the inner edge that moves with
   // the noise does not step again and restart the detector's rise count.
-  assign deadband = unsettled ? STEP_W'(settings.agc_deadband)
-                              : STEP_W'(settings.agc_deadband) + STEP_W'(settings.agc_hysteresis);
+  assign deadband = unsettled ? STEP_W'(sample_settings.agc_deadband)
+                              : STEP_W'(sample_settings.agc_deadband) + STEP_W'(sample_settings.agc_hysteresis);
 
   // limits widened as signed numbers, to keep a sum below zero under GAIN_MIN
-  assign gain_max = $signed(GAIN_SUM_W'(settings.gain_max));
-  assign gain_min = $signed(GAIN_SUM_W'(settings.gain_min));
+  assign gain_max = $signed(GAIN_SUM_W'(sample_settings.gain_max));
+  assign gain_min = $signed(GAIN_SUM_W'(sample_settings.gain_min));
 
   always_comb begin
     if (decide_clip) begin
-      step = -GAIN_SUM_W'(settings.clip_step);
+      step = -GAIN_SUM_W'(sample_settings.clip_step);
     end else if (!decide_clean || step_magnitude <= deadband) begin
       step = '0;
-    end else if (step_magnitude > STEP_W'(settings.agc_step_max)) begin
-      step = step_db < 0 ? -GAIN_SUM_W'(settings.agc_step_max) : GAIN_SUM_W'(settings.agc_step_max);
+    end else if (step_magnitude > STEP_W'(sample_settings.agc_step_max)) begin
+      step = step_db < 0 ? -GAIN_SUM_W'(sample_settings.agc_step_max) : GAIN_SUM_W'(sample_settings.agc_step_max);
     end else begin
       step = GAIN_SUM_W'(step_db);
     end
@@ -185,8 +186,9 @@ module ok_frontend_agc
   end
 
   // gain and settling
-  assign apply = tick && decide_valid && !frozen && settings.agc_enable;
+  assign apply = tick && decide_valid && !frozen && sample_settings.agc_enable;
 
+  // while the loop is off the gain follows GAIN_INIT as written, also between samples
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gain   <= settings.gain_init;
@@ -198,7 +200,7 @@ module ok_frontend_agc
         gain <= proposal;
       end
       if (apply && proposal != gain) begin
-        settle <= settings.agc_settle;
+        settle <= sample_settings.agc_settle;
       end else if (tick && dirty) begin
         settle <= settle - 1'b1;
       end
@@ -208,14 +210,14 @@ module ok_frontend_agc
   // Settling clears only on a decision of a clean block that keeps the gain. It is held set while
   // the loop is off, so enabling the loop has to earn it again.
   always_ff @(posedge clk) begin
-    if (!rst_n || !settings.agc_enable) begin
+    if (!rst_n || !sample_settings.agc_enable) begin
       unsettled <= 1'b1;
     end else if (apply) begin
       unsettled <= proposal != gain || !decide_clean;
     end
   end
 
-  assign settling = settings.agc_enable && unsettled;
+  assign settling = sample_settings.agc_enable && unsettled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

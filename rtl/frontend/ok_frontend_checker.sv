@@ -82,15 +82,22 @@ module ok_frontend_checker
       counted_strobe && !accept
   ));
 
-  // reset loads GAIN_INIT, which may lie outside the range
+  // Reset loads GAIN_INIT, which may lie outside the range. The range is the one of the sample whose
+  // step changed the gain, a cycle before the change shows.
   gain_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) && agc_enable && gain_min <= gain_max && $changed(
+  ) && agc_enable && $past(
+      gain_min <= gain_max
+  ) && $changed(
       gain_index
   ) && $past(
       agc_enable
-  ) |-> gain_index >= gain_min && gain_index <= gain_max);
+  ) |-> gain_index >= $past(
+      gain_min
+  ) && gain_index <= $past(
+      gain_max
+  ));
 
   // ring writes and slots
   no_lost_word :

@@ -35,9 +35,10 @@ module ok_frontend_dc
     end
   end
 
+  // a sample that comes with the estimate disabled sees zero, also while the cleared estimate is pending
   always_ff @(posedge clk) begin
     if (sample_valid) begin
-      error <= (ERROR_W'(sample) <<< FRAC) - ERROR_W'(dc);
+      error <= (ERROR_W'(sample) <<< FRAC) - (enable ? ERROR_W'(dc) : ERROR_W'(0));
       error_freeze <= freeze;
     end
   end

@@ -7,7 +7,8 @@ module ok_frontend_agc_pair
     input logic    [NANT-1:0][1:0][2*SAMPLE_W-2:0] square,
     input logic                                    clipped,
     input logic                                    frozen,
-    input global_t                                 settings
+    input global_t                                 settings,
+    input global_t                                 sample_settings
 );
 
   logic [GAIN_W-1:0] gold_gain;
@@ -30,6 +31,7 @@ module ok_frontend_agc_pair
       .clipped(clipped),
       .frozen(frozen),
       .settings(settings),
+      .sample_settings(sample_settings),
       .gain(gold_gain),
       .power(gold_power),
       .clip_event(gold_clip_event),
@@ -44,6 +46,7 @@ module ok_frontend_agc_pair
       .clipped(clipped),
       .frozen(frozen),
       .settings(settings),
+      .sample_settings(sample_settings),
       .gain(gate_gain),
       .power(gate_power),
       .clip_event(gate_clip_event),
