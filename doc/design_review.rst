@@ -684,3 +684,47 @@ The channel estimator's three store jobs (copy 1, copy 2 and the sync-word refre
      - low
      - Reset states that such a copy 2 gives an undefined estimate. A copy 1 of another burst leaves multiples of 1/2, which are read back exactly.
      - none, because the framer always sends copy 1 before copy 2
+
+Plan end without corrections
+----------------------------
+
+To fix the re-arm index under a held stream, the plan end E was made the layout end with no timing correction, so that the index no longer depended on when the back end decides a word's shift or a loop slip. One reviewer worked bursts that drift late and early over long bursts, a bank change staged during a 2,048-point burst, a new burst in the tail of the last, and the gap, re-arm lead and first-symbol figures. The first three faults held, so the change was withdrawn and E again includes the corrections decided before sample E - 1 arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N = 2,048, G = 512, B = 0, two antennas, 600 data symbols drifting late by about 77 samples at 50 ppm, and a bank with TWO_ANT clear committed during the burst. The re-arm at E + 16 activates the bank, and the front end writes antenna 1 into the ring as zero while the last window still reads it, so 60 of its samples are zero and the job is not poisoned.
+     - high
+     - Change withdrawn. With corrections in E, no window is read after the re-arm without backpressure. Under a held stream a correction decided after E - 1 still leaves the last window past the re-arm, which the README lists.
+     - top.window_step (listed runs, held streams)
+   * - The same burst: the freeze ends about 9 samples after E, so an AGC step or a DC update can fall inside the last window.
+     - medium
+     - Change withdrawn, as above.
+     - As above
+   * - A burst drifting early by about 40 samples keeps the freeze over the first 38 samples of a burst 30 dB stronger that starts 8 samples after it, so its short training no longer settles within 160 samples.
+     - medium
+     - Change withdrawn, as above.
+     - top.back_to_back, top.gap (the plan end with corrections)
+   * - The framer chapter placed the last window's end at E + Σ, leaving out the back-off, and the interface and overview chapters named the layout end as the burst's end.
+     - low
+     - Withdrawn with the change.
+     - None needed
+
+Open-burst bound and new-burst rule
+-----------------------------------
+
+Two changes were reviewed together after their RTL: the detector makes no detection while the ACTIVE bank has 15 bursts open, and the channel estimator marks a new burst by the end marker of the last counted word's burst instead of by a change of the 8-bit burst id, which wraps, and latches its settings at every copy 1. The reviewer found that the bound cannot be passed and cannot deadlock the receiver (every open burst closes once the stream moves, and nothing downstream waits for a detection), and that equal ids after 255 detections are told apart in the orders the chapters allow. The faults below held.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by

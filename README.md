@@ -151,10 +151,15 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | The front end on 788a7a0 misses its unit budget at `req_start` and `req_count` of both ring ports, by up to 2.360 ns (`corr_ring.req_start` into the correlator port's `last_word`, 30 cells, `make place-unit UNIT=ok_frontend`), where the start and count of a request are added in the cycle in which it arrives | timing not closed | The framer drives these ports and was not placed, so the block path is not known. If it misses, the sum moves behind a register in `rtl/frontend` or ahead of the port in the framer. The `cfg` misses of the front end (down to -2.317 ns) meet when timed with the register file. |
 | `make pnr` was not run, and the block floorplan (7.44 mm die, implementation chapter, Flow settings) has not been taken through global placement | not run | The flow would take many hours at the placement rate of the unit runs. |
 | Area: 620,976 generic gates over the twelve units (733,830 at the start of this round). The flow's synthesis of the whole design on f5801ca, before this round's area changes, gave 1,610,688 cells with 845,310 buffers, 18.75 mm2 of standard cells and 12.47 mm2 without the buffers (`make synth`), against an aim of 800,000 cells and 10 mm2 | area | Listed after the second round, resolved with this entry. The channel estimator's sync-word arrays are now in macros (-79,000 generic cells). The fine timing unit's 256 lag cells (80,645 cells) are needed at the framer's beat rate, and the flip-flops took 4.98 mm2 of that synthesis. The flow's synthesis was not run again on the RTL of this README. |
-| The FFT's formal cover task (fft/reach) reached its 600 s limit under a heavily loaded machine in one helper run | weakness | It passed in `make formal` on the merged tree. |
-| The slot rule J is computed in five places (framer, top checker, framer unit bench, top-level sync helpers, model) | weakness | They are kept apart as independent expectations. The checker's copy had drifted and was corrected in this round. |
+| The FFT's formal cover task (fft/reach) takes about 220 s alone and reached the former 600 s limit in a `.ci/run` made while other builds loaded the machine | weakness | `make formal` now allows each proof 1,200 s, and a time-out still fails. |
+| The slot rule J is computed in four places (framer and top checker through the package constant `SYNC_SLOT_BASE`, framer unit bench, top-level sync helpers, model) | weakness | The benches and the model keep their own copies as independent expectations. |
 | `ok_segmented_adder` keeps its logic, so a user of `ok_cmul` that reads only one part of the product pays for both | weakness | Stated in the library chapter. |
 | The packer's order proof is bounded at 15 cycles | bounded proof | abc pdr did not converge. |
 | The PILOT_LIST tables (256 x 12 bits per bank) are flip-flops | area | The RAM wrapper keeps arrays of 4,096 bits or less in flip-flops. |
 | After a commit in the search that changes D (16 to 512) 216 samples before a 1,024-point burst, COARSE_CFO and FINE_CFO differ from the model with the same sum, while every LLR equals it (top.stress_full/seed_1061) | design or model | The interface chapter does not fix to a sample when such a commit takes effect. Not analysed. |
+| Under a held stream a sync-word shift or a loop slip can be decided after sample E - 1 has arrived, so the plan end leaves it out and the burst's last window can be read after the re-arm: a TWO_ANT change of the next bank can then reach the ring inside that window, and the freeze can end before its last samples | weakness | Found in the review of a plan end without corrections (design review, Plan end without corrections), which moved the same risk to bursts without backpressure and was withdrawn. No run combines a held stream, a late correction and a bank change. |
+| The fine timing unit keeps the two latest searches, so a burst re-armed at its plan end while its last data jobs are held can lose its own search to two later ones, and its last words then use d = 0 in the reference-lag median | weakness | Found in the review of the new-burst rule. Not built and not covered by a run. |
+| The interface chapter gives the outcome of a decision in the cycle of a close at 15 open bursts, but not the latency from a burst's end marker at the stream output to the first decided sample that sees the lower count | weakness | Found in the review of the open-burst bound. A short training whose rise dwell ends close to that close can be detected or not, and the chapter does not bound the window. |
+| A write that clears AGC_ENABLE within about 4 cycles before a sample's AGC step forces the gain at once in the design, while the model still applies that step, so the settle counts can differ | weakness | Found by reading the front end after settings were taken per sample. No run covers it. |
+| top.id_wrap_full/restage_one_antenna: the burst after the id wrap, one antenna at 18 dB with SMOOTH_EN, SMOOTH_COEF 0x08102880 and BACKOFF 6, equals the model beat for beat but loses 45 of 1,728 bits | failing test | Not analysed. The two-antenna twin passes. |
 | Gate-level simulation of the netlist | not run | Icarus cannot read the interface ports of the units, so it needs a flat wrapper. |
