@@ -600,7 +600,7 @@ Software stages a mode by writing a FREE or STAGED bank and then writing COMMIT 
 
 Every detection opens a burst on the ACTIVE bank and adds one to that bank's open count. The burst's end marker closes it when it reaches the stream output, for a completed, aborted or rejected burst alike, and subtracts one. A DRAINING bank becomes FREE when its open count reaches zero. No detection is made while no bank is ACTIVE.
 
-At most 15 bursts can be open on one bank, the largest value of BANKx_OPEN. While the open count of the ACTIVE bank is 15, every sample that the detector decides counts as failing towards the rise dwell, so no detection is made (burst detector chapter, Decision). This happens when end markers wait behind a stalled stream output. A short training that arrives then is not detected, unless its plateau still passes for the rise dwell after the count has dropped below 15. The detector stays in its search meanwhile, so a COMMITTED bank becomes ACTIVE as usual and takes detections with its own count. The count therefore never wraps, and a bank never becomes FREE while a burst opened on it is still in the datapath.
+At most 15 bursts can be open on one bank, the largest value of BANKx_OPEN. While the open count of the ACTIVE bank is 15, every sample that the detector decides counts as failing towards the rise dwell, so no detection is made (burst detector chapter, Decision). This happens when end markers wait behind a stalled stream output. A short training that arrives then is not detected, unless its plateau still passes for the rise dwell after the count has dropped below 15. The detector stays in its search meanwhile, so a COMMITTED bank becomes ACTIVE as usual and takes detections with its own count. The count therefore never wraps, and a bank never becomes FREE while a burst opened on it is still in the datapath, because the end marker is issued after every job of its burst, its sync-word correlations included (framer chapter, End of a burst).
 
 A write to a bank that is COMMITTED, ACTIVE or DRAINING, or that is being committed, completes with PSLVERR and changes nothing. A write to a read-only bank register (REPEAT_RECIP, LTS_USED_RECIP) of a FREE or STAGED bank is ignored and does not stage the bank. A commit of a bank that is not FREE or STAGED, or a commit written while another commit is running, completes with PSLVERR and changes nothing. A commit of a FREE bank is carried out like that of a STAGED one, and a refused commit leaves the bank STAGED. The commit rules compute N as 2^LOG2N even when LOG2N is out of range, and the reciprocals change only when a commit is accepted. Reads of the bank registers are always allowed. Reads of a bank's tables are allowed only while it is FREE or STAGED and not being committed, and otherwise complete with PSLVERR. BANKx_FREE in BANK_STATUS is set while bank x accepts writes.
 

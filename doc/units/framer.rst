@@ -121,7 +121,7 @@ Sync words
 
 Sync words are on when L and K are both nonzero. Word w (w = 0, 1, ... within the burst) follows data symbol m_w = (w + 1)K - 1, and only when m_w < Nsym - 1, so no word follows the last data symbol and a burst has floor((Nsym - 1) / K) words. The word's first chip lies at V_w = W_(m_w) + B + N, so it moves with every correction applied to symbol m_w and with no later one.
 
-Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the acquisition pass of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first. No correlator job of either kind is issued while the result of the last sync job is still owed (``timing.sync_valid``), because the fine timing unit takes one job at a time and a word's result can come after its burst has closed. A sync job that becomes due while an acquisition pass runs waits until the pass ends.
+Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the acquisition pass of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first. No correlator job of either kind is issued while the result of the last sync job is still owed (``timing.sync_valid``), because the fine timing unit takes one job at a time. A sync job that becomes due while an acquisition pass runs waits until the pass ends.
 
 Word w takes effect at data symbol m_w + J, its slot. J depends on the mode alone and is the smallest j >= 2 with
 
@@ -170,7 +170,7 @@ After a word was taken at its slot, the slip of update m_w + J - 1, which is due
 
 Found words are counted per burst (f = 1, 2, ...). Found word f is a channel word when (f - 1) mod R = 0. The first channel word is the baseline of the channel estimator's averaging and gets no refresh. Every later channel word whose slot is a data symbol gets one refresh job, which runs after data job m_w + J - 1 and before data job m_w + J. The job waits for the word's CIR set on ``cir`` and then, like every FFT job, for a reorder bank, so no symbol is dropped while it waits. The following data jobs wait behind it, and a wait long enough to push their windows out of the ring aborts the burst by the rules in Overrun. When the slot lies past the last data symbol, the framer takes the word's CIR set and drops it, and no refresh job is run.
 
-The sets of later channel words can arrive while an earlier set waits for its slot. The framer holds one set, and the channel estimator holds the next with ``cir.ready`` low, so the sets queue in word order. Data job m_w + J - 1 waits only for words before w, so the queue cannot deadlock. With K = 1 and J of 3 or more the framer holds the set of word w while the product of word w + 1 runs, so an abort in that time finds a set held and the next one being formed. An overrun caused by holding the output stream does not fall in that time, because the data jobs stop with the stream and the sync jobs stop with them, and the ring overruns long after the last product has ended.
+The sets of later channel words can arrive while an earlier set waits for its slot. The framer holds one set, and the channel estimator holds the next with ``cir.ready`` low, so the sets queue in word order. Data job m_w + J - 1 waits only for words before w, so the queue cannot deadlock. With K = 1 and J of 3 or more the framer holds the set of word w while the product of word w + 1 runs, so an abort in that time finds a set held and the next one being formed. A held output stream can bring the burst to that state and then overrun the ring, because the FFT keeps taking data jobs for a while after the stream stops, and the sync jobs that follow them still run. The taps of a later word then wait in the fine timing unit at the abort, and the end marker waits for them (End of a burst).
 
 A CIR set is 32 beats, tap 0 first and ``last`` on tap 31, with ``header.burst_id`` and ``header.symbol`` = w of its word. Tap t of antenna a is d_a(t) = (``value[a][0]``, ``value[a][1]``) as real and imaginary part. ``cir.ready`` is high while the framer holds no set. A set is kept when the plan half holds a burst with its ``burst_id`` and has not yet run the refresh of word w, and is dropped otherwise. A held set is also dropped once the last data job has been issued, and when the burst is aborted (after a refresh job that has started has been sent), so ``cir.ready`` rises again and neither the channel estimator nor the fine timing unit is left stalled.
 
@@ -337,7 +337,7 @@ A job is read only if its first sample will still be in the ring when its last r
 
    (\mathtt{wr\_index} - W) + \lfloor (R + 64) / 4 \rfloor > 4092
 
-where R is the number of samples the job reads (N or 2N for an FFT job, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The acquisition pass applies the same rule to every request, with W its first sample and R = 4. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows, and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A poisoned sync job gives no pulse. A job that was issued before the abort decision is still sent in full, and every FFT beat after the first poisoned beat of an FFT job of the burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned read of the acquisition pass aborts the burst in the acquisition half. A poisoned sync-word read does not abort it (Sync words). Jobs already sent are not affected.
+where R is the number of samples the job reads (N or 2N for an FFT job, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The acquisition pass applies the same rule to every request, with W its first sample and R = 4. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows (End of a burst), and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A poisoned sync job gives no pulse. A job that was issued before the abort decision is still sent in full, and every FFT beat after the first poisoned beat of an FFT job of the burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned read of the acquisition pass aborts the burst in the acquisition half. A poisoned sync-word read does not abort it (Sync words). Jobs already sent are not affected.
 
 Loop updates
 ------------
@@ -379,6 +379,8 @@ Every burst gets exactly one end marker, and ``acq.rearm`` pulses once per burst
      - no status pulse, ``acq.rearm`` when the burst leaves the acquisition half
 
 A burst that is rejected or aborted in the acquisition half leaves it as soon as the outcome is decided, with its end marker owed. The framer holds one owed marker, and the plan half takes it as the burst's hand-over when it is idle, ahead of any accepted burst. While a marker is still owed, a second burst whose outcome is decided stays in the acquisition half until the first has been taken.
+
+An end marker of any kind is issued only while no sync result is owed. A found word's result is given in the cycle after the channel estimator accepts its tap 31, so every tap of the burst has been accepted on ``sync_taps`` before the marker is issued, and the marker reaches the channel estimator later still, through the FFT. The fine timing unit has also finished the job that read the burst's bank, so the marker cannot free a bank that is still being read. For END_DONE the results of all words have been taken anyway. After an abort the marker can wait for a correlation job that was issued before the decision: the rest of its L + 63 beats, the 244 cycles of its result and every cycle in which one of its taps waits for the channel estimator. The framer drops every CIR set that arrives meanwhile, so the channel estimator can send its changes and take the waiting taps. No correlator job is issued during the wait.
 
 Every re-arm names the first sample that the detector decides after it, so that the detector resumes at the same sample whatever the back end is doing and at every sample rate. With each ``acq.rearm`` pulse the framer drives ``acq.rearm_index`` = X + ``REARM_LEAD``, with ``REARM_LEAD`` = 16, where X is the re-arm sample of the burst below. An outcome with no re-arm sample gives ``wr_index`` + 16 of the cycle before the pulse instead. ``acq.rearm_index`` is valid only in the cycle of the pulse. The detector ends its wait on the live beat of the sample before the index, and a bank that becomes active at the re-arm is in force from the index on (burst detector chapter, Re-arm).
 

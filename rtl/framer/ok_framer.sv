@@ -195,6 +195,7 @@ module ok_framer
       .sync_freq(sync_freq),
       .sync_pending(sync_pending),
       .sync_running(sync_running),
+      .sync_owed(sync_result_owed),
       .result_valid(result_valid),
       .result_word(result_word),
       .result_found(result_found),

@@ -46,6 +46,7 @@ module ok_framer_plan
     output logic signed [PHASE_W-1:0] sync_freq,
     input logic sync_pending,
     input logic sync_running,
+    input logic sync_owed,
     input logic result_valid,
     input logic [NSYM_W-1:0] result_word,
     input logic result_found,
@@ -469,7 +470,7 @@ module ok_framer_plan
           end
         end
         P_MARKER: begin
-          if (fft_cmd_ready) begin
+          if (fft_cmd_ready && !sync_owed) begin
             plan_state <= P_MARKER_RUN;
           end
         end
@@ -765,8 +766,10 @@ module ok_framer_plan
     end
   end
 
+  // the marker waits for a word still in the fine timing unit, so that its taps reach the
+  // channel estimator ahead of the marker and its bank stays claimed while the unit reads it
   assign fft_cmd_valid = (plan_state == P_RUN && !job_issued && !aborting) ||
-      plan_state == P_MARKER;
+      plan_state == P_MARKER && !sync_owed;
   assign fft_cmd_marker = plan_state == P_MARKER;
   assign fft_cmd_refresh = kind == KIND_REFRESH;
   assign fft_cmd_start = kind == KIND_REFRESH ?

@@ -214,6 +214,10 @@ module tb_framer;
   logic sync_open = 1'b0;
   int sync_jobs;
   logic timing_busy = 1'b0;
+  // sync jobs sent whose result the fine timing unit has not yet given
+  int results_owed = 0;
+  int hold_word = -1;
+  int hold_cycles = 0;
   // word reports as decided by the model and as seen on the status port
   bit expected_found[$];
   int expected_shift[$];
@@ -350,6 +354,9 @@ module tb_framer;
         end
         if (pending_refresh >= 0 && expected_end == END_DONE) begin
           fail($sformatf("marker before the refresh of word %0d", pending_refresh));
+        end
+        if (results_owed != 0) begin
+          fail($sformatf("marker while %0d sync result owed", results_owed));
         end
         marker_seen  = 1'b1;
         marker_cycle = cycles;
@@ -775,6 +782,7 @@ module tb_framer;
         sync_open = 1'b0;
         sync_seen[sync_word_now] = 1'b1;
         sync_jobs++;
+        results_owed++;
         fork
           check_sync_job(sync_word_now, sync_index, sync_sample[0], sync_sample[1], sync_poison);
         join_none
@@ -835,6 +843,7 @@ module tb_framer;
     bit refresh;
     refresh = word_refresh[w] && !poisoned;
     repeat (20 + $urandom % 100) @(posedge clk);
+    if (w == hold_word) repeat (hold_cycles) @(posedge clk);
     while (timing_busy) @(posedge clk);
     timing_busy = 1'b1;
     timing.sync_valid <= 1'b1;
@@ -844,6 +853,7 @@ module tb_framer;
     timing.sync_shift <= poisoned ? '0 : 8'(word_shift[w]);
     @(posedge clk);
     timing.sync_valid <= 1'b0;
+    results_owed--;
     if (refresh) begin
       ticket = cir_tickets;
       cir_tickets++;
@@ -1831,6 +1841,30 @@ module tb_framer;
         run_burst(setting);
         run_burst(basic(6));
       end
+      "sync_abort_owed": begin
+        // an abort while the result of word 3 is held, so the end marker must wait for it
+        setting = basic(6);
+        setting.guard = 0;
+        setting.backoff = 0;
+        setting.nsym = 12;
+        setting.sync_period = 1;
+        setting.sync_len = 31;
+        setting.refresh_period = 1;
+        setting.cir_delay = 0;
+        setting.overrun = OVERRUN_MID;
+        setting.overrun_symbol = 4;
+        hold_word = 3;
+        hold_cycles = STALL_CYCLES + 4000;
+        fork
+          begin
+            while (!status.overrun) @(posedge clk);
+            if (results_owed == 0) fail("abort with no sync result owed");
+          end
+        join_none
+        run_burst(setting);
+        hold_word = -1;
+        run_burst(basic(6));
+      end
       "sync_reset": begin
         // reset in the middle of a sync correlation job
         setting = basic(6);
@@ -1843,6 +1877,7 @@ module tb_framer;
         while (!(sync_open && sync_beat > 100 && sync_jobs >= 2)) @(posedge clk);
         disable fork;
         rst_n <= 1'b0;
+        results_owed = 0;
         @(posedge clk);
         @(posedge clk);
         if (job.valid || corr.valid || acq.rearm || status.fine_valid || cir.ready ||
