@@ -34,7 +34,7 @@ Ports
 Jobs
 ----
 
-A job on ``corr`` is the run of beats from one with ``first`` set to the one with ``last`` set. A job whose ``header.job_type`` is JOB_SYNC_CORR is a sync job (see Sync words). Every other job is an LTS search job. The unit takes one job at a time. A new job must not start before the result of the previous one has been given (``lts_valid`` for a search, ``sync_valid`` for a sync job).
+A job on ``corr`` is the run of beats from one with ``first`` set to the one with ``last`` set. A job whose ``header.job_type`` is JOB_SYNC_CORR is a sync job (see Sync words). Every other job is an LTS search job. The unit takes one job at a time. A new job must not start before the result of the previous one has been given (``lts_valid`` for a search, ``sync_valid`` for a sync job). The fields of ``cfg.mode[header.bank]`` that the unit uses are latched in the cycle of the job's first beat and held until its result, so a bank that is rewritten after that beat does not change a running job.
 
 In a search job the index of the first beat is the position c0 of candidate 0. The job carries N + 63 beats, where N = 2^``header.log2n``, and beat n holds the sample x_a(n) = x_a at index c0 + n for each antenna a. When ``header.two_ant`` is clear, antenna 1 is taken as zero. A job is poisoned when any of its beats has ``poison`` or ``header.poison`` set. Beats may come with gaps (``valid`` low), which only delay the result. The framer streams the search from just behind the live samples, so its beats come in runs of up to four with gaps between them, and the result follows the last beat by the fixed time given in Result.
 
@@ -131,7 +131,7 @@ Sync words
 
 A sync word of L chips follows every K-th data symbol. The framer sends one sync job for each word, and the unit correlates both antennas against the word over 64 lags, decides whether the word was found, measures its first path and hands the correlations from the first path on to the channel estimator. A word that is not found is reported and sends no correlations. It never stops the burst, and neither does a poisoned sync job, which is answered as a word not found.
 
-The settings are read from ``cfg.mode[header.bank]`` of the job: ``sync_len`` (L, 31 to 255), ``sync_chips``, ``sync_quality`` (Q, unsigned U8.8), ``first_path_ratio`` (R, U0.8) and ``first_path_span`` (S). Chip k, for k = 0 to L - 1, is c_k = -1 when bit k of ``sync_chips`` is set and +1 otherwise.
+The settings are latched from ``cfg.mode[header.bank]`` at the job's first beat: ``sync_len`` (L, 31 to 255), ``sync_chips``, ``sync_quality`` (Q, unsigned U8.8), ``first_path_ratio`` (R, U0.8) and ``first_path_span`` (S). Chip k, for k = 0 to L - 1, is c_k = -1 when bit k of ``sync_chips`` is set and +1 otherwise.
 
 Sync job
 ~~~~~~~~

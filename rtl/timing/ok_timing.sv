@@ -73,11 +73,39 @@ module ok_timing
   term_t [NANT-1:0] part_a;
   term_t [NANT-1:0] part_b;
 
+  // settings of the job's bank, latched at the first beat so that software rewriting the bank
+  // cannot change a job in progress
+  logic [SYNC_LEN_W-1:0] kept_len;
+  logic [SYNC_LEN_MAX-1:0] kept_chips;
+  logic [LTS_REF_TAPS-1:0][1:0] kept_lts_ref;
+  logic [QUALITY_W-1:0] quality_setting;
+  logic [RATIO_W-1:0] ratio_setting;
+  logic [GUARD_W-1:0] span_setting;
+  logic [SYNC_LEN_W-1:0] job_len;
+  logic first_chip;
+
   assign beat_sync = header.job_type == JOB_SYNC_CORR;
+
+  always_ff @(posedge clk) begin
+    if (corr.valid && corr.first) begin
+      kept_len <= cfg.mode[header.bank].sync_len;
+      kept_chips <= cfg.mode[header.bank].sync_chips;
+      kept_lts_ref <= cfg.mode[header.bank].lts_ref;
+      quality_setting <= beat_sync ? cfg.mode[header.bank].sync_quality :
+          cfg.mode[header.bank].peak_quality;
+      ratio_setting <= cfg.mode[header.bank].first_path_ratio;
+      span_setting <= cfg.mode[header.bank].first_path_span;
+    end
+  end
+
+  // the first beat reads the bank directly, later beats the latched copy
+  assign job_len = corr.first ? cfg.mode[header.bank].sync_len : kept_len;
+  assign first_chip = cfg.mode[header.bank].sync_chips[0];
   assign chip_index = corr.first ? '0 : beat;
-  assign chips = {1'b0, cfg.mode[header.bank].sync_chips};
-  assign chip_enable = chip_index < BEAT_W'(cfg.mode[header.bank].sync_len);
-  assign chip_negative = chip_enable && chips[chip_index[SYNC_LEN_W-1:0]];
+  assign chips = {1'b0, kept_chips};
+  assign chip_enable = chip_index < BEAT_W'(job_len);
+  assign chip_negative = chip_enable && (corr.first ? first_chip :
+      chips[chip_index[SYNC_LEN_W-1:0]]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -189,7 +217,7 @@ module ok_timing
       .beat_valid(in_valid),
       .beat_first(in_first),
       .beat_sync(in_sync),
-      .lts_ref(cfg.mode[job_header.bank].lts_ref),
+      .lts_ref(kept_lts_ref),
       .chip_enable(in_chip_enable),
       .chip_negative(in_chip_negative),
       .part_a(cell_part_a),
@@ -336,17 +364,10 @@ module ok_timing
   logic [RATIO_PRODUCT_W-1:0] peak_addend;
   logic [QUALITY_W-1:0] quality_bits;
   logic [RATIO_W-1:0] ratio_bits;
-  logic [QUALITY_W-1:0] quality_setting;
-  logic [RATIO_W-1:0] ratio_setting;
-  logic [GUARD_W-1:0] span_setting;
   logic [SUM_W-1:0] mean;
   logic [MAG_W-1:0] threshold;
   logic accepted;
 
-  assign quality_setting = sync_job ? cfg.mode[job_header.bank].sync_quality :
-      cfg.mode[job_header.bank].peak_quality;
-  assign ratio_setting = cfg.mode[job_header.bank].first_path_ratio;
-  assign span_setting = cfg.mode[job_header.bank].first_path_span;
   assign mean = sync_job ? total >> LAG_W : total >> job_log2n;
   assign quality_done = state == QUALITY && step == STEP_W'(PRODUCT_STEPS + 1);
   assign ratio_done = state == QUALITY && step == STEP_W'(RATIO_W / PRODUCT_STEP + 1);

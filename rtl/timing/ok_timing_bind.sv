@@ -6,7 +6,7 @@ bind ok_timing ok_timing_checker u_ok_timing_checker (
     .corr_last(corr.last),
     .corr_sync(beat_sync),
     .chip_index(chip_index),
-    .sync_len(cfg.mode[corr.header.bank].sync_len),
+    .sync_len(job_len),
     .unit_idle(state == IDLE),
     .lts_valid(timing.lts_valid),
     .accept(timing.accept),
