@@ -229,7 +229,7 @@ Sync words
 
 Each sync word arrives on ``sync_taps`` as 32 beats, tap 0 first and ``last`` on tap 31, with the header of the word's correlation job. Tap t of antenna a carries the correlation z_a(t) of the word at lag r_w - 2 + t of its correlation job, where r_w is the word's reference lag, the median of the nominal lag, its first path and its peak's place for the search's first path (fine timing chapter, First path and shift), with ``value[a][0]`` the real and ``value[a][1]`` the imaginary part, 24-bit signed. Tap 2 is therefore the word's first path, and the taps reach from two lags before it to 29 lags after it. Antenna 1 is used as it arrives.
 
-Words are counted per burst. A word starts a new burst when no word has been counted since reset, when its burst id differs from that of the last counted word, or when the end marker of the last counted word's burst has entered the forwarding buffer since that word. The last rule is needed because burst ids wrap at 256, and two bursts with the same id always have the end markers of the 255 detections between them. The refresh period R (SYNC), the weight w and the change threshold c (AVG_WEIGHT W and CHANGE) are latched from the bank of the first word of the burst. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
+Words are counted per burst, each in the cycle its tap 31 is accepted. A word starts a new burst when no word has been counted since reset, when its burst id differs from that of the last counted word, or when the end marker of the last counted word's burst has entered the forwarding buffer since that word. The last rule is needed because burst ids wrap at 256, and two bursts with the same id always have the end markers of the 255 detections between them. An end marker that enters the forwarding buffer in the cycle a tap 31 is accepted counts as having entered first. Every tap of a burst arrives before that burst's end marker, because the framer issues the marker only after the fine timing unit has given the result of the burst's last word, which follows the acceptance of its tap 31 (framer chapter, End of a burst). The checker asserts it. The refresh period R (SYNC), the weight w and the change threshold c (AVG_WEIGHT W and CHANGE) are latched from the bank of the first word of the burst. Word 1 and every R-th word after it (words 1, 1 + R, 1 + 2R and so on) are channel words. The other words are accepted and ignored.
 
 For a channel word the unit forms the CIR with the word's matrix M, read through ``cfg.sync_rd_*`` from the bank of the word's header. The port returns ``SYNC_LANES`` = 4 elements per read, so read address 8 r + j holds elements (r, 4 j + l) for l = 0 to 3, with element (r, 4 j + l) in bits [16 l + 15 : 16 l]. The rows are read in order, one read a cycle, and the four products of a read are formed in parallel. Each element is split into its sign, its 11-bit magnitude m (the fraction with the hidden bit, or the fraction alone when the exponent field E is zero) and E' = max(E, 1). An element with E = 31 is taken as zero. Each product is truncated to 8 fraction bits and the sum of the row is exact:
 
@@ -307,7 +307,7 @@ where 2^8 H is the stored value converted by ``ok_fp16_to_fixed_pipe`` to 8 frac
 
 The matrix product of a channel word takes 264 cycles from the cycle after its last tap (256 reads and eight pipeline stages). The rows of h, the averaged taps A and the levels sent P are kept in one 32-word RAM (``ok_ram_2p``, 384 bits a word, one word a tap). Each row of the product reads its word two cycles before the row leaves, so X and E are summed against P as the row is written, and the word phase reads each row back with its A and P and writes all three. The word phase then adds 55 cycles: the sums are complete 4 cycles after the last row, the angle leaves the CORDIC 16 cycles later, and the turned taps are read back and averaged at one tap a cycle. The strengths, the tracked set and the threshold tests take 5 cycles more, and the first change of a set is offered on ``cir`` in the next cycle. The changes are read from the RAM from the third decision cycle on, ahead of ``cir``, into a buffer of four, and P takes each change as it is read. The package constant ``SYNC_LANES`` sets the elements per read and the width of ``cfg.sync_rd_data``. The product takes 1,024 / ``SYNC_LANES`` + 8 cycles, which would be 1,032 cycles with one element a read. ``sync_taps.ready`` is low from the last tap of a channel word to the end of its product and high again in the first cycle of its word phase, because only the product reads the taps. The next word is then taken while the word is in its word phase, its decisions and its changes. A channel word whose last tap comes before the word ahead of it has made its last write of A and P (the last change accepted on ``cir``, or the last decision cycle for word 1) waits complete with ``ready`` low, and its product starts after that write, as if its last tap had come in that cycle. Each word keeps its own header, count and settings from its product on, so the next word can be counted meanwhile. With ``cir`` ready, a channel word ends its changes 356 cycles after the cycle of its last tap (word 1 ends its decisions after 324), so channel words can follow each other every 356 cycles, less than the shortest gap between them at 20 MSps, 4(N + L) = 380 cycles at N = 64, G = 0, K = 1 and L = 31. At that gap the next word's first tap comes after the product, and no tap waits unless ``cir`` is held.
 
-An end marker that reaches the unit while a matrix product runs waits on ``fft_bins`` until the product is done. The marker frees its bank once it reaches the packer, and a freed bank can be rewritten from the APB, so no matrix read may follow it. For the same reason a word of a burst whose end marker has already entered the forwarding buffer gets no product, sends no changes and is not counted, which is checked again when a waiting word would start its product. Its refresh could only apply to a data symbol that has already passed the unit, so no LLR depends on it. The unit keeps the burst id of the last end marker only, and a word that arrives after the markers of two later bursts would still be multiplied. The hold lasts at most the rest of a store update in progress followed by the 264 cycles of one product.
+An end marker that reaches the unit while a matrix product runs waits on ``fft_bins`` until the product is done. The marker frees its bank once it reaches the packer, and a freed bank can be rewritten from the APB, so no matrix read may follow it. For the same reason a word that waits complete for the word ahead of it gets no product and sends no changes when the end marker of its burst enters the forwarding buffer during the wait. Its refresh could only apply to a data symbol that has already passed the unit, so no LLR depends on it. The hold lasts at most the rest of a store update in progress followed by the 264 cycles of one product.
 
 Settings
 ~~~~~~~~
@@ -483,7 +483,7 @@ After reset no update is in progress and no store write is made until a job star
 Checker
 -------
 
-The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes hold their payload while stalled, that a data beat or marker enters the forwarding buffer only while no job runs, that the working store is written only by copy 2, never while a forwarded beat is waiting and never in the cycle of a store request, that the copy store is never read and written in one cycle, that the beats of a running job carry its job type, that every store request is answered exactly three cycles later, that refresh bins are read only in cycles with no store write or request, that ``status.snr_valid`` is a single-cycle pulse, that ``sync_taps`` and ``cir`` hold their payload while stalled, that no tap is taken and no change offered while a matrix product runs, that no end marker enters the forwarding buffer while a matrix product runs, and that no matrix read follows the end marker of a burst until a sync word of another burst arrives.
+The bound checker ``ok_chest_checker`` asserts that both valid/ready handshakes hold their payload while stalled, that a data beat or marker enters the forwarding buffer only while no job runs, that the working store is written only by copy 2, never while a forwarded beat is waiting and never in the cycle of a store request, that the copy store is never read and written in one cycle, that the beats of a running job carry its job type, that every store request is answered exactly three cycles later, that refresh bins are read only in cycles with no store write or request, that ``status.snr_valid`` is a single-cycle pulse, that ``sync_taps`` and ``cir`` hold their payload while stalled, that no tap is taken and no change offered while a matrix product runs, that no end marker enters the forwarding buffer while a matrix product runs, that no matrix read follows the end marker of the last counted word's burst until the next word is counted, and that no tap of a burst is accepted after that burst's end marker has entered the forwarding buffer, or in the same cycle. The last check keeps the burst id of every marker until the marker of the id 128 ahead enters.
 
 Limits
 ------

@@ -57,28 +57,44 @@ module ok_chest_checker
   localparam logic [2:0] ENGINE_COPY1 = 3'd1;
   localparam logic [2:0] ENGINE_COPY2 = 3'd2;
   localparam logic [2:0] ENGINE_REFRESH = 3'd3;
+  localparam int BURST_IDS = 1 << $bits(burst_id_t);
 
   logic marker_pushed;
+  logic word_counted;
+  logic word_seen;
+  burst_id_t word_burst;
   logic closed;
-  burst_id_t closed_burst;
+  logic [BURST_IDS-1:0] ended;
 
   assign marker_pushed = fifo_push && in_marker;
+  assign word_counted  = tap_valid && tap_ready && tap_last;
 
-  // the burst whose end marker has passed, until a sync word of another burst arrives
+  // the burst of the last counted word is closed by its end marker, and any word after that marker
+  // starts another burst, whatever its id
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      word_seen <= 1'b0;
+      word_burst <= '0;
       closed <= 1'b0;
-      closed_burst <= '0;
     end else begin
-      if (marker_pushed) begin
-        closed_burst <= in_header.burst_id;
-      end
-      if (tap_valid && tap_ready
-          && tap_header.burst_id != (marker_pushed ? in_header.burst_id : closed_burst)) begin
-        closed <= 1'b0;
-      end else if (marker_pushed) begin
+      if (word_counted) begin
+        word_seen  <= 1'b1;
+        word_burst <= tap_header.burst_id;
+        closed     <= 1'b0;
+      end else if (marker_pushed && word_seen && in_header.burst_id == word_burst) begin
         closed <= 1'b1;
       end
+    end
+  end
+
+  // bursts whose end marker has entered, by id. An id returns only after the markers of the 255
+  // others, so the marker half the id range ahead clears it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ended <= '0;
+    end else if (marker_pushed) begin
+      ended[in_header.burst_id] <= 1'b1;
+      ended[in_header.burst_id+burst_id_t'(BURST_IDS/2)] <= 1'b0;
     end
   end
 
@@ -213,5 +229,11 @@ module ok_chest_checker
 
   no_matrix_read_after_close :
   assert property (@(posedge clk) disable iff (!rst_n) matrix_read |-> !closed);
+
+  // the framer sends a burst's end marker only after the result of its last word, so no tap of the
+  // burst follows it, nor is taken in the cycle the marker enters
+  no_tap_after_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) tap_valid && tap_ready |->
+      !ended[tap_header.burst_id] && !(marker_pushed && in_header.burst_id == tap_header.burst_id));
 
 endmodule

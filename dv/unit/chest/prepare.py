@@ -130,7 +130,7 @@ class Scenario:
         for address, bits in enumerate(self.matrix[bank]):
             self.stim.append(f"Y {bank} {address} {bits}")
 
-    def sync_word(self, burst, bank, symbol, mode, cir, expect=True, wait=True, stale=False):
+    def sync_word(self, burst, bank, symbol, mode, cir, expect=True, wait=True):
         """Sends a word's 32 correlations. cir[a][r] is the CIR at the word in FFT input units."""
         amplitude = 4.0
         taps = []
@@ -153,9 +153,6 @@ class Scenario:
             power += abs(cir[0][r]) ** 2
         if error / power > 0.01:
             sys.exit(f"{self.name}: sync-word CIR error {error / power:.4f}")
-        if stale:
-            # taps after the burst's end marker get no product and change nothing
-            return None
         changes = self.sync.word(burst, taps, self.matrix[bank], mode.refresh_period, mode.avg_weight,
                                  mode.change_shift)
         if changes is not None and expect:
@@ -188,7 +185,7 @@ class Scenario:
 
     def burst(self, burst, bank, snr_db, symbols=2, poison=False,
               refresh=False, power=3000.0 ** 2, reset_at=None, tamper=False,
-              check_truth=True, words=0, reset_after_word=None, tail_word=False, late_word=False,
+              check_truth=True, words=0, reset_after_word=None, tail_word=False,
               spike_last=False, refresh_early=False, end_kind=0):
         mode = self.modes[bank]
         codes = self.lts[bank]
@@ -316,8 +313,6 @@ class Scenario:
         self.marker(burst, bank, mode.two_ant, end_kind=end_kind)
         if changes is not None:
             self.stim.append(f"W {32 * self.cir_words}")
-        if late_word:
-            self.sync_word(burst, bank, symbols, mode, cir, stale=True)
         if tamper:
             self.mode_line(bank, mode)
 
@@ -431,7 +426,7 @@ def main():
     s.burst(43, 0, 25, symbols=4, words=2, reset_after_word=2)
     s.burst(44, 1, 25, symbols=6, words=4)
     s.burst(45, 0, 25, symbols=3, words=2, tail_word=True)
-    s.burst(46, 0, 25, symbols=2, words=1, late_word=True)
+    s.burst(46, 0, 25, symbols=2, words=1)
     s.burst(47, 0, 25, symbols=4, words=2)
     scenarios.append(s)
 
@@ -466,8 +461,7 @@ def main():
     s.burst(73, 1, 25)
     scenarios.append(s)
 
-    # two bursts with one id, 255 rejected detections apart: the second counts its words from word 1, and a
-    # late word of the first after its end marker does not carry its count on
+    # two bursts with one id, 255 rejected detections apart: the second counts its words from word 1
     s = Scenario("wrap_sync", 26)
     standard_modes(s, True, False, 0)
     s.set_matrix(0, [int(c) for c in s.rng.choice([-1, 1], 31)], 4.0)
@@ -475,7 +469,7 @@ def main():
     s.modes[0].avg_weight = 1
     s.modes[0].change_shift = 0
     s.mode_line(0, s.modes[0])
-    s.burst(80, 0, 25, symbols=6, words=4, late_word=True)
+    s.burst(80, 0, 25, symbols=6, words=4)
     s.wrap_ids(80, 1, True)
     s.burst(80, 0, 25, symbols=6, words=4)
     scenarios.append(s)

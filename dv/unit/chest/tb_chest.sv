@@ -102,6 +102,7 @@ module tb_chest;
   int product_checks;
   bit burst_closed;
   int closed_burst;
+  int word_burst;
   int marker_wait_reads;
   int refresh_parts[MAX_UPDATES][SIZE_MAX][4];
   int refresh_count;
@@ -652,6 +653,7 @@ module tb_chest;
     product_checks = 0;
     burst_closed = 1'b0;
     closed_burst = -1;
+    word_burst = -1;
     marker_wait_reads = 0;
     forever begin
       @(negedge clk);
@@ -666,6 +668,7 @@ module tb_chest;
         last_read_cycle = -1;
         product_start = -1;
         burst_closed = 1'b0;
+        word_burst = -1;
         continue;
       end
       cir.ready = $urandom_range(99) < ready_pct;
@@ -740,12 +743,15 @@ module tb_chest;
       if (cfg.sync_rd_en && fft_bins.valid && fft_bins.marker && !fft_bins.ready) begin
         marker_wait_reads++;
       end
-      if (fft_bins.valid && fft_bins.ready && fft_bins.marker) begin
+      // the marker closes the burst of the last word, and the next word starts another burst
+      if (fft_bins.valid && fft_bins.ready && fft_bins.marker &&
+          int'(fft_bins.header.burst_id) == word_burst) begin
         burst_closed = 1'b1;
-        closed_burst = int'(fft_bins.header.burst_id);
+        closed_burst = word_burst;
       end
-      if (sync_taps.valid && sync_taps.ready && int'(sync_taps.header.burst_id) != closed_burst) begin
+      if (sync_taps.valid && sync_taps.ready && sync_taps.last) begin
         burst_closed = 1'b0;
+        word_burst   = int'(sync_taps.header.burst_id);
       end
       if (cir.valid && cir.ready) check_cir();
       if (driver_done && forward_queue.size() == 0 && read_queue.size() == 0 && response_queue.size() == 0
