@@ -134,6 +134,8 @@ Two bound modules give the runs their view inside the block. The tap (``dv/tb/ok
      - SOFT_RESET 40 and 700 cycles, and ``rst_n`` 700 cycles (the bank is then written again), after a word's correlation job is issued (in the correlation and in the matrix product), and a stream held from the same point for 24,000 cycles. The overrun is decided at the next job start after the release, with a CIR set still waiting in the channel estimator, and aborts the burst. A bound tap (``dv/tb/ok_tb_sync_tap.sv``) reports the job's first and last beats, the last tap, the last CIR change and the refresh job, so the run waits for the job itself and checks where the reset lands. The later bursts must leave whole.
    * - abort_with_sets_held
      - The same overrun at word 3 of a K = 1, L = 31, G = 0 burst. At the overrun, burst 1 must have one CIR set more at the framer than refresh jobs at the FFT input (a set held, as the stalled stream holds its slot) and the next word's taps in the matrix product. The two bursts after it must leave whole.
+   * - abort_word_owed_n64_g0_k1_l31
+     - The same hold on another seed, where at the overrun the correlation job of a later word has been issued and its taps have not yet reached the channel estimator (``+expect_owed``). In every abort run the tap also reports the end marker at the FFT input, and the run fails when burst 1's marker comes before the last tap of each of its correlation jobs.
    * - commit_in_burst, commit_words_on, commit_words_off
      - Bank 1 with another word, period, refresh period, weight and constellation committed during a burst with words, applied from the next burst, and commits that turn words on and off
    * - refuse_ratio_below_floor, refuse_backoff_0
@@ -229,8 +231,11 @@ The folders ``top.sync_static`` and ``top.sync_full`` run under ``make test-exte
      - The overwritten word is missed with no overrun or abort, and the forced data read aborts the burst with a set held and the next word's taps taken
      - Pass
    * - abort_with_sets_held
-     - The held stream overruns the ring at cycle 37,411 with no product under way
-     - Fails its precondition, which a held stream cannot reach.
+     - The overrun is seen by cycle 37,388, 129 cycles after the refresh job of the set that the framer held through the hold, with the next word's taps taken and a later word's taps waiting in the fine timing unit
+     - Fails its precondition, because no set is held at that moment.
+   * - abort_word_owed_n64_g0_k1_l31
+     - The overrun is seen by cycle 38,284 with a later word's result owed, and burst 1's end marker enters the FFT after the last tap of every word of the burst
+     - Pass
    * - Sync-word matrix at N = 64 (k1_l31_r1_w0 to k64_l255_r16_w5)
      - 31-chip words with w = 0 lose bits from the first refresh on at K = 1 and 8 (six runs, bit error rates 0.0043 to 0.024 for QPSK at 35 dB). Two one-antenna runs lose bits to their channel before or without a refresh (k8_l127_r1_w0_one_antenna 0.0025, k64_l255_r16_w5_one_antenna 0.0093).
      - The eight runs fail the bound of 0.002 and are listed. The other 59 pass, and all equal the model beat for beat.

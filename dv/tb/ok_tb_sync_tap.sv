@@ -32,7 +32,8 @@ module ok_tb_sync_tap
     SYNC_TAPS_LAST = 2,
     CIR_LAST = 3,
     REFRESH_FIRST = 4,
-    TAPS_HELD = 5
+    TAPS_HELD = 5,
+    END_MARKER = 6
   } sync_event_e;
 
   import "DPI-C" function void tb_sync_event(
@@ -77,6 +78,8 @@ module ok_tb_sync_tap
       if (refresh_job) begin
         tb_sync_event(REFRESH_FIRST, int'(job_header.burst_id), int'(job_header.symbol));
       end
+      if (job_valid && job_ready && job_marker)
+        tb_sync_event(END_MARKER, int'(job_header.burst_id), 0);
       if (data_job) begin
         tb_data_window(int'(job_header.burst_id), int'(job_header.symbol), int'(job_index));
       end

@@ -132,7 +132,7 @@ struct SymbolBeat {
 
 // sync-word progress seen inside the block: 0 correlation job first beat, 1 its last beat,
 // 2 last tap to the channel estimator, 3 last CIR change to the framer, 4 refresh job into the FFT,
-// 5 a tap offered to the channel estimator and held
+// 5 a tap offered to the channel estimator and held, 6 end marker into the FFT
 struct SyncEvent {
   int kind;
   int burst_id;

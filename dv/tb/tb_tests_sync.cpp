@@ -195,7 +195,7 @@ SyncState sync_state(const Env &env, uint64_t cycle) {
 
 void print_sync_events(const Env &env) {
   static const char *names[] = {"job first beat", "job last beat", "last tap", "last CIR change", "refresh job",
-                                "tap held"};
+                                "tap held",       "end marker"};
   for (const auto &event : env.sync_events) {
     std::printf("  cycle %llu: %s", static_cast<unsigned long long>(event.cycle), names[event.kind]);
     if (event.kind == 0 || event.kind == 1 || event.kind == 4) std::printf(", burst %d word %d", event.burst_id, event.word);
@@ -565,14 +565,22 @@ int test_sync(Env &env) {
         }
         int sets = 0;
         int refreshes = 0;
+        int owed = 0;
         for (const auto &sync : env.sync_events) {
           if (sync.cycle < burst_begin || sync.cycle > env.cycle) continue;
           if (sync.kind == 3) sets++;
           if (sync.kind == 4 && sync.burst_id == 1) refreshes++;
+          // a job's result follows its last tap, and no job starts after the abort
+          if (sync.kind == 0 && sync.burst_id == 1) owed++;
+          if (sync.kind == 2 && owed > 0) owed--;
         }
-        std::printf("burst 1 by then: %d CIR sets sent, %d refresh jobs\n", sets, refreshes);
+        std::printf("burst 1 by then: %d CIR sets sent, %d refresh jobs, %d word result owed\n", sets, refreshes,
+                    owed);
         if (env.has_plusarg("expect_held")) {
           env.check(sets > refreshes && at.product, "overrun without a CIR set held and the next one in the product");
+        }
+        if (env.has_plusarg("expect_owed")) {
+          env.check(owed > 0, "overrun with no word result owed by the fine timing unit");
         }
       }
       env.check(seen, "no overrun within 20,000 cycles of the hold");
@@ -697,6 +705,22 @@ int test_sync(Env &env) {
     env.check(!results.empty() && results[0].matched == 0 && results[0].last_seen, "burst 0 incomplete");
     if (event == "abort") {
       env.check(bench.read(OK_RX_ABORT_COUNT) == 1, "ABORT_COUNT not 1");
+      // every word of burst 1 has sent its last tap when its end marker leaves the framer
+      int owed = 0;
+      bool begun = false;
+      bool closed = false;
+      for (const auto &sync : env.sync_events) {
+        if (sync.kind == 0 && sync.burst_id == 1) begun = true;
+        if (!begun) continue;
+        if (sync.kind == 6 && sync.burst_id == 1) {
+          closed = true;
+          break;
+        }
+        if (sync.kind == 0 && sync.burst_id == 1) owed++;
+        if (sync.kind == 2 && owed > 0) owed--;
+      }
+      env.check(closed, "no end marker of burst 1 after its words");
+      env.check(owed == 0, "end marker of burst 1 sent with " + std::to_string(owed) + " word result owed");
       env.check(bench.read(OK_RX_DONE_COUNT) == static_cast<uint32_t>(count - 1), "DONE_COUNT not bursts - 1");
       env.check(results.size() >= 2 && results[1].matched == 1 && !results[1].last_seen, "burst 1 was not cut short");
     } else {
