@@ -728,3 +728,23 @@ Two changes were reviewed together after their RTL: the detector makes no detect
      - Severity
      - Fix
      - Covered by
+   * - Burst A (N = 64, G = 0, K = 1, L = 31) aborted on a held stream while word w waits in fine timing. A's end marker and the marker of a rejected burst B reach the channel estimator before w's taps, so w is counted as word 1 of a new burst and reads A's bank, which may be FREE. After 254 bursts without words a burst with A's id continues that count, and with w = 0 its first refresh sends its own taps minus those of A's late word.
+     - medium
+     - The framer issues an end marker only while no sync result is owed, so every tap of a burst is in the channel estimator before its marker. The channel estimator's checker asserts that no tap of a burst follows its marker, and the chapter states that a word is counted when its tap 31 is accepted.
+     - unit.framer/sync_abort_owed, top.sync/abort_word_owed_n64_g0_k1_l31 (both fail on the framer without the wait), unit.chest/sync and wrap_sync (checker)
+   * - The same abort on a DRAINING bank: A's marker frees the bank while fine timing still reads L, the chips and the matrix of the running job, so software can rewrite them mid-job.
+     - medium
+     - The marker waits as above, and fine timing latches its bank settings at a job's first beat (fine timing chapter).
+     - As above
+   * - A burst re-armed at its plan end while its last data jobs are held: two later searches fill both of the fine timing unit's kept searches, so its last words take d = 0 in the reference-lag median.
+     - low
+     - Not built. Listed in the README's known issues.
+     - None
+   * - The channel estimator's checker judged "a sync word of another burst" by the burst id, which would fire on a burst that repeats the id after 255 detections.
+     - low
+     - The checker follows the new-burst rule.
+     - unit.chest/wrap_sync, top.id_wrap
+   * - The interface chapter gives no latency from a burst's end marker at the stream output to the first decision that sees the lower open count, so a short training whose rise dwell ends near that close cannot be predicted at the ports.
+     - low
+     - Not built. Listed in the README's known issues.
+     - None
