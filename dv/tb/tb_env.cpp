@@ -845,6 +845,18 @@ bool Env::model_has_every_sample(const std::string &label) {
 #endif
 }
 
+// The model applies each write between two samples, but the detector restarts at the activation some
+// cycles after the COMMIT write, so the input waits while the block is programmed.
+void Env::program_held(int bank, const BurstMode &mode, const RxConfig &rx) {
+  bool hold = source.hold;
+  source.hold = true;
+  program_globals(rx);
+  program_bank(bank, mode, rx);
+  commit(bank);
+  check(wait_bank_state(bank, OK_RX_BANK_STATE_ACTIVE, 2000), "bank " + std::to_string(bank) + " never became ACTIVE");
+  source.hold = hold;
+}
+
 // The level of a sample reaches POWER0 and POWER1 seven cycles after its strobe, and the model has it from the
 // strobe on, so the input is paused for the reads.
 void Env::compare_power_with_model(const std::string &label) {

@@ -242,6 +242,7 @@ class Env {
   void program_bank(int bank, const BurstMode &mode, const RxConfig &rx);
   bool commit(int bank);
   bool wait_bank_state(int bank, uint32_t state, uint64_t timeout);
+  void program_held(int bank, const BurstMode &mode, const RxConfig &rx);
   void check(bool condition, const std::string &message);
 
   uint64_t plusarg(const std::string &name, uint64_t fallback) const;

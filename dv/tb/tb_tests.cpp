@@ -316,14 +316,7 @@ int test_reset(Env &env) {
     env.check((status & (OK_RX_BANK_STATUS_ACTIVE_VALID_MASK | OK_RX_BANK_STATUS_BANK0_STATE_MASK |
                          OK_RX_BANK_STATUS_BANK1_STATE_MASK)) == 0,
               "BANK_STATUS after rst_n: " + std::to_string(status));
-    // hold the input while the block is programmed again, because the model applies each write
-    // between two samples, but the detector restarts at the activation, 28 cycles after the COMMIT write
-    env.source.hold = true;
-    env.program_globals(bench.rx);
-    env.program_bank(0, mode, bench.rx);
-    env.commit(0);
-    env.check(env.wait_bank_state(0, OK_RX_BANK_STATE_ACTIVE, 2000), "bank 0 never became ACTIVE");
-    env.source.hold = false;
+    env.program_held(0, mode, bench.rx);
   }
   env.check(env.source.position() < bench.bursts[2].start, "reprogramming ran into burst 2");
 

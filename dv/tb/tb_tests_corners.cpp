@@ -446,13 +446,7 @@ int test_short_reset(Env &env) {
                        OK_RX_BANK_STATUS_BANK1_STATE_MASK)) == 0,
             "BANK_STATUS after rst_n: " + std::to_string(status));
 
-  // the input waits while the block is programmed again, as in top.resets
-  env.source.hold = true;
-  env.program_globals(bench.rx);
-  env.program_bank(0, mode, bench.rx);
-  env.commit(0);
-  env.check(env.wait_bank_state(0, OK_RX_BANK_STATE_ACTIVE, 2000), "bank 0 never became ACTIVE");
-  env.source.hold = false;
+  env.program_held(0, mode, bench.rx);
   env.check(env.source.position() + 200 < bench.bursts[1].start, "the reset ran into burst 1");
 
   // the rest of the cut training can be detected again, so burst 0 may come through as well

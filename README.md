@@ -32,7 +32,7 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 - MRC equalization with a Newton reciprocal, common phase and slope correction from the pilots, channel-state weights, and max-log LLRs for BPSK to 256-QAM.
 - One library of pipelined binary16 operators (add, multiply, conversions, compare), a FIFO with a synchronous flush, a CORDIC and a complex multiplier on segmented adders, and the sine and cosine table.
 - AXI4-Stream output with a per-symbol header on tuser, complete symbols only, and a clean close-out after a soft reset.
-- APB4 register file with two configuration banks, commit checks, reciprocals formed at commit, bank states with open-burst counts, saturating counters, peak, loop, slip and sync status, and interrupts with enable, raw and masked status. The C header is `sw/ok_ofdm_rx_regs.h`.
+- APB4 register file with two configuration banks, commit checks, reciprocals formed at commit, bank states with open-burst counts (detections are held while the active bank has 15 bursts open), saturating counters, peak, loop, slip and sync status, and interrupts with enable, raw and masked status. The C header is `sw/ok_ofdm_rx_regs.h`.
 
 ## Layout
 
