@@ -89,6 +89,23 @@ bool Receiver::rearm_scheduled(uint32_t &index) const {
 
 uint32_t Receiver::next_sample_index() const { return state_->frontend.index; }
 
+bool Receiver::plan_end_corrections(PlanCorrections &corrections) const {
+  if (!state_->rearm_pending || !state_->rearm_at_plan_end) return false;
+  corrections = state_->plan_end;
+  return true;
+}
+
+void Receiver::move_rearm(uint32_t index) {
+  State &state = *state_;
+  if (!state.rearm_pending || !state.rearm_at_plan_end || state.late.given ||
+      static_cast<int32_t>(index - 1 - state.frontend.index) < 0) {
+    throw std::runtime_error("plan end re-arm moved to " + std::to_string(index) + " after sample " +
+                             std::to_string(state.frontend.index) + " or with none to come");
+  }
+  state.rearm_sample = index - 1;
+  state.rearm_at_plan_end = false;
+}
+
 int Receiver::agc_gain() const {
   const State &state = *state_;
   if (state.frontend.gain >= 0) return state.frontend.gain;

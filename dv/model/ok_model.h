@@ -14,6 +14,18 @@ struct Beat {
   uint32_t user;
 };
 
+// timing corrections of one burst against its plan end with none
+struct PlanCorrections {
+  struct Word {
+    int after;
+    int slot;
+    int shift;
+  };
+  uint32_t layout_end = 0;
+  std::vector<int> decided;  // by data symbol, less the shift of the word whose slot it is
+  std::vector<Word> words;   // found words with a nonzero shift and a data symbol at their slot
+};
+
 struct State;
 
 class Receiver {
@@ -51,6 +63,10 @@ class Receiver {
   // the resume index of a re-arm that the model has scheduled and not yet reached, and the index of the next sample
   bool rearm_scheduled(uint32_t &index) const;
   uint32_t next_sample_index() const;
+  // the corrections of the burst whose plan end scheduled the coming re-arm, false for any other re-arm
+  bool plan_end_corrections(PlanCorrections &corrections) const;
+  // that re-arm resumes at `index` instead, given before sample index - 1 is passed in
+  void move_rearm(uint32_t index);
   // the AGC gain after the step of the last sample passed in
   int agc_gain() const;
   // end markers held at the stream output: closes wait in order with their counts, counters and interrupts,

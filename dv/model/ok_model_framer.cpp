@@ -52,6 +52,8 @@ void start_data(BurstPlan &plan) {
   plan.refreshes.clear();
   plan.final_words.clear();
   plan.loops = LoopState();
+  plan.corrections = PlanCorrections();
+  plan.corrections.decided.assign(mode_symbols(plan), 0);
 }
 
 }  // namespace
@@ -65,6 +67,7 @@ int State::apply_update(int job) {
   BurstPlan &plan = burst;
   const Mode &mode = plan.mode;
   const LoopUpdate &update = plan.updates[job - 2];
+  int before = plan.slips;
   int slip = mode.time_loop_en ? update.slip : 0;
   if (slip * plan.taken_shift > 0) slip = 0;
   int planned = plan.slips + slip;
@@ -73,6 +76,14 @@ int State::apply_update(int job) {
   if (plan.words[job] != 0) report_word(plan.words[job] >= 2, plan.taken_shift);
   if (take) slip = 0;
   plan.slips = take ? plan.shifts[job] : planned;
+
+  // a found word with a shift counts from its result on, so its slot adds only the rest
+  int decided = plan.slips - before;
+  for (const PlanCorrections::Word &word : plan.corrections.words) {
+    if (word.slot == job) decided -= word.shift;
+  }
+  plan.corrections.decided[job] = decided;
+
   uint32_t window = data_window(plan, job);
   plan.anchor_phase = phase_at(plan, window);
   plan.anchor = window;
@@ -168,6 +179,7 @@ bool State::stale_at_late_rearm() const {
 // the re-arm pulse
 void State::rearm_at(uint32_t index, uint32_t thaw) {
   rearm_pending = true;
+  rearm_at_plan_end = false;
   rearm_sample = index + kRearmLead - 1;
   thaw_sample = thaw;
 }
@@ -292,6 +304,9 @@ void State::advance_plan(uint32_t n) {
       close_burst(plan.bank, plan.id, kEndDone, mode.nsym);
       burst_open = false;
       rearm_at(end, after_ring_word(end));
+      rearm_at_plan_end = true;
+      plan_end = plan.corrections;
+      plan_end.layout_end = end - static_cast<uint32_t>(plan.slips);
     }
   }
 }
@@ -326,6 +341,7 @@ void State::run_sync(uint32_t start) {
   if (slot < mode.nsym) {
     plan.words[slot] = !result.found ? 1 : result.shift != 0 ? 2 : 3;
     plan.shifts[slot] = plan.slips + result.shift;
+    if (result.found && result.shift != 0) plan.corrections.words.push_back({plan.sync_symbol, slot, result.shift});
   } else {
     plan.final_words.push_back(result.found);
   }

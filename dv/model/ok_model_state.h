@@ -181,6 +181,7 @@ struct BurstPlan {
   std::vector<bool> final_words;
   Cint change[2][32];
   LoopState loops;
+  PlanCorrections corrections;
 };
 
 struct LateRearm {
@@ -201,6 +202,8 @@ struct State {
   bool rearm_pending = false;
   uint32_t rearm_sample = 0;
   uint32_t thaw_sample = 0;
+  bool rearm_at_plan_end = false;
+  PlanCorrections plan_end;
   LateRearm late;
   BurstPlan burst;
   ChannelEstimator chest;
