@@ -38,7 +38,7 @@ Simulation tests
 Top-level testbench
 -------------------
 
-The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. The model has no cycles, so it cannot know when the back end lets the framer re-arm. The testbench therefore holds the model's input from the sample before each resume index r that the model schedules until ``acq.rearm`` pulses with that index. A bound tap reports the pulse and every live beat of the front end with its index. When the pulse comes after the live beat of r - 1, the testbench gives the model the first sample decided (the first from r on whose decision, 33 cycles after its live beat, comes after the pulse) and the sample from which a bank activated there is in force (the first live beat two cycles or more after the pulse), as the burst detector chapter gives them (``late_rearm``), and then releases the input. A pulse that never names the model's index fails the run after 65,536 held samples. The status registers are compared with the input paused for 8 cycles, because the level of a sample reaches POWER0 and POWER1 7 cycles after its strobe. While the model's input is held they cannot be compared, and the run fails with the held and the named index. The model has no overrun and closes an aborted burst at its plan end, so once a test has seen the abort the wait ends at the block's first pulse after it, which names ``wr_index`` + 16 (framer chapter, End of a burst), and a later index than the model's own is given as above. Every reset restarts the sample index, so pulses and live beats from before it are dropped. Runs that resynchronize the model after an abort pass the input straight through. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst, step the carrier at a given sample, and insert ±1 sync words after every K-th data symbol, one of them moved early or late or sent as silence if asked. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
+The top-level testbench in ``dv/tb`` drives the sample ports through an RF and ADC model (gain index at 1 dB a step, 12-bit clipping), programs the block only through the names of ``sw/ok_ofdm_rx_regs.h``, and takes the stream with a sink that can stall it at random, in long runs or without end. The same samples and register writes go to the reference model, and every stream beat, every equalized subcarrier and the status registers are compared with it. The model has no cycles, so it cannot know when the back end lets the framer re-arm. The testbench therefore holds the model's input from the sample before each resume index r that the model schedules until ``acq.rearm`` pulses with that index. A bound tap reports the pulse and every live beat of the front end with its index. When the pulse comes after the live beat of r - 1, the testbench gives the model the first sample decided (the first from r on whose decision, 33 cycles after its live beat, comes after the pulse) and the sample from which a bank activated there is in force (the first live beat two cycles or more after the pulse), as the burst detector chapter gives them (``late_rearm``), and then releases the input. A pulse that never names the model's index fails the run after 65,536 held samples. At a plan end the framer counts only the corrections decided before sample E - 1 arrives, which under a held stream can be fewer than the model's. The model therefore lists the burst's corrections, and the testbench works out every index that they allow, E + 16 for the end with no correction plus the corrections of data symbols 0 to d - 1 and of the found words whose results can have been taken by then, and holds the model's input from the sample before the earliest. A pulse with one of these indices resumes the model there (``move_rearm``), and any other index fails the run with both indices. The status registers are compared with the input paused for 8 cycles, because the level of a sample reaches POWER0 and POWER1 7 cycles after its strobe. While the model's input is held they cannot be compared, and the run fails with the held and the named index. The model has no overrun and closes an aborted burst at its plan end, so once a test has seen the abort the wait ends at the block's first pulse after it, which names ``wr_index`` + 16 (framer chapter, End of a burst), and a later index than the model's own is given as above. Every reset restarts the sample index, so pulses and live beats from before it are dropped. Runs that resynchronize the model after an abort pass the input straight through. Bursts are generated on fixed seeds with an exponential four-tap channel (never longer than the guard plus one sample), AWGN, and carrier and sampling-clock offsets. The generator can also turn the channel slowly towards a second draw over a burst, step the carrier at a given sample, and insert ±1 sync words after every K-th data symbol, one of them moved early or late or sent as silence if asked. Each test folder under ``dv/top`` builds one simulator and runs the lines of its ``runs`` file, and each run prints its measured figures on lines starting with ``MEASURE``.
 
 In the range runs (``+test=range``) the mode of every burst is drawn on the run's seed from the lists given on the command line: FFT size, guard as a fraction of N, repeat length, antennas and constellation, in turn (``+cycle``), at random, or with every ordered pair of sizes following once (``+pairs``). Each mode is staged on the free bank and committed while the burst before it is in flight, so the change applies at the burst boundary. Every burst must leave complete, in order and in its own mode, with at most 10% of its hard decisions wrong, a bound that catches only a wrong map or order because the model decides every value. After every burst whose last symbol leaves before the next burst starts, the counters (OVERRUN_COUNT included), frequency words, first path, SNR, noise variance, last-burst and abort records, bank states, IRQ_STATUS and IRQ_MASKED are read and compared with the model, GAIN with the gain ports, and FIRST_PATH with the generated position. The first path must be one that the rule of the fine timing chapter can give on a float64 correlation of the received samples with the sign reference. Each candidate's magnitude is taken with the rounding of M(c), in which every part of C is floored after the derotator's gain of 8 and the shift by 256, so a magnitude can lie up to the sum of 2|y| + 1 over its parts y (Re C / 32 and Im C / 32, in ADC units) from the float value. A candidate whose ratio to the peak can fall on either side of the first-path ratio within these bounds may be taken or passed over, and a peak may be any candidate that can reach the largest magnitude. Every other candidate must fall on its own side of the rule. The peak, loop, slip and sync status registers (PEAK_INDEX to SYNC_MISSED_COUNT) are compared only in the runs given ``+status_all`` (top.range/n64 and n2048, top.resets/irq_sources). They were kept to those runs while the peak registers read zero, and the other runs have not been widened since the framer started to load them.
 

@@ -749,6 +749,8 @@ void Env::model_soft_reset_end() {
 // every reset restarts the sample index at zero, so pulses and live beats from before it name other samples
 void Env::forget_rearms() {
   rearms_used = rearms.size();
+  rearm_released = false;
+  plan_end_choices.clear();
   live_beats.clear();
   aborted_rearm = AbortedRearm();
 }
@@ -870,6 +872,35 @@ void Env::compare_power_with_model(const std::string &label) {
 #endif
 }
 
+#ifdef TB_MODEL
+// E + 16 for every correction the framer can have decided when sample E - 1 arrives (framer chapter, Timing
+// plan). The decisions come in data symbol order, and a word's result is taken after the data job before it
+// and before the decision at its slot.
+static std::vector<uint32_t> resume_choices(const okm::PlanCorrections &corrections) {
+  const auto &words = corrections.words;
+  int symbols = static_cast<int>(corrections.decided.size());
+  std::vector<uint32_t> choices;
+  int decided = 0;
+  for (int d = 0; d <= symbols; d++) {
+    if (d > 0) decided += corrections.decided[d - 1];
+    int shifts = 0;
+    for (size_t k = 0; k <= words.size(); k++) {
+      if (k > 0) shifts += words[k - 1].shift;
+      bool taken = k == 0 || words[k - 1].after < d;
+      bool pending = k == words.size() || words[k].slot >= d;
+      uint32_t index = corrections.layout_end + 16 + static_cast<uint32_t>(decided + shifts);
+      if (taken && pending && std::find(choices.begin(), choices.end(), index) == choices.end()) {
+        choices.push_back(index);
+      }
+    }
+  }
+  uint32_t end = corrections.layout_end;
+  std::sort(choices.begin(), choices.end(),
+            [end](uint32_t a, uint32_t b) { return static_cast<int32_t>(a - end) < static_cast<int32_t>(b - end); });
+  return choices;
+}
+#endif
+
 void Env::model_sample(const int sample[4]) {
 #ifdef TB_MODEL
   if (!model) return;
@@ -885,7 +916,18 @@ void Env::model_sample(const int sample[4]) {
     return;
   }
   uint32_t index = 0;
-  if (follow && model->rearm_scheduled(index) && model->next_sample_index() == index - 1) {
+  bool scheduled = model->rearm_scheduled(index);
+  if (!scheduled) rearm_released = false;
+  if (!follow || !scheduled || (rearm_released && index == released_index)) {
+    model->sample(sample[0], sample[1], sample[2], sample[3]);
+    return;
+  }
+  okm::PlanCorrections corrections;
+  plan_end_choices.clear();
+  if (model->plan_end_corrections(corrections)) plan_end_choices = resume_choices(corrections);
+  uint32_t first = plan_end_choices.empty() ? index : plan_end_choices.front();
+  if (static_cast<int32_t>(first - index) > 0) first = index;
+  if (static_cast<int32_t>(model->next_sample_index() - (first - 1)) >= 0) {
     model_held_for = index;
     model_held.push_back(input);
     release_model_input();
@@ -940,6 +982,7 @@ void Env::release_model_input() {
   } else {
     while (found < rearms.size() && rearms[found].index != index) found++;
   }
+  if (found == rearms.size() && !aborted && !take_plan_end_rearm(found, index)) return;
   if (found == rearms.size()) {
     if (model_held.size() > 65536) {
       check(false, "no acq.rearm with the model's resume index " + std::to_string(index) + " within 65,536 samples");
@@ -990,8 +1033,46 @@ void Env::release_model_input() {
     model->late_rearm(index, decided, restart);
   }
   rearms_used = found + 1;
+  rearm_released = true;
+  released_index = index;
   flush_model_input();
 #endif
+}
+
+// The next pulse is taken for the model's plan end when its index is one of the choices, and the model then
+// resumes there. Any other index fails, and the model goes on with its own.
+bool Env::take_plan_end_rearm(size_t &found, uint32_t &index) {
+#ifdef TB_MODEL
+  if (plan_end_choices.size() < 2 || rearms_used >= rearms.size()) return true;
+  uint32_t named = rearms[rearms_used].index;
+  bool allowed = std::find(plan_end_choices.begin(), plan_end_choices.end(), named) != plan_end_choices.end();
+  bool reachable = static_cast<int32_t>(named - 1 - model->next_sample_index()) >= 0;
+  if (!allowed || !reachable) {
+    std::string choices;
+    for (uint32_t choice : plan_end_choices) choices += " " + std::to_string(choice);
+    std::string text = "acq.rearm at the plan end names " + std::to_string(named) + ", the model resumes at " +
+                       std::to_string(index) + " and its corrections allow" + choices;
+    if (allowed) text += ", but the model has passed sample " + std::to_string(named - 1);
+    check(false, text);
+    rearms_used++;
+    rearm_released = true;
+    released_index = index;
+    plan_end_choices.clear();
+    flush_model_input();
+    return false;
+  }
+  std::printf("plan end re-arm at cycle %llu: resume index %u, the model's %u with every correction\n",
+              static_cast<unsigned long long>(rearms[rearms_used].cycle), named, index);
+  model->move_rearm(named);
+  found = rearms_used;
+  index = named;
+  model_held_for = named;
+  plan_end_choices.clear();
+#else
+  (void)found;
+  (void)index;
+#endif
+  return true;
 }
 
 void Env::finish_checks() {

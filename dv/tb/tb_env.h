@@ -280,6 +280,12 @@ class Env {
   };
   std::deque<ModelInput> model_held;
   uint32_t model_held_for = 0;
+
+  // Under a held stream the plan end can miss corrections that the model has taken, so a pulse at its plan
+  // end may name any index in plan_end_choices, and the model is held from the earliest of them.
+  std::vector<uint32_t> plan_end_choices;
+  bool rearm_released = false;
+  uint32_t released_index = 0;
   size_t rearms_used = 0;
   long late_rearms = 0;
   bool follow_rearm = true;
@@ -298,6 +304,7 @@ class Env {
   void model_sample(const int sample[4]);
   void model_write(uint32_t addr, uint32_t data);
   void release_model_input();
+  bool take_plan_end_rearm(size_t &found, uint32_t &index);
   void flush_model_input();
   std::vector<std::pair<int, uint64_t>> poisoned_reads;  // ring port (0 FFT, 1 correlator) and cycle of a forced overrun
   std::vector<size_t> freeze_rises;  // stream position at each rising edge of gain_freeze
