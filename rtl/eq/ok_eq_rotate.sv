@@ -17,8 +17,6 @@ module ok_eq_rotate #(
   localparam int ROUND_W = SUM_W + 1;
   localparam int SHIFTED_W = ROUND_W - SHIFT;
   localparam logic signed [ROUND_W-1:0] HALF = ROUND_W'(1) <<< (SHIFT - 1);
-  localparam logic signed [SHIFTED_W-1:0] OUT_MAX = SHIFTED_W'((1 << (W - 1)) - 1);
-  localparam logic signed [SHIFTED_W-1:0] OUT_MIN = -OUT_MAX - 1;
 
   // radix-4 digits of the table values, each -2 .. 2
   logic [DIGITS-1:0] cosine_negative;
@@ -129,23 +127,18 @@ module ok_eq_rotate #(
     sum_im <= $signed(total_im);
   end
 
-  // round half up and saturate
-  function automatic logic signed [W-1:0] saturate(logic signed [SHIFTED_W-1:0] value);
-    if (value > OUT_MAX) begin
-      return W'(OUT_MAX);
-    end else if (value < OUT_MIN) begin
-      return W'(OUT_MIN);
-    end
-    return W'(value);
-  endfunction
+  if (SHIFTED_W > ok_pkg::SATURATE_W || W > ok_pkg::SATURATE_W) begin : g_width_error
+    $error("ok_eq_rotate saturates values and outputs of at most ok_pkg::SATURATE_W bits");
+  end
 
+  // round half up and saturate
   always_ff @(posedge clk) begin
     logic signed [ROUND_W-1:0] rounded_re;
     logic signed [ROUND_W-1:0] rounded_im;
     rounded_re = ROUND_W'(sum_re) + HALF;
     rounded_im = ROUND_W'(sum_im) + HALF;
-    p_re <= saturate(SHIFTED_W'(rounded_re >>> SHIFT));
-    p_im <= saturate(SHIFTED_W'(rounded_im >>> SHIFT));
+    p_re <= W'(ok_pkg::saturate(ok_pkg::SATURATE_W'(SHIFTED_W'(rounded_re >>> SHIFT)), W));
+    p_im <= W'(ok_pkg::saturate(ok_pkg::SATURATE_W'(SHIFTED_W'(rounded_im >>> SHIFT)), W));
   end
 
 endmodule
