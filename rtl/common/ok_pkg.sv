@@ -59,6 +59,8 @@ package ok_pkg;
   localparam int unsigned BURST_ID_W = 8;
   localparam int unsigned OPEN_COUNT_W = 4;
   localparam int unsigned OPEN_BURSTS_MAX = (1 << OPEN_COUNT_W) - 1;
+  // bursts the framer keeps between the acquisition half and the plan half
+  localparam int unsigned HANDOVER_DEPTH = 8;
   localparam int unsigned RECIP_W = 25;
 
   // ring buffer

@@ -12,5 +12,6 @@ ok_framer_sync.sv
 ok_framer_correction.sv
 ok_framer_slot.sv
 ok_framer_plan_end.sv
+ok_framer_handover.sv
 ok_framer_plan.sv
 ok_framer.sv

@@ -72,17 +72,15 @@ module ok_framer
   logic [$clog2(CIR_TAPS)-1:0] tap_index;
   dero_t tap_value;
 
+  logic acq_handoff_valid;
+  logic acq_handoff;
+  handover_t acq_handoff_burst;
   logic handoff_valid;
   logic handoff;
-  outcome_e outcome;
-  burst_id_t acq_burst;
-  logic acq_bank;
-  burst_mode_t acq_mode;
-  index_t search_start;
-  index_t first_path;
-  index_t peak_index;
-  logic [31:0] peak_magnitude;
-  logic signed [PHASE_W-1:0] coarse_freq;
+  handover_t handoff_burst;
+  logic handoff_rearmed;
+  logic queue_rearm;
+  index_t queue_rearm_index;
   logic plan_open;
   burst_id_t plan_burst;
   logic sync_clear;
@@ -102,7 +100,6 @@ module ok_framer
   burst_id_t set_burst;
   logic [NSYM_W-1:0] set_word;
   logic set_release;
-  logic signed [PHASE_W-1:0] fine_freq;
 
   ok_framer_acq #(
       .SUM_W(SUM_W)
@@ -138,20 +135,26 @@ module ok_framer
       .corr_done_poison(corr_done_poison),
       .lag_re(lag_re),
       .lag_im(lag_im),
-      .handoff_valid(handoff_valid),
-      .handoff(handoff),
-      .outcome(outcome),
-      .acq_burst(acq_burst),
-      .acq_bank(acq_bank),
-      .acq_mode(acq_mode),
-      .search_start(search_start),
-      .first_path(first_path),
-      .peak_index(peak_index),
-      .peak_magnitude(peak_magnitude),
-      .coarse_freq(coarse_freq),
-      .fine_freq(fine_freq),
+      .handoff_valid(acq_handoff_valid),
+      .handoff(acq_handoff),
+      .handoff_burst(acq_handoff_burst),
       .rearm(acq_rearm),
       .rearm_index(acq_rearm_index)
+  );
+
+  ok_framer_handover u_handover (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(acq_handoff_valid),
+      .in_ready(acq_handoff),
+      .in_burst(acq_handoff_burst),
+      .out_valid(handoff_valid),
+      .out_ready(handoff),
+      .out_burst(handoff_burst),
+      .out_rearmed(handoff_rearmed),
+      .written(fft_ring.wr_index),
+      .rearm(queue_rearm),
+      .rearm_index(queue_rearm_index)
   );
 
   ok_framer_plan u_plan (
@@ -163,16 +166,8 @@ module ok_framer
       .rearm_index(plan_rearm_index),
       .handoff_valid(handoff_valid),
       .handoff(handoff),
-      .outcome(outcome),
-      .acq_burst(acq_burst),
-      .acq_bank(acq_bank),
-      .acq_mode(acq_mode),
-      .search_start(search_start),
-      .first_path(first_path),
-      .peak_index(peak_index),
-      .peak_magnitude(peak_magnitude),
-      .coarse_freq(coarse_freq),
-      .fine_freq(fine_freq),
+      .handoff_burst(handoff_burst),
+      .handoff_rearmed(handoff_rearmed),
       .fft_written(fft_ring.wr_index),
       .fft_cmd_valid(fft_cmd_valid),
       .fft_cmd_ready(fft_cmd_ready),
@@ -256,9 +251,11 @@ module ok_framer
   assign corr_cmd_phase = sync_cmd_valid ? sync_cmd_phase : '0;
   assign corr_cmd_freq = sync_cmd_valid ? sync_cmd_freq : acq_cmd_freq;
 
-  // the plan half re-arms at a plan end or an abort, the acquisition half after its own outcomes
-  assign acq.rearm = plan_rearm || acq_rearm;
-  assign acq.rearm_index = plan_rearm ? plan_rearm_index : acq_rearm_index;
+  // the plan half re-arms at a plan end or an abort, the hand-over queue at the plan end of a
+  // burst still waiting for the plan half, and the acquisition half after its own outcomes
+  assign acq.rearm = plan_rearm || queue_rearm || acq_rearm;
+  assign acq.rearm_index = plan_rearm ? plan_rearm_index
+      : queue_rearm ? queue_rearm_index : acq_rearm_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

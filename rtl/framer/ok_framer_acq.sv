@@ -41,16 +41,7 @@ module ok_framer_acq
 
     output logic handoff_valid,
     input logic handoff,
-    output outcome_e outcome,
-    output burst_id_t acq_burst,
-    output logic acq_bank,
-    output burst_mode_t acq_mode,
-    output index_t search_start,
-    output index_t first_path,
-    output index_t peak_index,
-    output logic [31:0] peak_magnitude,
-    output logic signed [PHASE_W-1:0] coarse_freq,
-    output logic signed [PHASE_W-1:0] fine_freq,
+    output handover_t handoff_burst,
     output logic rearm,
     output index_t rearm_index
 );
@@ -66,7 +57,6 @@ module ok_framer_acq
 
   localparam int COARSE_REARM = 48;
   localparam int SEARCH_REARM = 95;
-  localparam int REARM_LEAD = 16;
 
   // sync-word results go to the plan half
   /* verilator lint_off UNUSEDSIGNAL */
@@ -93,6 +83,12 @@ module ok_framer_acq
   logic bank;
   burst_mode_t mode;
   outcome_e result;
+  index_t search_start;
+  index_t first_path;
+  index_t peak_index;
+  logic [31:0] peak_magnitude;
+  logic signed [PHASE_W-1:0] coarse_freq;
+  logic signed [PHASE_W-1:0] fine_freq;
   logic coarse_seen;
   logic fall_seen;
   logic search_finished;
@@ -130,18 +126,10 @@ module ok_framer_acq
   logic leave_at_once;
   logic leave_fixed;
   index_t leave_sample;
-
-  // end marker owed to the plan half
-  logic owed_valid;
-  outcome_e owed_outcome;
-  burst_id_t owed_burst;
-  logic owed_bank;
-  burst_mode_t owed_mode;
-  logic owed_taken;
   logic leave;
 
-  assign owed_taken = handoff && owed_valid;
-  assign leave = acq_state == A_LEAVE && !owed_valid;
+  // a burst that ends here leaves once the hand-over queue takes its end marker
+  assign leave = acq_state == A_LEAVE && handoff;
 
   // search decision, once the last search beat and the result are both in
   always_comb begin
@@ -224,7 +212,7 @@ module ok_framer_acq
           end
         end
         A_HANDOFF: begin
-          if (handoff && !owed_valid) begin
+          if (handoff) begin
             acq_state <= A_IDLE;
           end
         end
@@ -470,30 +458,20 @@ module ok_framer_acq
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owed_valid <= 1'b0;
-    end else if (leave) begin
-      owed_valid <= 1'b1;
-    end else if (owed_taken) begin
-      owed_valid <= 1'b0;
-    end
-  end
+  // hand-over of an accepted burst, or of the end marker of one that ends here
+  assign handoff_valid = acq_state == A_HANDOFF || acq_state == A_LEAVE;
 
-  always_ff @(posedge clk) begin
-    if (leave) begin
-      owed_outcome <= result;
-      owed_burst <= burst;
-      owed_bank <= bank;
-      owed_mode <= mode;
-    end
-  end
-
-  // hand-over, an owed marker first
-  assign handoff_valid = owed_valid || acq_state == A_HANDOFF;
-  assign outcome = owed_valid ? owed_outcome : OUTCOME_GO;
-  assign acq_burst = owed_valid ? owed_burst : burst;
-  assign acq_bank = owed_valid ? owed_bank : bank;
-  assign acq_mode = owed_valid ? owed_mode : mode;
+  assign handoff_burst = '{
+          outcome: acq_state == A_HANDOFF ? OUTCOME_GO : result,
+          burst: burst,
+          bank: bank,
+          mode: mode,
+          search_start: search_start,
+          first_path: first_path,
+          peak_index: peak_index,
+          peak_magnitude: peak_magnitude,
+          coarse_freq: coarse_freq,
+          fine_freq: fine_freq
+      };
 
 endmodule

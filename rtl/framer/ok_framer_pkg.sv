@@ -11,6 +11,7 @@ package ok_framer_pkg;
   localparam int SYNC_LEAD = 16;
   localparam int SYNC_TAIL = 63;
   localparam int COARSE_WAIT = 1024;
+  localparam int REARM_LEAD = 16;
 
   // settings a burst keeps from detection to its end marker
   typedef struct packed {
@@ -25,6 +26,20 @@ package ok_framer_pkg;
     logic [SYNC_PERIOD_W-1:0] sync_period;
     logic [REFRESH_W-1:0] refresh_period;
   } burst_mode_t;
+
+  // what the plan half takes of a burst at its hand-over
+  typedef struct packed {
+    outcome_e outcome;
+    burst_id_t burst;
+    logic bank;
+    burst_mode_t mode;
+    index_t search_start;
+    index_t first_path;
+    index_t peak_index;
+    logic [31:0] peak_magnitude;
+    logic signed [PHASE_W-1:0] coarse_freq;
+    logic signed [PHASE_W-1:0] fine_freq;
+  } handover_t;
 
   function automatic index_t length_of(logic [LOG2N_W-1:0] log2n);
     return index_t'(1) << log2n;

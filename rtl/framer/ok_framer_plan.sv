@@ -12,16 +12,8 @@ module ok_framer_plan
 
     input logic handoff_valid,
     output logic handoff,
-    input outcome_e outcome,
-    input burst_id_t acq_burst,
-    input logic acq_bank,
-    input burst_mode_t acq_mode,
-    input index_t search_start,
-    input index_t first_path,
-    input index_t peak_index,
-    input logic [31:0] peak_magnitude,
-    input logic signed [PHASE_W-1:0] coarse_freq,
-    input logic signed [PHASE_W-1:0] fine_freq,
+    input handover_t handoff_burst,
+    input logic handoff_rearmed,
 
     input index_t fft_written,
     output logic fft_cmd_valid,
@@ -165,6 +157,29 @@ module ok_framer_plan
   index_t word_start;
 
   assign handoff = handoff_valid && plan_state == P_IDLE;
+
+  // the burst at the head of the hand-over queue
+  outcome_e outcome;
+  burst_id_t acq_burst;
+  logic acq_bank;
+  burst_mode_t acq_mode;
+  index_t search_start;
+  index_t first_path;
+  index_t peak_index;
+  logic [31:0] peak_magnitude;
+  logic signed [PHASE_W-1:0] coarse_freq;
+  logic signed [PHASE_W-1:0] fine_freq;
+
+  assign outcome = handoff_burst.outcome;
+  assign acq_burst = handoff_burst.burst;
+  assign acq_bank = handoff_burst.bank;
+  assign acq_mode = handoff_burst.mode;
+  assign search_start = handoff_burst.search_start;
+  assign first_path = handoff_burst.first_path;
+  assign peak_index = handoff_burst.peak_index;
+  assign peak_magnitude = handoff_burst.peak_magnitude;
+  assign coarse_freq = handoff_burst.coarse_freq;
+  assign fine_freq = handoff_burst.fine_freq;
   assign open = plan_state != P_IDLE;
   assign open_burst = burst;
   assign sync_clear = plan_state == P_IDLE || aborting;
@@ -832,17 +847,18 @@ module ok_framer_plan
   );
 
   // re-arm at plan end even with jobs still queued, or once an aborted burst is closed; a burst
-  // that ended in the acquisition half has been re-armed there
+  // that ended in the acquisition half, or waited for the plan half past its plan end, has been
+  // re-armed before the hand-over
   assign close_ready = !sync_running;
   assign rearm_closed = plan_state == P_CLOSE && end_kind != END_DONE && close_ready;
-  assign rearm_event = !rearm_done && ((plan_end_known && fine_sent && arrived(
+  assign rearm_event = !rearm_done && ((plan_end_known && arrived(
       fft_written, plan_end
   )) || rearm_closed);
 
   // an aborted burst names a resume index from the ring, a plan end 16 samples past E
   always_ff @(posedge clk) begin
     if (rearm_event) begin
-      rearm_index <= (rearm_closed ? fft_written : plan_end) + index_t'(16);
+      rearm_index <= (rearm_closed ? fft_written : plan_end) + index_t'(REARM_LEAD);
     end
   end
 
@@ -850,7 +866,7 @@ module ok_framer_plan
     if (!rst_n) begin
       rearm_done <= 1'b0;
     end else if (handoff) begin
-      rearm_done <= outcome != OUTCOME_GO;
+      rearm_done <= outcome != OUTCOME_GO || handoff_rearmed;
     end else if (plan_state == P_IDLE) begin
       rearm_done <= 1'b0;
     end else if (rearm_event) begin

@@ -436,8 +436,10 @@ module ok_timing
 
   assign report_candidate = decision && path_hit ? {1'b0, path_candidate} : peak_candidate;
 
-  // distance from first path to peak of the last two searches, for the words of their bursts
-  localparam int KEPT = 2;
+  // Distance from first path to peak of the latest searches, for the words of their bursts. A
+  // burst's words come while it holds the framer's plan half, after at most the searches of the
+  // bursts waiting behind it in the hand-over queue and the acquisition half.
+  localparam int KEPT = HANDOVER_DEPTH + 2;
 
   logic [KEPT-1:0] kept_valid;
   burst_id_t kept_burst[KEPT];
@@ -452,14 +454,16 @@ module ok_timing
     if (!rst_n) begin
       kept_valid <= '0;
     end else if (state == REPORT) begin
-      kept_valid <= {kept_valid[0], 1'b1};
+      kept_valid <= {kept_valid[KEPT-2:0], 1'b1};
     end
   end
 
   always_ff @(posedge clk) begin
     if (state == REPORT) begin
-      kept_burst[1] <= kept_burst[0];
-      kept_distance[1] <= kept_distance[0];
+      for (int slot = KEPT - 1; slot > 0; slot--) begin
+        kept_burst[slot] <= kept_burst[slot-1];
+        kept_distance[slot] <= kept_distance[slot-1];
+      end
       kept_burst[0] <= job_header.burst_id;
       kept_distance[0] <= decision ? peak_candidate - report_candidate : '0;
     end
@@ -468,11 +472,10 @@ module ok_timing
   // the later search of the word's burst wins
   always_comb begin
     distance = '0;
-    if (kept_valid[1] && kept_burst[1] == job_header.burst_id) begin
-      distance = kept_distance[1];
-    end
-    if (kept_valid[0] && kept_burst[0] == job_header.burst_id) begin
-      distance = kept_distance[0];
+    for (int slot = KEPT - 1; slot >= 0; slot--) begin
+      if (kept_valid[slot] && kept_burst[slot] == job_header.burst_id) begin
+        distance = kept_distance[slot];
+      end
     end
   end
 
