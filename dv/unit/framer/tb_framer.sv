@@ -193,6 +193,7 @@ module tb_framer;
   int expected_symbol;
   logic marker_seen;
   int rearms;
+  int queued_rearms = 0;
   int rejects;
   int overruns;
   int fine_pulses;
@@ -1171,6 +1172,15 @@ module tb_framer;
     return coarse_rejection ? acq_fall_index + index_t'(48) : search_start + index_t'(n + 95);
   endfunction
 
+  // plan end of the burst in the acquisition side, with no correction decided yet
+  function automatic index_t queued_plan_end();
+    int queued_words;
+    queued_words = acq_b.sync_len != 0 && acq_b.sync_period != 0 && acq_b.nsym > 0 ?
+        (acq_b.nsym - 1) / acq_b.sync_period : 0;
+    return acq_first_path + index_t'(2 * acq_n + acq_b.nsym * (acq_n + acq_b.guard) +
+                                     queued_words * acq_b.sync_len);
+  endfunction
+
   // the first sample the detector decides after the re-arm
   task automatic check_rearm_index();
     index_t expected;
@@ -1209,7 +1219,26 @@ module tb_framer;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (acq.rearm) begin
+      if (acq.rearm && burst_open && rearms > 0 && acq_id != burst_id) begin
+        // a later burst that waits at the hand-over past its own plan end is re-armed there
+        queued_rearms++;
+        $display("burst %0d re-armed at index %0d while waiting at the hand-over", acq_id,
+                 acq.rearm_index);
+        if (acq.rearm_index != queued_plan_end() + index_t'(16)) begin
+          fail($sformatf(
+               "queued re-arm index %0d, expected %0d",
+               acq.rearm_index,
+               queued_plan_end() + index_t'(16)
+               ));
+        end
+        if ($signed(written_before - queued_plan_end()) < 0) begin
+          fail($sformatf(
+               "queued re-arm with %0d written, before its plan end %0d",
+               written_before,
+               queued_plan_end()
+               ));
+        end
+      end else if (acq.rearm) begin
         rearms++;
         if (!burst_open) fail("re-arm outside a burst");
         if (expected_end == END_DONE && $signed(
@@ -1461,7 +1490,8 @@ module tb_framer;
     taken_sign = 0;
     slips_dropped = 0;
     sync_total = 0;
-    rearms = 0;
+    rearms = queued_rearms;
+    queued_rearms = 0;
     rejects = 0;
     overruns = 0;
     fine_pulses = 0;
