@@ -103,7 +103,11 @@ The ports give no way to preset the sample index, so top.index_wrap deposits a s
 
 The loop runs (``+test=loops``) write FREQ_LOOP_EN, TIME_LOOP_EN and LOOP_GAIN after the bank is staged. After every burst they compare the status with the model (``+status_all``), and check BURST_SLIPS against the drift from the start of LTS copy 1 to the end of the last data symbol: the net count must be within 1 + 6r of it, r being the drift per symbol, and all slips of one sign (EARLY for a positive offset, which compresses the signal in time), and none with the timing loop off. LOOP_FREQ must be zero with the frequency loop off and within 5% of the carrier step after 130 symbols or more. For the EVM the recorded samples of the same bursts, offsets included, go to the float model, which runs its own frequency and timing loops with the enables and gain shifts of the bank, and the equalized EVM of the run must stay within 0.5 dB of the model's. The float loops are the second-order loops of the pilot tracker chapter in double precision, in turns and samples. The update of symbol m takes effect at symbol m + 2, its frequency step with the phase kept continuous at the window start and its slip as a move of that window and every later one. The float model takes the slope from neighbouring pilots and the common phase from the pilots turned back by that slope. A plain pilot sum cancels once the window drifts by a sample or more at 2,048 points. Runs with the loops off only report their EVM and bit errors.
 
-The gap runs (``+test=gap``, ``top.gap``) send one burst of the size under test and then a 64-point burst with G = 0 and D = 16, staged on the other bank and committed while the first burst is in flight. Both must leave complete and equal to the model, and each must meet its own latency target. The inside runs start the second burst on the sample after the last sample of the first, which lies inside the gap the framer chapter gives, so they are listed as a known limit. The third runs (``+third_gap``) add a third burst in the second one's mode 4, 200, 300 and 1,000 samples after the second ends, with D = 16 and 64 in the 2,048-point burst. The second burst's hand-over waits for the plan half, so its re-arm comes 347 samples after its resume index r has arrived, and the detector decides again only 337 samples past r. A third burst 4 samples after the second starts inside that burst's own re-arm lead. Each run prints every pulse against the model's resume indices and detections. It reports the latency of the second burst without holding it to the target (``+latency_report``), and holds the third burst to the target, because the third burst's fine window ends more than the gap T after the second burst (T = 756 cycles after a 64-point burst with G = 0). The at_gap runs place it at that gap. The first burst carries no sync words, so the chapter's T is the larger of 2^a' N' + delta (N' + 64) + 300 and 4N' + 500 cycles, from the first burst's last sample to the last sample of the second burst's fine window at four cycles a sample, is worked out by the test from the two modes, so the second burst starts ceil(T / 4) - (10 D + G + 2N) samples after the first ends (never less than zero).
+The gap runs (``+test=gap``, ``top.gap``) send one burst of the size under test and then 64-point bursts with G = 0 and D = 16, staged on the other bank and committed while the first burst is in flight. Every burst must leave complete and equal to the model, DETECT_COUNT and DONE_COUNT must equal the number of bursts sent, and the model must have no beat left that the stream did not carry. A burst is held to its latency target when the last sample of its fine window arrives at or after the end of its gap. The test counts the gap T of the framer chapter from the last sample of the burst before, moved later by that burst's own wait, at four cycles a sample. A burst whose fine window ends W cycles before the end of its gap waits W cycles, and the first burst waits none. The first burst carries no sync words, so T is the larger of 2^a' N' + delta (N' + 64) + 300 and 4N' + 500 cycles, worked out by the test from the two modes. A burst inside its gap has its latency reported only (``+latency_report``). Every run prints the cycle of the last LLR of each burst and the cycles by which the first and last data symbols of each later burst are due.
+
+The at_gap runs place the second burst at the end of its gap after a burst of each size, ceil(T / 4) - (10 D + G + 2N) samples after the first ends (never less than zero). The inside runs start it on the sample after the last sample of the first, inside the gap, and are listed as a known limit. The third runs (``+third_gap``) add a third burst in the second one's mode 4, 200, 300 and 1,000 samples after the second ends, with D = 16 and 64 in the 2,048-point burst. The second burst waits at the hand-over for the plan half, and on the present design its re-arm comes 347 samples after its resume index r has arrived, so the detector decides again only 337 samples past r and the third bursts at 4 and 200 samples are never detected. These runs print every pulse against the model's resume indices and detections.
+
+The queue runs repeat that case with a 2,048-point burst of 6 repeats (G = 512 or 256, D = 16 or 64, three data symbols) and second and third bursts of 10 repeats with one or two data symbols, the second 0 to 5 samples after the first and the third 4, 200 and 300 samples after the second. Every re-arm must pulse before the live beat of the sample before its index (``+rearm_on_time``), and the model takes every re-arm at its index (``+model_rearm_on_time``). The two c_at_gap runs place the third burst at the end of its gap (``+third_at_gap``), about 1,785 samples after the second, which waits about 7,530 cycles, and hold it to the target. The chain runs send 10 or 12 bursts of one data symbol 4 samples apart after a 2,048-point burst with D = 64, once with one antenna on the 2,048-point burst. Their bursts have 5 or 6 repeats. With 4 repeats the change of D restarts the sums 12 samples into the short training of the first of them, its coarse estimate keeps no term, and the model rejects it.
 
 The re-arm runs check that the detector resumes at the index r of the framer chapter whatever the sample rate. In the rejection runs (``+test=rearm_reject``) a 2,048-point burst (G = 256) is sent as its short training, a stretch of silence and the first 256 samples of copy 1, with the silence placed so that copy 1 lies halfway between the limit Z and the end of the search window. Its search therefore finds a first path past Z and is rejected, and the detector resumes at r = c0 + N + 111. Once the model has the fall, the test adds a burst of the same mode to the samples still ahead of the input, starting ``+offset`` samples from r. With an offset of -3D the next burst's plateau already passes at r, so its rise count starts at r and its detection lies at r + 15 (runs reject_n2048_d16 and d64). The close runs put the first passing sample of the next plateau one sample before r and one sample after it (``+pass_at``, checked against the model), which gives detections at r + 15 and r + 16. In the timeout runs (``+test=rearm_timeout``) the short training has 25 repeats of D = 16 against a fall timeout of 8D, so the detector times out twice, resumes at T + 17 each time with the plateau still passing, and detects again at T + 32. The third detection falls and its burst completes. The bank runs use the gap test with the second burst on the other bank with another D (64 to 16 and 16 to 64, the second burst at 64 and 256 points) starting on the sample after the last sample of a 2,048-point burst. The new D is in force from E + 16, which restarts the sums there. These runs report the second burst's latency without holding it to the target (``+latency_report``), since it starts inside the gap, which top.gap covers. top.rearm_full repeats all of them at 1.25 MSps (``+period=64``), and adds top.range/pre_echo_below_ratio_n2048 at that rate, whose plateau still passes at the resume index r = fall_index + 64 after a coarse rejection. Every run compares every stream beat, every equalized subcarrier and the status registers with the model.
 

@@ -413,7 +413,7 @@ void Scoreboard::end_symbol() {
       const auto &strobes = env_.source.strobe_cycle;
       if (index < strobes.size()) {
         uint64_t cycles = symbol_.back().cycle - strobes[index];
-        latency.symbols.push_back({result.matched, symbol, cycles});
+        latency.symbols.push_back({result.matched, symbol, cycles, symbol_.back().cycle});
         latency.count++;
         latency.sum += static_cast<double>(cycles);
         if (cycles > latency.max_cycles) latency.max_cycles = cycles;
@@ -1129,7 +1129,10 @@ extern "C" void tb_sync_event(int kind, int burst_id, int word) {
 
 extern "C" void tb_rearm(int resume_index) {
   if (!tb::active_env) return;
-  tb::active_env->rearms.push_back({static_cast<uint32_t>(resume_index), tb::active_env->cycle});
+  uint32_t index = static_cast<uint32_t>(resume_index);
+  const auto &beats = tb::active_env->live_beats;
+  bool late = !beats.empty() && static_cast<int32_t>(beats.back().first - (index - 1)) >= 0;
+  tb::active_env->rearms.push_back({index, tb::active_env->cycle, late});
   if (!tb::active_env->model_held.empty()) tb::active_env->release_model_input();
 }
 

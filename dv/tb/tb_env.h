@@ -140,10 +140,11 @@ struct SyncEvent {
   uint64_t cycle;
 };
 
-// acq.rearm pulse with its resume index
+// acq.rearm pulse with its resume index, late when the live beat of the sample before the index came first
 struct Rearm {
   uint32_t index;
   uint64_t cycle;
+  bool late;
 };
 
 // first sample (antenna 0) of every data job's window
@@ -172,6 +173,7 @@ struct SymbolLatency {
   int burst;  // index into the generated bursts
   int symbol;
   uint64_t cycles;
+  uint64_t last_cycle;  // cycle of the symbol's last stream beat
 };
 
 struct LatencyStats {

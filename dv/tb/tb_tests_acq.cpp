@@ -11,6 +11,7 @@ namespace {
 struct BurstLatency {
   uint64_t symbol0 = 0;
   uint64_t later = 0;
+  uint64_t last_cycle = 0;
   int count = 0;
 };
 
@@ -21,6 +22,7 @@ BurstLatency latency_of(const LatencyStats &stats, int burst) {
     result.count++;
     if (entry.symbol == 0) result.symbol0 = std::max(result.symbol0, entry.cycles);
     if (entry.symbol > 0) result.later = std::max(result.later, entry.cycles);
+    result.last_cycle = std::max(result.last_cycle, entry.last_cycle);
   }
   return result;
 }
@@ -31,9 +33,10 @@ void report_rearms(Env &env, const Bench &bench) {
   for (size_t i = 0; i < env.rearms.size(); i++) {
     const Rearm &rearm = env.rearms[i];
     size_t arrived = std::upper_bound(strobes.begin(), strobes.end(), rearm.cycle) - strobes.begin();
-    std::printf("re-arm %zu at cycle %llu: resume index %u, %zu samples arrived, %ld samples past the index\n", i,
+    std::printf("re-arm %zu at cycle %llu: resume index %u, %zu samples arrived, %ld samples past the index%s\n", i,
                 static_cast<unsigned long long>(rearm.cycle), rearm.index, arrived,
-                static_cast<long>(arrived) - static_cast<long>(rearm.index));
+                static_cast<long>(arrived) - static_cast<long>(rearm.index),
+                rearm.late ? ", after the live beat of the sample before it" : "");
   }
 #ifdef TB_MODEL
   std::string line;
@@ -61,8 +64,27 @@ long fine_window_end(const BurstMode &mode) {
   return static_cast<long>(mode.sts_repeats) * mode.repeat + mode.guard + 2L * mode.n();
 }
 
-// a burst that starts +gap samples after the last sample of a burst of another size, staged on the other
-// bank while the first one is received; both must leave complete and within their own latency target
+// The gap T of a burst is counted from the last sample of the burst before it, moved later by that burst's own
+// wait. A burst waits as many cycles as its fine window ends before the end of its gap, and the first burst
+// waits none.
+std::vector<long> gap_waits(const Traffic &traffic) {
+  std::vector<long> waits(traffic.modes.size(), 0);
+  for (size_t b = 1; b < waits.size(); b++) {
+    long after = 4L * (traffic.gaps[b] + fine_window_end(traffic.modes[b]));
+    waits[b] = std::max(0L, waits[b - 1] + gap_cycles(traffic.modes[b - 1], traffic.modes[b]) - after);
+  }
+  return waits;
+}
+
+// the gap in samples that ends the fine window of a burst of the given mode exactly at the end of its gap
+int gap_at_end(const Traffic &traffic, const BurstMode &mode) {
+  const BurstMode &previous = traffic.modes.back();
+  long cycles = gap_waits(traffic).back() + gap_cycles(previous, mode);
+  return static_cast<int>(std::max(0L, (cycles + 3) / 4 - fine_window_end(mode)));
+}
+
+// bursts that start +gap samples after the last sample of a burst of another size, staged on the other
+// bank while the first one is received; every burst must leave complete and within its own latency target
 int test_gap(Env &env) {
   Bench bench(env);
   bench.spec.snr_db = 35.0;
@@ -75,28 +97,44 @@ int test_gap(Env &env) {
   second.layout = default_layout(static_cast<int>(env.plusarg("second_log2n", 6)), bench.rng);
   second.guard = static_cast<int>(env.plusarg("second_guard", 0));
   second.repeat = static_cast<int>(env.plusarg("second_repeat", 16));
+  second.sts_repeats = static_cast<int>(env.plusarg("second_sts", 10));
   second.constellation = 2;
   second.nsym = static_cast<int>(env.plusarg("second_nsym", 6));
   int gap = static_cast<int>(env.plusarg("gap", 0));
 
   // +at_gap places the second burst at the framer chapter's gap T (the first burst has no sync words), counted
   // from the first burst's last sample to the last sample of the second one's fine window, at four cycles a sample
-  if (env.has_plusarg("at_gap")) {
-    long cycles = gap_cycles(first, second);
-    gap = static_cast<int>(std::max(0L, (cycles + 3) / 4 - fine_window_end(second)));
-    std::printf("gap %d samples, T = %ld cycles\n", gap, cycles);
-  }
-
   Traffic traffic;
-  traffic.modes = {first, second};
-  traffic.gaps = {0, gap};
-  // +third_gap adds a burst of the second mode that many samples after the second one, while the
-  // second one's re-arm may still wait for the plan half
-  bool third = env.has_plusarg("third_gap");
-  if (third) {
+  traffic.modes = {first};
+  traffic.gaps = {0};
+  if (env.has_plusarg("at_gap")) {
+    gap = gap_at_end(traffic, second);
+    std::printf("gap %d samples, T = %ld cycles\n", gap, gap_cycles(first, second));
+  }
+  traffic.modes.push_back(second);
+  traffic.gaps.push_back(gap);
+
+  // +third_gap adds a burst of the second mode that many samples after the second one, while the second one may
+  // still wait at the hand-over, and +third_at_gap places it at the end of its gap, moved by the second one's wait
+  if (env.has_plusarg("third_at_gap")) {
+    int third_gap = gap_at_end(traffic, second);
+    std::printf("third burst %d samples after the second, which waits %ld cycles\n", third_gap,
+                gap_waits(traffic).back());
+    traffic.modes.push_back(second);
+    traffic.gaps.push_back(third_gap);
+  } else if (env.has_plusarg("third_gap")) {
     traffic.modes.push_back(second);
     traffic.gaps.push_back(static_cast<int>(env.plusarg("third_gap", 0)));
   }
+
+  // +chain adds that many bursts of the second mode, +chain_gap samples apart
+  int chain = static_cast<int>(env.plusarg("chain", 0));
+  for (int i = 0; i < chain; i++) {
+    traffic.modes.push_back(second);
+    traffic.gaps.push_back(static_cast<int>(env.plusarg("chain_gap", 4)));
+  }
+  int count = static_cast<int>(traffic.modes.size());
+
   bench.build(traffic);
   env.scoreboard.measure_latency = true;
   uint64_t spacing = static_cast<uint64_t>(env.source.period + env.source.jitter);
@@ -127,33 +165,96 @@ int test_gap(Env &env) {
   }
 #endif
   bench.check_all_received(ber_limit_for(2));
-  int count = static_cast<int>(traffic.modes.size());
   bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, second.nsym, 1);
-  if (third) report_rearms(env, bench);
+  uint32_t detections = bench.read(OK_RX_DETECT_COUNT);
+  uint32_t done = bench.read(OK_RX_DONE_COUNT);
+  env.check(detections == static_cast<uint32_t>(count) && done == static_cast<uint32_t>(count),
+            "DETECT_COUNT " + std::to_string(detections) + " and DONE_COUNT " + std::to_string(done) + ", expected " +
+                std::to_string(count) + " each");
+#ifdef TB_MODEL
+  // every beat the model gives must have been carried by the stream
+  env.flush_model_input();
+  okm::Beat beat;
+  okm::Beat missing{};
+  long left = 0;
+  while (env.model->pop_beat(beat)) {
+    if (left++ == 0) missing = beat;
+  }
+  if (left > 0) {
+    char text[200];
+    std::snprintf(text, sizeof(text),
+                  "the stream never carried %ld beats of the model, the first is burst %u symbol %u with data %016llx "
+                  "keep %02x last %d user %08x",
+                  left, missing.user & 0xFF, (missing.user >> 8) & 0xFFFF,
+                  static_cast<unsigned long long>(missing.data), missing.keep, missing.last, missing.user);
+    env.check(false, text);
+  }
+#endif
+  if (count > 2) report_rearms(env, bench);
+
+  // +rearm_on_time holds every re-arm ahead of the live beat of the sample before its index
+  if (env.has_plusarg("rearm_on_time")) {
+    for (const Rearm &rearm : env.rearms) {
+      env.check(!rearm.late, "acq.rearm at cycle " + std::to_string(rearm.cycle) + " with resume index " +
+                                 std::to_string(rearm.index) + " came after the live beat of sample " +
+                                 std::to_string(rearm.index - 1));
+    }
+  }
 
   std::string tag = "n" + std::to_string(first.n()) + "_g" + std::to_string(first.guard) + "_to_n" +
                     std::to_string(second.n()) + "_g" + std::to_string(second.guard) + "_gap" + std::to_string(gap);
-  if (third) tag += "_then_gap" + std::to_string(traffic.gaps[2]);
-  const BurstMode *modes[3] = {&first, &second, &second};
+  if (count == 3) tag += "_then_gap" + std::to_string(traffic.gaps[2]);
+  if (chain > 0) tag += "_chain" + std::to_string(chain);
+  const auto &strobes = env.source.strobe_cycle;
+  size_t first_last = before.start + before.burst.tx.size() - 1;
+  uint64_t first_end = first_last < strobes.size() ? strobes[first_last] : 0;
+  std::vector<long> waits = gap_waits(traffic);
   for (int b = 0; b < count; b++) {
+    const BurstMode &mode = traffic.modes[b];
+    const PlacedBurst &placed = bench.bursts[b];
     BurstLatency latency = latency_of(env.scoreboard.latency, b);
-    uint64_t target = 8 * static_cast<uint64_t>(modes[b]->n() + modes[b]->guard);
+    uint64_t target = 8 * static_cast<uint64_t>(mode.n() + mode.guard);
     std::string name = "gap_" + tag + "_burst" + std::to_string(b);
     env.measures.push_back(name + "_symbol0_cycles " + std::to_string(latency.symbol0));
     env.measures.push_back(name + "_later_cycles " + std::to_string(latency.later));
     std::printf("burst %d: latency symbol 0 %llu, later symbols %llu cycles, target %llu\n", b,
                 static_cast<unsigned long long>(latency.symbol0), static_cast<unsigned long long>(latency.later),
                 static_cast<unsigned long long>(target));
-    env.check(latency.count == modes[b]->nsym, "burst " + std::to_string(b) + ": latency of " +
-                                                   std::to_string(latency.count) + " of " +
-                                                   std::to_string(modes[b]->nsym) + " symbols measured");
-    // runs aimed at the restart of the sums report the latency inside the gap, which the inside runs hold,
-    // and a burst whose fine window ends T or more after the burst before it is held to the target
+    env.check(latency.count == mode.nsym, "burst " + std::to_string(b) + ": latency of " +
+                                              std::to_string(latency.count) + " of " + std::to_string(mode.nsym) +
+                                              " symbols measured");
+
+    // cycles counted from the strobe of the first burst's last sample
+    if (latency.count > 0) {
+      std::printf("burst %d: last LLR at cycle %llu, %lld after burst 0 ends", b,
+                  static_cast<unsigned long long>(latency.last_cycle),
+                  static_cast<long long>(latency.last_cycle) - static_cast<long long>(first_end));
+    } else {
+      std::printf("burst %d: no LLR", b);
+    }
+    if (b > 0) {
+      size_t symbol0_end = placed.start + placed.burst.symbol_end[0] - bench.rx.backoff;
+      size_t last_end = placed.start + placed.burst.symbol_end.back() - bench.rx.backoff;
+      if (last_end < strobes.size()) {
+        uint64_t due0 = strobes[symbol0_end] + target;
+        uint64_t due = strobes[last_end] + target;
+        std::printf(", data symbol 0 due by %llu (%lld after burst 0 ends), last data symbol due by %llu (%lld)",
+                    static_cast<unsigned long long>(due0),
+                    static_cast<long long>(due0) - static_cast<long long>(first_end),
+                    static_cast<unsigned long long>(due),
+                    static_cast<long long>(due) - static_cast<long long>(first_end));
+      }
+    }
+    std::printf("\n");
+
+    // runs aimed at bursts inside the gap report their latency, which the inside runs hold, and a burst whose
+    // fine window ends at or after the end of its gap is held to the target
     if (env.has_plusarg("latency_report") && b >= 1) {
-      long after = 4L * (traffic.gaps[b] + fine_window_end(*modes[b]));
-      long cycles = gap_cycles(*modes[b - 1], *modes[b]);
-      std::printf("burst %d: fine window ends %ld cycles after burst %d, T = %ld cycles\n", b, after, b - 1, cycles);
-      if (after < cycles) continue;
+      long after_previous = 4L * (traffic.gaps[b] + fine_window_end(mode));
+      std::printf("burst %d: fine window ends %ld cycles after burst %d, T = %ld cycles, burst %d waits %ld cycles, "
+                  "so burst %d waits %ld\n",
+                  b, after_previous, b - 1, gap_cycles(traffic.modes[b - 1], mode), b - 1, waits[b - 1], b, waits[b]);
+      if (waits[b] > 0) continue;
     }
     env.check(latency.symbol0 <= target && latency.later <= target,
               "burst " + std::to_string(b) + " over its " + std::to_string(target) + "-cycle latency target");

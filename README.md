@@ -129,8 +129,8 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | The paired static-channel runs at w = 0 and CHANGE = 4, settings the channel estimator chapter does not recommend, lose 2.7 to 18.4 dB against the long training alone (top.sync_static) | limit | The chapter's Settings table gives w and c for each word length and chip level, and its recommended settings give 0.00 dB with no change sent (top.sync_static/rec_*). |
 | top.sync/stall_lag_fall_24_n64_g0_k1_l31 and stall_early_12_n64_g0_k1_l31 no longer reach their state, a hold of `sync_taps` after a fall of the reference lag | test cannot reach its state | The channel estimator now takes the next word's taps during the word phase, and no tap of these runs is held. A complete word still waits while the word ahead sends its changes (channel estimator chapter, Sync words), and no run was written to reach that wait at the top level. The unit bench of the sync path reaches it in every run. |
 | The word phase floors each tap to an integer before the reference sum, which biases the angle by up to 3.1 degrees when the strongest tap is 32 units | weakness | Found in the review. Rounding instead would halve it and was not built. |
-| A burst inside the gap after a larger burst re-arms only once the plan half is free, so a burst whose short training ends before the late resume is lost: after a 2,048-point burst the detector decides again 337 samples past the resume index, and a third burst 4 or 200 samples after the second is never detected (top.gap/third_n2048_d16_gap4, gap200, d64_gap4, d64_gap200) | burst lost, blocks the release | The framer holds one accepted burst at its hand-over, so while the second burst waits there for the plan half no detection can be taken. A receiver without that hold would detect the third burst. The float64 receiver was not run on these bursts. The design equals the model, which takes the late re-arm from the testbench. A queue of accepted bursts at the hand-over, each with its search result, fine estimate and anchor, is the change in view, and it needs a review of the ring margin for the bursts held behind it. |
-| A burst that follows a burst inside the gap of a larger burst misses the latency target although its fine window ends past the gap T after the burst before it: 4,077 cycles for data symbol 0 when it starts 300 samples after a 64-point burst that followed a 2,048-point burst, and 1,277 cycles at 1,000 samples, against 512 (top.gap/third_n2048_d16_gap300, d64_gap300, d16_gap1000, d64_gap1000) | specification | The framer chapter's Gap between bursts counts T from the last sample of the burst before, and does not cover a burst before that is itself still held by a larger one. Every LLR arrives and equals the model. |
+| A burst inside the gap after a larger burst re-arms only once the plan half is free, so a burst whose short training ends before the late resume is lost: after a 2,048-point burst the detector decides again 337 samples past the resume index, a third burst 4, 200 or 300 samples after the second is never detected, and six of twelve 64-point bursts sent 4 samples apart after a 2,048-point burst are lost (top.gap/third_n2048_d16_gap4, gap200, d64_gap4, d64_gap200, top.gap/queue_\*, top.gap/chain_\*) | burst lost, blocks the release | The framer holds one accepted burst at its hand-over, so while the second burst waits there for the plan half no detection can be taken. A receiver without that hold would detect the third burst. The float64 receiver was not run on these bursts. In the third and chain runs the design equals the model, which takes the late re-arm from the testbench. The queue runs give the model every re-arm at its index, so the third burst's beats are missing from the stream. A queue of accepted bursts at the hand-over, each with its search result, fine estimate and anchor, is the change in view, and it needs a review of the ring margin for the bursts held behind it. |
+| A burst that follows a burst inside the gap of a larger burst misses the latency target although its fine window ends past the gap T after the burst before it: 4,077 cycles for data symbol 0 when it starts 300 samples after a 64-point burst that followed a 2,048-point burst, and 1,277 cycles at 1,000 samples, against 512 (top.gap/third_n2048_d16_gap300, d64_gap300, d16_gap1000, d64_gap1000) | specification | The framer chapter's Gap between bursts counts T from the last sample of the burst before, and does not cover a burst before that is itself still held by a larger one. Every LLR arrives and equals the model. top.gap counts T from that last sample moved later by the wait of the burst before it, under which these runs report their latency only and pass, and a third burst placed at the end of that gap meets the target (top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap, 477 and 475 cycles). |
 | In the sync-word matrix, 31-chip words with w = 0 lose bits from the first refresh on, at K = 1 and 8, R = 1 and 16, one and two antennas (top.sync/k1_l31_r1_w0 and five more runs, bit error rates 0.0043 to 0.024 for QPSK at 35 dB against 0.002) | limit | The channel estimator chapter recommends w = 5 for 31-chip words, and the w = 5 cells pass. The design equals the model beat by beat. |
 | Two one-antenna runs of the sync-word matrix lose bits to their four-tap channel before or without a refresh (top.sync/k8_l127_r1_w0_one_antenna 0.0025, k64_l255_r16_w5_one_antenna 0.0093, QPSK at 35 dB against 0.002) | limit | The loss is the long-training estimate's on the drawn channel. The design equals the model beat by beat. |
 | The model ends the front end's freeze at a fixed sample after the re-arm, which is exact only at low sample rates | model gap | It matters only with DC removal or the AGC on across a re-arm. |
