@@ -748,3 +748,46 @@ Two changes were reviewed together after their RTL: the detector makes no detect
      - low
      - Not built. Listed in the README's known issues.
      - None
+
+Hand-over queue
+---------------
+
+A 64-point burst that starts right after a 2,048-point burst waited at the framer's hand-over until the plan half was free, and its re-arm was formed only there, so a third burst 4 or 200 samples behind it was never detected. Accepted bursts and end markers now enter a queue of eight in detection order, and the newest one is re-armed at E + 16 while it waits. The plan was reviewed before its RTL, and the RTL was written while the review ran. The reviewer found the re-arm sound in every order of queue re-arm, plan-half re-arm, abort, rejection, timeout and reset, and found the rows below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - No top-level run sent a burst behind a burst waiting at the hand-over.
+     - high
+     - The hand-over queue.
+     - top.gap/queue_*, third_* (DETECT_COUNT 2 of 3 before the queue), unit.framer tail runs (a re-arm while a later burst waits)
+   * - A 10-symbol burst with K = 1, L = 31 on a second bank after a one-antenna 2,048-point burst, a short burst behind it and a recommitted first bank: the next 2,048-point burst's acquisition pass runs for about 3,400 samples, and a sync job due meanwhile waits for it, so the earlier burst's last data job and the queued burst's copy 1 leave the ring and both are aborted.
+     - medium
+     - Not built. The hazard exists without the queue for a burst of about 20 symbols, and the queue lets the later pass start sooner. Listed in the README's known issues.
+     - None
+   * - The gap rule counted T from the previous burst's last sample even when that burst itself waited, which no design can meet, because LLRs leave in burst order.
+     - medium
+     - The framer chapter states that the rule holds after a burst that met it, and every run inside the gap stays held to the target and listed.
+     - top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap (pass at the gap), third_*, queue_* (listed)
+   * - Depth: ten bursts can wait (plan half, queue and acquisition half), about one burst more than the shortest bursts need behind a 2,048-point burst, and the channel estimator's copy-2 wait adds to each burst's service time. Under a held stream the queue turns missed detections into bursts that overrun.
+     - low
+     - The chain runs hold the shortest bursts. No bound is derived, and the held-stream outcome is listed.
+     - top.gap/chain_*
+   * - A later burst's COARSE_CFO can be reported before the FIRST_PATH of a burst still in the queue.
+     - low
+     - Stated in the interface chapter.
+     - None
+   * - The fine timing unit could take the distance d from the framer with each sync job instead of keeping ten searches, and the record could re-read the mode from the locked bank (about 130 bits instead of about 300).
+     - low
+     - Not built. Listed as area.
+     - None
+   * - When a full queue holds an accepted burst past 2^31 samples, the queue's walker starts late and reads E - 1 as not yet arrived.
+     - low
+     - Not built. Listed.
+     - None
+

@@ -419,7 +419,7 @@ DONE_COUNT, ABORT_COUNT and REJECT_COUNT count end markers as they leave the pac
 Status values
 ~~~~~~~~~~~~~
 
-Every status register is loaded when the unit behind it reports a new value, and holds it until the next report or a hard reset. Values of a burst are reported in this order: COARSE_CFO after the plateau fall, then FIRST_PATH, PEAK_INDEX and PEAK_MAGNITUDE together when the burst is accepted and handed to the symbol plan (the hand-over), then FINE_CFO, then SNR and NOISE_VAR after the long training, and during the data symbols LOOP_FREQ, the slips and the sync words. A rejected detection reports COARSE_CFO at most and leaves the others as they were.
+Every status register is loaded when the unit behind it reports a new value, and holds it until the next report or a hard reset. Values of a burst are reported in this order, and a later burst's COARSE_CFO can come before them while the burst waits at the framer's hand-over: COARSE_CFO after the plateau fall, then FIRST_PATH, PEAK_INDEX and PEAK_MAGNITUDE together when the burst is accepted and handed to the symbol plan (the hand-over), then FINE_CFO, then SNR and NOISE_VAR after the long training, and during the data symbols LOOP_FREQ, the slips and the sync words. A rejected detection reports COARSE_CFO at most and leaves the others as they were.
 
 .. list-table::
    :header-rows: 1

@@ -754,22 +754,18 @@ Every second burst arrives complete and equal to the model, and at the gap of th
 
 Every passing run is equal to the model in every stream beat, equalized subcarrier and status register. On the design before the re-arm index every 20 MSps run but close_after_n2048_d16 differed from the model, because the detector resumed at the live sample of the pulse's cycle. top.range/pre_echo_below_ratio_n2048 and top.gap/inside_n2048_d64 now equal the model, and the second is listed only for the latency inside the gap. Before the correlator feeder ended a rejected pass once its reads had drained, the burst after the rejection at 1.25 MSps with D = 64 was detected and estimated but never handed over, so it stayed open and the detector stayed busy, also on the design before the re-arm index. At that rate the rejection came before the pass had read the ring word after its last search sample, and the pass waited for that word.
 
-.. list-table:: Third burst after a 64-point burst inside the gap of a 2,048-point burst (top.gap, ``make test``)
+.. list-table:: Bursts behind a 64-point burst inside the gap of a 2,048-point burst (top.gap, ``make test``)
    :header-rows: 1
    :widths: 28 72
 
    * - Run
      - Result
-   * - third_n2048_d16_gap4, third_n2048_d16_gap200
-     - The second burst's re-arm pulses 347 samples after its resume index r = 13,536 has arrived, and the detector decides again from 13,873. The third burst, starting 4 and 200 samples after the second, is never detected (DETECT_COUNT 2), in the design and the model alike (listed)
-   * - third_n2048_d64_gap4, third_n2048_d64_gap200
-     - The same with D = 64 in the first burst, r = 14,016 and decisions from 14,353 (listed)
-   * - third_n2048_d16_gap300, third_n2048_d64_gap300
-     - The third burst's short training passes the late resume, and it is detected 15 samples after it (13,888 and 14,368) and received whole, equal to the model. Its fine window ends 2,352 cycles after the second burst, past T, but data symbol 0 leaves 4,077 cycles after its last sample and later symbols up to 3,948, against 512 (listed)
-   * - third_n2048_d16_gap1000, third_n2048_d64_gap1000
-     - Detected after the late resume and received whole. The fine window ends 5,152 cycles after the second burst, and data symbol 0 leaves 1,277 cycles after its last sample and later symbols up to 1,148, against 512 (listed)
-
-Before the model followed a late re-arm, the gap4 and gap200 runs differed from the model in DETECT_COUNT and the status registers, because the model resumed at r and detected the third burst (at 13,559 in third_n2048_d16_gap4). With ``+model_rearm_on_time``, which gives the model every re-arm at its index as before, third_n2048_d16_gap300 detects the third burst at 13,859 in the model against 13,888 in the design, and 93 of its LLR beats, COARSE_CFO and FINE_CFO differ.
+   * - third_* and queue_* (third burst 4, 200, 300 and 1,000 samples after the second, D = 16 and 64, G = 256 and 512)
+     - The second burst is re-armed at its plan end while it waits in the hand-over queue, 14 samples ahead of its index, and all three bursts are detected and received in full, equal to the model. The third burst's data symbol 0 leaves 1,277 to 5,901 cycles after its last sample, against 512, behind the 2,048-point burst's LLRs (listed). Without the queue the third burst was never detected at 4 and 200 samples (DETECT_COUNT 2).
+   * - queue_d16_c_at_gap, queue_d64_c_at_gap
+     - The third burst placed where its gap ends, counted from the second burst's last sample moved later by that burst's own wait, meets the target (475 and 477 cycles for data symbol 0).
+   * - chain_n2048_sts5_12, chain_n2048_sts6_10, chain_n2048_one_antenna_sts5_12
+     - The shortest 64-point bursts 4 samples apart behind the 2,048-point burst, 11 and 13 bursts in all, are all detected and received in full, equal to the model. Latency as above (listed).
 
 .. list-table:: Corner cases at the top level
    :header-rows: 1

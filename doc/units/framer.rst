@@ -3,7 +3,7 @@ Derotator and symbol framer
 
 The framer (``ok_framer``) turns a detection into the timing plan of a burst and cuts the plan's jobs from the ring buffers. It has a plan sequencer and two read engines. The correlator feeder reads both antennas at once for the acquisition pass (the LTS search and the fine frequency estimate) and the sync-word correlations. The FFT feeder reads the FFT jobs, antenna 0 then antenna 1, and is the only source of FFT input. Each engine has a derotator that evaluates the one NCO phase function of the burst, so every job of a burst shares one phase reference.
 
-The sequencer has two halves. The acquisition half follows the detector and runs the acquisition pass, which streams the LTS search and the lag-N products of the fine frequency estimate from just behind the live samples. The plan half issues the FFT jobs and the end marker. An accepted burst moves from the first half to the second with its fine estimate when the plan half is idle, so the acquisition of a new burst can overlap the remaining jobs of the previous one. Both LTS copies are read after the fine estimate and derotated by the coarse plus fine frequency, so the copies and the data symbols share one phase reference.
+The sequencer has two halves. The acquisition half follows the detector and runs the acquisition pass, which streams the LTS search and the lag-N products of the fine frequency estimate from just behind the live samples. The plan half issues the FFT jobs and the end marker. An accepted burst leaves the first half with its fine estimate through a hand-over queue of ``HANDOVER_DEPTH`` = 8 bursts, and the plan half takes the oldest one when it is idle, so the acquisition of new bursts can overlap the remaining jobs of earlier ones. Both LTS copies are read after the fine estimate and derotated by the coarse plus fine frequency, so the copies and the data symbols share one phase reference.
 
 Ports
 -----
@@ -114,7 +114,7 @@ The plan ends at E = W + B + N for the last data symbol's window W, one past the
 
    E = S1 + 2N + N_{sym}(N + G) + \lfloor (N_{sym} - 1) / K \rfloor L + \Sigma
 
-where the sync term is zero when Nsym, L or K is zero and Σ is the correction decided so far. A found word with a nonzero shift counts from the cycle its result is taken until the correction of its data symbol is decided, and a slip from the cycle it is applied. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived, E is known and the fine estimate has been sent, with ``acq.rearm_index`` = E + 16 (End of a burst). The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
+where the sync term is zero when Nsym, L or K is zero and Σ is the correction decided so far. A found word with a nonzero shift counts from the cycle its result is taken until the correction of its data symbol is decided, and a slip from the cycle it is applied. E is known Nsym + 5 cycles after the hand-over. ``acq.rearm`` pulses in the cycle after the first cycle in which sample E - 1 has arrived and E is known, with ``acq.rearm_index`` = E + 16 (End of a burst). A burst that still waits in the hand-over queue when E - 1 arrives is re-armed there in the same way, with E worked out from its own search result Nsym + 5 cycles after it entered the queue and Σ = 0, because no correction is decided before the plan half takes a burst. The detector holds from a detection to its re-arm, so only the newest burst can be waiting for one. A burst taken by the plan half in the cycle of that re-arm is not re-armed again. The re-arm does not wait for the last data job to be issued, because the FFT can hold jobs back for longer than the gap to the next burst. A correction that is applied after the re-arm still moves the remaining windows but not the re-arm, which has already been given.
 
 Sync words
 ----------
@@ -378,7 +378,7 @@ Every burst gets exactly one end marker, and ``acq.rearm`` pulses once per burst
      - END_ABORT
      - no status pulse, ``acq.rearm`` when the burst leaves the acquisition half
 
-A burst that is rejected or aborted in the acquisition half leaves it as soon as the outcome is decided, with its end marker owed. The framer holds one owed marker, and the plan half takes it as the burst's hand-over when it is idle, ahead of any accepted burst. While a marker is still owed, a second burst whose outcome is decided stays in the acquisition half until the first has been taken.
+A burst that is rejected or aborted in the acquisition half leaves it as soon as the outcome is decided, and its end marker enters the hand-over queue. Accepted bursts and markers share the queue in the order of their detections, and the plan half takes each marker as that burst's hand-over. While the queue is full, a burst whose outcome is decided stays in the acquisition half, and its re-arm waits until it has left.
 
 An end marker of any kind is issued only while no sync result is owed. A found word's result is given in the cycle after the channel estimator accepts its tap 31, so every tap of the burst has been accepted on ``sync_taps`` before the marker is issued, and the marker reaches the channel estimator later still, through the FFT. The fine timing unit has also finished the job that read the burst's bank, so the marker cannot free a bank that is still being read. For END_DONE the results of all words have been taken anyway. After an abort the marker can wait for a correlation job that was issued before the decision: the rest of its L + 63 beats, the 244 cycles of its result and every cycle in which one of its taps waits for the channel estimator. The framer drops every CIR set that arrives meanwhile, so the channel estimator can send its changes and take the waiting taps. No correlator job is issued during the wait.
 
@@ -405,11 +405,11 @@ For a coarse rejection or a search outcome, ``acq.rearm`` pulses in the cycle af
 
 The lead keeps the pulse ahead of the live beat of sample X + 15. The ring word that holds X - 1 is complete at most 22 cycles after the strobe of its last sample, which lies at most 3 samples after X - 1, so the pulse leads that live beat by at least 13 sample periods less 18 cycles (34 cycles at 20 MSps). After a timeout the pulse comes at most 4 cycles after ``acq.timeout``, when no marker is owed, which is 38 cycles after the live beat of T and 26 cycles ahead of that of T + 16 at 20 MSps. At the highest input rate a coarse rejection is decided at least 80 cycles and a search outcome at least 64 cycles before the ring word that holds X - 1 is complete.
 
-The pulse comes after the live beat of X + 15 only when the burst cannot leave in time: a marker is already owed, a sync job of the previous burst held the correlator feeder and the search came late, or the burst is accepted but its hand-over waits for the plan half beyond the live beat of E + 15. The last case is that of every burst that starts inside the gap T of Gap between bursts and ends before the plan half is free. The detector then resumes from a sample that depends on the back end (burst detector chapter, Re-arm).
+The pulse comes after the live beat of X + 15 only when the burst cannot leave in time: the hand-over queue is full, or a sync job of the previous burst held the correlator feeder and the search came late. The detector then resumes from a sample that depends on the back end (burst detector chapter, Re-arm).
 
 For a burst that ends in the acquisition half, the framer keeps the arrival of X - 1 once seen while the burst waits to leave, so that a wait of more than half the index range cannot hide it. When ``wr_index`` - (X + 16), as a signed 32-bit number, is 2^30 or more or below -2^30 at the pulse, the index is ``wr_index`` + 16 instead of X + 16, so the detector is never given a sample that reads as lying in the future.
 
-A burst keeps the plan half until its end marker has been accepted. After the re-arm at the plan end, the acquisition half can take the next detection, run its acquisition pass and hold the result at the hand-over while the FFT still holds jobs of the old burst. FFT jobs therefore stay in sample order, and the next burst's jobs follow the old burst's end marker. The next burst's copy 1 job waits for the hand-over, so a long hold can push it out of the ring. The next burst is then aborted by the rules in Overrun. Gap between bursts gives the gap from which the hold costs no latency.
+A burst keeps the plan half until its end marker has been accepted. After the re-arm at the plan end, the acquisition half can take the next detection, run its acquisition pass and put the result into the hand-over queue while the FFT still holds jobs of the old burst. FFT jobs therefore stay in sample order, and the next burst's jobs follow the old burst's end marker. The next burst's copy 1 job waits for the hand-over, so a long hold can push it out of the ring. The next burst is then aborted by the rules in Overrun. Gap between bursts gives the gap from which the hold costs no latency.
 
 Status
 ------
@@ -436,7 +436,7 @@ Status
 Reset
 -----
 
-Reset returns both halves and both engines to idle, drops any burst in flight, the owed end marker, any CIR set held, any pending sync job and any fine angle in progress, and clears the loop-update and sync-result queues. ``job.valid``, ``corr.valid``, ``acq.rearm``, ``cir.ready`` and every status pulse are low during reset, and ``cir.ready`` stays low in the first cycle after it. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
+Reset returns both halves and both engines to idle, drops any burst in flight, the hand-over queue, any CIR set held, any pending sync job and any fine angle in progress, and clears the loop-update and sync-result queues. ``job.valid``, ``corr.valid``, ``acq.rearm``, ``cir.ready`` and every status pulse are low during reset, and ``cir.ready`` stays low in the first cycle after it. The feeder starts offering bubbles at the first clock edge that samples ``rst_n`` high, and a detection is taken from that edge on.
 
 Latency
 -------
@@ -473,4 +473,4 @@ The jobs of a new burst follow the end marker of the previous one, and a change 
 
    T = \max\left(2^{a'} N' + \delta (N' + 64) + 300, \; 4 N' + 500, \; \sigma (L' + 520 - 4(N' + G'))\right)
 
-cycles after the last sample of the previous burst has arrived, where N', G', L' and a' are the size, guard, word length and antenna flag of the previous burst, δ is 1 when the two sizes differ and 0 otherwise, and σ is 1 when the previous burst has sync words and 0 otherwise. The first term is the previous burst's last job, end marker and drain in the FFT feeder. The second bounds the time until its last data symbol has left the back end, which top.latency measures at most 4N' + 150 cycles for the later symbols at every size. The third is the last sync word's read and result, which the end marker waits for. The latency target holds for the new burst when the last sample of its fine window arrives T cycles or more after the last sample of the previous burst, which at 20 MSps is T/4 samples (2,173 samples after a 2,048-point burst, 1,149 after a 1,024-point burst, 189 after a 64-point burst of the same size). A burst that arrives inside the gap keeps all its LLRs, and only its latency is over the target.
+cycles after the last sample of the previous burst has arrived, where N', G', L' and a' are the size, guard, word length and antenna flag of the previous burst, δ is 1 when the two sizes differ and 0 otherwise, and σ is 1 when the previous burst has sync words and 0 otherwise. The first term is the previous burst's last job, end marker and drain in the FFT feeder. The second bounds the time until its last data symbol has left the back end, which top.latency measures at most 4N' + 150 cycles for the later symbols at every size. The third is the last sync word's read and result, which the end marker waits for. The latency target holds for the new burst when the last sample of its fine window arrives T cycles or more after the last sample of the previous burst, which at 20 MSps is T/4 samples (2,173 samples after a 2,048-point burst, 1,149 after a 1,024-point burst, 189 after a 64-point burst of the same size). The rule holds for a burst whose previous burst met it too. A burst that arrives inside the gap keeps all its LLRs, and only its latency is over the target, and the bursts behind it that arrive before the gap of the earlier burst has ended miss the target as well, because LLRs leave in burst order. Up to eight bursts wait in the hand-over queue and one more in the acquisition half, which holds the shortest 64-point bursts the detector takes (5 repeats of D = 16 and one data symbol, 4 samples apart) behind a two-antenna 2,048-point burst (top.gap chain runs).

@@ -179,7 +179,7 @@ The first path of a found word is the earliest lag f from max(0, q - S) to q wit
 
 which is the rule of the search. A stronger later path does not move the timing.
 
-The two rules work on different correlations, so on a static channel the word's first path and the search's can lie two samples or more apart. The word is therefore also measured against the search's own reference. The unit keeps, for each of the last two search jobs, its burst id and the distance d from its first path to its peak, in candidates (d = 0 for a rejected search). With d taken from the later of the two searches whose burst id is the sync job's (d = 0 when neither is), q - d is the place that the word's peak gives the search's first path. The later match is always the burst's own search, although ids wrap at 256. A burst's sync jobs come after its search, and while the burst holds the framer's plan half the framer keeps at most one owed end marker and one burst in its acquisition half, far fewer than the 255 detections that lie before the next burst with the same id. The word's reference lag is the median
+The two rules work on different correlations, so on a static channel the word's first path and the search's can lie two samples or more apart. The word is therefore also measured against the search's own reference. The unit keeps, for each of the last ``HANDOVER_DEPTH`` + 2 = 10 search jobs, its burst id and the distance d from its first path to its peak, in candidates (d = 0 for a rejected search). With d taken from the latest of these searches whose burst id is the sync job's (d = 0 when none is), q - d is the place that the word's peak gives the search's first path. The later match is always the burst's own search, although ids wrap at 256. A burst's sync jobs come after its search, and while the burst holds the framer's plan half at most eight later bursts wait in the framer's hand-over queue and one in its acquisition half, so its own search is among the ten kept, and far fewer than the 255 detections that lie before the next burst with the same id. The word's reference lag is the median
 
 .. math::
 

@@ -87,7 +87,7 @@ Each figure was measured by the named test under the named make target, two ante
 
 The burst detection and false detection rows use one bank setting at 20 MSps: N = 64, G = 16, D = 16 with 10 repeats of the short training, a DET_THRESHOLD of 0.3, a rise dwell of 16 and a fall dwell of 8 samples, and a DET_MIN_POWER of 4,096. The AGC and DC removal are off, and the gain stays at GAIN_INIT = 40, the RF model's unity step. The noise has a power of 22,607 (150 LSB RMS) per antenna sample in every run, 6 dB below a signal of 300 LSB RMS, so the mean noise-only R over both antennas and 2D samples is 1.45 million and DET_MIN_POWER is 0.0028 times it. A burst counts as detected when `gain_freeze` rises between its first sample and the end of its long training.
 
-A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). Such a burst re-arms only once the plan half is free, 347 samples after its resume index has arrived after a 2,048-point burst, and the detector decides again 337 samples past that index, in the design and the model alike (`make test`, top.gap/third_*). A third burst that starts 300 or 1,000 samples after it is received whole, but its data symbol 0 leaves 4,077 and 1,277 cycles after its last sample although its fine window ends past the gap after the second burst, and one that starts 4 or 200 samples after it is lost (both listed below).
+A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). A burst that waits at the hand-over is re-armed at its plan end from the hand-over queue, so bursts behind it are detected: a third burst 4 to 1,000 samples after a 64-point burst that followed a 2,048-point burst, and chains of 10 and 12 of the shortest 64-point bursts behind it, are all received in full and equal to the model, and miss only the latency target (`make test`, top.gap/third_*, queue_*, chain_*).
 
 Loops on and off, 256-QAM at 30 dB, equalized EVM of the RTL against the float64 receiver running its own loops on the same samples:
 
@@ -129,8 +129,12 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | The paired static-channel runs at w = 0 and CHANGE = 4, settings the channel estimator chapter does not recommend, lose 2.7 to 18.4 dB against the long training alone (top.sync_static) | limit | The chapter's Settings table gives w and c for each word length and chip level, and its recommended settings give 0.00 dB with no change sent (top.sync_static/rec_*). |
 | top.sync/stall_lag_fall_24_n64_g0_k1_l31 and stall_early_12_n64_g0_k1_l31 no longer reach their state, a hold of `sync_taps` after a fall of the reference lag | test cannot reach its state | The channel estimator now takes the next word's taps during the word phase, and no tap of these runs is held. A complete word still waits while the word ahead sends its changes (channel estimator chapter, Sync words), and no run was written to reach that wait at the top level. The unit bench of the sync path reaches it in every run. |
 | The word phase floors each tap to an integer before the reference sum, which biases the angle by up to 3.1 degrees when the strongest tap is 32 units | weakness | Found in the review. Rounding instead would halve it and was not built. |
-| A burst inside the gap after a larger burst re-arms only once the plan half is free, so a burst whose short training ends before the late resume is lost: after a 2,048-point burst the detector decides again 337 samples past the resume index, a third burst 4, 200 or 300 samples after the second is never detected, and six of twelve 64-point bursts sent 4 samples apart after a 2,048-point burst are lost (top.gap/third_n2048_d16_gap4, gap200, d64_gap4, d64_gap200, top.gap/queue_\*, top.gap/chain_\*) | burst lost, blocks the release | The framer holds one accepted burst at its hand-over, so while the second burst waits there for the plan half no detection can be taken. A receiver without that hold would detect the third burst. The float64 receiver was not run on these bursts. In the third and chain runs the design equals the model, which takes the late re-arm from the testbench. The queue runs give the model every re-arm at its index, so the third burst's beats are missing from the stream. A queue of accepted bursts at the hand-over, each with its search result, fine estimate and anchor, is the change in view, and it needs a review of the ring margin for the bursts held behind it. |
-| A burst that follows a burst inside the gap of a larger burst misses the latency target although its fine window ends past the gap T after the burst before it: 4,077 cycles for data symbol 0 when it starts 300 samples after a 64-point burst that followed a 2,048-point burst, and 1,277 cycles at 1,000 samples, against 512 (top.gap/third_n2048_d16_gap300, d64_gap300, d16_gap1000, d64_gap1000) | specification | The framer chapter's Gap between bursts counts T from the last sample of the burst before, and does not cover a burst before that is itself still held by a larger one. Every LLR arrives and equals the model. top.gap counts T from that last sample moved later by the wait of the burst before it, under which these runs report their latency only and pass, and a third burst placed at the end of that gap meets the target (top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap, 477 and 475 cycles). |
+| A burst that waits at the framer's hand-over can delay a sync job of the burst ahead of it: with a later 2,048-point burst's acquisition pass running about 3,400 samples, a due sync job waits for the pass, and the earlier burst's last data job and the waiting burst's copy 1 can leave the ring and be aborted (design review, Hand-over queue) | weakness | Found in the review of the hand-over queue. No run covers it. Letting a due sync job go ahead once the pass has sent its search is the change in view. |
+| The hand-over queue holds eight bursts and the acquisition half one more. The shortest 64-point bursts 4 samples apart behind a two-antenna 2,048-point burst fit (top.gap/chain_*), but no bound is derived, and under a held stream the queue turns missed detections into bursts that overrun | weakness | Found in the review. |
+| A later burst's COARSE_CFO can be reported before the FIRST_PATH, PEAK_* and FINE_CFO of a burst waiting in the hand-over queue | limit | Stated in the interface chapter. Reporting them when the burst enters the queue would keep each burst's values together. |
+| The hand-over queue stores the whole mode and search result of each burst (about 300 bits, 8 entries) and the fine timing unit keeps ten searches | area | The mode could be re-read from the locked bank and d sent with each sync job. Not built. |
+| When a full queue holds an accepted burst for 2^31 samples or more, the queue reads its E - 1 as not yet arrived | weakness | Found in the review. Needs a held stream of 2^31 samples. |
+| Bursts behind a burst inside the gap of a larger burst miss the latency target while the larger burst's gap lasts: 1,277 to 5,901 cycles for data symbol 0 after a 2,048-point burst, against 512 (top.gap/third_*, queue_*, chain_*) | limit | One shared FFT, and LLRs leave in burst order. Every burst is detected and received in full and equal to the model. The framer chapter's gap rule holds after a burst that met it, and a third burst at that gap meets the target (top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap). |
 | In the sync-word matrix, 31-chip words with w = 0 lose bits from the first refresh on, at K = 1 and 8, R = 1 and 16, one and two antennas (top.sync/k1_l31_r1_w0 and five more runs, bit error rates 0.0043 to 0.024 for QPSK at 35 dB against 0.002) | limit | The channel estimator chapter recommends w = 5 for 31-chip words, and the w = 5 cells pass. The design equals the model beat by beat. |
 | Two one-antenna runs of the sync-word matrix lose bits to their four-tap channel before or without a refresh (top.sync/k8_l127_r1_w0_one_antenna 0.0025, k64_l255_r16_w5_one_antenna 0.0093, QPSK at 35 dB against 0.002) | limit | The loss is the long-training estimate's on the drawn channel. The design equals the model beat by beat. |
 | The model ends the front end's freeze at a fixed sample after the re-arm, which is exact only at low sample rates | model gap | It matters only with DC removal or the AGC on across a re-arm. |
@@ -144,6 +148,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | A faded band of pilots at 10 dB can slip the pilot unwrap by a whole turn, and the symbol's post is then wrong | weakness | Such a symbol is not reliable, so the loops freeze on it. The pilot chapter states it. |
 | The pilot list must be loaded in increasing frequency order for the stated slope range | weakness | No commit rule checks it. |
 | Timing after placement: `ok_fft` missed by 1.83 ns from its `job.header` input through the job handshake into the engine, under the earlier unit SDC on the RTL at the start of this round and before the flow's timing repair (`make place-unit`). Its register-to-register paths meet 12.5 ns | timing not closed | The FFT now takes job beats through an input register, which cuts the cone from the job inputs from 55 to 11 generic gates (`dv/unit/fft/depth.tcl`) at the cost of one cycle of latency. It was not placed again. The framer, the fine timing unit and the channel estimator were never placed. The framer's longest generic path is now a product stage of a derotator multiplier (54 gates, 45 outside the multipliers, `dv/unit/framer/depth.tcl`), unchecked by placement. `make synth` finished on the whole design (worst slack -261.95 ns on the unbuffered reset net, no register-to-register figure). |
+| The equalizer on db8e85a (`make place-unit UNIT=ok_eq`, slow corner, before timing repair, 107,570 cells, 1.44 mm2) meets 12.5 ns from register to register by 1.766 ns but misses its unit budget from `store.channel[27]` into the unpacker's exponent register by 0.774 ns (26 cells) and from `rst_n` to `data_bins.ready` by 0.692 ns (4 cells) | timing not closed | `data_bins.ready` depends on reset through logic, a path from an input to an output that the budgets give 4.25 ns. Not changed in the RTL yet. |
 | Register file on 788a7a0: `psel` and `penable` reach `done`, which enables every register write, and miss by 0.117 and 0.157 ns through 14 cells after the 6.25 ns APB input delay (`make place-unit UNIT=ok_regs`, slow corner, before timing repair) | timing not closed | In the access phase the protocol holds both inputs high, so `done` can be formed from `in_transfer` and `pready` alone. `done` is now formed that way (`rtl/regs/ok_regs.sv`), and the unit was not placed again on that RTL. Placed with the same change on a copy of `rtl/` (`make place-unit UNIT=ok_regs RTL_FILELIST=...`), `psel` and `penable` met by 3.753 and 4.307 ns, and the `cfg.list_rd_addr` miss of that placement is 1.616 ns. `prdata` now leaves a register and meets the clock by 5.0 ns. |
 | Register file on 788a7a0: `cfg.list_rd_addr` into the PILOT_LIST read register misses the unit budget by 0.808 ns through 18 cells (`make place-unit UNIT=ok_regs`) | timing not closed | The FFT drives the address from a register, so the block path keeps most of the FFT's share. Only `make time-joined` with a placed `ok_fft` can show it. |
 | The unit budgets add up to one period for a path through at most one unit between its registers. The packer passes `datapath_rst_n` into `llrs.ready` and the demapper passes `llrs.ready` into `symbols.ready`, which makes a chain of two | limit | Only the register file, the detector and the front end were timed together (`make time-joined`). The handshakes `job.ready`, `fft_bins.ready`, `data_bins.ready` and `corr_ring.req_valid` lie between units that were not placed under these budgets and were not measured. |
