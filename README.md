@@ -46,7 +46,7 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 
 ## Use
 
-The test command is `make lint test elab coverage formal mutants COVERAGE=1`. `.ci/run` installs what it needs and runs these targets in two make calls, `make -k lint elab formal` on two jobs beside `make -k test coverage mutants COVERAGE=1` on every core. With `COVERAGE=1` the tests are built with line, branch and user coverage and keep their data, and `make coverage` then merges and checks that data, so the suite runs once. A clean clone of commit f8fad2e ran `.ci/run` with an empty HOME in 20.4 minutes (1,226 s) on eight cores: 615 runs passed with the 23 listed failures, coverage (97.0% of lines, 98.3% of branches, 169 of 169 cover points), lint, elab and formal (15 of 15) passed, and 29 mutants were killed with M29 and M30 waived as proved equivalent. The build folder peaked at 20.8 GB in the same run on commit 8ac97b3. The tools are Verilator 5.052 with `verilator_coverage`, slang, Verible, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and ml-dtypes, ccache for the Verilator builds, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
+The test command is `make lint test elab coverage formal mutants COVERAGE=1`. `.ci/run` installs what it needs and runs these targets in two make calls, `make -k lint elab formal` on two jobs beside `make -k test coverage mutants COVERAGE=1` on every core. With `COVERAGE=1` the tests are built with line, branch and user coverage and keep their data, and `make coverage` then merges and checks that data, so the suite runs once. A clean clone of commit f60f834 ran `.ci/run` with an empty HOME in 13.4 minutes (805 s) on eight cores: 617 runs passed with the 34 listed failures and the 13 extended groups skipped for `make test-extended`, coverage (97.1% of lines, 98.2% of branches, 169 of 169 cover points), lint, elab and formal (15 of 15) passed, and 29 mutants were killed with M29 and M30 waived as proved equivalent. The build folder of that run held 20 GB at its end. The tools are Verilator 5.052 with `verilator_coverage`, slang, Verible, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and ml-dtypes, ccache for the Verilator builds, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
 
 | Target | What it does |
 |---|---|
