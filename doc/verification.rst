@@ -765,7 +765,9 @@ Every passing run is equal to the model in every stream beat, equalized subcarri
    * - queue_d16_c_at_gap, queue_d64_c_at_gap
      - The third burst placed where its gap ends, counted from the second burst's last sample moved later by that burst's own wait, meets the target (475 and 477 cycles for data symbol 0).
    * - chain_n2048_sts5_12, chain_n2048_sts6_10, chain_n2048_one_antenna_sts5_12
-     - The shortest 64-point bursts 4 samples apart behind the 2,048-point burst, 11 and 13 bursts in all, are all detected and received in full, equal to the model. Latency as above (listed).
+     - 64-point bursts of 5 and 6 repeats and one data symbol, 4 samples apart behind the 2,048-point burst, 11 and 13 bursts in all, are all detected and received in full, equal to the model. Data symbol 0 of the first takes 7,151 and 7,215 cycles (5,167 with one antenna), each later burst takes 690 to 756 cycles less, and the eighth to eleventh meets the target (listed).
+
+Every top.gap run also holds each burst to 8(N + G) cycles plus its wait w of the framer chapter (Gap between bursts), worked from the gaps and the bursts ahead of it, and every burst of every run is within it. The smallest margin of a waiting burst is 863 cycles (inside_n512).
 
 .. list-table:: Corner cases at the top level
    :header-rows: 1

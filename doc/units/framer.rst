@@ -473,4 +473,10 @@ The jobs of a new burst follow the end marker of the previous one, and a change 
 
    T = \max\left(2^{a'} N' + \delta (N' + 64) + 300, \; 4 N' + 500, \; \sigma (L' + 520 - 4(N' + G'))\right)
 
-cycles after the last sample of the previous burst has arrived, where N', G', L' and a' are the size, guard, word length and antenna flag of the previous burst, δ is 1 when the two sizes differ and 0 otherwise, and σ is 1 when the previous burst has sync words and 0 otherwise. The first term is the previous burst's last job, end marker and drain in the FFT feeder. The second bounds the time until its last data symbol has left the back end, which top.latency measures at most 4N' + 150 cycles for the later symbols at every size. The third is the last sync word's read and result, which the end marker waits for. The latency target holds for the new burst when the last sample of its fine window arrives T cycles or more after the last sample of the previous burst, which at 20 MSps is T/4 samples (2,173 samples after a 2,048-point burst, 1,149 after a 1,024-point burst, 189 after a 64-point burst of the same size). The rule holds for a burst whose previous burst met it too. A burst that arrives inside the gap keeps all its LLRs, and only its latency is over the target, and the bursts behind it that arrive before the gap of the earlier burst has ended miss the target as well, because LLRs leave in burst order. Up to eight bursts wait in the hand-over queue and one more in the acquisition half, which holds the shortest 64-point bursts the detector takes (5 repeats of D = 16 and one data symbol, 4 samples apart) behind a two-antenna 2,048-point burst (top.gap chain runs).
+cycles after the last sample of the previous burst has arrived, where N', G', L' and a' are the size, guard, word length and antenna flag of the previous burst, δ is 1 when the two sizes differ and 0 otherwise, and σ is 1 when the previous burst has sync words and 0 otherwise. The first term is the previous burst's last job, end marker and drain in the FFT feeder. The second bounds the time until its last data symbol has left the back end, which top.latency measures at most 4N' + 150 cycles for the later symbols at every size. The third is the last sync word's read and result, which the end marker waits for. The latency target holds for the new burst when the last sample of its fine window arrives T cycles or more after the last sample of the previous burst, which at 20 MSps is T/4 samples (2,173 samples after a 2,048-point burst, 1,149 after a 1,024-point burst, 189 after a 64-point burst of the same size). A burst whose fine window ends earlier keeps all its LLRs, and only its latency is over the target. LLRs leave in burst order, so a burst that waits also delays the bursts behind it. The wait of burst b is at most
+
+.. math::
+
+   w_b = \max\left(0, \; w_{b-1} + T_b - \Delta_b\right)
+
+cycles, where T_b is the gap above for the burst before it, Δ_b is the number of cycles from the last sample of the burst before it to the last sample of burst b's fine window, and w_(b-1) is the wait of the burst before it, zero for a burst that met the rule. Every data symbol of burst b then leaves within 8(N + G) + w_b cycles of its last sample. The target therefore holds for a burst whose previous burst met it, and it is missed by a burst inside the gap and by every burst behind a burst that waited, until the waits come back to zero. For 64-point bursts of 4 repeats of D = 16, G = 0 and one data symbol behind a two-antenna 2,048-point burst, the first one 0 to 3 samples after it waits up to 7,924 cycles, so its data symbol 0 leaves within 8,436 cycles. The bound is loose for a chain of short bursts, because T counts the whole back end of the burst before, while the jobs of the next burst overlap it. In such a chain each later burst waits about the FFT and back-end time of the bursts ahead of it less the time between arrivals. Up to eight bursts wait in the hand-over queue and one more in the acquisition half, which holds 64-point bursts of 5 repeats of D = 16 and one data symbol, 4 samples apart, behind a two-antenna 2,048-point burst (top.gap chain runs).

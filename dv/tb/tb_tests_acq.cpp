@@ -217,9 +217,9 @@ int test_gap(Env &env) {
     std::string name = "gap_" + tag + "_burst" + std::to_string(b);
     env.measures.push_back(name + "_symbol0_cycles " + std::to_string(latency.symbol0));
     env.measures.push_back(name + "_later_cycles " + std::to_string(latency.later));
-    std::printf("burst %d: latency symbol 0 %llu, later symbols %llu cycles, target %llu\n", b,
-                static_cast<unsigned long long>(latency.symbol0), static_cast<unsigned long long>(latency.later),
-                static_cast<unsigned long long>(target));
+    std::printf("burst %d: latency symbol 0 %llu, later symbols %llu cycles, target %llu, bound with its wait %llu\n",
+                b, static_cast<unsigned long long>(latency.symbol0), static_cast<unsigned long long>(latency.later),
+                static_cast<unsigned long long>(target), static_cast<unsigned long long>(target + waits[b]));
     env.check(latency.count == mode.nsym, "burst " + std::to_string(b) + ": latency of " +
                                               std::to_string(latency.count) + " of " + std::to_string(mode.nsym) +
                                               " symbols measured");
@@ -246,6 +246,11 @@ int test_gap(Env &env) {
       }
     }
     std::printf("\n");
+
+    // a burst that waits is held to the framer chapter's bound on its wait
+    env.check(latency.symbol0 <= target + waits[b] && latency.later <= target + waits[b],
+              "burst " + std::to_string(b) + " over its " + std::to_string(target) + "-cycle target plus its wait of " +
+                  std::to_string(waits[b]) + " cycles");
 
     // the second burst's latency inside the gap is held by the inside runs, so these runs report it; every later
     // burst is held to the target, and a miss inside its gap is listed

@@ -87,7 +87,7 @@ Each figure was measured by the named test under the named make target, two ante
 
 The burst detection and false detection rows use one bank setting at 20 MSps: N = 64, G = 16, D = 16 with 10 repeats of the short training, a DET_THRESHOLD of 0.3, a rise dwell of 16 and a fall dwell of 8 samples, and a DET_MIN_POWER of 4,096. The AGC and DC removal are off, and the gain stays at GAIN_INIT = 40, the RF model's unity step. The noise has a power of 22,607 (150 LSB RMS) per antenna sample in every run, 6 dB below a signal of 300 LSB RMS, so the mean noise-only R over both antennas and 2D samples is 1.45 million and DET_MIN_POWER is 0.0028 times it. A burst counts as detected when `gain_freeze` rises between its first sample and the end of its long training.
 
-A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). A burst that waits at the hand-over is re-armed at its plan end from the hand-over queue, so bursts behind it are detected: a third burst 4 to 1,000 samples after a 64-point burst that followed a 2,048-point burst, and chains of 10 and 12 of the shortest 64-point bursts behind it, are all received in full and equal to the model, and miss only the latency target (`make test`, top.gap/third_*, queue_*, chain_*).
+A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). A burst that waits at the hand-over is re-armed at its plan end from the hand-over queue, so bursts behind it are detected: a third burst 4 to 1,000 samples after a 64-point burst that followed a 2,048-point burst, and chains of 10 and 12 of the shortest 64-point bursts behind it, are all received in full and equal to the model, and miss only the latency target, within the framer chapter's bound on their wait (`make test`, top.gap/third_*, queue_*, chain_*).
 
 Loops on and off, 256-QAM at 30 dB, equalized EVM of the RTL against the float64 receiver running its own loops on the same samples:
 
@@ -134,12 +134,11 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | A later burst's COARSE_CFO can be reported before the FIRST_PATH, PEAK_* and FINE_CFO of a burst waiting in the hand-over queue | limit | Stated in the interface chapter. Reporting them when the burst enters the queue would keep each burst's values together. |
 | The hand-over queue stores the whole mode and search result of each burst (about 300 bits, 8 entries) and the fine timing unit keeps ten searches | area | The mode could be re-read from the locked bank and d sent with each sync job. Not built. |
 | When a full queue holds an accepted burst for 2^31 samples or more, the queue reads its E - 1 as not yet arrived | weakness | Found in the review. Needs a held stream of 2^31 samples. |
-| Bursts behind a burst inside the gap of a larger burst miss the latency target while the larger burst's gap lasts: 1,277 to 5,901 cycles for data symbol 0 after a 2,048-point burst, against 512 (top.gap/third_*, queue_*, chain_*) | limit | One shared FFT, and LLRs leave in burst order. Every burst is detected and received in full and equal to the model. The framer chapter's gap rule holds after a burst that met it, and a third burst at that gap meets the target (top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap). |
 | In the sync-word matrix, 31-chip words with w = 0 lose bits from the first refresh on, at K = 1 and 8, R = 1 and 16, one and two antennas (top.sync/k1_l31_r1_w0 and five more runs, bit error rates 0.0043 to 0.024 for QPSK at 35 dB against 0.002) | limit | The channel estimator chapter recommends w = 5 for 31-chip words, and the w = 5 cells pass. The design equals the model beat by beat. |
 | Two one-antenna runs of the sync-word matrix lose bits to their four-tap channel before or without a refresh (top.sync/k8_l127_r1_w0_one_antenna 0.0025, k64_l255_r16_w5_one_antenna 0.0093, QPSK at 35 dB against 0.002) | limit | The loss is the long-training estimate's on the drawn channel. The design equals the model beat by beat. |
 | The model ends the front end's freeze at a fixed sample after the re-arm, which is exact only at low sample rates | model gap | It matters only with DC removal or the AGC on across a re-arm. |
 | A bank committed after a burst becomes active only once the input has delivered the sample before the re-arm index, so a stopped input leaves it committed | limit | Stated for software in the interface chapter. No run stops the input. |
-| A 64-point burst inside the gap after a larger burst leaves data symbol 0 1,045 cycles (after 512 points) and 6,911 cycles (after 2,048 points) after its last sample, against 512 (top.gap/inside_n512, inside_n2048, inside_n2048_d64) | limit | One shared FFT. Every LLR arrives and equals the model, and the detector restarts on the re-arm index after a change of D. The framer chapter gives the gap from which the target holds, and the at-gap runs meet it. |
+| The latency target is missed by a burst inside the gap of the burst before it and by every burst behind a burst that has not met the gap rule (framer chapter, Gap between bursts), until the waits of these bursts come back to zero. Each of their data symbols leaves within 8(N + G) + w cycles of its last sample, where w is that chapter's wait, worked burst by burst from the gap T and the bursts ahead. For 64-point bursts of 4 repeats of D = 16, G = 0 and one data symbol behind a two-antenna 2,048-point burst, the first one's bound is 8,436 cycles against 512, and each later one's bound is 28 to 36 cycles less when they follow 4 to 6 samples apart. Measured in `make test`, top.gap: data symbol 0 of the first 64-point burst after a two-antenna 2,048-point burst takes 6,892 to 7,215 cycles (5,167 with one antenna) and after a 512-point burst 1,045 cycles. A burst behind it takes up to 6,525 cycles, and in chains of 64-point bursts 4 samples apart each later burst takes 690 to 756 cycles less, so the eighth to eleventh of them meets the target (inside_*, third_*, queue_*, chain_*). Every run also holds each burst to its bound | limit | One shared FFT, and LLRs leave in burst order. Every burst is detected and received in full and equal to the model. The bound is loose for chains of short bursts, because T counts the whole back end of the burst before. A burst placed at the end of its wait meets the target (top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap). |
 | The first-symbol budget at N = 64, G = 0 holds only while the fall dwell plus D plus the window margin stays within about 44 samples | limit | Stated in the framer chapter. No top-level run places the fall that late. |
 | top.sync/abort_with_sets_held never reaches its precondition, a CIR set held by the framer and the next in the product at the overrun | test cannot reach its state | A held output stream stops the sync jobs with the data jobs, as the framer chapter states. top.sync/abort_with_sets_held_forced reaches the state with a poisoned data read and passes. |
 | The float64 receiver resumes 48 samples after a coarse rejection's fall where the design resumes 64 samples after it | reference differs | With 64 the float coarse word of top.pre_echo/above_ratio_n2048_d16 takes two long-training terms and aliases (+3.03 dB), which would hold the design to nothing. The top.pre_echo check bounds the design against the float receiver only from one side. |
