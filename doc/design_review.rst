@@ -772,8 +772,8 @@ A 64-point burst that starts right after a 2,048-point burst waited at the frame
      - None
    * - The gap rule counted T from the previous burst's last sample even when that burst itself waited, which no design can meet, because LLRs leave in burst order.
      - medium
-     - The framer chapter states that the rule holds after a burst that met it, and every run inside the gap stays held to the target and listed.
-     - top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap (pass at the gap), third_*, queue_* (listed)
+     - The framer chapter states the wait of each burst, worked from T and the wait of the burst before it, and bounds every data symbol by the target plus that wait. Every run inside the gap stays held to the target and listed, and every top.gap run is held to the bound.
+     - top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap (pass at the gap), third_*, queue_*, chain_* (listed for the target, within the bound)
    * - Depth: ten bursts can wait (plan half, queue and acquisition half), about one burst more than the shortest bursts need behind a 2,048-point burst, and the channel estimator's copy-2 wait adds to each burst's service time. Under a held stream the queue turns missed detections into bursts that overrun.
      - low
      - The chain runs hold the shortest bursts. No bound is derived, and the held-stream outcome is listed.
