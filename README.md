@@ -87,7 +87,7 @@ Each figure was measured by the named test under the named make target, two ante
 
 The burst detection and false detection rows use one bank setting at 20 MSps: N = 64, G = 16, D = 16 with 10 repeats of the short training, a DET_THRESHOLD of 0.3, a rise dwell of 16 and a fall dwell of 8 samples, and a DET_MIN_POWER of 4,096. The AGC and DC removal are off, and the gain stays at GAIN_INIT = 40, the RF model's unity step. The noise has a power of 22,607 (150 LSB RMS) per antenna sample in every run, 6 dB below a signal of 300 LSB RMS, so the mean noise-only R over both antennas and 2D samples is 1.45 million and DET_MIN_POWER is 0.0028 times it. A burst counts as detected when `gain_freeze` rises between its first sample and the end of its long training.
 
-A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). A burst that waits at the hand-over is re-armed at its plan end from the hand-over queue, so bursts behind it are detected: a third burst 4 to 1,000 samples after a 64-point burst that followed a 2,048-point burst, and chains of 10 and 12 of the shortest 64-point bursts behind it, are all received in full and equal to the model, and miss only the latency target (`make test`, top.gap/third_*, queue_*, chain_*).
+A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). A burst that waits at the hand-over is re-armed at its plan end from the hand-over queue, so bursts behind it are detected: a third burst 4 to 1,000 samples after a 64-point burst that followed a 2,048-point burst, and chains of 10 and 12 of the shortest 64-point bursts behind it, are all received in full and equal to the model, and miss only the latency target, within the framer chapter's bound on their wait (`make test`, top.gap/third_*, queue_*, chain_*).
 
 Loops on and off, 256-QAM at 30 dB, equalized EVM of the RTL against the float64 receiver running its own loops on the same samples:
 
@@ -134,12 +134,11 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | A later burst's COARSE_CFO can be reported before the FIRST_PATH, PEAK_* and FINE_CFO of a burst waiting in the hand-over queue | limit | Stated in the interface chapter. Reporting them when the burst enters the queue would keep each burst's values together. |
 | The hand-over queue stores the whole mode and search result of each burst (about 300 bits, 8 entries) and the fine timing unit keeps ten searches | area | The mode could be re-read from the locked bank and d sent with each sync job. Not built. |
 | When a full queue holds an accepted burst for 2^31 samples or more, the queue reads its E - 1 as not yet arrived | weakness | Found in the review. Needs a held stream of 2^31 samples. |
-| Bursts behind a burst inside the gap of a larger burst miss the latency target while the larger burst's gap lasts: 1,277 to 5,901 cycles for data symbol 0 after a 2,048-point burst, against 512 (top.gap/third_*, queue_*, chain_*) | limit | One shared FFT, and LLRs leave in burst order. Every burst is detected and received in full and equal to the model. The framer chapter's gap rule holds after a burst that met it, and a third burst at that gap meets the target (top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap). |
 | In the sync-word matrix, 31-chip words with w = 0 lose bits from the first refresh on, at K = 1 and 8, R = 1 and 16, one and two antennas (top.sync/k1_l31_r1_w0 and five more runs, bit error rates 0.0043 to 0.024 for QPSK at 35 dB against 0.002) | limit | The channel estimator chapter recommends w = 5 for 31-chip words, and the w = 5 cells pass. The design equals the model beat by beat. |
 | Two one-antenna runs of the sync-word matrix lose bits to their four-tap channel before or without a refresh (top.sync/k8_l127_r1_w0_one_antenna 0.0025, k64_l255_r16_w5_one_antenna 0.0093, QPSK at 35 dB against 0.002) | limit | The loss is the long-training estimate's on the drawn channel. The design equals the model beat by beat. |
 | The model ends the front end's freeze at a fixed sample after the re-arm, which is exact only at low sample rates | model gap | It matters only with DC removal or the AGC on across a re-arm. |
 | A bank committed after a burst becomes active only once the input has delivered the sample before the re-arm index, so a stopped input leaves it committed | limit | Stated for software in the interface chapter. No run stops the input. |
-| A 64-point burst inside the gap after a larger burst leaves data symbol 0 1,045 cycles (after 512 points) and 6,911 cycles (after 2,048 points) after its last sample, against 512 (top.gap/inside_n512, inside_n2048, inside_n2048_d64) | limit | One shared FFT. Every LLR arrives and equals the model, and the detector restarts on the re-arm index after a change of D. The framer chapter gives the gap from which the target holds, and the at-gap runs meet it. |
+| The latency target is missed by a burst inside the gap of the burst before it and by every burst behind a burst that has not met the gap rule (framer chapter, Gap between bursts), until the waits of these bursts come back to zero. Each of their data symbols leaves within 8(N + G) + w cycles of its last sample, where w is that chapter's wait, worked burst by burst from the gap T and the bursts ahead. For 64-point bursts of 4 repeats of D = 16, G = 0 and one data symbol behind a two-antenna 2,048-point burst, the first one's bound is 8,436 cycles against 512, and each later one's bound is 28 to 36 cycles less when they follow 4 to 6 samples apart. Measured in `make test`, top.gap: data symbol 0 of the first 64-point burst after a two-antenna 2,048-point burst takes 6,892 to 7,215 cycles (5,167 with one antenna) and after a 512-point burst 1,045 cycles. A burst behind it takes up to 6,525 cycles, and in chains of 64-point bursts 4 samples apart each later burst takes 690 to 756 cycles less, so the eighth to eleventh of them meets the target (inside_*, third_*, queue_*, chain_*). Every run also holds each burst to its bound | limit | One shared FFT, and LLRs leave in burst order. Every burst is detected and received in full and equal to the model. The bound is loose for chains of short bursts, because T counts the whole back end of the burst before. A burst placed at the end of its wait meets the target (top.gap/queue_d16_c_at_gap, queue_d64_c_at_gap). |
 | The first-symbol budget at N = 64, G = 0 holds only while the fall dwell plus D plus the window margin stays within about 44 samples | limit | Stated in the framer chapter. No top-level run places the fall that late. |
 | top.sync/abort_with_sets_held never reaches its precondition, a CIR set held by the framer and the next in the product at the overrun | test cannot reach its state | A held output stream stops the sync jobs with the data jobs, as the framer chapter states. top.sync/abort_with_sets_held_forced reaches the state with a poisoned data read and passes. |
 | The float64 receiver resumes 48 samples after a coarse rejection's fall where the design resumes 64 samples after it | reference differs | With 64 the float coarse word of top.pre_echo/above_ratio_n2048_d16 takes two long-training terms and aliases (+3.03 dB), which would hold the design to nothing. The top.pre_echo check bounds the design against the float receiver only from one side. |
@@ -149,6 +148,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | The pilot list must be loaded in increasing frequency order for the stated slope range | weakness | No commit rule checks it. |
 | Timing after placement: `ok_fft` missed by 1.83 ns from its `job.header` input through the job handshake into the engine, under the earlier unit SDC on the RTL at the start of this round and before the flow's timing repair (`make place-unit`). Its register-to-register paths meet 12.5 ns | timing not closed | The FFT now takes job beats through an input register, which cuts the cone from the job inputs from 55 to 11 generic gates (`dv/unit/fft/depth.tcl`) at the cost of one cycle of latency. It was not placed again. The framer, the fine timing unit and the channel estimator were never placed. The framer's longest generic path is now a product stage of a derotator multiplier (54 gates, 45 outside the multipliers, `dv/unit/framer/depth.tcl`), unchecked by placement. `make synth` finished on the whole design (worst slack -261.95 ns on the unbuffered reset net, no register-to-register figure). |
 | The equalizer on db8e85a (`make place-unit UNIT=ok_eq`, slow corner, before timing repair, 107,570 cells, 1.44 mm2) meets 12.5 ns from register to register by 1.766 ns but misses its unit budget from `store.channel[27]` into the unpacker's exponent register by 0.774 ns (26 cells) and from `rst_n` to `data_bins.ready` by 0.692 ns (4 cells) | timing not closed | `data_bins.ready` depends on reset through logic, a path from an input to an output that the budgets give 4.25 ns. Not changed in the RTL yet. |
+| The fine timing unit on 13608d5 (`make place-unit UNIT=ok_timing`, slow corner, before timing repair, 149,720 cells and 1.87 mm2 of standard cells beside four 256 x 64 macros) meets 12.5 ns from register to register by 1.553 ns but misses its unit budget from `corr.header` into the latched `lts_ref` by 0.449 ns (10 cells, 7 of them buffers or inverters, total -4.836 ns). Hold at the fast corner with an ideal clock misses by 0.295 ns into a magnitude macro's data input | timing not closed | The header is latched on the job's first beat, which the budgets give a share of the period as an input path. The hold figure comes before the clock tree. Not changed in the RTL. |
 | Register file on 788a7a0: `psel` and `penable` reach `done`, which enables every register write, and miss by 0.117 and 0.157 ns through 14 cells after the 6.25 ns APB input delay (`make place-unit UNIT=ok_regs`, slow corner, before timing repair) | timing not closed | In the access phase the protocol holds both inputs high, so `done` can be formed from `in_transfer` and `pready` alone. `done` is now formed that way (`rtl/regs/ok_regs.sv`), and the unit was not placed again on that RTL. Placed with the same change on a copy of `rtl/` (`make place-unit UNIT=ok_regs RTL_FILELIST=...`), `psel` and `penable` met by 3.753 and 4.307 ns, and the `cfg.list_rd_addr` miss of that placement is 1.616 ns. `prdata` now leaves a register and meets the clock by 5.0 ns. |
 | Register file on 788a7a0: `cfg.list_rd_addr` into the PILOT_LIST read register misses the unit budget by 0.808 ns through 18 cells (`make place-unit UNIT=ok_regs`) | timing not closed | The FFT drives the address from a register, so the block path keeps most of the FFT's share. Only `make time-joined` with a placed `ok_fft` can show it. |
 | The unit budgets add up to one period for a path through at most one unit between its registers. The packer passes `datapath_rst_n` into `llrs.ready` and the demapper passes `llrs.ready` into `symbols.ready`, which makes a chain of two | limit | Only the register file, the detector and the front end were timed together (`make time-joined`). The handshakes `job.ready`, `fft_bins.ready`, `data_bins.ready` and `corr_ring.req_valid` lie between units that were not placed under these budgets and were not measured. |
@@ -163,7 +163,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | The PILOT_LIST tables (256 x 12 bits per bank) are flip-flops | area | The RAM wrapper keeps arrays of 4,096 bits or less in flip-flops. |
 | After a commit in the search that changes D (16 to 512) 216 samples before a 1,024-point burst, COARSE_CFO and FINE_CFO differ from the model with the same sum, while every LLR equals it (top.stress_full/seed_1061) | design or model | The interface chapter does not fix to a sample when such a commit takes effect. Not analysed. |
 | Under a held stream a sync-word shift or a loop slip can be decided after sample E - 1 has arrived, so the plan end leaves it out and the burst's last window can be read after the re-arm: a TWO_ANT change of the next bank can then reach the ring inside that window, and the freeze can end before its last samples | weakness | Found in the review of a plan end without corrections (design review, Plan end without corrections), which moved the same risk to bursts without backpressure and was withdrawn. No run combines a held stream, a late correction and a bank change. |
-| The fine timing unit keeps the two latest searches, so a burst re-armed at its plan end while its last data jobs are held can lose its own search to two later ones, and its last words then use d = 0 in the reference-lag median | weakness | Found in the review of the new-burst rule. Not built and not covered by a run. |
+| The fine timing unit keeps the ten latest searches, so a burst re-armed at its plan end while its last data jobs are held can lose its own search to ten later ones, and its last words then use d = 0 in the reference-lag median | weakness | Found in the review of the new-burst rule. Not built and not covered by a run. |
 | The interface chapter gives the outcome of a decision in the cycle of a close at 15 open bursts, but not the latency from a burst's end marker at the stream output to the first decided sample that sees the lower count | weakness | Found in the review of the open-burst bound. A short training whose rise dwell ends close to that close can be detected or not, and the chapter does not bound the window. |
 | A write that clears AGC_ENABLE within about 4 cycles before a sample's AGC step forces the gain at once in the design, while the model still applies that step, so the settle counts can differ | weakness | Found by reading the front end after settings were taken per sample. No run covers it. |
 | top.id_wrap_full/restage_one_antenna: the burst after the id wrap, one antenna at 18 dB with SMOOTH_EN, SMOOTH_COEF 0x08102880 and BACKOFF 6, equals the model beat for beat but loses 45 of 1,728 bits | failing test | Not analysed. The two-antenna twin passes. |
