@@ -194,7 +194,11 @@ def receive(rx, mode, search_start, search_stop):
     rotated = rx * np.exp(-2j * np.pi * coarse * index)
 
     # LTS timing and first path
-    first = fall - d - mode.fall
+    # The window starts a margin before the nominal end of the short training, because the fall comes late more
+    # often than early. A first path past the limit comes from a lock on copy 2 or an early fall and rejects the burst.
+    margin = min(d, (n - d - g) // 4)
+    limit = (g + d + margin + n) // 2
+    first = fall - d - mode.fall - margin
     # the correlator reference is sign-quantized, as loaded into LTS_REF
     start = mode.lts_time[np.arange(64) % n]
     reference = np.where(start.real < 0, -1.0, 1.0) + 1j * np.where(start.imag < 0, -1.0, 1.0)
@@ -208,6 +212,8 @@ def receive(rx, mode, search_start, search_stop):
         if magnitude[c] >= mode.first_path_ratio * magnitude[peak]:
             s1 = c
             break
+    if s1 > limit:
+        return None
     s1 += first
 
     # fine frequency from the lag-N product over copy 2
