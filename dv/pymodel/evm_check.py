@@ -55,7 +55,8 @@ def receive_burst(rx, record, loops):
 
 def kept(folder, loops):
     """Print KEPT or LOST and the sign error rate of every burst. The signs of I and Q are the
-    bits of BPSK and Gray QPSK, so a burst is kept below the testbench's match limit of 0.25."""
+    bits of BPSK and Gray QPSK and the sign bits of the larger constellations, so a burst is kept
+    below the testbench's match limit of 0.25."""
     bursts = json.loads((folder / "bursts.json").read_text())
     raw = np.fromfile(folder / "samples.i16", dtype=np.int16).reshape(-1, 4).astype(float)
     rx = np.stack([raw[:, 0] + 1j * raw[:, 1], raw[:, 2] + 1j * raw[:, 3]])

@@ -260,6 +260,9 @@ bool wait_for(Env &env, const std::function<bool()> &done, uint64_t cycles);
 // waits until burst index has left the stream or the input has passed its end by gap samples
 bool wait_until_left(Env &env, const Bench &bench, int index, size_t gap);
 
+// the float model's detection and reception of every sent burst on samples.i16, against the bursts the RTL kept
+void check_float_kept(Env &env, const Bench &bench);
+
 // tests kept in their own files, added to the dispatcher by name
 void add_range_tests(std::map<std::string, std::function<int(Env &)>> &tests);
 void add_regs_tests(std::map<std::string, std::function<int(Env &)>> &tests);

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <chrono>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -60,8 +61,13 @@ void check_float_evm(Env &env, const Bench &bench, double gap_db) {
   env.check(passed && status == 0, "EVM check against the float model failed");
 }
 
+}  // namespace
+
+namespace tb {
+
 // every burst the float model keeps on the recorded samples must leave the RTL complete
 void check_float_kept(Env &env, const Bench &bench) {
+  auto started = std::chrono::steady_clock::now();
   write_float_inputs(env, bench);
   std::string folder = pymodel_folder();
   env.check(!folder.empty(), "pymodel_path missing, prepare.py did not run");
@@ -107,7 +113,13 @@ void check_float_kept(Env &env, const Bench &bench) {
   env.measures.push_back("rtl_lost_bursts " + std::to_string(rtl_lost));
   env.measures.push_back("both_lost_bursts " + std::to_string(both_lost));
   env.check(missing.empty(), "bursts the float model keeps and the RTL loses:" + missing);
+  std::chrono::duration<double> spent = std::chrono::steady_clock::now() - started;
+  std::printf("float model: %d bursts listed in %.2f s\n", listed, spent.count());
 }
+
+}  // namespace tb
+
+namespace {
 
 // single bursts of one constellation at high SNR
 int test_single(Env &env) {

@@ -139,6 +139,8 @@ int test_gap(Env &env) {
   env.scoreboard.measure_latency = true;
   uint64_t spacing = static_cast<uint64_t>(env.source.period + env.source.jitter);
   env.watchdog = std::max<uint64_t>(env.watchdog, (bench.stream->size() * spacing + 40000) * 9 / 8);
+  bool float_kept = env.has_plusarg("float_kept");
+  if (float_kept) env.source.recorder = std::make_unique<SampleRecorder>("samples.i16");
   bench.start(first);
 
   // staged and committed while the first burst is in flight
@@ -150,6 +152,7 @@ int test_gap(Env &env) {
   env.check(env.source.position() < bench.bursts[1].start, "bank 1 committed after burst 1 began");
 
   bench.drain(static_cast<uint64_t>(env.plusarg("drain", 16000)));
+  env.source.recorder.reset();
 #ifdef TB_MODEL
   // the restart of the sums when D or the antenna count changes at the boundary, against the plan end
   const PlacedBurst &after = bench.bursts[1];
@@ -165,6 +168,7 @@ int test_gap(Env &env) {
   }
 #endif
   bench.check_all_received(ber_limit_for(2));
+  if (float_kept) check_float_kept(env, bench);
   bench.check_last_burst(count - 1, OK_RX_END_KIND_DONE, second.nsym, 1);
   uint32_t detections = bench.read(OK_RX_DETECT_COUNT);
   uint32_t done = bench.read(OK_RX_DONE_COUNT);
