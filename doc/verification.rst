@@ -103,7 +103,7 @@ The ports give no way to preset the sample index, so top.index_wrap deposits a s
 
 The loop runs (``+test=loops``) write FREQ_LOOP_EN, TIME_LOOP_EN and LOOP_GAIN after the bank is staged. After every burst they compare the status with the model (``+status_all``), and check BURST_SLIPS against the drift from the start of LTS copy 1 to the end of the last data symbol: the net count must be within 1 + 6r of it, r being the drift per symbol, and all slips of one sign (EARLY for a positive offset, which compresses the signal in time), and none with the timing loop off. LOOP_FREQ must be zero with the frequency loop off and within 5% of the carrier step after 130 symbols or more. For the EVM the recorded samples of the same bursts, offsets included, go to the float model, which runs its own frequency and timing loops with the enables and gain shifts of the bank, and the equalized EVM of the run must stay within 0.5 dB of the model's. The float loops are the second-order loops of the pilot tracker chapter in double precision, in turns and samples. The update of symbol m takes effect at symbol m + 2, its frequency step with the phase kept continuous at the window start and its slip as a move of that window and every later one. The float model takes the slope from neighbouring pilots and the common phase from the pilots turned back by that slope. A plain pilot sum cancels once the window drifts by a sample or more at 2,048 points. Runs with the loops off only report their EVM and bit errors.
 
-The gap runs (``+test=gap``, ``top.gap``) send one burst of the size under test and then 64-point bursts with G = 0 and D = 16, staged on the other bank and committed while the first burst is in flight. Every burst must leave complete and equal to the model, DETECT_COUNT and DONE_COUNT must equal the number of bursts sent, and the model must have no beat left that the stream did not carry. A burst is held to its latency target when the last sample of its fine window arrives at or after the end of its gap. The test counts the gap T of the framer chapter from the last sample of the burst before, moved later by that burst's own wait, at four cycles a sample. A burst whose fine window ends W cycles before the end of its gap waits W cycles, and the first burst waits none. The first burst carries no sync words, so T is the larger of 2^a' N' + delta (N' + 64) + 300 and 4N' + 500 cycles, worked out by the test from the two modes. A burst inside its gap has its latency reported only (``+latency_report``). Every run prints the cycle of the last LLR of each burst and the cycles by which the first and last data symbols of each later burst are due.
+The gap runs (``+test=gap``, ``top.gap``) send one burst of the size under test and then 64-point bursts with G = 0 and D = 16, staged on the other bank and committed while the first burst is in flight. Every burst must leave complete and equal to the model, DETECT_COUNT and DONE_COUNT must equal the number of bursts sent, and the model must have no beat left that the stream did not carry. A burst is held to its latency target when the last sample of its fine window arrives at or after the end of its gap. The test counts the gap T of the framer chapter from the last sample of the burst before, moved later by that burst's own wait, at four cycles a sample. A burst whose fine window ends W cycles before the end of its gap waits W cycles, and the first burst waits none. The first burst carries no sync words, so T is the larger of 2^a' N' + delta (N' + 64) + 300 and 4N' + 500 cycles, worked out by the test from the two modes. A burst inside its gap has its latency reported only (``+latency_report``). Every run prints the cycle of the last LLR of each burst and the cycles by which the first and last data symbols of each later burst are due. Every run also holds its bursts to the float64 receiver on the same samples (Float64 receiver below).
 
 The at_gap runs place the second burst at the end of its gap after a burst of each size, ceil(T / 4) - (10 D + G + 2N) samples after the first ends (never less than zero). The inside runs start it on the sample after the last sample of the first, inside the gap, and are listed as a known limit. The third runs (``+third_gap``) add a third burst in the second one's mode 4, 200, 300 and 1,000 samples after the second ends, with D = 16 and 64 in the 2,048-point burst. The second burst waits at the hand-over for the plan half, and on the present design its re-arm comes 347 samples after its resume index r has arrived, so the detector decides again only 337 samples past r and the third bursts at 4 and 200 samples are never detected. These runs print every pulse against the model's resume indices and detections.
 
@@ -112,6 +112,28 @@ The queue runs repeat that case with a 2,048-point burst of 6 repeats (G = 512 o
 The re-arm runs check that the detector resumes at the index r of the framer chapter whatever the sample rate. In the rejection runs (``+test=rearm_reject``) a 2,048-point burst (G = 256) is sent as its short training, a stretch of silence and the first 256 samples of copy 1, with the silence placed so that copy 1 lies halfway between the limit Z and the end of the search window. Its search therefore finds a first path past Z and is rejected, and the detector resumes at r = c0 + N + 111. Once the model has the fall, the test adds a burst of the same mode to the samples still ahead of the input, starting ``+offset`` samples from r. With an offset of -3D the next burst's plateau already passes at r, so its rise count starts at r and its detection lies at r + 15 (runs reject_n2048_d16 and d64). The close runs put the first passing sample of the next plateau one sample before r and one sample after it (``+pass_at``, checked against the model), which gives detections at r + 15 and r + 16. In the timeout runs (``+test=rearm_timeout``) the short training has 25 repeats of D = 16 against a fall timeout of 8D, so the detector times out twice, resumes at T + 17 each time with the plateau still passing, and detects again at T + 32. The third detection falls and its burst completes. The bank runs use the gap test with the second burst on the other bank with another D (64 to 16 and 16 to 64, the second burst at 64 and 256 points) starting on the sample after the last sample of a 2,048-point burst. The new D is in force from E + 16, which restarts the sums there. These runs report the second burst's latency without holding it to the target (``+latency_report``), since it starts inside the gap, which top.gap covers. top.rearm_full repeats all of them at 1.25 MSps (``+period=64``), and adds top.range/pre_echo_below_ratio_n2048 at that rate, whose plateau still passes at the resume index r = fall_index + 64 after a coarse rejection. Every run compares every stream beat, every equalized subcarrier and the status registers with the model.
 
 The stress runs (``+test=stress``) draw five to eight bursts on the run's seed. Each burst has its own FFT size (64 to 2,048 points, weighted 30, 20, 20, 15, 10 and 5 from the smallest, and smaller where the run would pass its sample budget of 32,000 samples, 120,000 in top.stress_full), a guard of 0, N/16, N/8, N/4 or any value up to N/4, a repeat length with D + G < N, one or two antennas, a constellation, pilot loops on or off and a back-off up to G. Two bursts in five carry sync words of 31 to 255 chips, with K, R, w, CHANGE and the first-path ratio drawn within the commit rules. One burst in four keeps the mode and bank of the burst before, and every other one is staged on the free bank once the burst before it is detected. Its commit follows at once when the burst before carries an event, and otherwise at a drawn point up to 200 samples before its own burst, so it falls inside the burst before or in the gap. The gaps are 0 to 4 or 100 to 999 samples of noise, lengthened where a staging or an event needs room, at 27 to 33 dB over one to three taps. For each burst the sink is always ready, ready at a drawn rate of 0.35 to 0.95, or stalled for 200 to 3,000 cycles at a time. Every burst but the last may carry one event: SOFT_RESET held for 1 to 300 cycles, a data read overwritten by the overrun module, or a stream held until the ring overruns. The event falls at a drawn share of the data part, inside a word's correlation job or at a refresh. Every stream beat outside a soft reset and every equalized subcarrier is compared with the model. The model has no overrun, so after an abort the test takes the rest of the aborted burst from the model and checks ABORT_INFO, LAST_BURST, ABORT_COUNT, OVERRUN_COUNT and IRQ_STATUS against the symbols the stream carried. The block re-arms at the abort and can detect again in the rest of the burst, which the model is still receiving, and the model's wait at its own re-arm of the burst ends at the block's pulse. LAST_BURST may then hold the rejection of that detection, and a soft reset in the gap restarts the burst ids of both. The counters are compared by what they added since the last reset or abort, and the other status registers after every burst whose end marker is counted before the next begins. The end marker waits for the results of the burst's words, so it can come well after the last symbol. A burst without an event must leave whole, in order and in its own mode, and one cut by an event must carry no more symbols than were sent. A run fails when no burst leaves whole, or when fewer beats were compared with the model than the whole bursts carried. CLIP_EVENTS may lose up to two samples per soft reset (front end chapter). The watchdog allows every sample at 20 MSps, each staging and 80,000 cycles per event, and half as much again.
+
+Float64 receiver
+~~~~~~~~~~~~~~~~
+
+``dv/pymodel/ok_float_rx.py`` is a receiver in NumPy double precision, written from this manual, against which the RTL's losses and errors are bounded. A run that uses it records every accepted ADC sample pair and writes the position, mode and sent points of each burst, and the folder's ``prepare.py`` tells the run where the model is. Each burst is searched in the mode of the bank it was sent on, from 64 samples before its first sample to 2D + ``fall_dwell`` + 256 samples after its short training, so a recording with bursts of both banks is taken burst by burst in the right mode. The model finds the plateau with the bank's threshold and dwells, sums the repeat correlations that are safe by the fall, searches the long training over the framer chapter's search window, with the margin M before the nominal start and a first path past Z rejecting the burst, estimates the channel on both copies derotated by coarse plus fine, and runs the pilot tracker's loops when the bank enables them. It has no re-arm, because every burst gets a search of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Tests
+     - Check against the float model
+   * - top.single_burst/qam16_sco, top.evm
+     - Equalized EVM of the run within 0.5 dB of the model's
+   * - top.loops, top.loops_full, top.pre_echo
+     - The same, with the model running its own loops with the bank's enables and gain shifts
+   * - top.residual_cfo, top.residual_cfo_full, top.gap
+     - Bursts kept. A burst the RTL loses and the model keeps fails the run, and one both lose is counted (MEASURE ``both_lost_bursts``, with ``float_lost_bursts`` and ``rtl_lost_bursts``)
+
+The RTL keeps a burst when it leaves complete and matches its sent bits. The model keeps a burst when fewer than a quarter of the signs of its equalized points are wrong, the testbench's match limit. The signs are every bit of the BPSK and QPSK of top.residual_cfo, and the sign bits of I and Q of the 16-QAM of top.gap, which is enough to tell a burst received (no sign wrong at 35 dB) from one lost (about half wrong). top.gap enables the check with ``+float_kept``, and top.rearm, which shares the gap test, does not run the model.
+
+Without the margin the model's window started 2 samples after copy 1 in both 64-point bursts of top.gap/queue_d16_b3_c200 (G = 0), so the model locked on copy 2 and lost them while the RTL received them. On the recorded samples of every run of top.evm, top.residual_cfo, top.loops and top.pre_echo and of top.single_burst/qam16_sco, the model's output is the same with and without the window. The runs of top.loops_full and top.residual_cfo_full were not repeated with it.
 
 Sync words
 ~~~~~~~~~~
@@ -373,7 +395,7 @@ The figures measured on this tree are below. A run marked as failing stays in th
      - Passes, no burst lost
 
 N = 64 has no D = 64 run, because D + G < N cannot hold there. The figures come from the merge of the design branches, where every run equals the model.
-A burst counts as received when it leaves complete and matches its sent bits. The run records the ADC samples and hands them to the float model, which takes every burst through its own detection, copies derotated by coarse plus fine, and loops. The float model keeps a burst when fewer than a quarter of the signs of its equalized points are wrong, which is the testbench's match limit, since the signs are the bits of the QPSK these runs carry. A burst the RTL loses and the float model keeps fails the run, and one both lose is only counted (MEASURE ``both_lost_bursts``).
+A burst counts as received when it leaves complete and matches its sent bits. Every run holds its bursts to the float64 receiver on the same samples (Float64 receiver above), so a burst the RTL loses and the float model keeps fails the run, and one both lose is only counted.
 
 .. list-table:: Equalized EVM against the float64 model, 30 dB, 256-QAM, G = N/4, RTL minus float in dB
    :header-rows: 1
@@ -766,6 +788,8 @@ Every passing run is equal to the model in every stream beat, equalized subcarri
      - The third burst placed where its gap ends, counted from the second burst's last sample moved later by that burst's own wait, meets the target (475 and 477 cycles for data symbol 0).
    * - chain_n2048_sts5_12, chain_n2048_sts6_10, chain_n2048_one_antenna_sts5_12
      - The shortest 64-point bursts 4 samples apart behind the 2,048-point burst, 11 and 13 bursts in all, are all detected and received in full, equal to the model. Latency as above (listed).
+   * - All 30 runs
+     - The float64 receiver keeps every burst, the 12 and 10 bursts 4 samples apart in the chain runs included, with no sign wrong, so no burst is lost by the RTL, by the float model or by both. The model adds 0.17 to 0.42 s to a run.
 
 .. list-table:: Corner cases at the top level
    :header-rows: 1
