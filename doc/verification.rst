@@ -133,7 +133,7 @@ Float64 receiver
 
 The RTL keeps a burst when it leaves complete and matches its sent bits. The model keeps a burst when fewer than a quarter of the signs of its equalized points are wrong, the testbench's match limit. The signs are every bit of the BPSK and QPSK of top.residual_cfo, and the sign bits of I and Q of the 16-QAM of top.gap, which is enough to tell a burst received (no sign wrong at 35 dB) from one lost (about half wrong). top.gap enables the check with ``+float_kept``, and top.rearm, which shares the gap test, does not run the model.
 
-Without the margin the model's window started 2 samples after copy 1 in both 64-point bursts of top.gap/queue_d16_b3_c200 (G = 0), so the model locked on copy 2 and lost them while the RTL received them. On the recorded samples of every run of top.evm, top.residual_cfo, top.loops and top.pre_echo and of top.single_burst/qam16_sco, the model's output is the same with and without the window. The runs of top.loops_full and top.residual_cfo_full were not repeated with it.
+Without the margin the model's window started 2 samples after copy 1 in both 64-point bursts of top.gap/queue_d16_b3_c200 (G = 0), so the model locked on copy 2 and lost them while the RTL received them. On the recorded samples of every run of top.evm, top.residual_cfo, top.residual_cfo_full, top.loops and top.pre_echo and of top.single_burst/qam16_sco, the model's output is the same with and without the window. The runs of top.loops_full were not repeated with it.
 
 Sync words
 ~~~~~~~~~~
