@@ -116,7 +116,7 @@ The stress runs (``+test=stress``) draw five to eight bursts on the run's seed. 
 Float64 receiver
 ~~~~~~~~~~~~~~~~
 
-``dv/pymodel/ok_float_rx.py`` is a receiver in NumPy double precision, written from this manual, against which the RTL's losses and errors are bounded. A run that uses it records every accepted ADC sample pair and writes the position, mode and sent points of each burst, and the folder's ``prepare.py`` tells the run where the model is. Each burst is searched in the mode of the bank it was sent on, from 64 samples before its first sample to 2D + ``fall_dwell`` + 256 samples after its short training, so a recording with bursts of both banks is taken burst by burst in the right mode. The model finds the plateau with the bank's threshold and dwells, sums the repeat correlations that are safe by the fall, searches the long training over the framer chapter's search window, with the margin M before the nominal start and a first path past Z rejecting the burst, estimates the channel on both copies derotated by coarse plus fine, and runs the pilot tracker's loops when the bank enables them. It has no re-arm, because every burst gets a search of its own.
+``dv/pymodel/ok_float_rx.py`` is a receiver in NumPy double precision, written from this manual, against which the RTL's losses and errors are bounded. A run that uses it records every accepted ADC sample pair and writes the position, mode and sent points of each burst, and the folder's ``prepare.py`` tells the run where the model is. Each burst is searched in the mode of the bank it was sent on, from 64 samples before its first sample to 2D + ``fall_dwell`` + 256 samples after its short training, so a recording with bursts of both banks is taken burst by burst in the right mode. The model finds the plateau with the programmed threshold and dwells, sums the repeat correlations that are safe by the fall, searches the long training over the framer chapter's search window, with the margin M before the nominal start and a first path past Z rejecting the burst, estimates the channel on both copies derotated by coarse plus fine, and runs the pilot tracker's loops when the run enables them. It has no re-arm, because every burst gets a search of its own. The run hands the model one set of receiver settings (back-off, threshold, dwells, first-path ratio and span, loops) for all its bursts, and no sync-word positions, so a bank with settings of its own or a burst with sync words is not yet followed.
 
 .. list-table::
    :header-rows: 1
