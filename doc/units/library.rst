@@ -189,7 +189,7 @@ The real and imaginary parts are computed exactly,
    CONJ_B = 0:  re = a_re*b_re - a_im*b_im    im = a_im*b_re + a_re*b_im
    CONJ_B = 1:  re = a_re*b_re + a_im*b_im    im = a_im*b_re - a_re*b_im
 
-then each part x becomes floor((x + 2^(SHIFT-1)) / 2^SHIFT), which is rounding half up (no rounding when SHIFT is 0), and is saturated to the range -2^(OUT_W-1) to 2^(OUT_W-1) - 1. The outputs are undefined until three enabled cycles have passed after reset. The clamp is ``saturate`` of ``ok_pkg``, which takes a value of up to SATURATE_W = 64 bits and the output width, so OUT_W and the width after the shift must not exceed 64. The FFT's rounding stage (``ok_fft_round``) and the channel estimator's rotation (``ok_chest_rotate``) use the same function.
+then each part x becomes floor((x + 2^(SHIFT-1)) / 2^SHIFT), which is rounding half up (no rounding when SHIFT is 0), and is saturated to the range -2^(OUT_W-1) to 2^(OUT_W-1) - 1. The outputs are undefined until three enabled cycles have passed after reset. The clamp is ``saturate`` of ``ok_pkg``, which takes a value of up to SATURATE_W = 64 bits and the output width, so OUT_W and the width after the shift must not exceed 64. The same function clamps the FFT's rounding stage (``ok_fft_round``) and output scaling (``ok_fft_engine``), the channel estimator's rotation (``ok_chest_rotate``) and smoothing filter (``ok_chest_smooth``), and the equalizer's rotation (``ok_eq_rotate``) and equalized symbol (``ok_eq``).
 
 The sum and difference go through two ``ok_segmented_adder`` instances (a difference is the sum with the inverted operand and a carry in), so the second stage has no carry chain wider than 8 bits. ``dv/unit/cmul/depth.tcl`` measures the stages after the products, with the multipliers cut out, in four configurations (A_W/B_W/OUT_W/SHIFT of 16/16/16/15, and 18/16/35/0, 16/16/33/0 and 16/16/16/14 with CONJ_B). The deepest stage, the sum stage of the 18/16/35/0 configuration, has 26 generic gates, against 52 to 67 with plain adders. Synthesis keeps the products of a part that no user reads, because the propagate flags of the segments carry the ``keep`` attribute, so a user that needs one part (such as an energy |h|^2) must not use ``ok_cmul``.
 

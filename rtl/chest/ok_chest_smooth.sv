@@ -36,9 +36,6 @@ module ok_chest_smooth
   localparam int FIR_W = TERM_W + 2;
   localparam int FIR_SHIFTED_W = FIR_W - COEF_W;
   localparam logic signed [FIR_W-1:0] FIR_HALF = FIR_W'(1 << (COEF_W - 1));
-  localparam logic signed [FIR_SHIFTED_W-1:0] SMOOTH_MAX =
-      FIR_SHIFTED_W'((1 << (SMOOTH_W - 1)) - 1);
-  localparam logic signed [FIR_SHIFTED_W-1:0] SMOOTH_MIN = -SMOOTH_MAX - 1;
   localparam int FP16_PARTS = 2 * NANT;
 
   typedef struct packed {
@@ -119,15 +116,6 @@ module ok_chest_smooth
       return {value[15], 15'h7bff};
     end
     return value;
-  endfunction
-
-  function automatic logic signed [SMOOTH_W-1:0] saturate(logic signed [FIR_SHIFTED_W-1:0] value);
-    if (value > SMOOTH_MAX) begin
-      return SMOOTH_MAX[SMOOTH_W-1:0];
-    end else if (value < SMOOTH_MIN) begin
-      return SMOOTH_MIN[SMOOTH_W-1:0];
-    end
-    return value[SMOOTH_W-1:0];
   endfunction
 
   function automatic logic signed [SMOOTH_W:0] add_parts(logic signed [SMOOTH_W-1:0] re,
@@ -346,8 +334,10 @@ module ok_chest_smooth
     for (int a = 0; a < NANT; a++) begin
       logic signed [SMOOTH_W-1:0] filtered_re;
       logic signed [SMOOTH_W-1:0] filtered_im;
-      filtered_re = saturate(FIR_SHIFTED_W'(total_re[a] >>> COEF_W));
-      filtered_im = saturate(FIR_SHIFTED_W'(total_im[a] >>> COEF_W));
+      filtered_re =
+          SMOOTH_W'(saturate(SATURATE_W'(FIR_SHIFTED_W'(total_re[a] >>> COEF_W)), SMOOTH_W));
+      filtered_im =
+          SMOOTH_W'(saturate(SATURATE_W'(FIR_SHIFTED_W'(total_im[a] >>> COEF_W)), SMOOTH_W));
       filtered[a].re   <= filtered_re;
       filtered[a].im   <= filtered_im;
       filtered_both[a] <= add_parts(filtered_re, filtered_im);

@@ -74,15 +74,6 @@ module ok_eq
     return freq_t'({1'b0, bin});
   endfunction
 
-  function automatic logic signed [EQ_W-1:0] saturate_eq(logic signed [CLAMP_W:0] value);
-    if (value > (CLAMP_W + 1)'(32767)) begin
-      return EQ_W'(32767);
-    end else if (value < -(CLAMP_W + 1)'(32768)) begin
-      return EQ_W'(-32768);
-    end
-    return value[EQ_W-1:0];
-  endfunction
-
   // burst settings, latched when the first beat of a burst reaches the head
   logic settings_valid;
   burst_id_t settings_burst;
@@ -626,9 +617,9 @@ module ok_eq
         rounded = '0;
       end
       if (c == 0) begin
-        equalized19.re <= saturate_eq(rounded);
+        equalized19.re <= EQ_W'(saturate(SATURATE_W'(rounded), EQ_W));
       end else begin
-        equalized19.im <= saturate_eq(rounded);
+        equalized19.im <= EQ_W'(saturate(SATURATE_W'(rounded), EQ_W));
       end
     end
   end

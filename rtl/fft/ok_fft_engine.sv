@@ -258,8 +258,8 @@ module ok_fft_engine
     if (adv) begin
       round_re   <= ROUND_W'(last_re) + (ROUND_W'(1) <<< (shift - 1'b1));
       round_im   <= ROUND_W'(last_im) + (ROUND_W'(1) <<< (shift - 1'b1));
-      out_bin.re <= saturate(round_re >>> shift);
-      out_bin.im <= saturate(round_im >>> shift);
+      out_bin.re <= BIN_W'(saturate(SATURATE_W'(round_re >>> shift), BIN_W));
+      out_bin.im <= BIN_W'(saturate(SATURATE_W'(round_im >>> shift), BIN_W));
     end
   end
 
@@ -272,16 +272,5 @@ module ok_fft_engine
       out_flag   <= round_flag;
     end
   end
-
-  function automatic logic signed [BIN_W-1:0] saturate(logic signed [ROUND_W-1:0] value);
-    localparam logic signed [ROUND_W-1:0] HIGH = ROUND_W'((1 << (BIN_W - 1)) - 1);
-    localparam logic signed [ROUND_W-1:0] LOW = -ROUND_W'(1 << (BIN_W - 1));
-    if (value > HIGH) begin
-      return BIN_W'(HIGH);
-    end else if (value < LOW) begin
-      return BIN_W'(LOW);
-    end
-    return BIN_W'(value);
-  endfunction
 
 endmodule
