@@ -500,7 +500,7 @@ The framer alone was synthesized to generic gates in Yosys 0.69 with its hierarc
 
 Two parts were far above what their datapath needs. The fine angle now runs the 16 iterations of ``ok_cordic`` on one stage, one a cycle, with the same angle and the same 18 cycles (``ok_framer_angle``, 1,775 cells against 11,127), and ``unit.framer_angle`` checks it against the model of ``ok_cordic`` on 20,012 inputs. The FFT feeder's 44-beat buffer and its derotator no longer carry the 32-bit beat index, which the output counts from the window start queued with each job, so the buffer fell from 3,016 to 1,608 flip-flops. The multipliers remain, since every one of them is busy in every cycle of its engine, and the sine tables (four of about 820 cells) cannot be shared because both engines rotate a sample in every cycle.
 
-The feeder's worst path before placement ran into the count of clean data jobs. Measured in generic gates (``synth -flatten`` of ``ok_framer_fft_feeder``, ``dffunmap``, and ``ltp -noff`` on the input cone of ``clean_jobs``), that cone was 17 gates deep, 16 of them the carry chain of its incrementer, so the -29.35 ns over 38 cells (about 1.1 ns a cell) points to unbuffered fanout before placement, such as that of the output handshake, rather than to depth. The flow's path report was not available to confirm the start point. The count is now taken when a job's last beat leaves, from a flag registered with that beat, and the next value is kept ready in a register, which brings the cone to 10 gates with the same marker counts (``unit.framer``, ``top.overrun``). The fine angle's stage measures 30 gates (``ltp -noff`` on ``ok_framer_angle`` alone), against 25 for a stage of ``ok_cordic``, because a variable shift lies ahead of its adders, so it uses 4-bit segments in place of 8. Flattened (``synth -flatten``, ``dffunmap``, ``ltp -noff``), the unit's longest path after these changes is 158 gates, from ``u_plan.symbol`` through the sync-word correction's step into ``u_plan.window``, with several 32-bit sums in series. ABC maps each of them as a ripple chain, which the flow's synthesis does not, so the figure overstates that path, but it is the one to check first when the framer is placed. The framer was not synthesized again by the flow on this RTL.
+The feeder's worst path before placement ran into the count of clean data jobs. Measured in generic gates (``synth -flatten`` of ``ok_framer_fft_feeder``, ``dffunmap``, and ``ltp -noff`` on the input cone of ``clean_jobs``), that cone was 17 gates deep, 16 of them the carry chain of its incrementer, so the -29.35 ns over 38 cells (about 1.1 ns a cell) points to unbuffered fanout before placement, such as that of the output handshake, rather than to depth. The flow's path report was not available to confirm the start point. The count is now taken when a job's last beat leaves, from a flag registered with that beat, and the next value is kept ready in a register, which brings the cone to 10 gates with the same marker counts (``unit.framer``, ``top.overrun``). The fine angle's stage measures 31 gates (``ltp -noff`` on ``ok_framer_angle`` alone), against 26 for a stage of ``ok_cordic``, because a variable shift lies ahead of its adders, so it uses 4-bit segments in place of 8. Flattened (``synth -flatten``, ``dffunmap``, ``ltp -noff``), the unit's longest path after these changes is 158 gates, from ``u_plan.symbol`` through the sync-word correction's step into ``u_plan.window``, with several 32-bit sums in series. ABC maps each of them as a ripple chain, which the flow's synthesis does not, so the figure overstates that path, but it is the one to check first when the framer is placed. The framer was not synthesized again by the flow on this RTL.
 
 The framer was then reworked so that no path between its flip-flops holds a carry chain wider than 8 bits outside its multipliers. Every result comes in the same cycle as before, so neither the reference model nor any latency changed. When a sync word's result is taken, the correction now keeps the word's offset from the correction in force, so the hysteresis test compares that offset with the slip alone, and the moved window is picked from sums formed ahead of the decision. The data symbol whose update is awaited is counted alongside the symbol. Terms that hold for a whole burst or job, such as N, the lead of a sync job and the coarse rotation over N, are registered while they hold, a sum of three terms goes through one carry-save row, and every other wide sum goes through ``ok_segmented_adder``. A position test is the sign of one such sum (``ok_framer_distance``). The low 16 x 16 product of the phase evaluation is formed as four 8 x 8 products. ``dv/unit/framer/depth.tcl`` measures the flattened unit as above, first whole and then with the multipliers cut out as ``dv/unit/cmul/depth.tcl`` does:
 

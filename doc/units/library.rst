@@ -1,7 +1,7 @@
 Library
 =======
 
-The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its ``ok_segmented_adder``, the multiplier on radix-4 digits ``ok_booth_rows``, the sine and cosine table ``ok_sincos``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their shared rounding stages ``ok_fp16_round_pipe`` and their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
+The library in ``rtl/common`` holds the building blocks that every unit shares: the RAM wrappers ``ok_ram_sp`` and ``ok_ram_2p``, the complex multiplier ``ok_cmul``, the vectoring CORDIC ``ok_cordic`` with its stages ``ok_cordic_prerotate`` and ``ok_cordic_iteration`` and the ``ok_segmented_adder``, the multiplier on radix-4 digits ``ok_booth_rows``, the sine and cosine table ``ok_sincos``, the pipelined binary16 operators ``ok_fp16_add_pipe``, ``ok_fp16_mul_pipe``, ``ok_fp16_from_fixed_pipe``, ``ok_fp16_to_fixed_pipe`` and ``ok_fp16_compare_pipe`` with their shared rounding stages ``ok_fp16_round_pipe`` and their package ``ok_fp16_pkg``, and the FIFO ``ok_fifo``. ``rtl/common/common.f`` lists them after the package and the interfaces. Their checkers and bind files are listed in ``rtl/common/common_checkers.f``.
 
 Every clocked module samples on the rising edge of ``clk``. A latency of n cycles means that inputs sampled at one edge (with the enable high, where there is one) appear on the outputs after the n-th such edge, counting the sampling edge as the first.
 
@@ -464,10 +464,69 @@ The angle error comes from the residual rotation after N steps, the rounding of 
      - 0.91 LSB
      - 0.95 LSB
 
+Stage modules
+~~~~~~~~~~~~~
+
+The pre-rotation and one vectoring iteration are modules of their own, ``ok_cordic_prerotate`` and ``ok_cordic_iteration``. Both are combinational and compute exactly the steps of the algorithm above. ``ok_cordic`` registers the pre-rotation and then one iteration per stage. The framer's fine angle (``ok_framer_angle``, framer chapter, Fine frequency) runs the 18/16/16/4/4 iterations on one ``ok_cordic_iteration`` with 4-bit segments, driving ``index`` from its iteration count.
+
+.. list-table:: ``ok_cordic_prerotate`` parameters and ports
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Name
+     - Default or width
+     - Use
+   * - IN_W, XY_GUARD
+     - 16, 4
+     - Input width and G. W = IN_W + 2 + G
+   * - Z_W
+     - 20
+     - Width Z of the angle accumulator
+   * - SEGMENT_W
+     - 8
+     - Segment width of the negations
+   * - x, y
+     - IN_W, signed
+     - Input vector
+   * - x_start, y_start, z_start
+     - W, W, Z
+     - X0, Y0 and A0
+   * - zero
+     - 1
+     - x = y = 0
+
+.. list-table:: ``ok_cordic_iteration`` parameters and ports
+   :header-rows: 1
+   :widths: 20 22 58
+
+   * - Name
+     - Default or width
+     - Use
+   * - XY_W, Z_W
+     - 22, 20
+     - W and Z, with Z at most 48
+   * - INDEX_W
+     - 4
+     - Width of ``index``
+   * - SEGMENT_W
+     - 8
+     - Segment width of the three sums
+   * - x, y, z
+     - W, W, Z
+     - Xi, Yi and Ai
+   * - index
+     - INDEX_W
+     - Iteration i, at most 39
+   * - x_next, y_next, z_next
+     - W, W, Z
+     - X(i+1), Y(i+1) and A(i+1)
+
 Timing
 ~~~~~~
 
-Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 24 gates in the coarse frequency configuration (20/18/18/4/4), 25 in the 18/16/16/4/4 one and 27 in the 30/16/16/4/4 one. The framer's fine angle runs the 18/16/16/4/4 iterations on one stage of its own (framer chapter, Fine frequency). With plain adders the deepest stages had 47, 52 and 75 gates.
+Every sum of the datapath (the pre-rotation negations, the three sums of each iteration and the two output roundings) goes through ``ok_segmented_adder``, so no stage holds a carry chain wider than 8 bits. An iteration is still one stage. The deepest stage, measured as for the binary16 operators with ``dv/unit/cordic/depth.tcl``, has 27 gates in the coarse frequency configuration (20/18/18/4/4), 26 in the 18/16/16/4/4 one and 27 in the 30/16/16/4/4 one. ABC maps the flattened module as a whole, so an equivalent rewrite of the RTL can move these figures by two or three gates. With plain adders the deepest stages had 47, 52 and 75 gates.
+
+``ok_cordic`` ties ``index`` of each stage to a constant, so its shifts become wiring and T(i) a constant once the design is flattened, as the flow and ``depth.tcl`` do. A synthesis that kept the hierarchy would build a shifter and a table in every stage.
 
 Sine and cosine table
 ---------------------

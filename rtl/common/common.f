@@ -29,5 +29,7 @@ ok_fp16_to_fixed_pipe.sv
 ok_fp16_compare_pipe.sv
 ok_segmented_adder.sv
 ok_booth_rows.sv
+ok_cordic_prerotate.sv
+ok_cordic_iteration.sv
 ok_cordic.sv
 ok_sincos.sv

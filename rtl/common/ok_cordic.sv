@@ -22,70 +22,14 @@ module ok_cordic #(
 
   localparam int XY_W = IN_W + 2 + XY_GUARD;
   localparam int Z_W = ANGLE_W + ANGLE_GUARD;
+  localparam int INDEX_W = $clog2(ITERATIONS + 1);
   localparam int SEGMENT_W = 8;
-  localparam int TABLE_W = 48;
-  localparam int TABLE_SIZE = 40;
+  localparam int MAX_ITERATIONS = 40;
+  localparam int MAX_Z_W = 48;
   localparam logic [XY_W-1:0] XY_HALF = XY_GUARD > 0 ? XY_W'(1) << (XY_GUARD - 1) : '0;
   localparam logic [Z_W-1:0] Z_HALF = ANGLE_GUARD > 0 ? Z_W'(1) << (ANGLE_GUARD - 1) : '0;
-  localparam logic [Z_W-1:0] HALF_TURN = Z_W'(1) << (Z_W - 1);
 
-  // atan(2^-i) in turns, scaled by 2^48
-  localparam logic [TABLE_W-1:0] ATAN_TABLE[TABLE_SIZE] = '{
-      48'h200000000000,
-      48'h12e4051d9df3,
-      48'h09fb385b5ee4,
-      48'h051111d41dde,
-      48'h028b0d430e59,
-      48'h0145d7e15904,
-      48'h00a2f61e5c28,
-      48'h00517c5511d4,
-      48'h0028be5346d1,
-      48'h00145f2ebb31,
-      48'h000a2f980092,
-      48'h000517cc14a8,
-      48'h00028be60ce0,
-      48'h000145f306c1,
-      48'h0000a2f9836b,
-      48'h0000517cc1b7,
-      48'h000028be60dc,
-      48'h0000145f306e,
-      48'h00000a2f9837,
-      48'h00000517cc1b,
-      48'h0000028be60e,
-      48'h00000145f307,
-      48'h000000a2f983,
-      48'h000000517cc2,
-      48'h00000028be61,
-      48'h000000145f30,
-      48'h0000000a2f98,
-      48'h0000000517cc,
-      48'h000000028be6,
-      48'h0000000145f3,
-      48'h00000000a2fa,
-      48'h00000000517d,
-      48'h0000000028be,
-      48'h00000000145f,
-      48'h000000000a30,
-      48'h000000000518,
-      48'h00000000028c,
-      48'h000000000146,
-      48'h0000000000a3,
-      48'h000000000051
-  };
-
-  // the table index never needs all 32 bits of int
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [Z_W-1:0] atan_step(int index);
-    logic [TABLE_W:0] rounded;
-    if (Z_W >= TABLE_W) begin
-      return Z_W'(ATAN_TABLE[index]);
-    end
-    rounded = {1'b0, ATAN_TABLE[index]} + ((TABLE_W + 1)'(1) << (TABLE_W - Z_W - 1));
-    return Z_W'(rounded >> (TABLE_W - Z_W));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  if (ITERATIONS > TABLE_SIZE || Z_W > TABLE_W) begin : g_range_error
+  if (ITERATIONS > MAX_ITERATIONS || Z_W > MAX_Z_W) begin : g_range_error
     $error("ok_cordic supports at most 40 iterations and 48 angle bits");
   end
 
@@ -94,98 +38,56 @@ module ok_cordic #(
   logic        [ Z_W-1:0] stage_z       [ITERATIONS+1];
   logic                   stage_zero    [ITERATIONS+1];
   logic                   stage_valid   [ITERATIONS+1];
-  logic signed [XY_W-1:0] x_wide;
-  logic signed [XY_W-1:0] y_wide;
-  logic signed [XY_W-1:0] x_negated;
-  logic signed [XY_W-1:0] y_negated;
+  logic signed [XY_W-1:0] x_start;
+  logic signed [XY_W-1:0] y_start;
+  logic        [ Z_W-1:0] z_start;
+  logic                   zero_start;
   logic        [ Z_W-1:0] angle_rounded;
   logic        [XY_W-1:0] mag_rounded;
 
-  assign x_wide = XY_W'(x) <<< XY_GUARD;
-  assign y_wide = XY_W'(y) <<< XY_GUARD;
-
-  // every sum goes through a segmented adder, because a ripple carry across the datapath
-  // does not fit one cycle
-  ok_segmented_adder #(
-      .WIDTH(XY_W),
+  // quadrant pre-rotation
+  ok_cordic_prerotate #(
+      .IN_W(IN_W),
+      .XY_GUARD(XY_GUARD),
+      .Z_W(Z_W),
       .SEGMENT_W(SEGMENT_W)
-  ) u_negate_x (
-      .a(~x_wide),
-      .b('0),
-      .carry_in(1'b1),
-      .sum(x_negated)
+  ) u_prerotate (
+      .x(x),
+      .y(y),
+      .x_start(x_start),
+      .y_start(y_start),
+      .z_start(z_start),
+      .zero(zero_start)
   );
 
-  ok_segmented_adder #(
-      .WIDTH(XY_W),
-      .SEGMENT_W(SEGMENT_W)
-  ) u_negate_y (
-      .a(~y_wide),
-      .b('0),
-      .carry_in(1'b1),
-      .sum(y_negated)
-  );
-
-  // quadrant pre-rotation by half a turn into the right half plane
   always_ff @(posedge clk) begin
     if (en) begin
-      if (x < 0) begin
-        stage_x[0] <= x_negated;
-        stage_y[0] <= y_negated;
-        stage_z[0] <= HALF_TURN;
-      end else begin
-        stage_x[0] <= x_wide;
-        stage_y[0] <= y_wide;
-        stage_z[0] <= '0;
-      end
-      stage_zero[0] <= x == '0 && y == '0;
+      stage_x[0] <= x_start;
+      stage_y[0] <= y_start;
+      stage_z[0] <= z_start;
+      stage_zero[0] <= zero_start;
     end
   end
 
   // vectoring iterations, driving y towards zero
   for (genvar i = 0; i < ITERATIONS; i++) begin : g_iteration
-    localparam logic [Z_W-1:0] STEP = atan_step(i);
-
-    logic                   clockwise;
-    logic signed [XY_W-1:0] x_shifted;
-    logic signed [XY_W-1:0] y_shifted;
     logic signed [XY_W-1:0] x_next;
     logic signed [XY_W-1:0] y_next;
     logic        [ Z_W-1:0] z_next;
 
-    // y >= 0 turns clockwise. A subtraction adds the complement with a carry in.
-    assign clockwise = !stage_y[i][XY_W-1];
-    assign x_shifted = stage_x[i] >>> i;
-    assign y_shifted = stage_y[i] >>> i;
-
-    ok_segmented_adder #(
-        .WIDTH(XY_W),
+    ok_cordic_iteration #(
+        .XY_W(XY_W),
+        .Z_W(Z_W),
+        .INDEX_W(INDEX_W),
         .SEGMENT_W(SEGMENT_W)
-    ) u_x (
-        .a(stage_x[i]),
-        .b(clockwise ? y_shifted : ~y_shifted),
-        .carry_in(!clockwise),
-        .sum(x_next)
-    );
-
-    ok_segmented_adder #(
-        .WIDTH(XY_W),
-        .SEGMENT_W(SEGMENT_W)
-    ) u_y (
-        .a(stage_y[i]),
-        .b(clockwise ? ~x_shifted : x_shifted),
-        .carry_in(clockwise),
-        .sum(y_next)
-    );
-
-    ok_segmented_adder #(
-        .WIDTH(Z_W),
-        .SEGMENT_W(SEGMENT_W)
-    ) u_z (
-        .a(stage_z[i]),
-        .b(clockwise ? STEP : ~STEP),
-        .carry_in(!clockwise),
-        .sum(z_next)
+    ) u_iteration (
+        .x(stage_x[i]),
+        .y(stage_y[i]),
+        .z(stage_z[i]),
+        .index(INDEX_W'(i)),
+        .x_next(x_next),
+        .y_next(y_next),
+        .z_next(z_next)
     );
 
     always_ff @(posedge clk) begin

@@ -52,6 +52,8 @@ opt -fast
 ../../../rtl/common/ok_fp16_compare_pipe.sv
 ../../../rtl/common/ok_segmented_adder.sv
 ../../../rtl/common/ok_booth_rows.sv
+../../../rtl/common/ok_cordic_prerotate.sv
+../../../rtl/common/ok_cordic_iteration.sv
 ../../../rtl/common/ok_cordic.sv
 ../../../rtl/common/ok_sincos.sv
 ../../../rtl/fft/ok_fft_pkg.sv

@@ -9,7 +9,8 @@ set configurations {
 
 foreach parameters $configurations {
   design -reset
-  read_slang rtl/common/ok_fp16_pkg.sv rtl/common/ok_segmented_adder.sv rtl/common/ok_cordic.sv \
+  read_slang rtl/common/ok_fp16_pkg.sv rtl/common/ok_segmented_adder.sv \
+    rtl/common/ok_cordic_prerotate.sv rtl/common/ok_cordic_iteration.sv rtl/common/ok_cordic.sv \
     {*}$parameters --top ok_cordic
   synth -top ok_cordic -flatten
   # enables become logic ahead of plain flip-flops
