@@ -6,7 +6,7 @@ The block has one transaction-level reference model, ``dv/model``, written from 
 Simulation tests
 ----------------
 
-``make test`` runs every folder under ``dv`` that holds a ``sources.f``. A run passes when it exits with zero, prints a line starting with PASS and prints no line starting with FAIL. Runs listed in ``dv/known_issues.txt`` still run and are reported, but do not fail the target. ``TESTS`` selects folders by name (``top.sync``) or single runs by folder and run name (``top.sync/latency_n64_g0_k1_l31_long``). Folders holding a file named ``extended`` run under ``make test-extended`` only, and the runner prints the reason. Folders whose ``sources.f`` hold the same text in the same parent folder share one build, every run works in a folder of its own under the build directory, and every top-level folder reads the one source list ``dv/tb/top.f``.
+``make test`` runs every folder under ``dv`` that holds a ``sources.f``. A run passes when it exits with zero, prints a line starting with PASS and prints no line starting with FAIL. Runs listed in ``dv/known_issues.txt`` still run and are reported, but do not fail the target as long as they fail by the test's own checks. A listed run that trips an assertion, hits the cycle watchdog, crashes or times out fails the target like any other. ``TESTS`` selects folders by name (``top.sync``) or single runs by folder and run name (``top.sync/latency_n64_g0_k1_l31_long``). Folders holding a file named ``extended`` run under ``make test-extended`` only, and the runner prints the reason. Folders whose ``sources.f`` hold the same text in the same parent folder share one build, every run works in a folder of its own under the build directory, and every top-level folder reads the one source list ``dv/tb/top.f``.
 
 .. list-table::
    :header-rows: 1

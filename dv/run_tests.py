@@ -119,6 +119,14 @@ def read_known():
     return known
 
 
+def failed_by_checks(code, log):
+    if code != 1 or not Path(log).exists():
+        return False
+    text = Path(log).read_text(errors="replace")
+    return (re.search(r"^FAIL\b", text, re.M) is not None
+            and re.search(r"^FAIL watchdog|%Error|%Fatal|Assertion failed", text, re.M) is None)
+
+
 BUILT = {}
 RELATIVE_SOURCES = False
 BUILD_LOCKS = {}
@@ -262,6 +270,10 @@ def main():
     def report(name, run_name, passed, code, seconds, log):
         key = f"{name}/{run_name}"
         listed = key in known or name in known
+        # a listed run stays known only while it fails by the test's own checks, so an assertion,
+        # a crash or a time-out in it still fails the suite
+        if listed and not passed and not failed_by_checks(code, log):
+            listed = False
         if passed:
             verdict = "PASS" if not listed else "PASS (listed as a known issue)"
         else:
