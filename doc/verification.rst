@@ -1027,7 +1027,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` holds deliberate test bugs, 30 one-line faults drawn once by ``dv/mutants/draw.py`` with ``shuf`` from a fixed random source over the units' RTL, 15 by its control-logic rule and 15 others, and one placed by hand (M42, below). Each row gives the old text, the new text and the unit test that must catch it. A fault is applied to a copy of the tree, never to the product, by ``dv/mutants/run.py``. A mutant is killed when its test fails through a check, an assertion or the cycle watchdog. A build error or a wall-clock time-out is not a kill. A mutant's runs stop at its first killing run, and a survivor has run every run of its test. ``make mutants`` runs the rows of the units listed in ``dv/mutants/ci_units.txt`` and fails on a survivor that ``dv/mutants/waivers.tsv`` does not explain.
 
-Of the 30 first drawn, 26 were killed on the first run. M09 left the table when the packer's burst-close register was renamed and M31 was drawn in its place, and M19 left when its framer line was rewritten and M32 was drawn. M08 left with the framer's acquisition rewrite and M24, M25 and M28 with the pilot tracker's, and M33 to M36 were drawn in their place by the same script. M06, M20, M23, M34 and M36 left with the framer's rework for logic depth, and M37 to M41 were drawn in their place. M13 survived once because the correlator feeder started on its own condition instead of the handshake, and the checker ``ok_framer_feeder_checker`` now kills it. On the tree of this manual 29 mutants are killed, M42 (below) among them. M30 is proved equivalent by eqy and M29 by a SymbiYosys miter under the input rule that accepted pairs are at least 4 cycles apart (``make mutant-proofs``), and both are waived with that reason in ``dv/mutants/waivers.tsv``.
+Of the 30 first drawn, 26 were killed on the first run. M09 left the table when the packer's burst-close register was renamed and M31 was drawn in its place, and M19 left when its framer line was rewritten and M32 was drawn. M16 keeps its row, with its old and new text changed to the plan half's own read of the hand-over record (``handoff_burst.outcome``). M08 left with the framer's acquisition rewrite and M24, M25 and M28 with the pilot tracker's, and M33 to M36 were drawn in their place by the same script. M06, M20, M23, M34 and M36 left with the framer's rework for logic depth, and M37 to M41 were drawn in their place. M13 survived once because the correlator feeder started on its own condition instead of the handshake, and the checker ``ok_framer_feeder_checker`` now kills it. On the tree of this manual 29 mutants are killed, M42 (below) among them. M30 is proved equivalent by eqy and M29 by a SymbiYosys miter under the input rule that accepted pairs are at least 4 cycles apart (``make mutant-proofs``), and both are waived with that reason in ``dv/mutants/waivers.tsv``.
 
 M42 was not drawn. It is placed by hand on the equalizer's latch condition, where it removes the term that holds a latch while the previous weight factor is formed (``!weight_busy``), and its kind ``directed`` keeps it out of both halves of the draw. The window pairs of unit.eq catch it. In each pair a burst without pilots is cut short after 1 to 13 poisoned beats with no marker, and a burst without pilots follows with no input gaps, so its first beat reaches the head 4 to 16 cycles after the first latch, inside the 17 cycles in which the first factor is formed. The tracker stand-in posts for the second burst two cycles after its ``pilot_none`` beat, as early as the tracker does. The testbench fails when a second burst reaches the head 17 or more cycles after the first latch, or when the second burst of any pair goes unchecked.
 

@@ -88,10 +88,10 @@ module ok_framer_plan
 
   plan_state_e plan_state;
 
-  burst_id_t burst;
-  logic bank;
-  burst_mode_t mode;
-  index_t path;
+  // the outcome, search start and peak are read from the queue head at the hand-over only
+  /* verilator lint_off UNUSEDSIGNAL */
+  handover_t burst;
+  /* verilator lint_on UNUSEDSIGNAL */
   job_kind_e kind;
   logic [NSYM_W-1:0] symbol;
   index_t window;
@@ -101,8 +101,6 @@ module ok_framer_plan
   logic [SYNC_PERIOD_W-1:0] group_count;
   logic sync_due;
   logic [1:0] arrive_hold;
-  logic signed [PHASE_W-1:0] total_coarse;
-  logic signed [PHASE_W-1:0] burst_fine;
   index_t anchor_index;
   logic [PHASE_W-1:0] anchor_phase;
   logic signed [PHASE_W-1:0] anchor_freq;
@@ -158,32 +156,10 @@ module ok_framer_plan
 
   assign handoff = handoff_valid && plan_state == P_IDLE;
 
-  // the burst at the head of the hand-over queue
-  outcome_e outcome;
-  burst_id_t acq_burst;
-  logic acq_bank;
-  burst_mode_t acq_mode;
-  index_t search_start;
-  index_t first_path;
-  index_t peak_index;
-  logic [31:0] peak_magnitude;
-  logic signed [PHASE_W-1:0] coarse_freq;
-  logic signed [PHASE_W-1:0] fine_freq;
-
-  assign outcome = handoff_burst.outcome;
-  assign acq_burst = handoff_burst.burst;
-  assign acq_bank = handoff_burst.bank;
-  assign acq_mode = handoff_burst.mode;
-  assign search_start = handoff_burst.search_start;
-  assign first_path = handoff_burst.first_path;
-  assign peak_index = handoff_burst.peak_index;
-  assign peak_magnitude = handoff_burst.peak_magnitude;
-  assign coarse_freq = handoff_burst.coarse_freq;
-  assign fine_freq = handoff_burst.fine_freq;
   assign open = plan_state != P_IDLE;
-  assign open_burst = burst;
+  assign open_burst = burst.burst;
   assign sync_clear = plan_state == P_IDLE || aborting;
-  assign loops = mode.freq_loop || mode.time_loop;
+  assign loops = burst.mode.freq_loop || burst.mode.time_loop;
   assign needs_update = kind == KIND_DATA && loops && symbol >= NSYM_W'(2);
 
   // loop updates wait here until their data symbol is planned
@@ -200,12 +176,12 @@ module ok_framer_plan
   logic [NSYM_W-1:0] wanted;
   logic update_match;
 
-  assign update_push = loop_update.valid && plan_state != P_IDLE && loop_update.burst_id == burst &&
+  assign update_push = loop_update.valid && plan_state != P_IDLE && loop_update.burst_id == burst.burst &&
       loops;
   assign update_in = '{
           symbol: loop_update.symbol,
-          step: mode.freq_loop ? loop_update.freq : '0,
-          slip: mode.time_loop ? loop_update.slip : '0
+          step: burst.mode.freq_loop ? loop_update.freq : '0,
+          slip: burst.mode.time_loop ? loop_update.slip : '0
       };
   assign update_match = update_valid && update_head.symbol == wanted;
   assign update_pop = update_valid && (plan_state == P_IDLE || (plan_state == P_UPDATE && needs_update));
@@ -235,8 +211,8 @@ module ok_framer_plan
       .WIDTH(PHASE_W),
       .SEGMENT_W(SUM_SEGMENT_W)
   ) u_fine_total (
-      .a(total_coarse),
-      .b(burst_fine),
+      .a(burst.coarse_freq),
+      .b(burst.fine_freq),
       .carry_in(1'b0),
       .sum(fine_total)
   );
@@ -248,12 +224,12 @@ module ok_framer_plan
     distance_to = window;
     case (plan_state)
       P_EVAL_REFERENCE: begin
-        distance_to = path;
+        distance_to = burst.first_path;
       end
       P_EVAL_FINE: begin
         eval_base = reference_phase;
         eval_freq = fine_total;
-        distance_from = path;
+        distance_from = burst.first_path;
       end
       P_RUN: begin
         distance_to = word_start;
@@ -332,13 +308,13 @@ module ok_framer_plan
 
   // the mode is taken at the hand-over and its sums are ready before the first window moves
   always_ff @(posedge clk) begin
-    symbol_length <= length_of(mode.log2n);
-    symbol_lead <= length_of(mode.log2n) - index_t'(SYNC_LEAD);
-    word_lead <= symbol_lead + index_t'(mode.backoff);
+    symbol_length <= length_of(burst.mode.log2n);
+    symbol_lead <= length_of(burst.mode.log2n) - index_t'(SYNC_LEAD);
+    word_lead <= symbol_lead + index_t'(burst.mode.backoff);
     window_end <= window_ahead;
     word_start <= word_ahead;
-    symbol_step <= length_of(mode.log2n) + index_t'(mode.guard);
-    sync_step <= symbol_step + index_t'(mode.sync_len);
+    symbol_step <= length_of(burst.mode.log2n) + index_t'(burst.mode.guard);
+    sync_step <= symbol_step + index_t'(burst.mode.sync_len);
     job_arrived <= arrived(fft_written, window_end);
   end
 
@@ -350,7 +326,7 @@ module ok_framer_plan
     end
   end
 
-  assign last_symbol = kind == KIND_DATA && symbol == mode.nsym - 1'b1;
+  assign last_symbol = kind == KIND_DATA && symbol == burst.mode.nsym - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -366,10 +342,10 @@ module ok_framer_plan
           symbol <= '0;
           wanted <= WANTED_FIRST;
           if (handoff) begin
-            if (outcome == OUTCOME_GO) begin
+            if (handoff_burst.outcome == OUTCOME_GO) begin
               plan_state <= P_ARRIVE;
             end else begin
-              end_kind   <= outcome == OUTCOME_REJECT ? END_REJECT : END_ABORT;
+              end_kind   <= handoff_burst.outcome == OUTCOME_REJECT ? END_REJECT : END_ABORT;
               plan_state <= P_MARKER;
             end
           end
@@ -433,7 +409,7 @@ module ok_framer_plan
                 plan_state <= P_ARRIVE;
               end
               KIND_COPY2: begin
-                if (mode.nsym != '0) begin
+                if (burst.mode.nsym != '0) begin
                   kind <= KIND_DATA;
                   plan_state <= P_ARRIVE;
                 end else begin
@@ -545,9 +521,9 @@ module ok_framer_plan
       .clk(clk),
       .rst_n(rst_n),
       .handoff(handoff),
-      .outcome(outcome),
-      .acq_mode(acq_mode),
-      .mode(mode),
+      .outcome(handoff_burst.outcome),
+      .acq_mode(handoff_burst.mode),
+      .mode(burst.mode),
       .idle(plan_state == P_IDLE),
       .symbol(symbol),
       .data_finish(run_finish && kind == KIND_DATA),
@@ -567,7 +543,7 @@ module ok_framer_plan
 
   assign word_match = plan_state == P_WORD && result_valid && result_word == wait_word;
   assign result_pop = plan_state == P_WORD && result_valid && !aborting;
-  assign set_match = set_valid && set_burst == burst && set_word == needed_word;
+  assign set_match = set_valid && set_burst == burst.burst && set_word == needed_word;
 
   // a set is dropped when its slot lies past the last data symbol or the burst is ending, but
   // never while a refresh job still reads it
@@ -587,7 +563,7 @@ module ok_framer_plan
       .clk(clk),
       .rst_n(rst_n),
       .clear(handoff),
-      .time_loop(mode.time_loop),
+      .time_loop(burst.mode.time_loop),
       .place(sync_eval && eval_valid),
       .place_slot(word_count[REFERENCE_W-1:0]),
       .word_valid(word_match),
@@ -619,14 +595,14 @@ module ok_framer_plan
       sync_start <= word_start;
       sync_phase <= eval_phase;
       sync_freq <= anchor_freq;
-      sync_count <= RING_COUNT_W'(mode.sync_len) + RING_COUNT_W'(SYNC_TAIL);
+      sync_count <= RING_COUNT_W'(burst.mode.sync_len) + RING_COUNT_W'(SYNC_TAIL);
       sync_header <= '{
-          burst_id: burst,
-          bank: bank,
+          burst_id: burst.burst,
+          bank: burst.bank,
           job_type: JOB_SYNC_CORR,
           symbol: word_count,
-          log2n: mode.log2n,
-          two_ant: mode.two_ant,
+          log2n: burst.mode.log2n,
+          two_ant: burst.mode.two_ant,
           last: 1'b0,
           poison: 1'b0,
           end_kind: END_DONE
@@ -657,7 +633,7 @@ module ok_framer_plan
 
   always_ff @(posedge clk) begin
     if (fine_take) begin
-      status.fine_freq <= burst_fine;
+      status.fine_freq <= burst.fine_freq;
     end
   end
 
@@ -671,8 +647,8 @@ module ok_framer_plan
       .WIDTH(INDEX_W),
       .SEGMENT_W(SUM_SEGMENT_W)
   ) u_window_first (
-      .a(first_path),
-      .b(~index_t'(acq_mode.backoff)),
+      .a(handoff_burst.first_path),
+      .b(~index_t'(handoff_burst.mode.backoff)),
       .carry_in(1'b1),
       .sum(window_first)
   );
@@ -710,21 +686,14 @@ module ok_framer_plan
 
   // burst state, windows and the anchor
   always_ff @(posedge clk) begin
-    if (handoff && outcome == OUTCOME_GO) begin
-      burst <= acq_burst;
-      bank <= acq_bank;
-      mode <= acq_mode;
-      path <= first_path;
-      total_coarse <= coarse_freq;
-      burst_fine <= fine_freq;
-      anchor_index <= search_start;
+    if (handoff) begin
+      burst <= handoff_burst;
+    end
+    if (handoff && handoff_burst.outcome == OUTCOME_GO) begin
+      anchor_index <= handoff_burst.search_start;
       anchor_phase <= '0;
-      anchor_freq <= coarse_freq;
+      anchor_freq <= handoff_burst.coarse_freq;
       window <= window_first;
-    end else if (handoff) begin
-      burst <= acq_burst;
-      bank  <= acq_bank;
-      mode  <= acq_mode;
     end
     if (correction_apply) begin
       window <= window_corrected;
@@ -758,8 +727,8 @@ module ok_framer_plan
   end
 
   // a sync word follows every K-th data symbol
-  assign sync_due = mode.sync_len != '0 && mode.sync_period != '0 &&
-      group_count == mode.sync_period - 1'b1;
+  assign sync_due = burst.mode.sync_len != '0 && burst.mode.sync_period != '0 &&
+      group_count == burst.mode.sync_period - 1'b1;
 
   always_ff @(posedge clk) begin
     if (plan_state == P_IDLE) begin
@@ -788,18 +757,18 @@ module ok_framer_plan
   assign fft_cmd_marker = plan_state == P_MARKER;
   assign fft_cmd_refresh = kind == KIND_REFRESH;
   assign fft_cmd_start = kind == KIND_REFRESH ?
-      index_t'(mode.backoff) - index_t'(SYNC_PRE_TAPS) : window;
+      index_t'(burst.mode.backoff) - index_t'(SYNC_PRE_TAPS) : window;
   assign fft_cmd_phase = job_phase;
   assign fft_cmd_freq = anchor_freq;
 
   always_comb begin
     fft_cmd_header = '{
-        burst_id: burst,
-        bank: bank,
+        burst_id: burst.burst,
+        bank: burst.bank,
         job_type: JOB_DATA,
         symbol: symbol,
-        log2n: mode.log2n,
-        two_ant: mode.two_ant,
+        log2n: burst.mode.log2n,
+        two_ant: burst.mode.two_ant,
         last: last_symbol,
         poison: 1'b0,
         end_kind: END_DONE
@@ -827,17 +796,17 @@ module ok_framer_plan
   logic backoff_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign backoff_unused = |mode.backoff;
+  assign backoff_unused = |burst.mode.backoff;
 
   // plan end
   ok_framer_plan_end u_plan_end (
       .clk(clk),
       .rst_n(rst_n),
       .handoff(handoff),
-      .outcome(outcome),
-      .acq_mode(acq_mode),
-      .mode(mode),
-      .first_path(first_path),
+      .outcome(handoff_burst.outcome),
+      .acq_mode(handoff_burst.mode),
+      .mode(burst.mode),
+      .first_path(handoff_burst.first_path),
       .symbol_step(symbol_step),
       .sync_step(sync_step),
       .expected_correction(expected_correction),
@@ -866,7 +835,7 @@ module ok_framer_plan
     if (!rst_n) begin
       rearm_done <= 1'b0;
     end else if (handoff) begin
-      rearm_done <= outcome != OUTCOME_GO || handoff_rearmed;
+      rearm_done <= handoff_burst.outcome != OUTCOME_GO || handoff_rearmed;
     end else if (plan_state == P_IDLE) begin
       rearm_done <= 1'b0;
     end else if (rearm_event) begin
@@ -882,22 +851,22 @@ module ok_framer_plan
       status.timing_valid <= 1'b0;
     end else begin
       rearm <= rearm_event;
-      status.reject <= handoff && outcome == OUTCOME_REJECT;
-      status.overrun <= (handoff && outcome == OUTCOME_ABORT) || abort_event;
-      status.timing_valid <= handoff && outcome == OUTCOME_GO;
+      status.reject <= handoff && handoff_burst.outcome == OUTCOME_REJECT;
+      status.overrun <= (handoff && handoff_burst.outcome == OUTCOME_ABORT) || abort_event;
+      status.timing_valid <= handoff && handoff_burst.outcome == OUTCOME_GO;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (handoff && outcome == OUTCOME_GO) begin
-      status.first_path <= first_path;
+    if (handoff && handoff_burst.outcome == OUTCOME_GO) begin
+      status.first_path <= handoff_burst.first_path;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (handoff && outcome == OUTCOME_GO) begin
-      status.peak_index <= peak_index;
-      status.peak_magnitude <= peak_magnitude;
+    if (handoff && handoff_burst.outcome == OUTCOME_GO) begin
+      status.peak_index <= handoff_burst.peak_index;
+      status.peak_magnitude <= handoff_burst.peak_magnitude;
     end
   end
 
