@@ -897,7 +897,7 @@ Exclusions are read only from ``dv/coverage/exclusions.txt``, one a line, as a p
 Cover points
 ~~~~~~~~~~~~
 
-The test plan's cover points are checked at the ports of ``ok_ofdm_rx`` by ``ok_cover_top``, which is bound to the top level in every top-level test, and at a few internal events by checkers bound into ``ok_regs``, ``ok_regs_state``, ``ok_fft`` and ``ok_packer``. Every bin and every cover property must be hit by at least one run, or the target fails.
+The test plan's cover points are checked at the ports of ``ok_ofdm_rx`` by ``ok_cover_top``, which is bound to the top level in every top-level test, and at a few internal events by checkers bound into ``ok_regs``, ``ok_regs_state``, ``ok_fft``, ``ok_packer`` and ``ok_framer_handover``. Every bin and every cover property must be hit by at least one run, or the target fails.
 
 ``ok_cover_top`` keeps a copy of each bank's registers from the APB writes that complete without PSLVERR and takes a snapshot of it at every COMMIT of that bank. It learns how a burst ended from the testbench's reads of LAST_BURST, and counts the burst once, at the first read that shows its BURST_ID, in the mode of the last snapshot of the bank that LAST_BURST names. A bank cannot be staged again before its bursts have closed, so the snapshot is the burst's mode as long as LAST_BURST is read before the bank is committed again, as the testbench does after every burst whose status it checks. A completed burst needs SYMBOLS of at least 1. The testbench checks an aborted burst through ABORT_INFO, so an abort is also counted at every read of ABORT_INFO that differs from the value read before. Tests that never read LAST_BURST add no burst points.
 
@@ -940,6 +940,8 @@ The test plan's cover points are checked at the ports of ``ok_ofdm_rx`` by ``ok_
      - A DRAINING bank becoming FREE
    * - size_change_drained
      - ``clear`` in ``ok_fft``, the engine cleared after a drain for a new size
+   * - accepted_behind_queued, rearm_while_queued
+     - An accepted burst entering the hand-over queue behind a burst that still waits there, and a burst re-armed at its plan end while it waits in the queue
    * - soft_reset_mid_symbol, close_out_sent
      - A soft reset with a symbol half sent, and the close-out beat that follows
    * - refused_bank_write, refused_table_write, refused_table_strobes, refused_table_read, refused_commit, refused_unmapped

@@ -56,3 +56,14 @@ bind ok_ofdm_rx ok_cover_top u_ok_cover_top (
     .m_axis_tlast(m_axis_tlast),
     .m_axis_tuser(m_axis_tuser)
 );
+
+bind ok_framer_handover ok_cover_handover #(
+    .COUNT_W(COUNT_W)
+) u_ok_cover_handover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push_go(push_go),
+    .count(count),
+    .rearm_due(rearm_due),
+    .tracked_taken(tracked_taken)
+);

@@ -51,5 +51,11 @@ bind ok_framer ok_framer_checker u_ok_framer_checker (
     .slot_reached(u_plan.u_slot.slot_reached),
     .slot(u_plan.u_slot.slot),
     .wait_word(u_plan.wait_word),
-    .word_count(u_plan.word_count)
+    .word_count(u_plan.word_count),
+    .queue_push(u_handover.in_valid && u_handover.in_ready),
+    .queue_in(u_handover.in_burst),
+    .queue_pop(u_handover.out_valid && u_handover.out_ready),
+    .queue_rearm(u_handover.rearm),
+    .queue_rearm_index(u_handover.rearm_index),
+    .plan_rearm(u_plan.rearm)
 );

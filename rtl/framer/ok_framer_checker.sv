@@ -1,5 +1,6 @@
 module ok_framer_checker
   import ok_pkg::*;
+  import ok_framer_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -66,7 +67,17 @@ module ok_framer_checker
     input logic slot_reached,
     input logic [2:0] slot,
     input logic [NSYM_W-1:0] wait_word,
-    input logic [NSYM_W-1:0] word_count
+    input logic [NSYM_W-1:0] word_count,
+
+    input logic queue_push,
+    // only the outcome, first path and mode are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input handover_t queue_in,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic queue_pop,
+    input logic queue_rearm,
+    input index_t queue_rearm_index,
+    input logic plan_rearm
 );
 
   localparam int SLOT_MAX = 6;
@@ -369,5 +380,94 @@ module ok_framer_checker
   sync_job_checked :
   cover property (@(posedge clk) disable iff (!rst_n)
       corr_valid && corr_last && corr_header.job_type == JOB_SYNC_CORR);
+
+  // re-arms of accepted bursts, from the hand-over queue or from the plan half
+  localparam int QUEUED_W = $clog2(HANDOVER_DEPTH + 1);
+
+  index_t queued_length;
+  index_t queued_words;
+  index_t queued_end;
+  logic push_go;
+  logic [QUEUED_W-1:0] queued;
+  logic queue_owed;
+  logic [QUEUED_W-1:0] owed_ahead;
+  index_t owed_end;
+  logic owed_taken;
+  logic plan_owed;
+  logic plan_taken;
+  logic queue_credit;
+  logic plan_credit;
+
+  // plan end E of a burst entering the queue, with no correction decided yet
+  assign queued_length = index_t'(1) << queue_in.mode.log2n;
+  assign queued_words = queue_in.mode.nsym != '0 && queue_in.mode.sync_len != '0 &&
+      queue_in.mode.sync_period != '0 ?
+      (index_t'(queue_in.mode.nsym) - 1'b1) / index_t'(queue_in.mode.sync_period) : '0;
+  assign queued_end = queue_in.first_path + 2 * queued_length +
+      index_t'(queue_in.mode.nsym) * (queued_length + index_t'(queue_in.mode.guard)) +
+      queued_words * index_t'(queue_in.mode.sync_len);
+
+  assign push_go = queue_push && queue_in.outcome == OUTCOME_GO;
+  assign owed_taken = queue_owed && queue_pop && owed_ahead == '0;
+
+  // A queue re-arm pulses in the cycle after its decision. For a burst that the plan half takes in
+  // the cycle of that decision, the pulse comes in the cycle after the hand-over.
+  assign queue_credit = queue_rearm && queue_owed;
+  assign plan_credit = queue_rearm && !queue_owed && plan_owed && plan_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+      queue_owed <= 1'b0;
+      plan_owed <= 1'b0;
+      plan_taken <= 1'b0;
+    end else begin
+      queued <= queued + QUEUED_W'(queue_push) - QUEUED_W'(queue_pop);
+      plan_taken <= owed_taken && !queue_credit;
+      if (push_go) begin
+        queue_owed <= 1'b1;
+        owed_ahead <= queued - QUEUED_W'(queue_pop);
+      end else if (queue_credit || owed_taken) begin
+        queue_owed <= 1'b0;
+      end else if (queue_pop) begin
+        owed_ahead <= owed_ahead - 1'b1;
+      end
+      if (queue_pop) begin
+        plan_owed <= owed_taken && !queue_credit;
+      end else if (plan_rearm || plan_credit) begin
+        plan_owed <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_go) begin
+      owed_end <= queued_end;
+    end
+  end
+
+  // the detector holds from a detection to its re-arm
+  accepted_push_none_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) push_go |-> !queue_owed || queue_credit);
+
+  accepted_push_plan_rearmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_go |-> !plan_owed || plan_rearm || plan_credit);
+
+  queue_rearm_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_rearm |-> queue_credit || plan_credit);
+
+  queue_rearm_at_plan_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_rearm |-> queue_rearm_index == owed_end + index_t'(REARM_LEAD) && $signed(
+      $past(fft_written) - owed_end
+  ) >= 0);
+
+  plan_rearm_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_rearm |-> plan_owed && !plan_credit);
+
+  plan_rearm_before_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop |-> !plan_owed || plan_rearm || plan_credit);
 
 endmodule
