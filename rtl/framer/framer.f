@@ -6,6 +6,7 @@ ok_framer_phase_eval.sv
 ok_framer_angle.sv
 ok_framer_fine.sv
 ok_framer_fft_feeder.sv
+ok_framer_sync_read.sv
 ok_framer_corr_feeder.sv
 ok_framer_acq.sv
 ok_framer_sync.sv

@@ -24,7 +24,6 @@ module ok_framer
   job_header_t acq_cmd_header;
   index_t acq_cmd_start;
   logic signed [PHASE_W-1:0] acq_cmd_freq;
-  logic acq_done;
   logic pass_decide;
   logic pass_go;
   index_t window_first;
@@ -35,14 +34,9 @@ module ok_framer
   logic plan_rearm;
   index_t acq_rearm_index;
   index_t plan_rearm_index;
-  logic corr_cmd_valid;
-  logic corr_cmd_ready;
-  logic corr_cmd_pass;
-  job_header_t corr_cmd_header;
-  index_t corr_cmd_start;
-  logic [RING_COUNT_W-1:0] corr_cmd_count;
-  logic [PHASE_W-1:0] corr_cmd_phase;
-  logic signed [PHASE_W-1:0] corr_cmd_freq;
+  logic pass_ready;
+  logic pass_decided;
+  logic pass_may_start;
   logic corr_done;
   logic corr_done_poison;
   logic sync_cmd_valid;
@@ -53,9 +47,12 @@ module ok_framer
   logic [RING_COUNT_W-1:0] sync_cmd_count;
   logic [PHASE_W-1:0] sync_cmd_phase;
   logic signed [PHASE_W-1:0] sync_cmd_freq;
-  logic sync_owner;
+  logic sync_may_start;
+  logic sync_read_ready;
+  logic sync_done;
   logic sync_running;
-  logic corr_idle;
+  logic sync_left;
+  logic pass_deadline;
   logic signed [SUM_W-1:0] lag_re;
   logic signed [SUM_W-1:0] lag_im;
   logic fft_cmd_valid;
@@ -131,7 +128,7 @@ module ok_framer
       .window_last(window_last),
       .search_done(search_done),
       .search_poison(search_poison),
-      .corr_done(acq_done),
+      .corr_done(corr_done),
       .corr_done_poison(corr_done_poison),
       .lag_re(lag_re),
       .lag_im(lag_im),
@@ -240,16 +237,52 @@ module ok_framer
       .tap_value(tap_value)
   );
 
-  // a sync word goes ahead of a waiting pass, and both wait for a word's result still owed
-  assign sync_cmd_ready = corr_cmd_ready && !sync_result_owed;
-  assign acq_cmd_ready = corr_cmd_ready && !sync_cmd_valid && !sync_result_owed;
-  assign corr_cmd_valid = (sync_cmd_valid || acq_cmd_valid) && !sync_result_owed;
-  assign corr_cmd_pass = !sync_cmd_valid;
-  assign corr_cmd_header = sync_cmd_valid ? sync_cmd_header : acq_cmd_header;
-  assign corr_cmd_start = sync_cmd_valid ? sync_cmd_start : acq_cmd_start;
-  assign corr_cmd_count = sync_cmd_count;
-  assign corr_cmd_phase = sync_cmd_valid ? sync_cmd_phase : '0;
-  assign corr_cmd_freq = sync_cmd_valid ? sync_cmd_freq : acq_cmd_freq;
+  // sync jobs the burst in the plan half has still to issue, word w after data symbol (w + 1)K - 1
+  // while that lies before the last
+  logic words_on;
+  logic [NSYM_W:0] word_end;
+  logic [NSYM_W:0] word_stop;
+  logic [SYNC_PERIOD_W-1:0] word_period;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      words_on <= 1'b0;
+    end else if (handoff) begin
+      words_on <= handoff_burst.outcome == OUTCOME_GO && handoff_burst.mode.sync_len != '0 &&
+          handoff_burst.mode.sync_period != '0;
+      word_period <= handoff_burst.mode.sync_period;
+      word_end <= (NSYM_W + 1)'(handoff_burst.mode.sync_period);
+      word_stop <= (NSYM_W + 1)'(handoff_burst.mode.nsym);
+    end else if (sync_cmd_valid && sync_cmd_ready) begin
+      word_end <= word_end + (NSYM_W + 1)'(word_period);
+    end
+  end
+
+  assign sync_left = plan_open && !sync_clear && words_on && word_end < word_stop;
+
+  // the pass holds back for those jobs only until sample c0 + N/2 has arrived, from where it still
+  // catches up with the stream before its search ends
+  index_t deadline_distance;
+
+  ok_framer_distance u_pass_deadline (
+      .minuend(corr_ring.wr_index),
+      .subtrahend(acq_cmd_start),
+      .addend(~(length_of(acq_cmd_header.log2n) >> 1)),
+      .distance(deadline_distance)
+  );
+
+  always_ff @(posedge clk) begin
+    pass_deadline <= !deadline_distance[INDEX_W-1];
+  end
+
+  // A pass starts only with no sync job waiting, running or owed, so a sync job goes ahead of a
+  // waiting pass. A sync job starts once no result is owed, on an idle feeder or inside a pass whose
+  // search result has been taken, because the fine timing unit takes one job at a time.
+  assign pass_may_start = !sync_cmd_valid && !sync_running && !sync_result_owed &&
+      (!sync_left || pass_deadline);
+  assign sync_may_start = (pass_ready || pass_decided) && !sync_running && !sync_result_owed;
+  assign acq_cmd_ready = pass_ready && pass_may_start;
+  assign sync_cmd_ready = sync_read_ready && sync_may_start;
 
   // the plan half re-arms at a plan end or an abort, the hand-over queue at the plan end of a
   // burst still waiting for the plan half, and the acquisition half after its own outcomes
@@ -257,41 +290,46 @@ module ok_framer
   assign acq.rearm_index = plan_rearm ? plan_rearm_index
       : queue_rearm ? queue_rearm_index : acq_rearm_index;
 
+  // a sync job that has started runs to its last beat, alone or inside a pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sync_owner <= 1'b0;
-    end else if (corr_cmd_valid && corr_cmd_ready) begin
-      sync_owner <= sync_cmd_valid;
+      sync_running <= 1'b0;
+    end else if (sync_cmd_valid && sync_cmd_ready) begin
+      sync_running <= 1'b1;
+    end else if (sync_done) begin
+      sync_running <= 1'b0;
     end
   end
-
-  assign corr_idle = corr_cmd_ready;
-  assign sync_running = sync_owner && !corr_idle;
-  assign acq_done = corr_done && !sync_owner;
 
   ok_framer_corr_feeder #(
       .SUM_W(SUM_W)
   ) u_corr_feeder (
       .clk(clk),
       .rst_n(rst_n),
-      .cmd_valid(corr_cmd_valid),
-      .cmd_ready(corr_cmd_ready),
-      .cmd_pass(corr_cmd_pass),
-      .cmd_header(corr_cmd_header),
-      .cmd_start(corr_cmd_start),
-      .cmd_count(corr_cmd_count),
-      .cmd_phase(corr_cmd_phase),
-      .cmd_freq(corr_cmd_freq),
+      .cmd_valid(acq_cmd_valid && pass_may_start),
+      .cmd_ready(pass_ready),
+      .cmd_header(acq_cmd_header),
+      .cmd_start(acq_cmd_start),
+      .cmd_freq(acq_cmd_freq),
       .decide(pass_decide),
       .decide_go(pass_go),
       .window_first(window_first),
       .window_last(window_last),
+      .pass_decided(pass_decided),
       .search_done(search_done),
       .search_poison(search_poison),
       .done(corr_done),
       .done_poison(corr_done_poison),
       .lag_re(lag_re),
       .lag_im(lag_im),
+      .sync_valid(sync_cmd_valid && sync_may_start),
+      .sync_ready(sync_read_ready),
+      .sync_header(sync_cmd_header),
+      .sync_start(sync_cmd_start),
+      .sync_count(sync_cmd_count),
+      .sync_phase(sync_cmd_phase),
+      .sync_freq(sync_cmd_freq),
+      .sync_done(sync_done),
       .ring(corr_ring),
       .corr(corr)
   );

@@ -50,6 +50,17 @@ module ok_framer_checker
     input logic corr_rsp_valid,
     input logic corr_rsp_last,
 
+    input logic pass_start,
+    input logic pass_running,
+    input logic pass_decided,
+    input logic sync_waiting,
+    input logic sync_start,
+    input logic sync_running,
+    input logic result_owed,
+    input logic sync_left,
+    input logic pass_deadline,
+    input logic pass_done,
+
     input logic head_push,
     input logic head_ready,
     input logic update_push,
@@ -309,6 +320,38 @@ module ok_framer_checker
   corr_job_type_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       corr_valid |-> corr_header.job_type inside {JOB_LTS_SEARCH, JOB_SYNC_CORR});
+
+  // the fine timing unit takes one job at a time, and a sync job enters a pass only after its search
+  corr_jobs_never_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_open && corr_valid |-> !corr_first && corr_header.job_type == corr_type);
+
+  pass_waits_for_sync :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_start |-> !sync_waiting && !sync_running && !result_owed);
+
+  pass_waits_for_words :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start |-> !sync_left || pass_deadline);
+
+  pass_done_is_its_own :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_done |-> !sync_running);
+
+  sync_waits_for_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_start |-> !sync_running && !result_owed);
+
+  sync_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_start && pass_running |-> pass_decided);
+
+  sync_beat_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_valid && corr_header.job_type == JOB_SYNC_CORR && pass_running |-> pass_decided);
+
+  sync_inside_pass :
+  cover property (@(posedge clk) disable iff (!rst_n) sync_start && pass_running);
+
+  pass_at_deadline :
+  cover property (@(posedge clk) disable iff (!rst_n) pass_start && sync_left);
 
   // a refresh job carries the held CIR set at positions B to B + 31 modulo N, zero elsewhere
   index_t refresh_position;

@@ -9,17 +9,15 @@ module ok_framer_corr_feeder
 
     input logic cmd_valid,
     output logic cmd_ready,
-    input logic cmd_pass,
     input job_header_t cmd_header,
     input index_t cmd_start,
-    input logic [RING_COUNT_W-1:0] cmd_count,
-    input logic [PHASE_W-1:0] cmd_phase,
     input logic signed [PHASE_W-1:0] cmd_freq,
 
-    input logic   decide,
-    input logic   decide_go,
-    input index_t window_first,
-    input index_t window_last,
+    input  logic   decide,
+    input  logic   decide_go,
+    input  index_t window_first,
+    input  index_t window_last,
+    output logic   pass_decided,
 
     output logic search_done,
     output logic search_poison,
@@ -27,6 +25,15 @@ module ok_framer_corr_feeder
     output logic done_poison,
     output logic signed [SUM_W-1:0] lag_re,
     output logic signed [SUM_W-1:0] lag_im,
+
+    input logic sync_valid,
+    output logic sync_ready,
+    input job_header_t sync_header,
+    input index_t sync_start,
+    input logic [RING_COUNT_W-1:0] sync_count,
+    input logic [PHASE_W-1:0] sync_phase,
+    input logic signed [PHASE_W-1:0] sync_freq,
+    output logic sync_done,
 
     ok_ring_rd_if.reader ring,
     ok_corr_if.source corr
@@ -42,13 +49,10 @@ module ok_framer_corr_feeder
   localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
   localparam int SUM_SEGMENT_W = 8;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     IDLE,
     PREPARE,
-    JOB_REQUEST,
-    JOB_WAIT,
-    PASS,
-    FINISH
+    PASS
   } state_e;
 
   typedef enum logic [2:0] {
@@ -69,25 +73,24 @@ module ok_framer_corr_feeder
     logic   search;
   } tag_t;
 
+  typedef struct packed {
+    logic sync;
+    logic lag;
+  } read_t;
+
   state_e state;
-  logic pass;
   job_header_t header;
   index_t start;
-  logic [RING_COUNT_W-1:0] count;
-  logic [PHASE_W-1:0] phase;
   logic signed [PHASE_W-1:0] freq;
   index_t length;
   logic [NANT-1:0] antennas;
   logic request;
+  logic pass_request;
   logic poison;
-  logic restart;
   logic start_unsafe;
-  index_t limit;
-  logic [CMUL_LATENCY+2:0] finish_delay;
 
   assign length = length_of(header.log2n);
   assign antennas = header.two_ant ? 2'b11 : 2'b01;
-  assign request = ring.req_valid && ring.req_ready;
   assign cmd_ready = state == IDLE;
 
   // pass positions, registered from the command
@@ -147,7 +150,6 @@ module ok_framer_corr_feeder
 
   always_ff @(posedge clk) begin
     if (state == PREPARE) begin
-      limit <= start + index_t'(RING_SPAN) - ((index_t'(count) + index_t'(START_SLACK)) >> 2);
       search_last <= search_end;
       lag_start <= start_ahead;
       history_start <= start_ahead;
@@ -163,8 +165,6 @@ module ok_framer_corr_feeder
   index_t read_start;
   index_t lag_word;
   index_t word_margin;
-  index_t job_margin;
-  index_t margin;
 
   ok_framer_distance u_lag_word (
       .minuend(word),
@@ -182,16 +182,8 @@ module ok_framer_corr_feeder
       .distance(word_margin)
   );
 
-  ok_framer_distance u_job_margin (
-      .minuend(ring.wr_index),
-      .subtrahend(limit),
-      .addend('0),
-      .distance(job_margin)
-  );
-
-  assign read_start = lag_due ? lag_word : word;
-  assign margin = state == PASS ? word_margin : job_margin;
-  assign start_unsafe = !margin[INDEX_W-1] && margin != '0;
+  assign read_start   = lag_due ? lag_word : word;
+  assign start_unsafe = !word_margin[INDEX_W-1] && word_margin != '0;
 
   // word requests of the pass
   index_t lag_distance;
@@ -238,24 +230,46 @@ module ok_framer_corr_feeder
   assign held = resolve == R_WAIT && past_hold;
   assign stopped = decided && (!go || (!stop_distance[INDEX_W-1] && word != stop_word));
 
+  // A sync read goes in between the pass's word reads, never between a word and its lag word. A
+  // word request already offered is taken first, because a request must hold until it is taken.
+  logic pass_valid;
+  logic pass_offered;
+  logic sync_held;
+  logic sync_turn;
+  logic sync_room;
+  logic sync_req_valid;
+  logic sync_req_ready;
+  index_t sync_req_start;
+  logic [RING_COUNT_W-1:0] sync_req_count;
+  logic [NANT-1:0] sync_req_antennas;
+
+  assign sync_room = tag_count < TAG_COUNT_W'(TAG_DEPTH - 1);
+  assign pass_valid = state == PASS && sync_room && (lag_due || (word_ready && !held && !stopped));
+  assign sync_held = pass_offered || (state == PASS && lag_due);
+  assign sync_turn = sync_req_valid && !sync_held;
+  assign sync_req_ready = ring.req_ready && !sync_held;
+
   always_comb begin
-    ring.req_valid = 1'b0;
-    ring.req_start = start;
-    ring.req_count = count;
+    ring.req_valid = sync_turn || pass_valid;
+    ring.req_start = read_start;
+    ring.req_count = RING_COUNT_W'(WORD);
     ring.req_antennas = antennas;
-    case (state)
-      JOB_REQUEST: begin
-        ring.req_valid = 1'b1;
-      end
-      PASS: begin
-        ring.req_valid = tag_count < TAG_COUNT_W'(TAG_DEPTH - 1) &&
-            (lag_due || (word_ready && !held && !stopped));
-        ring.req_start = read_start;
-        ring.req_count = RING_COUNT_W'(WORD);
-      end
-      default: begin
-      end
-    endcase
+    if (sync_turn) begin
+      ring.req_start = sync_req_start;
+      ring.req_count = sync_req_count;
+      ring.req_antennas = sync_req_antennas;
+    end
+  end
+
+  assign request = ring.req_valid && ring.req_ready;
+  assign pass_request = request && !sync_turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_offered <= 1'b0;
+    end else begin
+      pass_offered <= pass_valid && !sync_turn && !ring.req_ready;
+    end
   end
 
   index_t next_word;
@@ -274,7 +288,7 @@ module ok_framer_corr_feeder
     if (state == IDLE && cmd_valid) begin
       word <= cmd_start & ~index_t'(WORD - 1);
       lag_due <= 1'b0;
-    end else if (state == PASS && request) begin
+    end else if (state == PASS && pass_request) begin
       if (lag_due || !lag_needed) begin
         word <= next_word;
       end
@@ -282,32 +296,36 @@ module ok_framer_corr_feeder
     end
   end
 
-  // response tags in request order
-  logic tag_push;
-  logic tag_pop;
-  logic tag_lag;
-  // the head flag is all the responses need
+  // response tags in request order, so a sync read's samples leave the pass alone
+  logic  tag_pop;
+  read_t tag_in;
+  read_t tag_head;
+  logic  tag_sync;
+  logic  tag_lag;
+  // the head flags are all the responses need
   /* verilator lint_off UNUSEDSIGNAL */
-  logic tag_in_ready;
-  logic tag_valid;
+  logic  tag_in_ready;
+  logic  tag_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign tag_push = state == PASS && request;
-  assign tag_pop  = ring.rsp_valid && ring.rsp_last && state == PASS;
+  assign tag_in   = '{sync: sync_turn, lag: lag_due && !sync_turn};
+  assign tag_pop  = ring.rsp_valid && ring.rsp_last;
+  assign tag_sync = tag_head.sync;
+  assign tag_lag  = tag_head.lag;
 
   ok_fifo #(
-      .WIDTH(1),
+      .WIDTH($bits(read_t)),
       .DEPTH(TAG_DEPTH)
   ) u_tags (
       .clk(clk),
       .rst_n(rst_n),
       .flush(1'b0),
-      .in_valid(tag_push),
+      .in_valid(request),
       .in_ready(tag_in_ready),
-      .in_data(lag_due),
+      .in_data(tag_in),
       .out_valid(tag_valid),
       .out_ready(tag_pop),
-      .out_data(tag_lag),
+      .out_data(tag_head),
       .count(tag_count)
   );
 
@@ -323,6 +341,8 @@ module ok_framer_corr_feeder
     end
   end
 
+  assign pass_decided = state == PASS && decided;
+
   // sequence
   logic pass_finished;
 
@@ -337,25 +357,10 @@ module ok_framer_corr_feeder
           end
         end
         PREPARE: begin
-          state <= pass ? PASS : JOB_REQUEST;
-        end
-        JOB_REQUEST: begin
-          if (request) begin
-            state <= JOB_WAIT;
-          end
-        end
-        JOB_WAIT: begin
-          if (ring.rsp_valid && ring.rsp_last) begin
-            state <= FINISH;
-          end
+          state <= PASS;
         end
         PASS: begin
           if (pass_finished) begin
-            state <= IDLE;
-          end
-        end
-        FINISH: begin
-          if (finish_delay[CMUL_LATENCY+2]) begin
             state <= IDLE;
           end
         end
@@ -368,40 +373,62 @@ module ok_framer_corr_feeder
 
   always_ff @(posedge clk) begin
     if (state == IDLE && cmd_valid) begin
-      pass   <= cmd_pass;
       header <= cmd_header;
       start  <= cmd_start;
-      count  <= cmd_count;
-      phase  <= cmd_phase;
       freq   <= cmd_freq;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      finish_delay <= '0;
-    end else begin
-      finish_delay <= {finish_delay[CMUL_LATENCY+1:0], state == FINISH && finish_delay == '0};
+      poison <= 1'b0;
+    end else if (state == IDLE) begin
+      poison <= 1'b0;
+    end else if ((pass_request && start_unsafe) ||
+                 (ring.rsp_valid && !tag_sync && ring.rsp_overwritten)) begin
+      poison <= 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      poison  <= 1'b0;
-      restart <= 1'b0;
-    end else begin
-      if (state == IDLE) begin
-        poison <= 1'b0;
-      end else if ((request && start_unsafe) || (ring.rsp_valid && ring.rsp_overwritten)) begin
-        poison <= 1'b1;
-      end
-      if (request) begin
-        restart <= 1'b1;
-      end else if (ring.rsp_valid) begin
-        restart <= 1'b0;
-      end
-    end
-  end
+  // sync job, alone or between the pass's reads once the pass has decided
+  logic sync_beat;
+  logic sync_reading;
+  logic sync_first;
+  logic sync_poison;
+  job_header_t sync_job_header;
+  logic [PHASE_W-1:0] sync_job_phase;
+  logic signed [PHASE_W-1:0] sync_job_freq;
+
+  assign sync_beat = ring.rsp_valid && tag_sync;
+
+  ok_framer_sync_read u_sync_read (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd_valid(sync_valid),
+      .cmd_ready(sync_ready),
+      .cmd_header(sync_header),
+      .cmd_start(sync_start),
+      .cmd_count(sync_count),
+      .cmd_phase(sync_phase),
+      .cmd_freq(sync_freq),
+      .written(ring.wr_index),
+      .room(sync_room),
+      .req_valid(sync_req_valid),
+      .req_ready(sync_req_ready),
+      .req_start(sync_req_start),
+      .req_count(sync_req_count),
+      .req_antennas(sync_req_antennas),
+      .reading(sync_reading),
+      .beat(sync_beat),
+      .beat_last(ring.rsp_last),
+      .beat_overwritten(ring.rsp_overwritten),
+      .first(sync_first),
+      .poison(sync_poison),
+      .header(sync_job_header),
+      .phase(sync_job_phase),
+      .freq(sync_job_freq),
+      .done(sync_done)
+  );
 
   // derotated samples to the correlator
   logic rsp_lag;
@@ -438,15 +465,15 @@ module ok_framer_corr_feeder
 
   assign search_begun = !search_offset[INDEX_W-1];
   assign search_open = !search_remaining[INDEX_W-1];
-  assign rsp_lag = state == PASS && tag_lag;
-  assign rsp_search = state == PASS && !tag_lag && search_begun && search_open;
-  assign rotate_valid = ring.rsp_valid && (state == JOB_WAIT || rsp_search);
+  assign rsp_lag = state == PASS && !tag_sync && tag_lag;
+  assign rsp_search = state == PASS && !tag_sync && !tag_lag && search_begun && search_open;
+  assign rotate_valid = ring.rsp_valid && (tag_sync || rsp_search);
   assign rotate_tag = '{
           index: ring.rsp_index,
-          first: state == PASS ? ring.rsp_index == start : restart,
-          last: state == PASS ? ring.rsp_index == search_last : ring.rsp_last,
-          overwritten: ring.rsp_overwritten || poison,
-          search: state == PASS
+          first: tag_sync ? sync_first : ring.rsp_index == start,
+          last: tag_sync ? ring.rsp_last : ring.rsp_index == search_last,
+          overwritten: ring.rsp_overwritten || (tag_sync ? sync_poison : poison),
+          search: !tag_sync
       };
 
   ok_framer_derotator #(
@@ -457,8 +484,8 @@ module ok_framer_corr_feeder
       .rst_n(rst_n),
       .in_valid(rotate_valid),
       .in_restart(rotate_tag.first),
-      .in_phase(phase),
-      .in_freq(freq),
+      .in_phase(tag_sync ? sync_job_phase : '0),
+      .in_freq(tag_sync ? sync_job_freq : freq),
       .in_sample(ring.rsp_sample),
       .in_tag(rotate_tag),
       .out_valid(rotated_valid),
@@ -468,8 +495,10 @@ module ok_framer_corr_feeder
 
   logic beat_poison;
   logic job_poison;
+  job_header_t beat_header;
 
   assign beat_poison = (job_poison && !rotated_tag.first) || rotated_tag.overwritten;
+  assign beat_header = rotated_tag.search ? header : sync_job_header;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -491,13 +520,16 @@ module ok_framer_corr_feeder
 
   always_ff @(posedge clk) begin
     if (rotated_valid) begin
-      corr.header <= header;
+      corr.header <= beat_header;
       corr.header.poison <= beat_poison;
       corr.index <= rotated_tag.index;
-      corr.sample <= header.two_ant ? rotated_sample : {DERO_W'(0), DERO_W'(0), rotated_sample[0]};
+      corr.sample <= beat_header.two_ant ? rotated_sample :
+          {DERO_W'(0), DERO_W'(0), rotated_sample[0]};
       corr.first <= rotated_tag.first;
       corr.last <= rotated_tag.last;
       corr.poison <= beat_poison;
+    end
+    if (rotated_valid && rotated_tag.search) begin
       search_poison <= beat_poison;
     end
   end
@@ -526,7 +558,7 @@ module ok_framer_corr_feeder
   assign product_start = ring.rsp_valid && rsp_lag && search_begun;
 
   always_ff @(posedge clk) begin
-    if (ring.rsp_valid && state == PASS && !tag_lag) begin
+    if (ring.rsp_valid && state == PASS && !tag_sync && !tag_lag) begin
       late[ring.rsp_index[1:0]] <= ring.rsp_sample;
     end
   end
@@ -661,7 +693,8 @@ module ok_framer_corr_feeder
   logic signed [SUM_W-1:0] last_im;
   logic [1:0] read_wait;
 
-  assign drained = tag_count == '0 && product_valid == '0 && !sum_valid;
+  // a sync read in flight is not the pass's to wait for
+  assign drained = tag_count == TAG_COUNT_W'(sync_reading) && product_valid == '0 && !sum_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -763,15 +796,16 @@ module ok_framer_corr_feeder
     end
   end
 
-  // the pass ends once its reads have drained and the window is summed or not wanted
-  assign pass_finished = resolve == R_DONE && stopped && !lag_due && drained;
+  // the pass ends once its reads have drained and the window is summed or not wanted, and after a
+  // sync job inside it, so that its done belongs to the pass alone
+  assign pass_finished = resolve == R_DONE && stopped && !lag_due && drained && sync_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done <= 1'b0;
       done_poison <= 1'b0;
     end else begin
-      done <= (state == FINISH && finish_delay[CMUL_LATENCY+2]) || (state == PASS && pass_finished);
+      done <= state == PASS && pass_finished;
       done_poison <= poison;
     end
   end

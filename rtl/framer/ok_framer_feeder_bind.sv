@@ -13,3 +13,11 @@ bind ok_framer_corr_feeder ok_framer_feeder_checker u_ok_framer_feeder_checker (
     .cmd_ready(cmd_ready),
     .idle(state == IDLE)
 );
+
+bind ok_framer_sync_read ok_framer_feeder_checker u_ok_framer_feeder_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cmd_valid(cmd_valid),
+    .cmd_ready(cmd_ready),
+    .idle(state == IDLE)
+);
