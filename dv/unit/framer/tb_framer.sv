@@ -17,7 +17,8 @@ module tb_framer;
     OVERRUN_START,
     FAULT_SEARCH,
     FAULT_FINE,
-    FAULT_SYNC
+    FAULT_SYNC,
+    FAULT_DATA
   } overrun_e;
 
   // coarse rejection pulses of the coarse unit
@@ -120,6 +121,8 @@ module tb_framer;
 
   logic   fault_enable = 1'b0;
   index_t fault_index;
+  logic   data_fault_enable = 1'b0;
+  index_t data_fault_index;
 
   tb_framer_ring #(
       .LATENCY(6)
@@ -129,8 +132,8 @@ module tb_framer;
       .written(written),
       .gap_percent(gap_percent),
       .first_pause(head_pause),
-      .fault_enable(1'b0),
-      .fault_index('0),
+      .fault_enable(data_fault_enable),
+      .fault_index(data_fault_index),
       .ring(fft_ring.ring)
   );
 
@@ -212,6 +215,17 @@ module tb_framer;
   logic [31:0] word_phase[MAX_WORDS];
   logic [31:0] word_freq[MAX_WORDS];
   bit sync_seen[MAX_WORDS];
+  // sync jobs that became due while a later burst's search ran, and that ran inside its pass
+  logic search_waiting = 1'b0;
+  logic sync_after_search = 1'b0;
+  bit due_in_search[MAX_WORDS];
+  int sync_waited = 0;
+  int sync_requests = 0;
+  int sync_inside_pass = 0;
+  // later searches that waited for the plan half's sync words, up to c0 + N/2 or to the last word
+  logic words_left_at_ready = 1'b0;
+  int pass_at_deadline = 0;
+  int pass_after_words = 0;
   logic sync_open = 1'b0;
   int sync_jobs;
   logic timing_busy = 1'b0;
@@ -262,12 +276,20 @@ module tb_framer;
 
   logic hold_grant = 1'b0;
 
+  // one job of a burst held until the next burst's search has begun, released after the clock edge
+  int search_hold_job = -1;
+  burst_id_t search_hold_burst;
+  logic search_hold;
+  logic search_hold_released = 1'b0;
+
   always_comb begin
+    search_hold = search_hold_job >= 0 && !search_hold_released && burst_id == search_hold_burst &&
+        next_job == search_hold_job;
     if (in_job) begin
       job.ready = 1'b1;
     end else if (job.valid && !job.bubble && !job.marker) begin
-      job.ready = !hold_grant && ((grant_at_once && !stall_next) ||
-                                  (waiting && grant_count >= grant_wait));
+      job.ready = !hold_grant && !search_hold && ((grant_at_once && !stall_next) ||
+                                                  (waiting && grant_count >= grant_wait));
     end else begin
       job.ready = bubble_ready;
     end
@@ -373,6 +395,13 @@ module tb_framer;
             end
           end
           if (refresh_now < 0) begin
+            if (search_waiting && acq_id != burst_id && next_job >= 2 && sync_on() &&
+                (next_job - 1) % b.sync_period == 0 && next_job - 2 < b.nsym - 1) begin
+              int w;
+              w = (next_job - 1) / b.sync_period - 1;
+              due_in_search[w] = !sync_seen[w] &&
+                  $signed(written - (word_start[w] + index_t'(b.sync_len + 63))) >= 0;
+            end
             job_window = window_of(next_job);
             job_reads = b.two_ant ? 2 * n : n;
             job_start_unsafe = $signed(u_fft_ring.request_written - job_window) +
@@ -455,7 +484,7 @@ module tb_framer;
   end
 
   function automatic bit job_poison_expected(int job_number);
-    return (b.overrun == OVERRUN_MID || b.overrun == OVERRUN_START) &&
+    return (b.overrun == OVERRUN_MID || b.overrun == OVERRUN_START || b.overrun == FAULT_DATA) &&
         job_number == b.overrun_symbol + 2;
   endfunction
 
@@ -605,6 +634,10 @@ module tb_framer;
       if (symbol + 1 < b.nsym) begin
         apply_corrections(symbol + 1);
         note_word(symbol + 1);
+        if (b.overrun == FAULT_DATA && symbol + 1 == b.overrun_symbol) begin
+          data_fault_index  = data_window + index_t'(2);
+          data_fault_enable = 1'b1;
+        end
       end
     end else if (job_number == 1) begin
       data_window = first_path + index_t'(2 * n + b.guard - b.backoff);
@@ -761,6 +794,7 @@ module tb_framer;
         if (sync_word_now >= words || sync_seen[sync_word_now]) begin
           fail($sformatf("unexpected sync job for word %0d", sync_word_now));
         end
+        if (due_in_search[sync_word_now]) sync_waited++;
         sync_open = 1'b1;
         sync_index.delete();
         for (int a = 0; a < NANT; a++) sync_sample[a].delete();
@@ -1056,6 +1090,77 @@ module tb_framer;
     timing_busy = 1'b0;
   endtask
 
+  // sync jobs of the plan half against the acquisition pass of a later burst: none is sent while a
+  // search streams or waits for its result, and one that starts after the result can run between
+  // the pass's word reads
+  localparam int HOLD_RELEASE_BEATS = 300;
+
+  function automatic bit plan_words_left();
+    if (!burst_open || acq_id == burst_id || !sync_on() || expected_end != END_DONE) return 1'b0;
+    for (int w = 0; w < words; w++) begin
+      if (!sync_seen[w]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      search_waiting = 1'b0;
+    end else begin
+      if (coarse.valid && coarse.burst_id == acq_id) words_left_at_ready = plan_words_left();
+      if (corr.valid && corr.header.job_type != JOB_SYNC_CORR && corr.first) begin
+        bit early;
+        search_waiting = 1'b1;
+        early = $signed(written - (acq_search_start + index_t'(acq_n / 2))) <= 0;
+        if (plan_words_left()) begin
+          pass_at_deadline++;
+          if (early) fail("search began before c0 + N/2 with sync words of the plan half left");
+        end else if (words_left_at_ready && early) begin
+          pass_after_words++;
+        end
+      end
+      if (timing.lts_valid) search_waiting = 1'b0;
+      if (corr.valid && corr.header.job_type == JOB_SYNC_CORR && search_waiting) begin
+        fail($sformatf("sync beat of word %0d before the search was decided", corr.header.symbol));
+      end
+      if (corr_ring.req_valid && corr_ring.req_ready) begin
+        if (corr_ring.req_count != RING_COUNT_W'(4)) begin
+          sync_requests++;
+          sync_after_search = acq_search_seen && acq_id != burst_id;
+        end else if (sync_after_search) begin
+          sync_inside_pass++;
+          sync_after_search = 1'b0;
+        end
+      end
+      if (search_hold_job >= 0 && !search_hold_released && acq_id != burst_id && search_waiting &&
+          !acq_search_seen &&
+          search_beat >= HOLD_RELEASE_BEATS) begin
+        $display("job %0d of burst %0d released at search beat %0d", search_hold_job, burst_id,
+                 search_beat);
+        search_hold_released <= 1'b1;
+      end
+    end
+  end
+
+  // the lag-N sum of every pass against the model, whatever ran between its reads
+  always @(posedge clk) begin
+    if (rst_n && dut.u_acq.fine_start) begin
+      longint z_re;
+      longint z_im;
+      lag_model(acq_first_path, acq_n, fine_length(acq_b), acq_b.two_ant, z_re, z_im);
+      if (dut.u_acq.lag_re != 40'(z_re) || dut.u_acq.lag_im != 40'(z_im)) begin
+        fail($sformatf(
+             "lag sum %0d %0d of burst %0d, model %0d %0d",
+             dut.u_acq.lag_re,
+             dut.u_acq.lag_im,
+             acq_id,
+             z_re,
+             z_im
+             ));
+      end
+    end
+  end
+
   function automatic real magnitude(real value);
     return value < 0.0 ? -value : value;
   endfunction
@@ -1172,6 +1277,10 @@ module tb_framer;
     return coarse_rejection ? acq_fall_index + index_t'(48) : search_start + index_t'(n + 95);
   endfunction
 
+  function automatic bit acq_search_rejected();
+    return !acq_b.accept || acq_b.offset > path_limit(acq_b) || acq_b.overrun == FAULT_SEARCH;
+  endfunction
+
   // plan end of the burst in the acquisition side, with no correction decided yet
   function automatic index_t queued_plan_end();
     int queued_words;
@@ -1220,23 +1329,35 @@ module tb_framer;
   always @(posedge clk) begin
     if (rst_n) begin
       if (acq.rearm && burst_open && rearms > 0 && acq_id != burst_id) begin
-        // a later burst that waits at the hand-over past its own plan end is re-armed there
+        // a later burst that waits at the hand-over past its own plan end is re-armed there, and
+        // one that ends in the acquisition half as it leaves
         queued_rearms++;
-        $display("burst %0d re-armed at index %0d while waiting at the hand-over", acq_id,
-                 acq.rearm_index);
-        if (acq.rearm_index != queued_plan_end() + index_t'(16)) begin
-          fail($sformatf(
-               "queued re-arm index %0d, expected %0d",
-               acq.rearm_index,
-               queued_plan_end() + index_t'(16)
-               ));
-        end
-        if ($signed(written_before - queued_plan_end()) < 0) begin
-          fail($sformatf(
-               "queued re-arm with %0d written, before its plan end %0d",
-               written_before,
-               queued_plan_end()
-               ));
+        $display("burst %0d re-armed at index %0d while burst %0d holds the plan half", acq_id,
+                 acq.rearm_index, burst_id);
+        if (acq_search_rejected() || acq_b.overrun == FAULT_FINE) begin
+          if (acq.rearm_index != (acq_b.overrun == FAULT_FINE ? written_before :
+                                      acq_search_start + index_t'(acq_n + 95)) + index_t'(16)) begin
+            fail($sformatf(
+                 "re-arm index %0d of burst %0d, which ended in the acquisition half",
+                 acq.rearm_index,
+                 acq_id
+                 ));
+          end
+        end else begin
+          if (acq.rearm_index != queued_plan_end() + index_t'(16)) begin
+            fail($sformatf(
+                 "queued re-arm index %0d, expected %0d",
+                 acq.rearm_index,
+                 queued_plan_end() + index_t'(16)
+                 ));
+          end
+          if ($signed(written_before - queued_plan_end()) < 0) begin
+            fail($sformatf(
+                 "queued re-arm with %0d written, before its plan end %0d",
+                 written_before,
+                 queued_plan_end()
+                 ));
+          end
         end
       end else if (acq.rearm) begin
         rearms++;
@@ -1414,6 +1535,7 @@ module tb_framer;
         acq_search_start + index_t'(acq_b.offset + 7) : acq_first_path + index_t'(acq_n + 60);
     acq_open = 1'b1;
     acq_search_seen = 1'b0;
+    sync_after_search = 1'b0;
     window_end_cycle = -1;
 
     if (!acq_b.detect_now) begin
@@ -1507,10 +1629,12 @@ module tb_framer;
         END_REJECT :
         b.overrun != OVERRUN_NONE && b.overrun != FAULT_SYNC || word_missing ? END_ABORT : END_DONE;
     for (int w = 0; w < MAX_WORDS; w++) begin
-      sync_seen[w]  = 1'b0;
+      sync_seen[w] = 1'b0;
       word_noted[w] = 1'b0;
+      due_in_search[w] = 1'b0;
     end
     sync_jobs = 0;
+    sync_requests = 0;
     refreshes_seen = 0;
     pending_refresh = -1;
     clean_data_jobs = 0;
@@ -1615,7 +1739,9 @@ module tb_framer;
                           b.overrun == FAULT_SEARCH || b.overrun == FAULT_FINE ? 0 : 1)) begin
       fail("timing status pulses");
     end
-    fault_enable = 1'b0;
+    // a later burst under acquisition keeps its own fault
+    if (acq_id == burst_id) fault_enable = 1'b0;
+    data_fault_enable = 1'b0;
     if (u_fft_ring.early_reads + u_corr_ring.early_reads != 0) fail("reads ahead of the stream");
     $display("burst %0d: end %0d, %0d jobs, %0d cycles", burst_id, expected_end, jobs_done,
              cycles - start_cycle);
@@ -2030,6 +2156,85 @@ module tb_framer;
         run_burst(setting);
         $display("MEASURE fine_wait_max_cycles %0d", fine_wait_max);
         if (fine_wait_max > FINE_WAIT_LIMIT) fail("fine estimate late");
+      end
+      "sync_pass": begin
+        // The data job before word w of a 64-point burst is held until the 2,048-point search of
+        // the next burst has begun, so word w becomes due while that search runs. It must wait for
+        // the search result and may then run between the pass's word reads, with the search and
+        // the lag sum of the pass as the model gives them.
+        int wait_word;
+        int hold_cycles;
+        burst_t later;
+        setting = basic(6);
+        setting.nsym = 16;
+        setting.sync_period = 1;
+        setting.sync_len = 31;
+        setting.refresh_period = 16;
+        wait_word = 7;
+        void'($value$plusargs("nsym=%d", setting.nsym));
+        void'($value$plusargs("sync_period=%d", setting.sync_period));
+        void'($value$plusargs("sync_len=%d", setting.sync_len));
+        void'($value$plusargs("wait_word=%d", wait_word));
+        if ($test$plusargs("word_fault")) begin
+          setting.overrun = FAULT_SYNC;
+          setting.overrun_symbol = wait_word;
+        end
+        // the data job issued once word w has started, read while w runs
+        if ($test$plusargs("plan_abort")) begin
+          setting.overrun = FAULT_DATA;
+          setting.overrun_symbol = (wait_word + 2) * setting.sync_period;
+        end
+        later = basic(11);
+        later.repeat_len = 64;
+        later.guard = 512;
+        later.backoff = 256;
+        later.nsym = 2;
+        later.offset = 1300;
+        later.residual = 0.31 / 2048;
+        void'($value$plusargs("pass_offset=%d", later.offset));
+        later.accept = !$test$plusargs("pass_reject");
+        if ($test$plusargs("pass_fault")) later.overrun = FAULT_FINE;
+        search_hold_burst = acq_id + 8'd1;
+        search_hold_job   = (wait_word + 1) * setting.sync_period;
+        // or until a fixed time after the next detection, so the words end before c0 + N/2
+        if ($value$plusargs("hold_cycles=%d", hold_cycles)) begin
+          fork
+            begin
+              wait (acq_id == search_hold_burst + 8'd1);
+              while (!acq.detect) @(posedge clk);
+              repeat (hold_cycles) @(posedge clk);
+              search_hold_released <= 1'b1;
+            end
+          join_none
+        end
+        if (setting.overrun == FAULT_DATA) begin
+          fork
+            begin
+              while (!status.overrun) @(posedge clk);
+              if (sync_requests == sync_jobs) fail("abort with no sync job in flight");
+            end
+          join_none
+        end
+        fork
+          play_burst(setting);
+        join_none
+        wait (burst_open && rearms > 0);
+        run_burst(later);
+        run_burst(basic(6));
+        $display("sync jobs: %0d due during a search, %0d inside a pass", sync_waited,
+                 sync_inside_pass);
+        $display("searches: %0d at c0 + N/2 with words left, %0d after the last word",
+                 pass_at_deadline, pass_after_words);
+        if ($test$plusargs("hold_cycles")) begin
+          if (pass_after_words == 0) fail("no search waited for the last sync word");
+        end else begin
+          // an aborted burst has no words left to wait for
+          if (setting.overrun != FAULT_DATA && pass_at_deadline == 0) begin
+            fail("no search waited for c0 + N/2");
+          end
+          if (sync_waited == 0) fail("no sync job became due during a search");
+          if (later.accept && sync_inside_pass == 0) fail("no sync job ran inside a pass");
+        end
       end
       "faults": begin
         setting = basic(6);

@@ -156,16 +156,9 @@ package tb_framer_pkg;
     return int'($signed(16'(accumulator >> H)));
   endfunction
 
-  function automatic logic [31:0] fine_model(index_t first_path, int length, int window, int log2n,
-                                             bit two_ant, logic [31:0] coarse);
-    longint z_re;
-    longint z_im;
-    longint spread;
-    int high;
-    int shift;
-    int angle;
-    logic [31:0] rho;
-    logic [31:0] rounded;
+  // lag-N sum Z over the fine window
+  function automatic void lag_model(index_t first_path, int length, int window, bit two_ant,
+                                    output longint z_re, output longint z_im);
     z_re = 0;
     z_im = 0;
     for (int a = 0; a < (two_ant ? 2 : 1); a++) begin
@@ -178,6 +171,19 @@ package tb_framer_pkg;
         z_im += longint'(late.im) * early.re - longint'(late.re) * early.im;
       end
     end
+  endfunction
+
+  function automatic logic [31:0] fine_model(index_t first_path, int length, int window, int log2n,
+                                             bit two_ant, logic [31:0] coarse);
+    longint z_re;
+    longint z_im;
+    longint spread;
+    int high;
+    int shift;
+    int angle;
+    logic [31:0] rho;
+    logic [31:0] rounded;
+    lag_model(first_path, length, window, two_ant, z_re, z_im);
     spread = (z_re < 0 ? ~z_re : z_re) | (z_im < 0 ? ~z_im : z_im);
     high   = -1;
     for (int bit_index = 0; bit_index < 40; bit_index++) begin
