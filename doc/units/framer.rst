@@ -67,7 +67,7 @@ Burst sequence
 #. ``acq.detect`` opens a burst. The framer ignores ``detect`` while the acquisition half holds a burst.
 #. ``acq.fall`` gives the search start c0 = ``fall_index`` - ``fall_dwell`` - D - M, where M is the window margin of Search window. ``acq.timeout`` before the fall rejects the burst.
 #. The coarse word fc is taken from the first ``coarse.valid`` whose ``burst_id`` matches, from the detection on. An ``acq.coarse_reject`` whose ``coarse_reject_id`` matches, from the detection on, rejects the burst instead, with no search. A rejection that carries another id is stale and is ignored. When neither has come in the ``COARSE_WAIT`` = 1,024 cycles that start with the cycle of ``acq.fall``, the burst is aborted (see End of a burst). A matching rejection or word in the last of these cycles is still taken, and a rejection in the same cycle as ``acq.fall`` or ``acq.timeout`` rejects the burst once.
-#. Once the fall and the coarse word have been received, the acquisition pass starts (Acquisition pass). It sends the LTS search, N + 63 samples from c0 on each antenna, to the fine timing unit on ``corr`` as the samples arrive. The search is derotated with the coarse anchor below, and its beats carry ``header.job_type`` = JOB_LTS_SEARCH, ``first`` on the first beat and ``last`` on the final one.
+#. Once the fall and the coarse word have been received, the acquisition pass starts as soon as the correlator feeder allows (Acquisition pass). It sends the LTS search, N + 63 samples from c0 on each antenna, to the fine timing unit on ``corr`` as the samples arrive. The search is derotated with the coarse anchor below, and its beats carry ``header.job_type`` = JOB_LTS_SEARCH, ``first`` on the first beat and ``last`` on the final one.
 #. The search result with the matching ``burst_id`` decides. A poisoned search aborts the burst, and a rejected one rejects it. An accepted one whose first path lies more than the limit Z after c0 (``first_path`` - c0 > Z, see Search window) is rejected as well. Otherwise S1 = ``first_path``.
 #. For an accepted burst the pass goes on until the fine window (Fine frequency) has been summed, and the fine estimate ff is formed. A poisoned read in this part aborts the burst.
 #. When the plan half is idle, an accepted burst is handed over with ff, and the plan half runs the copy 1 job, the copy 2 job and the data jobs. A rejected or aborted burst leaves the acquisition half at once with its end marker owed (End of a burst).
@@ -121,7 +121,11 @@ Sync words
 
 Sync words are on when L and K are both nonzero. Word w (w = 0, 1, ... within the burst) follows data symbol m_w = (w + 1)K - 1, and only when m_w < Nsym - 1, so no word follows the last data symbol and a burst has floor((Nsym - 1) / K) words. The word's first chip lies at V_w = W_(m_w) + B + N, so it moves with every correction applied to symbol m_w and with no later one.
 
-Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. When the acquisition pass of the next burst and a sync job wait for the correlator feeder in the same cycle, the sync job goes first. No correlator job of either kind is issued while the result of the last sync job is still owed (``timing.sync_valid``), because the fine timing unit takes one job at a time. A sync job that becomes due while an acquisition pass runs waits until the pass ends.
+Each word gets one correlation job on the correlator feeder. The job reads L + 63 samples per antenna from V_w - ``SYNC_LEAD`` on, with ``SYNC_LEAD`` = 16, so the plan position of the first chip is the job's beat 16. Both antennas are read in parallel, and antenna 1 is sent as zero when ``two_ant`` is clear. The job is derotated like an FFT job, from the anchor in force at its first sample, which is the anchor of data symbol m_w. Its beats carry ``header.job_type`` = JOB_SYNC_CORR and ``header.symbol`` = w, with ``first`` and ``last`` as for the search. The job is issued once data job m_w has been issued and sample V_w - 16 + L + 62 has arrived. No correlator job of either kind is issued while the result of the last sync job is still owed (``timing.sync_valid``), because the fine timing unit takes one job at a time. The acquisition pass of a later burst shares the correlator feeder with these jobs by three rules:
+
+* A pass that is ready to start waits while the burst in the plan half still has sync jobs to issue, up to its deadline (Acquisition pass).
+* A sync job that becomes due while a pass runs goes inside the pass once the pass has its search result, between its word reads (Ring reads).
+* A sync job waits for a pass only between the pass's start and its search result, which comes 26 cycles after the last search beat, once sample c0 + N + 62 of the later burst has been read.
 
 Word w takes effect at data symbol m_w + J, its slot. J depends on the mode alone and is the smallest j >= 2 with
 
@@ -249,6 +253,8 @@ Acquisition pass
 
 The acquisition pass reads the ring on the correlator feeder one ring word at a time, word j holding samples 4j to 4j + 3 of both antennas, from the word that holds c0 on. A word is requested once its last sample has arrived, and once the word holds a sample at c0 + N or later, the word that lies N samples earlier is requested right after it. Samples of the first word before c0 are read but neither sent nor summed. The words are taken in order, so the pass runs a few samples behind the live stream whenever the ring port serves it without waiting. After a wait it catches up by three words per 16 cycles while it reads the search alone, and by one word per 16 cycles once it reads two words per sample group.
 
+The pass starts once the fall and the coarse word have been received, no sync job is due and no sync result is owed. While the burst in the plan half still has sync jobs to issue, words whose slot lies past its last data symbol included, the pass also waits until its deadline, the arrival of sample c0 + N/2. Those words then run ahead of the search instead of waiting for its result. A pass that starts at c0 + N/2 is caught up with the stream before c0 + N, so this wait does not delay the search result.
+
 Samples c0 to c0 + N + 62 form the search. They are derotated and sent on ``corr`` as they are read, so the search result comes a fixed time after its last sample instead of after a read of the whole window.
 
 From group N/4 on, every sample k of the pass is multiplied with the sample N before it, on raw (not derotated) samples of both antennas, and the products are summed in order:
@@ -258,7 +264,7 @@ From group N/4 on, every sample k of the pass is multiplied with the sample N be
    p(k) = \sum_{a} r_a(k) \, r_a^*(k - N), \qquad
    Q(k) = \sum_{j = c0 + N}^{k} p(j), \quad Q(c0 + N - 1) = 0
 
-Antenna 1 is left out when ``two_ant`` is clear. Q is kept modulo 2^40 per part, and every sum from Q(c0 + N) to the end of the word that holds c0 + N + 63 (64 to 67 sums) is also written to a history. After that word the pass waits for the search result. A rejected or poisoned search ends it. For an accepted search the pass takes Q(F - 1) and Q(F + W - 1) of the fine window below. Q(F - 1) is 0 when S1 = c0. Otherwise each is taken from the history when it lies there and when the pass reaches it when it does not, and the pass goes on up to the word that holds F + W - 1.
+Antenna 1 is left out when ``two_ant`` is clear. Q is kept modulo 2^40 per part, and every sum from Q(c0 + N) to the end of the word that holds c0 + N + 63 (64 to 67 sums) is also written to a history. After that word the pass waits for the search result. A rejected or poisoned search ends it. For an accepted search the pass takes Q(F - 1) and Q(F + W - 1) of the fine window below. Q(F - 1) is 0 when S1 = c0. Otherwise each is taken from the history when it lies there and when the pass reaches it when it does not, and the pass goes on up to the word that holds F + W - 1. The pass ends once its reads have drained, and not before the last beat of a sync job that runs inside it.
 
 The history (``ok_ram_2p``, 128 words of 80 bits) is what lets the first path lie at the start of the search window at N = 64. The window of copy 2 then begins before S1 is known, and at N = 64 it has ended too.
 
@@ -273,7 +279,7 @@ The fine estimate is the angle of the lag-N product over the fine window, W samp
 
    W = \min\left(N, \; 32 \left\lfloor \left(3880 - \lfloor (2^a N + 64) / 4 \rfloor - N - B\right) / 32 \right\rfloor\right)
 
-with a = 1 when ``two_ant`` is set and 0 otherwise. Z is exact, and its parts fit in 40 bits. W is N at every size but 2,048, where copy 1 must still pass the start check of its job (Overrun) when it is read after the estimate. The term 3,880 is ``RING_SPAN`` less 212 samples. Of these, 64 cover the time from the last sample of the window to the first request of copy 1, and 148 cover the last sync job of the previous burst, which can wait for the whole pass and then hold the hand-over for its read and result (up to 255 + 63 beats and about 260 cycles).
+with a = 1 when ``two_ant`` is set and 0 otherwise. Z is exact, and its parts fit in 40 bits. W is N at every size but 2,048, where copy 1 must still pass the start check of its job (Overrun) when it is read after the estimate. The term 3,880 is ``RING_SPAN`` less 212 samples. Of these, 64 cover the time from the last sample of the window to the first request of copy 1, and 148 cover a sync job of the previous burst that becomes due as the pass ends and then holds the hand-over for its read and result (up to 255 + 63 beats and about 260 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +332,7 @@ The header of a job carries ``burst_id``, ``bank``, ``job_type``, ``symbol`` (ze
 Ring reads
 ----------
 
-The FFT feeder reads a job in up to three requests: 20 to 23 samples of antenna 0 from W, as many as end on a ring word boundary, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. The head ends on a word boundary so that the rest starts on a whole word, because a request that starts inside a word can leave a gap after its first word and stall the job. A request is made as soon as the ring port takes it, so the antenna 1 request and the head of the next job queue behind the reads in progress, and up to four requests can be outstanding. The derotated samples pass through a buffer of 44 beats, which holds the head of one job behind the tail of the one before. The buffer keeps the sample and the flags of each beat but not its index. The window start W of each issued job (0 for a refresh job) is queued with its header, two deep, because the buffer can hold the tail of one job and the head of the next. The output loads the index with W on the first sample beat of each antenna and adds one, modulo 2^32, on every later sample beat. Bubbles, markers and a beat that waits for ``ready`` leave it unchanged. The correlator feeder reads the acquisition pass in requests of four samples with both antennas, making each as soon as the ring port takes it, so the requests of the pass queue behind those in progress. It reads a sync word in one request of L + 63 samples with both antennas. Both engines read antenna 1 only when ``two_ant`` is set.
+The FFT feeder reads a job in up to three requests: 20 to 23 samples of antenna 0 from W, as many as end on a ring word boundary, then the rest of antenna 0 once the first beat has been accepted, then N samples of antenna 1 from W. The head ends on a word boundary so that the rest starts on a whole word, because a request that starts inside a word can leave a gap after its first word and stall the job. A request is made as soon as the ring port takes it, so the antenna 1 request and the head of the next job queue behind the reads in progress, and up to four requests can be outstanding. The derotated samples pass through a buffer of 44 beats, which holds the head of one job behind the tail of the one before. The buffer keeps the sample and the flags of each beat but not its index. The window start W of each issued job (0 for a refresh job) is queued with its header, two deep, because the buffer can hold the tail of one job and the head of the next. The output loads the index with W on the first sample beat of each antenna and adds one, modulo 2^32, on every later sample beat. Bubbles, markers and a beat that waits for ``ready`` leave it unchanged. The correlator feeder reads the acquisition pass in requests of four samples with both antennas, making each as soon as the ring port takes it, so the requests of the pass queue behind those in progress. It reads a sync word in one request of L + 63 samples with both antennas. Inside an acquisition pass that has its search result, that request is placed between two of the pass's word requests, never between a word and the word N samples before it, and the pass's requests resume in the cycle after it has been taken. The responses come back in request order and are tagged, so the samples of the sync job reach only the derotator and ``corr``, with the job's own header, anchor and poison, and the pass's products, sums and history never see them. The pass loses up to L + 63 beats of ring reads to each such job and catches up afterwards. Both engines read antenna 1 only when ``two_ant`` is set.
 
 Overrun
 -------
@@ -337,7 +343,7 @@ A job is read only if its first sample will still be in the ring when its last r
 
    (\mathtt{wr\_index} - W) + \lfloor (R + 64) / 4 \rfloor > 4092
 
-where R is the number of samples the job reads (N or 2N for an FFT job, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The acquisition pass applies the same rule to every request, with W its first sample and R = 4. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows (End of a burst), and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A poisoned sync job gives no pulse. A job that was issued before the abort decision is still sent in full, and every FFT beat after the first poisoned beat of an FFT job of the burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned read of the acquisition pass aborts the burst in the acquisition half. A poisoned sync-word read does not abort it (Sync words). Jobs already sent are not affected.
+where R is the number of samples the job reads (N or 2N for an FFT job, L + 63 for a sync word) and 4,092 is ``RING_SPAN``. The acquisition pass applies the same rule to every request, with W its first sample and R = 4. A read with ``rsp_overwritten`` set poisons its job too. A poisoned FFT job is still sent in full. ``header.poison`` is set from the first poisoned beat to the end of the job, so the last beat of a poisoned job always has it. A read that is overwritten after the first beat has left can only be flagged on later beats, so the consumer must treat a job as poisoned when any of its beats has ``header.poison`` set. The burst is then aborted. The plan issues no further job, an end marker with ``END_ABORT`` follows (End of a burst), and ``status.overrun`` pulses when the overwritten read or failed start check is seen. A poisoned sync job gives no pulse. A job that was issued before the abort decision is still sent in full, and every FFT beat after the first poisoned beat of an FFT job of the burst carries ``header.poison`` up to the end marker. The end marker's ``symbol`` counts the data jobs sent without poison. ``acq.rearm`` follows the marker unless the burst was re-armed at its plan end. A poisoned read of the acquisition pass aborts the burst in the acquisition half. A poisoned sync-word read does not abort it (Sync words). A sync job inside a pass and the pass are each poisoned by their own reads only. Jobs already sent are not affected.
 
 Loop updates
 ------------
