@@ -15,6 +15,7 @@ tb_tests_rearm.cpp
 tb_tests_corners.cpp
 tb_tests_sync.cpp
 tb_tests_sync_static_residual.cpp
+tb_tests_sync_pass.cpp
 tb_tests_alias.cpp
 tb_sync.cpp
 tb_env.cpp
