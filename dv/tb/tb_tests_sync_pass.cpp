@@ -101,13 +101,23 @@ int test_sync_pass(Env &env) {
   small.guard = static_cast<int>(env.plusarg("guard", 0));
   small.repeat = 16;
   small.sts_repeats = 10;
-  small.nsym = static_cast<int>(env.plusarg("nsym", 18));
   small.constellation = static_cast<int>(env.plusarg("const", 2));
   small.two_ant = env.plusarg("antennas", 2) == 2;
   small.sync_period = pick(env, "sync_period", sweep ? 1 + draw.below(8) : 3, sweep);
   int length = pick(env, "sync_len", sweep ? 31 + draw.below(225) : 31, sweep);
   int offset = pick(env, "w_after_active", sweep ? 15 + draw.below(101) : -1, sweep);
   small.chip_amplitude = 2.0;
+
+  // a drawn mode keeps Y short enough to end before bank 0 can return, so that W's acquisition pass can
+  // meet Y's last words
+  constexpr int kShortY = 1900;
+  auto y_length = [&](int nsym) {
+    return small.sts_repeats * small.repeat + small.guard + 2 * small.n() + nsym * (small.n() + small.guard) +
+           (nsym - 1) / small.sync_period * length;
+  };
+  int nsym = 18;
+  while (sweep && nsym > small.sync_period + 2 && y_length(nsym) > kShortY) nsym--;
+  small.nsym = pick(env, "nsym", nsym, true);
   Rng word_rng("sync_pass.word", env.seed);
   SyncWord word = draw_sync_word(env, length, word_rng);
   small.sync_chips = word.chips;
@@ -251,6 +261,22 @@ int test_sync_pass(Env &env) {
   print_moment("bank 0 read ACTIVE", bank0_active);
   print_moment("OVERRUN_COUNT first moved", overruns.first);
   print_moment("SYNC_MISSED_COUNT first moved", overruns.missed);
+
+  // words of Y whose correlation job began after W's detection, the only ones that can meet W's pass
+  uint64_t w_detected = 0;
+  for (size_t rise : env.freeze_rises) {
+    if (rise > w_start && w_detected == 0) w_detected = static_cast<uint64_t>(strobe(rise - 1));
+  }
+  std::string inside;
+  int inside_count = 0;
+  for (const auto &event : env.sync_events) {
+    if (event.burst_id == 1 && event.kind == 0 && w_detected > 0 && event.cycle > w_detected) {
+      inside += " " + std::to_string(event.word);
+      inside_count++;
+    }
+  }
+  std::printf("  W detected by cycle %llu, words of Y read after it:%s\n", static_cast<unsigned long long>(w_detected),
+              inside.empty() ? " none" : inside.c_str());
   for (size_t rise : env.freeze_rises) std::printf("  gain_freeze rose with %zu samples accepted\n", rise);
   for (const Rearm &rearm : env.rearms) {
     std::printf("  acq.rearm at cycle %llu, resume index %u%s\n", static_cast<unsigned long long>(rearm.cycle),
@@ -335,6 +361,7 @@ int test_sync_pass(Env &env) {
     std::string name = "sync_pass_" + tag + "_burst_" + names[b];
     env.measures.push_back(name + "_symbol0_cycles " + std::to_string(symbol0));
     env.measures.push_back(name + "_later_cycles " + std::to_string(later));
+    if (b == 1) env.measures.push_back(name + "_words_read_after_w_detected " + std::to_string(inside_count));
     if (b == 0 || !env.has_plusarg("latency_report")) {
       env.check(symbol0 <= target && later <= target,
                 std::string("burst ") + names[b] + " over its " + std::to_string(target) + "-cycle latency target");
