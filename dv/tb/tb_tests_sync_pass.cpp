@@ -104,6 +104,7 @@ int test_sync_pass(Env &env) {
   small.nsym = static_cast<int>(env.plusarg("nsym", 18));
   small.constellation = static_cast<int>(env.plusarg("const", 2));
   small.two_ant = env.plusarg("antennas", 2) == 2;
+  small.sts_repeats = static_cast<int>(env.plusarg("y_repeats", static_cast<uint64_t>(small.sts_repeats)));
   small.sync_period = pick(env, "sync_period", sweep ? 1 + draw.below(8) : 3, sweep);
   int length = pick(env, "sync_len", sweep ? 31 + draw.below(225) : 31, sweep);
   int offset = pick(env, "w_after_active", sweep ? 15 + draw.below(101) : -1, sweep);
@@ -124,6 +125,16 @@ int test_sync_pass(Env &env) {
   small_rx.sync_quality = 0x0400;
   small_rx.sync_matrix = sync_matrix(word, small);
 
+  // W in A's mode unless the run names its guard or antennas, and X, a second burst in Y's mode between Y and W
+  BurstMode late = large;
+  late.guard = static_cast<int>(env.plusarg("w_guard", static_cast<uint64_t>(large.guard)));
+  late.two_ant = env.plusarg("w_antennas", 2) == 2;
+  bool late_differs = late.guard != large.guard || late.two_ant != large.two_ant;
+  bool with_x = env.has_plusarg("x_gap");
+  bool after_previous = env.has_plusarg("w_after");
+  int count = with_x ? 4 : 3;
+  int w_index = count - 1;
+
   long fft = 0;
   long input = 0;
   rate_rule(small, fft, input);
@@ -141,18 +152,26 @@ int test_sync_pass(Env &env) {
   traffic.lead = static_cast<int>(env.plusarg("lead", 300));
   traffic.modes = {large, small};
   traffic.gaps = {0, static_cast<int>(env.plusarg("y_gap", 1))};
+  if (with_x) {
+    traffic.modes.push_back(small);
+    traffic.gaps.push_back(static_cast<int>(env.plusarg("x_gap", 16)));
+  }
   if (!placed_late) {
-    traffic.modes.push_back(large);
-    traffic.gaps.push_back(static_cast<int>(env.plusarg("w_gap", 453)));
+    traffic.modes.push_back(late);
+    traffic.gaps.push_back(static_cast<int>(after_previous ? env.plusarg("w_after", 0) : env.plusarg("w_gap", 453)));
   }
   size_t large_length = static_cast<size_t>(large.sts_repeats * large.repeat + large.guard + 2 * large.n() +
                                            large.nsym * (large.n() + large.guard));
   traffic.tail = placed_late ? static_cast<int>(large_length) + kTail + 12000 : kTail;
   bench.build(traffic);
   Burst late_burst;
-  if (placed_late) late_burst = make_burst(large, bench.sts_by_repeat[large.repeat], bench.rng);
-  std::vector<BurstMode> modes = {large, small, large};
+  if (placed_late) late_burst = make_burst(late, bench.sts_by_repeat[late.repeat], bench.rng);
+  std::vector<BurstMode> modes = {large, small, late};
   std::vector<RxConfig> configs = {bench.rx, small_rx, bench.rx};
+  if (with_x) {
+    modes.insert(modes.begin() + 2, small);
+    configs.insert(configs.begin() + 2, small_rx);
+  }
 
   env.scoreboard.measure_latency = true;
   bench.start(large);
@@ -192,6 +211,20 @@ int test_sync_pass(Env &env) {
   // bank 0 still holds A's registers and tables, and a commit of a FREE bank is carried out like that of a
   // STAGED one, so COMMIT 0 alone brings A's mode back
   if (bank0_free.seen) {
+    // only GUARD and MODE differ from A's bank, and the writes stage the FREE bank
+    if (late_differs) {
+      uint32_t base = OK_RX_BANK_BASE(0);
+      env.check(env.apb.write(base + OK_RX_BANK_GUARD, OK_RX_FIELD_PUT(OK_RX_BANK_GUARD_G, late.guard)),
+                "bank 0 GUARD write refused");
+      env.check(env.apb.write(base + OK_RX_BANK_MODE,
+                              OK_RX_FIELD_PUT(OK_RX_BANK_MODE_LOG2N, late.layout.log2n) |
+                                  OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TWO_ANT, late.two_ant) |
+                                  OK_RX_FIELD_PUT(OK_RX_BANK_MODE_CONSTELLATION, late.constellation) |
+                                  OK_RX_FIELD_PUT(OK_RX_BANK_MODE_FREQ_LOOP_EN, bench.rx.freq_loop) |
+                                  OK_RX_FIELD_PUT(OK_RX_BANK_MODE_TIME_LOOP_EN, bench.rx.time_loop) |
+                                  OK_RX_FIELD_PUT(OK_RX_BANK_MODE_SMOOTH_EN, bench.rx.smooth)),
+                "bank 0 MODE write refused");
+    }
     env.commit(0);
     note(env, bank0_committed);
     while (!bank0_active.seen && env.source.position() < give_up && !env.source.done()) {
@@ -215,13 +248,21 @@ int test_sync_pass(Env &env) {
     placed.burst = late_burst;
     bench.bursts.push_back(std::move(placed));
     std::printf("W placed at sample %zu, %d samples after bank 0 read ACTIVE\n", w_start, offset);
+  } else if (after_previous) {
+    // bank 0 turns ACTIVE at the re-arm of the burst before W, which can fall inside W's short training, so
+    // it must only be read ACTIVE before that training ends
+    w_start = bench.bursts[w_index].start;
+    size_t training_end = w_start + static_cast<size_t>(late.sts_repeats * late.repeat);
+    env.check(bank0_active.seen && bank0_active.position < training_end,
+              "bank 0 not ACTIVE again before W's short training ended at sample " + std::to_string(training_end));
   } else {
-    w_start = bench.bursts[2].start;
+    w_start = bench.bursts[w_index].start;
     env.check(bank0_active.seen && bank0_active.position < w_start,
               "bank 0 ACTIVE again only after W began at sample " + std::to_string(w_start));
   }
-  size_t w_end = w_start + bench.bursts[2].burst.tx.size();
-  int w_gap = static_cast<int>(w_start) - static_cast<int>(y_end);
+  size_t w_end = w_start + bench.bursts[w_index].burst.tx.size();
+  size_t previous_end = bench.bursts[w_index - 1].start + bench.bursts[w_index - 1].burst.tx.size();
+  int w_gap = static_cast<int>(w_start) - static_cast<int>(previous_end);
 
   // run to the end with the overrun counter watched; a late W stops the input kTail samples after it
   if (placed_late) {
@@ -236,14 +277,15 @@ int test_sync_pass(Env &env) {
   const auto &strobes = env.source.strobe_cycle;
   auto strobe = [&](size_t index) { return index < strobes.size() ? static_cast<long long>(strobes[index]) : -1LL; };
   std::printf("timeline:\n");
-  const char *names[] = {"A", "Y", "W"};
-  for (int b = 0; b < 3; b++) {
+  std::vector<const char *> names = {"A", "Y", "W"};
+  if (with_x) names.insert(names.begin() + 2, "X");
+  for (int b = 0; b < count; b++) {
     const PlacedBurst &placed = bench.bursts[b];
     size_t last = placed.start + placed.burst.tx.size() - 1;
     std::printf("  burst %s: samples %zu to %zu, strobes at cycles %lld to %lld\n", names[b], placed.start, last,
                 strobe(placed.start), strobe(last));
   }
-  std::printf("  %d noise samples between Y and W\n", w_gap);
+  std::printf("  %d noise samples between %s and W\n", w_gap, names[w_index - 1]);
   print_moment("COMMIT 1 done", committed);
   print_moment("bank 1 read ACTIVE", bank1_active);
   print_moment("bank 0 read FREE", bank0_free);
@@ -257,10 +299,12 @@ int test_sync_pass(Env &env) {
                 rearm.index, rearm.late ? ", after the live beat of the sample before it" : "");
   }
   for (const auto &event : env.sync_events) {
-    if (event.burst_id != 1 || (event.kind != 0 && event.kind != 1 && event.kind != 4)) continue;
+    bool small_burst = event.burst_id == 1 || (with_x && event.burst_id == 2);
+    if (!small_burst || (event.kind != 0 && event.kind != 1 && event.kind != 4)) continue;
     const char *kind = event.kind == 0 ? "correlation job first beat" : event.kind == 1 ? "correlation job last beat"
                                                                                         : "refresh job";
-    std::printf("  cycle %llu: Y word %d %s\n", static_cast<unsigned long long>(event.cycle), event.word, kind);
+    std::printf("  cycle %llu: %s word %d %s\n", static_cast<unsigned long long>(event.cycle), names[event.burst_id],
+                event.word, kind);
   }
   for (int w = 0; w < small.sync_words(); w++) {
     size_t chip = y_start + bench.bursts[1].burst.sync_start[w];
@@ -277,15 +321,17 @@ int test_sync_pass(Env &env) {
   uint32_t aborts = bench.read(OK_RX_ABORT_COUNT);
   uint32_t overrun_count = bench.read(OK_RX_OVERRUN_COUNT);
   uint32_t irq = bench.read(OK_RX_IRQ_STATUS);
-  env.check(detections == 3 && done == 3 && aborts == 0,
+  uint32_t bursts_sent = static_cast<uint32_t>(count);
+  env.check(detections == bursts_sent && done == bursts_sent && aborts == 0,
             "DETECT_COUNT " + std::to_string(detections) + ", DONE_COUNT " + std::to_string(done) + ", ABORT_COUNT " +
-                std::to_string(aborts) + ", expected 3, 3 and 0");
+                std::to_string(aborts) + ", expected " + std::to_string(count) + ", " + std::to_string(count) +
+                " and 0");
   env.check(overrun_count == 0 && !(irq & OK_RX_IRQ_OVERRUN),
             "OVERRUN_COUNT " + std::to_string(overrun_count) + " and IRQ_STATUS OVERRUN " +
                 std::to_string((irq & OK_RX_IRQ_OVERRUN) ? 1 : 0) + ", expected no overrun");
-  bench.check_last_burst(2, OK_RX_END_KIND_DONE, large.nsym, 0);
+  bench.check_last_burst(w_index, OK_RX_END_KIND_DONE, late.nsym, 0);
   const auto &results = env.scoreboard.results;
-  for (size_t r = 0; r < results.size() && r < 3; r++) {
+  for (size_t r = 0; r < results.size() && r < static_cast<size_t>(count); r++) {
     env.check(results[r].matched == static_cast<int>(r) && results[r].constellation == modes[r].constellation &&
                   results[r].symbols == modes[r].nsym,
               std::string("burst ") + names[r] + " left with " + std::to_string(results[r].symbols) + " symbols of " +
@@ -310,14 +356,14 @@ int test_sync_pass(Env &env) {
     env.check(false, text);
   }
 #endif
-  check_sync_counts(env, modes, configs, 3);
+  check_sync_counts(env, modes, configs, count);
   check_refresh_jobs(env, modes, configs);
   check_refresh_slots(env, bench, modes, configs);
 
   // latency, held to the target for A alone, since Y and W wait behind A inside its gap
   std::string tag = "k" + std::to_string(small.sync_period) + "_l" + std::to_string(length) + "_g" +
                     std::to_string(small.guard) + "_w" + std::to_string(w_gap);
-  for (int b = 0; b < 3; b++) {
+  for (int b = 0; b < count; b++) {
     const BurstMode &mode = modes[b];
     uint64_t target = 8 * static_cast<uint64_t>(mode.n() + mode.guard);
     uint64_t symbol0 = 0;
