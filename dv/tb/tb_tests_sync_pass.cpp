@@ -260,6 +260,12 @@ int test_sync_pass(Env &env) {
     env.check(bank0_active.seen && bank0_active.position < w_start,
               "bank 0 ACTIVE again only after W began at sample " + std::to_string(w_start));
   }
+  if (with_x) {
+    size_t x_training_end = bench.bursts[2].start + static_cast<size_t>(small.sts_repeats * small.repeat);
+    env.check(bank0_active.seen && bank0_active.position >= x_training_end,
+              "bank 0 ACTIVE again before X's short training ended at sample " + std::to_string(x_training_end) +
+                  ", so X is not in Y's mode");
+  }
   size_t w_end = w_start + bench.bursts[w_index].burst.tx.size();
   size_t previous_end = bench.bursts[w_index - 1].start + bench.bursts[w_index - 1].burst.tx.size();
   int w_gap = static_cast<int>(w_start) - static_cast<int>(previous_end);
