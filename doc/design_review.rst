@@ -768,8 +768,8 @@ A 64-point burst that starts right after a 2,048-point burst waited at the frame
      - top.gap/queue_*, third_* (DETECT_COUNT 2 of 3 before the queue), unit.framer tail runs (a re-arm while a later burst waits)
    * - A 10-symbol burst with K = 1, L = 31 on a second bank after a one-antenna 2,048-point burst, a short burst behind it and a recommitted first bank: the next 2,048-point burst's acquisition pass runs for about 3,400 samples, and a sync job due meanwhile waits for it, so the earlier burst's last data job and the queued burst's copy 1 leave the ring and both are aborted.
      - medium
-     - Not built. The hazard exists without the queue for a burst of about 20 symbols, and the queue lets the later pass start sooner. Listed in the README's known issues.
-     - None
+     - Fixed by sync jobs inside a decided pass and the pass's deadline (Sync jobs and the acquisition pass).
+     - top.sync_pass
    * - The gap rule counted T from the previous burst's last sample even when that burst itself waited, which no design can meet, because LLRs leave in burst order.
      - medium
      - The framer chapter states the wait of each burst, worked from T and the wait of the burst before it, and bounds every data symbol by the target plus that wait. Every run inside the gap stays held to the target and listed, and every top.gap run is held to the bound.
@@ -791,3 +791,36 @@ A 64-point burst that starts right after a 2,048-point burst waited at the frame
      - Not built. Listed.
      - None
 
+Sync jobs and the acquisition pass
+----------------------------------
+
+A sync-word burst that waited behind a 2,048-point burst read its windows about 1,300 samples behind the live stream, and a due sync job then waited for the whole acquisition pass of a later 2,048-point burst, about 3,200 samples. The data job that waits for the word's result and the jobs behind it left the ring, and the burst was aborted. Two rules were planned: a due sync job goes inside a running pass once the pass has its search result, and a pass waits for the sync jobs of the burst in the plan half up to a deadline. One reviewer read the plan before its RTL and worked the ring ages of the plan-half burst at K = 1 to 5 with L = 31 and 255, a 2,048-point sync-word burst in the plan half, the pass's per-word check under repeated sync jobs, the fine window's budget, a rejected or poisoned search, a sync job due in the cycle of the decision, an abort and a soft reset during an inner sync job, and the tag queue. Those held. The faults below held and are fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 30 38
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The reported input: A (N = 2,048, G = 512, two antennas), Y on the next sample (N = 64, K = 3, L = 31, 18 data symbols), W in A's mode once bank 0 is active again. Y's word 2 waits for W's whole pass and Y is aborted. K = 2, 4 and 5 abort Y the same way.
+     - high
+     - A due sync job goes inside a pass once the pass has its search result, and waits for a pass only between its start and its decision.
+     - top.sync_pass (before the change 16 of its first 21 runs abort Y and 2 count a word missed that the model finds, and all pass after it), unit.framer sync_pass runs
+   * - The first plan let every word of the plan-half burst that fell due during the search wait for the decision and then run back to back before that burst's end marker. With Y at K = 1, L = 31, R = 1 and 13 data symbols, W's copy 1 would then be read about 70 samples past its start check, and W lost.
+     - high
+     - A pass that is ready waits while the burst in the plan half has sync jobs left to issue, up to the arrival of c0 + N/2, from where it still catches up before c0 + N, so the search result does not move.
+     - top.sync_pass rearm_*, behind_a_* and queue_x_* (W at or near the re-arm of a K = 1 burst, and a queued K = 1 burst between them). The reviewer's exact placement cannot be reached with two banks, because bank 0 is free again only about 2,000 samples after A. queue_x_n13_w16 aborts W before the change.
+   * - The inner sync job could end through the feeder's one done, which the acquisition half takes as the end of the pass, and share the feeder's header, which sets the pass's lag addresses, so the fine estimate of W would be formed from the wrong sums.
+     - high
+     - The sync job has its own read engine (ok_framer_sync_read) with its own header, anchor, poison and done, and ``sync_running`` follows it. A checker asserts that the pass's done never comes while a sync job runs.
+     - unit.framer sync_pass runs (an inner job poisoned, the pass poisoned after its search, the plan burst aborted during an inner job), framer checkers
+   * - A sync response placed between a pass word and its lag word would overwrite the word that the lag product uses.
+     - low
+     - The sync request is placed only when no lag word is due, and its responses are tagged so that neither the products nor the search see them.
+     - unit.framer sync_pass runs, whose lag sums are checked against the bench's own model of the fine window (a copy with the capture ungated fails the window-overlap run)
+   * - A burst behind a two-antenna 2,048-point burst may lag by up to about 2,090 samples when copy 2 waits in the channel estimator, and its first word after the wait would then be read past the ring (a missed word, not an abort).
+     - low
+     - Not shown to occur with no backpressure, and not built. The deadline lets the words of the burst that holds the plan half run ahead of the search, but a burst that enters the plan half while a pass is undecided can still wait until the search result. Listed in the README's known issues.
+     - None

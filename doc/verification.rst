@@ -95,7 +95,7 @@ In the range runs (``+test=range``) the mode of every burst is drawn on the run'
    * - top.sync_random
      - Random sync-word modes drawn on the run's seed within the commit rules and the rate rule (N, G, D, back-off, L, K, R, w, CHANGE, first-path ratio, antennas, constellation, loops, one to four taps), three bursts each, every LLR beat and the status compared with the model, SYNC_LAST word by word, the refresh slots m + J from the framer chapter's rule, and every symbol's latency, plus runs aimed at a dead-zone word followed by a real jump, an overrun with a refresh pending and N = 64 with small G
    * - top.sync_pass
-     - A two-antenna 2,048-point burst (G = 512, D = 16, six repeats, two BPSK symbols) on bank 0, then a 64-point sync-word burst one sample after it on bank 1, committed during the first burst's long training (16-QAM, R = 2, time loop on, frequency loop off, back-off 0, first-path ratio 127). Bank 0 is committed again unchanged once BANK_STATUS reads it FREE, and a third burst in its mode follows at a fixed sample, or a given number of samples after the first read that shows bank 0 ACTIVE again, added to the stream at that read. The last words of the sync-word burst are then read while the third burst's acquisition pass runs. The runs take K = 1 to 5 (L = 31 and 255 at K = 1), one antenna, and eight draws of K, L and the third burst's place, every mode within the rate rule. Every burst must be received in full and equal to the model, with DETECT_COUNT and DONE_COUNT 3, no abort, no overrun, and the sync counts and refresh jobs of the framer chapter. The latency of the two later bursts is reported only, since both wait inside the first burst's gap
+     - A two-antenna 2,048-point burst (G = 512, D = 16, six repeats, two BPSK symbols) on bank 0, then a 64-point sync-word burst one sample after it on bank 1, committed during the first burst's long training (16-QAM, R = 2, time loop on, frequency loop off, back-off 0, first-path ratio 127). Bank 0 is committed again once BANK_STATUS reads it FREE, unchanged or with another guard and antenna count, and a third burst in its mode follows at a fixed sample, a given number of samples after the first read that shows bank 0 ACTIVE again (added to the stream at that read), or a given number of samples after the sync-word burst's last sample. The last words of the sync-word burst are then read while the third burst's acquisition pass runs. The runs take K = 1 to 5 (L = 31 and 255 at K = 1), one antenna, and eight draws of K, L and the third burst's place, every mode within the rate rule. The rearm_*, behind_a_* and queue_x_* runs take a K = 1 burst with R = 1, five repeats and 11 to 18 data symbols, with the 2,048-point burst (G = 0) 0 to 100 samples after it or after a second K = 1 burst that waits in the hand-over queue (then four bursts). Every burst must be received in full and equal to the model, with DETECT_COUNT and DONE_COUNT equal to the burst count, no abort, no overrun, and the sync counts and refresh jobs of the framer chapter. The latency of the two later bursts is reported only, since both wait inside the first burst's gap
    * - top.stress, top.stress_full
      - Random burst mixes with staged commits, backpressure, soft resets and aborts (below), on 26 seeds, two of them with a 2,048-point first burst (``+first_log2n=11``), and on 100 seeds with a larger sample budget in top.stress_full (``make test-extended``)
    * - top.latency, top.evm, top.residual_cfo, top.residual_cfo_full, top.acquisition, top.acquisition_full

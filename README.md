@@ -87,7 +87,7 @@ Each figure was measured by the named test under the named make target, two ante
 
 The burst detection and false detection rows use one bank setting at 20 MSps: N = 64, G = 16, D = 16 with 10 repeats of the short training, a DET_THRESHOLD of 0.3, a rise dwell of 16 and a fall dwell of 8 samples, and a DET_MIN_POWER of 4,096. The AGC and DC removal are off, and the gain stays at GAIN_INIT = 40, the RF model's unity step. The noise has a power of 22,607 (150 LSB RMS) per antenna sample in every run, 6 dB below a signal of 300 LSB RMS, so the mean noise-only R over both antennas and 2D samples is 1.45 million and DET_MIN_POWER is 0.0028 times it. A burst counts as detected when `gain_freeze` rises between its first sample and the end of its long training.
 
-A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). A burst that waits at the hand-over is re-armed at its plan end from the hand-over queue, so bursts behind it are detected: a third burst 4 to 1,000 samples after a 64-point burst that followed a 2,048-point burst, and chains of 10 and 12 of the shortest 64-point bursts behind it, are all received in full and equal to the model, and miss only the latency target, within the framer chapter's bound on their wait (`make test`, top.gap/third_*, queue_*, chain_*).
+A burst that starts in the tail of a larger one waits for the old last symbol and the engine drain. The framer chapter gives the gap after a burst of each size from which the latency target holds. At that gap a 64-point burst (G = 0) leaves data symbol 0 450 to 483 cycles after its last sample after bursts of 128 to 2,048 points (limit 512, `make test`, top.gap/at_gap_n64 to at_gap_n2048). Inside the gap every LLR arrives but the target is missed (listed below). A sync-word burst that waits behind a 2,048-point burst keeps its words and its windows while the acquisition pass of a later 2,048-point burst runs, at K = 1 to 6 and L = 31 to 255, and so does the later burst (`make test`, top.sync_pass, 36 runs, three or four bursts each, all received in full and equal to the model). Before sync jobs could run inside a decided pass, 19 of these runs lost a burst to an overrun or missed a word. A burst that waits at the hand-over is re-armed at its plan end from the hand-over queue, so bursts behind it are detected: a third burst 4 to 1,000 samples after a 64-point burst that followed a 2,048-point burst, and chains of 10 and 12 of the shortest 64-point bursts behind it, are all received in full and equal to the model, and miss only the latency target, within the framer chapter's bound on their wait (`make test`, top.gap/third_*, queue_*, chain_*).
 
 Loops on and off, 256-QAM at 30 dB, equalized EVM of the RTL against the float64 receiver running its own loops on the same samples:
 
@@ -129,8 +129,8 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | The paired static-channel runs at w = 0 and CHANGE = 4, settings the channel estimator chapter does not recommend, lose 2.7 to 18.4 dB against the long training alone (top.sync_static) | limit | The chapter's Settings table gives w and c for each word length and chip level, and its recommended settings give 0.00 dB with no change sent (top.sync_static/rec_*). |
 | top.sync/stall_lag_fall_24_n64_g0_k1_l31 and stall_early_12_n64_g0_k1_l31 no longer reach their state, a hold of `sync_taps` after a fall of the reference lag | test cannot reach its state | The channel estimator now takes the next word's taps during the word phase, and no tap of these runs is held. A complete word still waits while the word ahead sends its changes (channel estimator chapter, Sync words), and no run was written to reach that wait at the top level. The unit bench of the sync path reaches it in every run. |
 | The word phase floors each tap to an integer before the reference sum, which biases the angle by up to 3.1 degrees when the strongest tap is 32 units | weakness | Found in the review. Rounding instead would halve it and was not built. |
-| A burst that waits at the framer's hand-over can delay a sync job of the burst ahead of it: with a later 2,048-point burst's acquisition pass running about 3,400 samples, a due sync job waits for the pass, and the earlier burst's last data job and the waiting burst's copy 1 can leave the ring and be aborted (design review, Hand-over queue) | weakness | Found in the review of the hand-over queue. No run covers it. Letting a due sync job go ahead once the pass has sent its search is the change in view. |
 | The hand-over queue holds eight bursts and the acquisition half one more. The shortest 64-point bursts 4 samples apart behind a two-antenna 2,048-point burst fit (top.gap/chain_*), but no bound is derived, and under a held stream the queue turns missed detections into bursts that overrun | weakness | Found in the review. |
+| A sync-word burst that enters the framer's plan half while a later burst's acquisition pass is still undecided waits up to that pass's search result, about N + 63 samples of the later burst. If it lags its own samples by about 2,090 samples, which the review could not rule out behind a two-antenna 2,048-point burst whose copy 2 waits in the channel estimator, its first word would be read past the ring and counted missed (not an abort) | weakness | Found in the review of sync jobs inside the acquisition pass (design review). Not shown to occur with no backpressure, and no run reaches it. |
 | A later burst's COARSE_CFO can be reported before the FIRST_PATH, PEAK_* and FINE_CFO of a burst waiting in the hand-over queue | limit | Stated in the interface chapter. Reporting them when the burst enters the queue would keep each burst's values together. |
 | The hand-over queue stores the whole mode and search result of each burst (about 300 bits, 8 entries) and the fine timing unit keeps ten searches | area | The mode could be re-read from the locked bank and d sent with each sync job. Not built. |
 | When a full queue holds an accepted burst for 2^31 samples or more, the queue reads its E - 1 as not yet arrived | weakness | Found in the review. Needs a held stream of 2^31 samples. |
