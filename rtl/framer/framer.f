@@ -7,6 +7,8 @@ ok_framer_angle.sv
 ok_framer_fine.sv
 ok_framer_fft_feeder.sv
 ok_framer_sync_read.sv
+ok_framer_lag_sum.sv
+ok_framer_window_sum.sv
 ok_framer_corr_feeder.sv
 ok_framer_acq.sv
 ok_framer_sync.sv

@@ -41,10 +41,6 @@ module ok_framer_corr_feeder
 
   localparam int START_SLACK = 64;
   localparam int WORD = 4;
-  localparam int PRODUCT_W = 2 * SAMPLE_W + 1;
-  localparam int CMUL_LATENCY = 3;
-  localparam int HISTORY_DEPTH = 128;
-  localparam int HISTORY_AW = $clog2(HISTORY_DEPTH);
   localparam int TAG_DEPTH = 4;
   localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);
   localparam int SUM_SEGMENT_W = 8;
@@ -54,16 +50,6 @@ module ok_framer_corr_feeder
     PREPARE,
     PASS
   } state_e;
-
-  typedef enum logic [2:0] {
-    R_WAIT,
-    R_FIRST,
-    R_FIRST_DATA,
-    R_LAST,
-    R_LAST_DATA,
-    R_LIVE,
-    R_DONE
-  } resolve_e;
 
   typedef struct packed {
     index_t index;
@@ -94,7 +80,6 @@ module ok_framer_corr_feeder
   assign cmd_ready = state == IDLE;
 
   // pass positions, registered from the command
-  resolve_e resolve;
   index_t word;
   index_t search_last;
   index_t lag_start;
@@ -106,6 +91,7 @@ module ok_framer_corr_feeder
   logic lag_needed;
   logic word_ready;
   logic held;
+  logic window_waiting;
   logic stopped;
   logic decided;
   logic go;
@@ -227,7 +213,7 @@ module ok_framer_corr_feeder
   assign lag_needed = !lag_distance[INDEX_W-1];
   assign word_ready = !ready_distance[INDEX_W-1];
   assign past_hold = !hold_distance[INDEX_W-1] && word != hold_word;
-  assign held = resolve == R_WAIT && past_hold;
+  assign held = window_waiting && past_hold;
   assign stopped = decided && (!go || (!stop_distance[INDEX_W-1] && word != stop_word));
 
   // A sync read goes in between the pass's word reads, never between a word and its lag word. A
@@ -534,271 +520,70 @@ module ok_framer_corr_feeder
     end
   end
 
-  // lag-N products of the pass on raw samples
-  sample_t [NANT-1:0] late[WORD];
-  logic [CMUL_LATENCY-1:0] product_valid;
-  index_t product_index[CMUL_LATENCY];
-  logic signed [NANT-1:0][PRODUCT_W-1:0] product_re;
-  logic signed [NANT-1:0][PRODUCT_W-1:0] product_im;
-  logic product_start;
-  index_t sum_index;
-
-  ok_segmented_adder #(
-      .WIDTH(INDEX_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_sum_index (
-      .a(ring.rsp_index),
-      .b(length),
-      .carry_in(1'b0),
-      .sum(sum_index)
-  );
-
-  // the lag start is the job start plus N, so a lag product counts once its search offset is
-  // not negative
-  assign product_start = ring.rsp_valid && rsp_lag && search_begun;
-
-  always_ff @(posedge clk) begin
-    if (ring.rsp_valid && state == PASS && !tag_sync && !tag_lag) begin
-      late[ring.rsp_index[1:0]] <= ring.rsp_sample;
-    end
-  end
-
-  for (genvar a = 0; a < NANT; a++) begin : g_lag
-    ok_cmul #(
-        .A_W(SAMPLE_W),
-        .B_W(SAMPLE_W),
-        .OUT_W(PRODUCT_W),
-        .SHIFT(0),
-        .CONJ_B(1'b1)
-    ) u_product (
-        .clk (clk),
-        .en  (1'b1),
-        .a_re(late[ring.rsp_index[1:0]][a].re),
-        .a_im(late[ring.rsp_index[1:0]][a].im),
-        .b_re(ring.rsp_sample[a].re),
-        .b_im(ring.rsp_sample[a].im),
-        .p_re(product_re[a]),
-        .p_im(product_im[a])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      product_valid <= '0;
-    end else begin
-      product_valid <= {product_valid[CMUL_LATENCY-2:0], product_start};
-    end
-    product_index[0] <= sum_index;
-    for (int stage = 1; stage < CMUL_LATENCY; stage++) begin
-      product_index[stage] <= product_index[stage-1];
-    end
-  end
-
-  // running sum Q, modulo 2^SUM_W
+  // lag-N products of the pass and their running sum Q
+  logic lag_busy;
   logic sum_valid;
   index_t sum_at;
   logic signed [SUM_W-1:0] sum_re;
   logic signed [SUM_W-1:0] sum_im;
-  logic [HISTORY_AW-1:0] history_offset;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sum_valid <= 1'b0;
-    end else begin
-      sum_valid <= product_valid[CMUL_LATENCY-1];
-    end
-  end
-
-  // both antennas added in one carry-save row ahead of a carry-select sum
-  logic [SUM_W-1:0] term_re[2];
-  logic [SUM_W-1:0] term_im[2];
-  logic [SUM_W-1:0] save_sum_re;
-  logic [SUM_W-1:0] save_carry_re;
-  logic [SUM_W-1:0] save_sum_im;
-  logic [SUM_W-1:0] save_carry_im;
-  logic [SUM_W-1:0] next_re;
-  logic [SUM_W-1:0] next_im;
-
-  assign term_re[0] = SUM_W'($signed(product_re[0]));
-  assign term_im[0] = SUM_W'($signed(product_im[0]));
-  assign term_re[1] = header.two_ant ? SUM_W'($signed(product_re[1])) : '0;
-  assign term_im[1] = header.two_ant ? SUM_W'($signed(product_im[1])) : '0;
-  assign save_sum_re = sum_re ^ term_re[0] ^ term_re[1];
-  assign save_sum_im = sum_im ^ term_im[0] ^ term_im[1];
-  assign save_carry_re = ((sum_re & term_re[0]) | (sum_re & term_re[1]) |
-                          (term_re[0] & term_re[1])) << 1;
-  assign save_carry_im = ((sum_im & term_im[0]) | (sum_im & term_im[1]) |
-                          (term_im[0] & term_im[1])) << 1;
-
-  ok_segmented_adder #(
-      .WIDTH(SUM_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_next_re (
-      .a(save_sum_re),
-      .b(save_carry_re),
-      .carry_in(1'b0),
-      .sum(next_re)
-  );
-
-  ok_segmented_adder #(
-      .WIDTH(SUM_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_next_im (
-      .a(save_sum_im),
-      .b(save_carry_im),
-      .carry_in(1'b0),
-      .sum(next_im)
-  );
-
-  always_ff @(posedge clk) begin
-    if (state == IDLE) begin
-      sum_re <= '0;
-      sum_im <= '0;
-    end else if (product_valid[CMUL_LATENCY-1]) begin
-      sum_re <= $signed(next_re);
-      sum_im <= $signed(next_im);
-      sum_at <= product_index[CMUL_LATENCY-1];
-    end
-  end
-
-  // history of the sums up to the end of the word that holds c0 + N + 63
-  logic history_write;
-  logic history_read;
-  logic [HISTORY_AW-1:0] history_address;
-  logic [2*SUM_W-1:0] history_data;
-
-  assign history_offset = HISTORY_AW'(sum_at - history_start);
-  assign history_write  = sum_valid && $signed(sum_at - history_end) <= 0;
-
-  ok_ram_2p #(
-      .DEPTH(HISTORY_DEPTH),
-      .WIDTH(2 * SUM_W)
-  ) u_history (
+  // the lag start is the job start plus N, so a lag product counts once its search offset is
+  // not negative
+  ok_framer_lag_sum #(
+      .SUM_W(SUM_W)
+  ) u_lag_sum (
       .clk(clk),
-      .wr_en(history_write),
-      .wr_addr(history_offset),
-      .wr_data({sum_re, sum_im}),
-      .rd_en(history_read),
-      .rd_addr(history_address),
-      .rd_data(history_data)
+      .rst_n(rst_n),
+      .clear(state == IDLE),
+      .two_ant(header.two_ant),
+      .length(length),
+      .index(ring.rsp_index),
+      .sample(ring.rsp_sample),
+      .late_write(ring.rsp_valid && state == PASS && !tag_sync && !tag_lag),
+      .product_start(ring.rsp_valid && rsp_lag && search_begun),
+      .busy(lag_busy),
+      .sum_valid(sum_valid),
+      .sum_at(sum_at),
+      .sum_re(sum_re),
+      .sum_im(sum_im)
   );
 
-  // window sums from the history or from the running sum
+  // window sums and their difference
   logic drained;
-  logic first_live;
-  logic last_live;
-  logic signed [SUM_W-1:0] first_re;
-  logic signed [SUM_W-1:0] first_im;
-  logic signed [SUM_W-1:0] last_re;
-  logic signed [SUM_W-1:0] last_im;
-  logic [1:0] read_wait;
+  logic window_resolved;
 
   // a sync read in flight is not the pass's to wait for
-  assign drained = tag_count == TAG_COUNT_W'(sync_reading) && product_valid == '0 && !sum_valid;
+  assign drained = tag_count == TAG_COUNT_W'(sync_reading) && !lag_busy;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      resolve <= R_WAIT;
-    end else if (state != PASS) begin
-      resolve <= R_WAIT;
-    end else begin
-      case (resolve)
-        // A rejected or poisoned search needs no history, and it must not wait for the word that
-        // holds c0 + N + 63, which its stop leaves unread when that word starts after the search.
-        R_WAIT: begin
-          if (decided && (!go || past_hold) && !lag_due && drained) begin
-            resolve <= go ? R_FIRST : R_DONE;
-          end
-        end
-        R_FIRST: begin
-          resolve <= first_live || first_position == history_start - 1'b1 ? R_LAST : R_FIRST_DATA;
-        end
-        R_FIRST_DATA: begin
-          if (read_wait == 2'd2) begin
-            resolve <= R_LAST;
-          end
-        end
-        R_LAST: begin
-          resolve <= last_live ? R_LIVE : R_LAST_DATA;
-        end
-        R_LAST_DATA: begin
-          if (read_wait == 2'd2) begin
-            resolve <= R_LIVE;
-          end
-        end
-        R_LIVE: begin
-          if (!first_live && !last_live) begin
-            resolve <= R_DONE;
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  assign history_read = (resolve == R_FIRST && !first_live && first_position != history_start -
-                         1'b1) || (resolve == R_LAST && !last_live);
-  assign history_address = HISTORY_AW'(resolve == R_FIRST ? first_position - history_start :
-                                       last_position - history_start);
-
-  always_ff @(posedge clk) begin
-    if (resolve == R_FIRST || resolve == R_LAST) begin
-      read_wait <= '0;
-    end else if (read_wait != 2'd3) begin
-      read_wait <= read_wait + 1'b1;
-    end
-  end
-
-  index_t first_distance;
-  index_t last_distance;
-
-  ok_framer_distance u_first_distance (
-      .minuend(first_position),
-      .subtrahend(history_end),
-      .addend('0),
-      .distance(first_distance)
+  ok_framer_window_sum #(
+      .SUM_W(SUM_W)
+  ) u_window_sum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .active(state == PASS),
+      .decided(decided),
+      .go(go),
+      .past_hold(past_hold),
+      .lag_due(lag_due),
+      .drained(drained),
+      .finish(state == PASS && pass_finished),
+      .waiting(window_waiting),
+      .resolved(window_resolved),
+      .first_position(first_position),
+      .last_position(last_position),
+      .history_start(history_start),
+      .history_end(history_end),
+      .sum_valid(sum_valid),
+      .sum_at(sum_at),
+      .sum_re(sum_re),
+      .sum_im(sum_im),
+      .lag_re(lag_re),
+      .lag_im(lag_im)
   );
-
-  ok_framer_distance u_last_distance (
-      .minuend(last_position),
-      .subtrahend(history_end),
-      .addend('0),
-      .distance(last_distance)
-  );
-
-  always_ff @(posedge clk) begin
-    if (resolve == R_WAIT) begin
-      first_live <= !first_distance[INDEX_W-1] && first_position != history_end;
-      last_live  <= !last_distance[INDEX_W-1] && last_position != history_end;
-    end else begin
-      if (sum_valid && first_live && sum_at == first_position) begin
-        first_live <= 1'b0;
-      end
-      if (sum_valid && last_live && sum_at == last_position) begin
-        last_live <= 1'b0;
-      end
-    end
-    if (resolve == R_FIRST && !first_live && first_position == history_start - 1'b1) begin
-      first_re <= '0;
-      first_im <= '0;
-    end else if (resolve == R_FIRST_DATA && read_wait == 2'd2) begin
-      {first_re, first_im} <= history_data;
-    end else if (sum_valid && first_live && sum_at == first_position) begin
-      first_re <= sum_re;
-      first_im <= sum_im;
-    end
-    if (resolve == R_LAST_DATA && read_wait == 2'd2) begin
-      {last_re, last_im} <= history_data;
-    end else if (sum_valid && last_live && sum_at == last_position) begin
-      last_re <= sum_re;
-      last_im <= sum_im;
-    end
-  end
 
   // the pass ends once its reads have drained and the window is summed or not wanted, and after a
   // sync job inside it, so that its done belongs to the pass alone
-  assign pass_finished = resolve == R_DONE && stopped && !lag_due && drained && sync_ready;
+  assign pass_finished = window_resolved && stopped && !lag_due && drained && sync_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -807,36 +592,6 @@ module ok_framer_corr_feeder
     end else begin
       done <= state == PASS && pass_finished;
       done_poison <= poison;
-    end
-  end
-
-  logic [SUM_W-1:0] difference_re;
-  logic [SUM_W-1:0] difference_im;
-
-  ok_segmented_adder #(
-      .WIDTH(SUM_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_difference_re (
-      .a(last_re),
-      .b(~first_re),
-      .carry_in(1'b1),
-      .sum(difference_re)
-  );
-
-  ok_segmented_adder #(
-      .WIDTH(SUM_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_difference_im (
-      .a(last_im),
-      .b(~first_im),
-      .carry_in(1'b1),
-      .sum(difference_im)
-  );
-
-  always_ff @(posedge clk) begin
-    if (state == PASS && pass_finished) begin
-      lag_re <= $signed(difference_re);
-      lag_im <= $signed(difference_im);
     end
   end
 
