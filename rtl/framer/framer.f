@@ -12,7 +12,9 @@ ok_framer_acq.sv
 ok_framer_sync.sv
 ok_framer_correction.sv
 ok_framer_slot.sv
+ok_framer_window.sv
 ok_framer_plan_end.sv
+ok_framer_rearm.sv
 ok_framer_handover.sv
 ok_framer_plan.sv
 ok_framer.sv

@@ -50,9 +50,7 @@ module ok_framer_plan
     output logic set_release
 );
 
-  localparam int UPDATE_DEPTH = 4;
   localparam int REFERENCE_W = 3;
-  localparam int SUM_SEGMENT_W = 8;
 
   // the update that a data symbol waits for is the one of two symbols before it
   localparam logic [NSYM_W-1:0] WANTED_FIRST = NSYM_W'(-2);
@@ -80,12 +78,6 @@ module ok_framer_plan
     KIND_REFRESH
   } job_kind_e;
 
-  typedef struct packed {
-    logic [NSYM_W-1:0] symbol;
-    logic signed [PHASE_W-1:0] step;
-    logic signed [1:0] slip;
-  } update_t;
-
   plan_state_e plan_state;
 
   // the outcome, search start and peak are read from the queue head at the hand-over only
@@ -95,36 +87,22 @@ module ok_framer_plan
   job_kind_e kind;
   logic [NSYM_W-1:0] symbol;
   index_t window;
-  index_t window_end;
   index_t symbol_step;
   index_t sync_step;
-  logic [SYNC_PERIOD_W-1:0] group_count;
   logic sync_due;
   logic [1:0] arrive_hold;
-  index_t anchor_index;
-  logic [PHASE_W-1:0] anchor_phase;
   logic signed [PHASE_W-1:0] anchor_freq;
   logic [PHASE_W-1:0] job_phase;
-  logic [PHASE_W-1:0] reference_phase;
   end_kind_e end_kind;
-  index_t plan_end;
-  logic plan_end_known;
   logic rearm_done;
   logic loops;
   logic needs_update;
-  logic eval_busy;
-  logic eval_start;
   logic eval_valid;
-  logic [PHASE_W-1:0] eval_base;
-  logic signed [PHASE_W-1:0] eval_freq;
-  index_t eval_distance;
   logic [PHASE_W-1:0] eval_phase;
   logic rearm_event;
-  logic rearm_closed;
   logic close_ready;
   logic fine_sent;
   logic fine_take;
-  logic signed [PHASE_W-1:0] pending_step;
   logic aborting;
   logic job_issued;
   logic run_done;
@@ -136,9 +114,6 @@ module ok_framer_plan
   logic more_words;
   logic [NSYM_W-1:0] needed_word;
   logic finished;
-  logic correction_apply;
-  logic signed [1:0] loop_slip;
-  index_t window_corrected;
   index_t expected_correction;
   logic signed [1:0] slip_applied;
   logic report_valid;
@@ -153,6 +128,10 @@ module ok_framer_plan
   logic sync_eval;
   logic abort_event;
   index_t word_start;
+  logic [NSYM_W-1:0] wanted;
+  logic update_match;
+  logic job_arrived;
+  logic last_symbol;
 
   assign handoff = handoff_valid && plan_state == P_IDLE;
 
@@ -162,161 +141,65 @@ module ok_framer_plan
   assign loops = burst.mode.freq_loop || burst.mode.time_loop;
   assign needs_update = kind == KIND_DATA && loops && symbol >= NSYM_W'(2);
 
-  // loop updates wait here until their data symbol is planned
-  logic update_push;
-  logic update_pop;
-  logic update_valid;
-  update_t update_in;
-  update_t update_head;
-  // read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic update_in_ready;
-  logic [$clog2(UPDATE_DEPTH+1)-1:0] update_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NSYM_W-1:0] wanted;
-  logic update_match;
-
-  assign update_push = loop_update.valid && plan_state != P_IDLE && loop_update.burst_id == burst.burst &&
-      loops;
-  assign update_in = '{
-          symbol: loop_update.symbol,
-          step: burst.mode.freq_loop ? loop_update.freq : '0,
-          slip: burst.mode.time_loop ? loop_update.slip : '0
-      };
-  assign update_match = update_valid && update_head.symbol == wanted;
-  assign update_pop = update_valid && (plan_state == P_IDLE || (plan_state == P_UPDATE && needs_update));
-
-  ok_fifo #(
-      .WIDTH($bits(update_t)),
-      .DEPTH(UPDATE_DEPTH)
-  ) u_updates (
-      .clk(clk),
-      .rst_n(rst_n),
-      .flush(1'b0),
-      .in_valid(update_push),
-      .in_ready(update_in_ready),
-      .in_data(update_in),
-      .out_valid(update_valid),
-      .out_ready(update_pop),
-      .out_data(update_head),
-      .count(update_count)
-  );
-
-  // phase function evaluation
-  index_t distance_from;
-  index_t distance_to;
-  logic signed [PHASE_W-1:0] fine_total;
-
-  ok_segmented_adder #(
-      .WIDTH(PHASE_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_fine_total (
-      .a(burst.coarse_freq),
-      .b(burst.fine_freq),
-      .carry_in(1'b0),
-      .sum(fine_total)
-  );
-
-  always_comb begin
-    eval_base = anchor_phase;
-    eval_freq = anchor_freq;
-    distance_from = anchor_index;
-    distance_to = window;
-    case (plan_state)
-      P_EVAL_REFERENCE: begin
-        distance_to = burst.first_path;
-      end
-      P_EVAL_FINE: begin
-        eval_base = reference_phase;
-        eval_freq = fine_total;
-        distance_from = burst.first_path;
-      end
-      P_RUN: begin
-        distance_to = word_start;
-      end
-      default: begin
-      end
-    endcase
+  always_ff @(posedge clk) begin
+    if (handoff) begin
+      burst <= handoff_burst;
+    end
   end
-
-  ok_segmented_adder #(
-      .WIDTH(INDEX_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_distance (
-      .a(distance_to),
-      .b(~distance_from),
-      .carry_in(1'b1),
-      .sum(eval_distance)
-  );
-
-  assign eval_start = !eval_busy && (plan_state == P_EVAL_REFERENCE || plan_state == P_EVAL_FINE ||
-      plan_state == P_EVAL_LOOP || plan_state == P_EVAL_JOB || sync_eval);
 
   // the correlation job of a word starts from the anchor of the data symbol before it
   assign sync_eval = plan_state == P_RUN && kind == KIND_DATA && word_due && !sync_eval_done &&
       !sync_pending && !aborting;
 
-  ok_framer_phase_eval u_eval (
+  // job windows, loop updates and the anchor
+  ok_framer_window #(
+      .REFERENCE_W(REFERENCE_W)
+  ) u_window (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(eval_start),
-      .in_base(eval_base),
-      .in_freq(eval_freq),
-      .in_distance(eval_distance),
-      .out_valid(eval_valid),
-      .out_phase(eval_phase)
+      .loop_update(loop_update),
+      .handoff(handoff),
+      .handoff_burst(handoff_burst),
+      .burst(burst),
+      .idle(plan_state == P_IDLE),
+      .updating(plan_state == P_UPDATE),
+      .running(plan_state == P_RUN),
+      .eval_reference(plan_state == P_EVAL_REFERENCE),
+      .eval_fine(plan_state == P_EVAL_FINE),
+      .eval_loop(plan_state == P_EVAL_LOOP),
+      .eval_job(plan_state == P_EVAL_JOB),
+      .sync_eval(sync_eval),
+      .copy1_job(kind == KIND_COPY1),
+      .data_job(kind == KIND_DATA),
+      .refresh_job(kind == KIND_REFRESH),
+      .needs_update(needs_update),
+      .wanted(wanted),
+      .aborting(aborting),
+      .run_finish(run_finish),
+      .fft_written(fft_written),
+      .place_slot(word_count[REFERENCE_W-1:0]),
+      .word_match(word_match),
+      .word_slot(wait_word[REFERENCE_W-1:0]),
+      .result_found(result_found),
+      .result_shift(result_shift),
+      .finished(finished),
+      .update_match(update_match),
+      .eval_valid(eval_valid),
+      .eval_phase(eval_phase),
+      .window(window),
+      .word_start(word_start),
+      .job_arrived(job_arrived),
+      .anchor_freq(anchor_freq),
+      .job_phase(job_phase),
+      .sync_due(sync_due),
+      .symbol_step(symbol_step),
+      .sync_step(sync_step),
+      .expected_correction(expected_correction),
+      .slip_applied(slip_applied),
+      .report_valid(report_valid),
+      .report_found(report_found),
+      .report_shift(report_shift)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eval_busy <= 1'b0;
-    end else if (eval_start) begin
-      eval_busy <= 1'b1;
-    end else if (eval_valid) begin
-      eval_busy <= 1'b0;
-    end
-  end
-
-  // job windows, registered twice before use
-  logic   job_arrived;
-  logic   last_symbol;
-  index_t symbol_length;
-  index_t symbol_lead;
-  index_t word_lead;
-  index_t window_ahead;
-  index_t word_ahead;
-
-  ok_segmented_adder #(
-      .WIDTH(INDEX_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_window_ahead (
-      .a(window),
-      .b(symbol_length),
-      .carry_in(1'b0),
-      .sum(window_ahead)
-  );
-
-  ok_segmented_adder #(
-      .WIDTH(INDEX_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_word_ahead (
-      .a(window),
-      .b(word_lead),
-      .carry_in(1'b0),
-      .sum(word_ahead)
-  );
-
-  // the mode is taken at the hand-over and its sums are ready before the first window moves
-  always_ff @(posedge clk) begin
-    symbol_length <= length_of(burst.mode.log2n);
-    symbol_lead <= length_of(burst.mode.log2n) - index_t'(SYNC_LEAD);
-    word_lead <= symbol_lead + index_t'(burst.mode.backoff);
-    window_end <= window_ahead;
-    word_start <= word_ahead;
-    symbol_step <= length_of(burst.mode.log2n) + index_t'(burst.mode.guard);
-    sync_step <= symbol_step + index_t'(burst.mode.sync_len);
-    job_arrived <= arrived(fft_written, window_end);
-  end
 
   always_ff @(posedge clk) begin
     if (plan_state != P_ARRIVE) begin
@@ -553,35 +436,6 @@ module ok_framer_plan
   assign set_release = (plan_state == P_REFRESH && set_valid && !set_match) ||
       (run_finish && kind == KIND_REFRESH) || set_drop;
 
-  // timing corrections of the windows: loop slips and sync words
-  assign correction_apply = plan_state == P_UPDATE && !aborting && (!needs_update || update_match);
-  assign loop_slip = needs_update && update_match ? update_head.slip : '0;
-
-  ok_framer_correction #(
-      .REFERENCE_W(REFERENCE_W)
-  ) u_correction (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(handoff),
-      .time_loop(burst.mode.time_loop),
-      .place(sync_eval && eval_valid),
-      .place_slot(word_count[REFERENCE_W-1:0]),
-      .word_valid(word_match),
-      .word_slot(wait_word[REFERENCE_W-1:0]),
-      .word_found(result_found),
-      .word_shift(result_shift),
-      .word_final(finished),
-      .apply(correction_apply),
-      .loop_slip(loop_slip),
-      .position(window),
-      .corrected(window_corrected),
-      .expected(expected_correction),
-      .slip_applied(slip_applied),
-      .report_valid(report_valid),
-      .report_found(report_found),
-      .report_shift(report_shift)
-  );
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sync_request <= 1'b0;
@@ -634,107 +488,6 @@ module ok_framer_plan
   always_ff @(posedge clk) begin
     if (fine_take) begin
       status.fine_freq <= burst.fine_freq;
-    end
-  end
-
-  // window moves, summed ahead of their conditions
-  index_t window_first;
-  index_t window_advanced;
-  index_t advance;
-  logic signed [PHASE_W-1:0] loop_freq;
-
-  ok_segmented_adder #(
-      .WIDTH(INDEX_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_window_first (
-      .a(handoff_burst.first_path),
-      .b(~index_t'(handoff_burst.mode.backoff)),
-      .carry_in(1'b1),
-      .sum(window_first)
-  );
-
-  // kind and group count hold for a whole job, and a job never finishes in its first cycle
-  always_ff @(posedge clk) begin
-    if (kind == KIND_COPY1) begin
-      advance <= symbol_length;
-    end else if (kind == KIND_DATA && sync_due) begin
-      advance <= sync_step;
-    end else begin
-      advance <= symbol_step;
-    end
-  end
-
-  ok_segmented_adder #(
-      .WIDTH(INDEX_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_window_advanced (
-      .a(window),
-      .b(advance),
-      .carry_in(1'b0),
-      .sum(window_advanced)
-  );
-
-  ok_segmented_adder #(
-      .WIDTH(PHASE_W),
-      .SEGMENT_W(SUM_SEGMENT_W)
-  ) u_loop_freq (
-      .a(anchor_freq),
-      .b(pending_step),
-      .carry_in(1'b0),
-      .sum(loop_freq)
-  );
-
-  // burst state, windows and the anchor
-  always_ff @(posedge clk) begin
-    if (handoff) begin
-      burst <= handoff_burst;
-    end
-    if (handoff && handoff_burst.outcome == OUTCOME_GO) begin
-      anchor_index <= handoff_burst.search_start;
-      anchor_phase <= '0;
-      anchor_freq <= handoff_burst.coarse_freq;
-      window <= window_first;
-    end
-    if (correction_apply) begin
-      window <= window_corrected;
-    end
-    if (run_finish && kind != KIND_REFRESH) begin
-      window <= window_advanced;
-    end
-    if (plan_state == P_EVAL_REFERENCE && eval_valid) begin
-      reference_phase <= eval_phase;
-    end
-    // the fine frequency takes over at copy 1, continuous in phase at S1
-    if (plan_state == P_EVAL_FINE && eval_valid) begin
-      anchor_index <= window;
-      anchor_phase <= eval_phase;
-      anchor_freq  <= fine_total;
-    end
-    if (plan_state == P_EVAL_LOOP && eval_valid) begin
-      anchor_index <= window;
-      anchor_phase <= eval_phase;
-      anchor_freq  <= loop_freq;
-    end
-    if ((plan_state == P_EVAL_JOB || plan_state == P_EVAL_FINE) && eval_valid) begin
-      job_phase <= eval_phase;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (plan_state == P_UPDATE && needs_update && update_match) begin
-      pending_step <= update_head.step;
-    end
-  end
-
-  // a sync word follows every K-th data symbol
-  assign sync_due = burst.mode.sync_len != '0 && burst.mode.sync_period != '0 &&
-      group_count == burst.mode.sync_period - 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (plan_state == P_IDLE) begin
-      group_count <= '0;
-    end else if (run_finish && kind == KIND_DATA) begin
-      group_count <= sync_due ? '0 : group_count + 1'b1;
     end
   end
 
@@ -798,12 +551,13 @@ module ok_framer_plan
 
   assign backoff_unused = |burst.mode.backoff;
 
-  // plan end
-  ok_framer_plan_end u_plan_end (
+  // plan end and re-arm
+  ok_framer_rearm u_rearm (
       .clk(clk),
       .rst_n(rst_n),
       .handoff(handoff),
       .outcome(handoff_burst.outcome),
+      .handoff_rearmed(handoff_rearmed),
       .acq_mode(handoff_burst.mode),
       .mode(burst.mode),
       .first_path(handoff_burst.first_path),
@@ -811,46 +565,23 @@ module ok_framer_plan
       .sync_step(sync_step),
       .expected_correction(expected_correction),
       .idle(plan_state == P_IDLE),
-      .plan_end(plan_end),
-      .plan_end_known(plan_end_known)
+      .closing(plan_state == P_CLOSE),
+      .end_done(end_kind == END_DONE),
+      .sync_running(sync_running),
+      .fft_written(fft_written),
+      .close_ready(close_ready),
+      .rearm_event(rearm_event),
+      .rearm_done(rearm_done),
+      .rearm(rearm),
+      .rearm_index(rearm_index)
   );
 
-  // re-arm at plan end even with jobs still queued, or once an aborted burst is closed; a burst
-  // that ended in the acquisition half, or waited for the plan half past its plan end, has been
-  // re-armed before the hand-over
-  assign close_ready = !sync_running;
-  assign rearm_closed = plan_state == P_CLOSE && end_kind != END_DONE && close_ready;
-  assign rearm_event = !rearm_done && ((plan_end_known && arrived(
-      fft_written, plan_end
-  )) || rearm_closed);
-
-  // an aborted burst names a resume index from the ring, a plan end 16 samples past E
-  always_ff @(posedge clk) begin
-    if (rearm_event) begin
-      rearm_index <= (rearm_closed ? fft_written : plan_end) + index_t'(REARM_LEAD);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rearm_done <= 1'b0;
-    end else if (handoff) begin
-      rearm_done <= handoff_burst.outcome != OUTCOME_GO || handoff_rearmed;
-    end else if (plan_state == P_IDLE) begin
-      rearm_done <= 1'b0;
-    end else if (rearm_event) begin
-      rearm_done <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rearm <= 1'b0;
       status.reject <= 1'b0;
       status.overrun <= 1'b0;
       status.timing_valid <= 1'b0;
     end else begin
-      rearm <= rearm_event;
       status.reject <= handoff && handoff_burst.outcome == OUTCOME_REJECT;
       status.overrun <= (handoff && handoff_burst.outcome == OUTCOME_ABORT) || abort_event;
       status.timing_valid <= handoff && handoff_burst.outcome == OUTCOME_GO;
