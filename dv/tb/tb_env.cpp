@@ -965,6 +965,28 @@ void Env::model_write(uint32_t addr, uint32_t data) {
 #endif
 }
 
+// every beat the model gives must have been carried by the stream
+void Env::check_model_beats_carried() {
+#ifdef TB_MODEL
+  flush_model_input();
+  okm::Beat beat;
+  okm::Beat missing{};
+  long left = 0;
+  while (model->pop_beat(beat)) {
+    if (left++ == 0) missing = beat;
+  }
+  if (left > 0) {
+    char text[200];
+    std::snprintf(text, sizeof(text),
+                  "the stream never carried %ld beats of the model, the first is burst %u symbol %u with data %016llx "
+                  "keep %02x last %d user %08x",
+                  left, missing.user & 0xFF, (missing.user >> 8) & 0xFFFF,
+                  static_cast<unsigned long long>(missing.data), missing.keep, missing.last, missing.user);
+    check(false, text);
+  }
+#endif
+}
+
 void Env::flush_model_input() {
 #ifdef TB_MODEL
   while (!model_held.empty()) {

@@ -309,6 +309,7 @@ class Env {
   void release_model_input();
   bool take_plan_end_rearm(size_t &found, uint32_t &index);
   void flush_model_input();
+  void check_model_beats_carried();
   std::vector<std::pair<int, uint64_t>> poisoned_reads;  // ring port (0 FFT, 1 correlator) and cycle of a forced overrun
   std::vector<size_t> freeze_rises;  // stream position at each rising edge of gain_freeze
   size_t symbol_beats_model_start = 0;

@@ -175,25 +175,7 @@ int test_gap(Env &env) {
   env.check(detections == static_cast<uint32_t>(count) && done == static_cast<uint32_t>(count),
             "DETECT_COUNT " + std::to_string(detections) + " and DONE_COUNT " + std::to_string(done) + ", expected " +
                 std::to_string(count) + " each");
-#ifdef TB_MODEL
-  // every beat the model gives must have been carried by the stream
-  env.flush_model_input();
-  okm::Beat beat;
-  okm::Beat missing{};
-  long left = 0;
-  while (env.model->pop_beat(beat)) {
-    if (left++ == 0) missing = beat;
-  }
-  if (left > 0) {
-    char text[200];
-    std::snprintf(text, sizeof(text),
-                  "the stream never carried %ld beats of the model, the first is burst %u symbol %u with data %016llx "
-                  "keep %02x last %d user %08x",
-                  left, missing.user & 0xFF, (missing.user >> 8) & 0xFFFF,
-                  static_cast<unsigned long long>(missing.data), missing.keep, missing.last, missing.user);
-    env.check(false, text);
-  }
-#endif
+  env.check_model_beats_carried();
   if (count > 2) report_rearms(env, bench);
 
   // +rearm_on_time holds every re-arm ahead of the live beat of the sample before its index

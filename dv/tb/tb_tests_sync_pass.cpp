@@ -369,25 +369,7 @@ int test_sync_pass(Env &env) {
               std::string("burst ") + names[r] + " left with " + std::to_string(results[r].symbols) + " symbols of " +
                   std::to_string(modes[r].nsym) + " in constellation " + std::to_string(results[r].constellation));
   }
-#ifdef TB_MODEL
-  // every beat the model gives must have been carried by the stream
-  env.flush_model_input();
-  okm::Beat beat;
-  okm::Beat missing{};
-  long left = 0;
-  while (env.model->pop_beat(beat)) {
-    if (left++ == 0) missing = beat;
-  }
-  if (left > 0) {
-    char text[200];
-    std::snprintf(text, sizeof(text),
-                  "the stream never carried %ld beats of the model, the first is burst %u symbol %u with data %016llx "
-                  "keep %02x last %d user %08x",
-                  left, missing.user & 0xFF, (missing.user >> 8) & 0xFFFF,
-                  static_cast<unsigned long long>(missing.data), missing.keep, missing.last, missing.user);
-    env.check(false, text);
-  }
-#endif
+  env.check_model_beats_carried();
   check_sync_counts(env, modes, configs, count);
   check_refresh_jobs(env, modes, configs);
   check_refresh_slots(env, bench, modes, configs);
