@@ -952,6 +952,46 @@ Seven ports of the detector miss their budget: ``cfg.active_bank``, ``cfg.mode``
 
 So every path among the three units meets 12.5 ns, the handshake from ``cfg.active_bank`` through ``status.detector_deciding`` by 3.9 ns, although the detector alone misses its budget on it. The misses that remain are on ports driven by the framer, which was not placed. Through ``status.detector_deciding`` the worst path of any start comes from ``acq.rearm`` at -1.235 ns, because that port keeps the framer's budget. The ring ports' ``req_start`` and ``req_count`` (-2.360 ns at ``corr_ring``) and the framer's side of ``corr_ring.req_valid`` wait in the same way on a placed framer. The front end drives ``wr_index`` from a register (+2.72 ns against its 4.0 ns share).
 
+Placement of the fine timing unit, channel estimator and framer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three units that had never been placed were taken through ``make place-unit`` with ``NUM_CORES=2``, one at a time. The fine timing unit and the channel estimator ran on 13608d5. The framer ran on b356d40, which holds the sync jobs inside a decided acquisition pass. The later split of the correlator feeder and the plan half into submodules changes no logic. The figures are those of global placement before timing repair, at the slow corner, with hold at the fast corner on an ideal clock.
+
+.. list-table:: Units placed in this round (``make place-unit``, ``NUM_CORES=2``)
+   :header-rows: 1
+   :widths: 12 16 12 12 10 18 20
+
+   * - Unit
+     - Cells after synthesis (buffers)
+     - Cells after placement
+     - Cell area after placement (mm2)
+     - Macros
+     - Setup, any path / register to register (ns)
+     - Worst setup path
+   * - ``ok_timing``
+     - 255,338 (133,661)
+     - 149,720
+     - 1.87
+     - 4 of 256x64
+     - -0.449 / +1.553
+     - ``corr.header`` into the latched ``lts_ref``, 10 cells
+   * - ``ok_chest``
+     - 473,063 (245,275)
+     - 272,581
+     - 3.53
+     - 2 of 2048x64, 12 of 64x32
+     - -3.687 / -0.561
+     - ``cfg.lts_rd_data`` into the copy combiner, 43 cells. Register to register, the latched settings through the smoother's coefficient product into ``term_re``, 51 cells
+   * - ``ok_framer``
+     - 189,117 (101,091)
+     - 115,821
+     - 1.70
+     - 5 of 256x16
+     - -4.190 / +2.307
+     - ``corr_ring.rsp_index`` through the selection of the held word into the lag-N product, 36 cells
+
+The framer and the fine timing unit meet 12.5 ns between their own registers, and their misses lie on ports, where the unit budgets give each side a share of the period. The framer's lag product takes the held word chosen by the low bits of the response index in the cycle of the response, and a register on the response would move that choice out of the port path. The channel estimator misses by 0.561 ns between its own registers, in a product that would need a second pipeline stage. The outputs miss too: ``rst_n`` to ``cir.ready`` in the framer by 1.201 ns and ``rst_n`` to ``sync_taps.ready`` in the channel estimator by 2.144 ns, both ready signals formed through reset logic. Hold misses by 0.105 ns (framer), 0.250 ns (channel estimator) and 0.295 ns (fine timing) into macro data inputs before any clock tree. None of these is changed in the RTL yet, and the README lists them.
+
 Whole-design synthesis
 ~~~~~~~~~~~~~~~~~~~~~~
 

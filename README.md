@@ -150,6 +150,7 @@ Failing tests stay in the suite and are listed in `dv/known_issues.txt` with the
 | The equalizer on db8e85a (`make place-unit UNIT=ok_eq`, slow corner, before timing repair, 107,570 cells, 1.44 mm2) meets 12.5 ns from register to register by 1.766 ns but misses its unit budget from `store.channel[27]` into the unpacker's exponent register by 0.774 ns (26 cells) and from `rst_n` to `data_bins.ready` by 0.692 ns (4 cells) | timing not closed | `data_bins.ready` depends on reset through logic, a path from an input to an output that the budgets give 4.25 ns. Not changed in the RTL yet. |
 | The fine timing unit on 13608d5 (`make place-unit UNIT=ok_timing`, slow corner, before timing repair, 149,720 cells and 1.87 mm2 of standard cells beside four 256 x 64 macros) meets 12.5 ns from register to register by 1.553 ns but misses its unit budget from `corr.header` into the latched `lts_ref` by 0.449 ns (10 cells, 7 of them buffers or inverters, total -4.836 ns). Hold at the fast corner with an ideal clock misses by 0.295 ns into a magnitude macro's data input | timing not closed | The header is latched on the job's first beat, which the budgets give a share of the period as an input path. The hold figure comes before the clock tree. Not changed in the RTL. |
 | The channel estimator on 13608d5 (`make place-unit UNIT=ok_chest`, slow corner, before timing repair, 272,581 cells and 3.53 mm2 of standard cells beside 14 macros) misses 12.5 ns from register to register by 0.561 ns, from the latched settings through the smoother's coefficient product into `term_re` (51 cells, 12 of them buffers or inverters). It misses its unit budget from `cfg.lts_rd_data` into the copy combiner by 3.687 ns (43 cells, total -891.760 ns) and from `rst_n` to `sync_taps.ready` by 2.144 ns. Hold at the fast corner with an ideal clock misses by 0.250 ns into a store macro's data input | timing not closed | A second pipeline stage on the coefficient product, an input register on the long-training read and a `sync_taps.ready` formed without reset logic would be the changes. None is made in the RTL yet. The hold figure comes before the clock tree. |
+| The framer on b356d40 (`make place-unit UNIT=ok_framer`, slow corner, before timing repair, 115,821 cells and 1.70 mm2 of standard cells beside five 256 x 16 macros) meets 12.5 ns from register to register by 2.307 ns but misses its unit budget from `corr_ring.rsp_index` through the choice of the held word into the lag-N product by 4.190 ns (36 cells, total -1,603 ns) and from `rst_n` to `cir.ready` by 1.201 ns. Hold at the fast corner with an ideal clock misses by 0.105 ns into a history macro's data input | timing not closed | A register on the correlator port's response would take the word choice out of the port path. Not changed in the RTL. |
 | Register file on 788a7a0: `psel` and `penable` reach `done`, which enables every register write, and miss by 0.117 and 0.157 ns through 14 cells after the 6.25 ns APB input delay (`make place-unit UNIT=ok_regs`, slow corner, before timing repair) | timing not closed | In the access phase the protocol holds both inputs high, so `done` can be formed from `in_transfer` and `pready` alone. `done` is now formed that way (`rtl/regs/ok_regs.sv`), and the unit was not placed again on that RTL. Placed with the same change on a copy of `rtl/` (`make place-unit UNIT=ok_regs RTL_FILELIST=...`), `psel` and `penable` met by 3.753 and 4.307 ns, and the `cfg.list_rd_addr` miss of that placement is 1.616 ns. `prdata` now leaves a register and meets the clock by 5.0 ns. |
 | Register file on 788a7a0: `cfg.list_rd_addr` into the PILOT_LIST read register misses the unit budget by 0.808 ns through 18 cells (`make place-unit UNIT=ok_regs`) | timing not closed | The FFT drives the address from a register, so the block path keeps most of the FFT's share. Only `make time-joined` with a placed `ok_fft` can show it. |
 | The unit budgets add up to one period for a path through at most one unit between its registers. The packer passes `datapath_rst_n` into `llrs.ready` and the demapper passes `llrs.ready` into `symbols.ready`, which makes a chain of two | limit | Only the register file, the detector and the front end were timed together (`make time-joined`). The handshakes `job.ready`, `fft_bins.ready`, `data_bins.ready` and `corr_ring.req_valid` lie between units that were not placed under these budgets and were not measured. |
