@@ -66,7 +66,7 @@ ml-dtypes provides no IEEE binary16 type, so the binary16 reference values come 
 
 ## Measured results
 
-Each figure was measured by the named test under the named make target, two antennas unless stated. The `make test` figures were measured on 2026-12-21 with `make test COVERAGE=1`. The RTL changed after that run (front-end settings per sample, the open-burst hold, the end-marker wait for owed sync results, fine timing's latched settings, the channel estimator's new-burst rule and the register file's completion), and a `.ci/run` of commit c83d7bf on 2026-12-22 passed every `make test` run. Its burst detection, false detection, residual frequency, EVM and latency figures were read and equal the rows below. The other `make test` rows were not read again. The `make test-extended` figures come from commit abe9d2c, except the folders top.rearm_full, top.sync_full, top.sync_residual and top.sync_static, which were run later on the designers' and verifiers' merged branches, top.sync_latency, top.sync_latency_long_full and the listed seeds of top.stress_full, which were run on the tree of 2026-12-21, and top.sync_static_residual_full and top.id_wrap_full, which were run on 2026-12-22 on the trees of their own changes. `make test-extended` was not run whole on the present RTL. Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`, which derotates the LTS copies by the coarse plus fine estimate and runs its own pilot loops.
+Each figure was measured by the named test under the named make target, two antennas unless stated. The `make test` figures were measured on 2026-12-21 with `make test COVERAGE=1`. The RTL changed after that run (front-end settings per sample, the open-burst hold, the end-marker wait for owed sync results, fine timing's latched settings, the channel estimator's new-burst rule and the register file's completion), and a `.ci/run` of commit c83d7bf on 2026-12-22 passed every `make test` run. Its burst detection, false detection, residual frequency, EVM and latency figures were read and equal the rows below. The other `make test` rows were not read again. The `make test-extended` figures come from commit abe9d2c, except the folders top.rearm_full, top.sync_full, top.sync_residual and top.sync_static, which were run later on the designers' and verifiers' merged branches, top.sync_latency, top.sync_latency_long_full and the listed seeds of top.stress_full, which were run on the tree of 2026-12-21, and top.sync_static_residual_full and top.id_wrap_full, which were run on 2026-12-22 on the trees of their own changes. `make test-extended` was not run whole on the present RTL. On commit e459134, which holds this round's framer changes, `make test-extended` of top.sync_full, top.sync_latency, top.stress_full, top.rearm_full and top.sync_latency_long_full passed 218 runs with the 3 listed failures of those folders (top.sync_full/move_early_2_n2048_k1_l255_time_loop, slip_back_late_3_k8_l127, top.stress_full/seed_1061). Every LLR beat and equalized subcarrier of the top-level tests is compared with the bit-accurate reference model in `dv/model`, which was written from the specification, and the RTL matched it in every run below. EVM is compared with the NumPy float64 receiver in `dv/pymodel`, which derotates the LTS copies by the coarse plus fine estimate and runs its own pilot loops.
 
 | Target (requirements) | Required | Measured | Make target, test |
 |---|---|---|---|
