@@ -998,7 +998,7 @@ The test plan's cover points are checked at the ports of ``ok_ofdm_rx`` by ``ok_
 Results
 ~~~~~~~
 
-The figures below come from ``make test COVERAGE=1 JOBS=6`` and ``make coverage`` on the merged tree of this round, on a machine shared with a placement run and Yosys runs (1,174 s for the tests). 453 runs passed, the 5 listed runs failed, and no run failed that is not listed. Every one of the 169 cover points was hit, and no line or branch is excluded.
+The figures below come from the ``make test COVERAGE=1`` and ``make coverage`` of a ``.ci/run`` on a clean clone of commit b446b64. 661 runs passed, the 34 listed runs failed by their own checks, and no run failed that is not listed. Every one of the 171 cover points was hit, and no line or branch is excluded.
 
 .. list-table:: Line and branch coverage per unit folder
    :header-rows: 1
@@ -1011,29 +1011,29 @@ The figures below come from ``make test COVERAGE=1 JOBS=6`` and ``make coverage`
      - 50 of 50 (100.0%)
      - 75 of 76 (98.7%)
    * - chest
-     - 247 of 263 (93.9%)
-     - 235 of 248 (94.8%)
+     - 261 of 276 (94.6%)
+     - 228 of 240 (95.0%)
    * - common
-     - 85 of 96 (88.5%)
-     - 170 of 176 (96.6%)
+     - 84 of 94 (89.4%)
+     - 173 of 178 (97.2%)
    * - demap
-     - 60 of 75 (80.0%)
+     - 59 of 74 (79.7%)
      - 57 of 58 (98.3%)
    * - detect
      - 63 of 63 (100.0%)
      - 110 of 112 (98.2%)
    * - eq
-     - 88 of 92 (95.7%)
-     - 86 of 90 (95.6%)
+     - 86 of 88 (97.7%)
+     - 84 of 86 (97.7%)
    * - fft
-     - 358 of 359 (99.7%)
-     - 177 of 178 (99.4%)
+     - 363 of 363 (100.0%)
+     - 178 of 178 (100.0%)
    * - framer
-     - 520 of 530 (98.1%)
-     - 475 of 482 (98.5%)
+     - 553 of 563 (98.2%)
+     - 493 of 498 (99.0%)
    * - frontend
-     - 83 of 83 (100.0%)
-     - 125 of 126 (99.2%)
+     - 85 of 85 (100.0%)
+     - 128 of 128 (100.0%)
    * - packer
      - 9 of 9 (100.0%)
      - 20 of 20 (100.0%)
@@ -1041,14 +1041,14 @@ The figures below come from ``make test COVERAGE=1 JOBS=6`` and ``make coverage`
      - 80 of 82 (97.6%)
      - 118 of 118 (100.0%)
    * - regs
-     - 131 of 131 (100.0%)
-     - 88 of 88 (100.0%)
+     - 136 of 136 (100.0%)
+     - 100 of 100 (100.0%)
    * - timing
-     - 88 of 89 (98.9%)
-     - 163 of 164 (99.4%)
+     - 91 of 92 (98.9%)
+     - 165 of 166 (99.4%)
    * - Total
-     - 1,862 of 1,922 (96.9%)
-     - 1,899 of 1,936 (98.1%)
+     - 1,920 of 1,975 (97.2%)
+     - 1,929 of 1,958 (98.5%)
 
 Without ``--output-split-cfuncs`` the top-level coverage build did not finish in 18 minutes, and with it the same build took 226 s at a load of about 8. The CI time of ``.ci/run`` is given in the README.
 

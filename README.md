@@ -46,7 +46,7 @@ Okotoks-OFDM is a two-antenna OFDM burst receiver baseband in SystemVerilog for 
 
 ## Use
 
-The test command is `make lint test elab coverage formal mutants COVERAGE=1`. `.ci/run` installs what it needs and runs these targets in two make calls, `make -k lint elab formal` on two jobs beside `make -k test coverage mutants COVERAGE=1` on every core. With `COVERAGE=1` the tests are built with line, branch and user coverage and keep their data, and `make coverage` then merges and checks that data, so the suite runs once. A clean clone of commit f60f834 ran `.ci/run` with an empty HOME in 13.4 minutes (805 s) on eight cores: 617 runs passed with the 34 listed failures and the 13 extended groups skipped for `make test-extended`, coverage (97.1% of lines, 98.2% of branches, 169 of 169 cover points), lint, elab and formal (15 of 15) passed, and 29 mutants were killed with M29 and M30 waived as proved equivalent. The build folder of that run held 20 GB at its end. The tools are Verilator 5.052 with `verilator_coverage`, slang, Verible, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and ml-dtypes, ccache for the Verilator builds, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
+The test command is `make lint test elab coverage formal mutants COVERAGE=1`. `.ci/run` installs what it needs and runs these targets in two make calls, `make -k lint elab formal` on two jobs beside `make -k test coverage mutants COVERAGE=1` on every core. With `COVERAGE=1` the tests are built with line, branch and user coverage and keep their data, and `make coverage` then merges and checks that data, so the suite runs once. A clean clone of commit b446b64 ran `.ci/run` with an empty HOME in 15.4 minutes (926 s) on eight cores: 661 runs passed with the 34 listed failures and the 13 extended groups skipped for `make test-extended`, coverage (97.2% of lines, 98.5% of branches, 171 of 171 cover points), lint, elab and formal (15 of 15) passed, and 29 mutants were killed with M29 and M30 waived as proved equivalent. The build folder of that run held 21 GB at its end. The tools are Verilator 5.052 with `verilator_coverage`, slang, Verible, Yosys with read_slang, SymbiYosys, Python 3 with NumPy and ml-dtypes, ccache for the Verilator builds, and the IHP SG13G2 SRAM models in `$PDK_ROOT` for elaboration.
 
 | Target | What it does |
 |---|---|
@@ -112,7 +112,7 @@ Re-arm (`make test`, top.rearm at 20 MSps, and `make test-extended`, top.rearm_f
 
 Random stress (`make test`, top.stress, 26 runs of random burst mixes over every FFT size, guards, training lengths, constellations, one and two antennas, sync words on and off, output backpressure, commits staged during bursts, soft resets and forced ring overruns): every run passes, compared with the model beat by beat. They found that an aborted burst's end marker could enter the channel estimator's forwarding buffer during the last store writes of copy 2 or a refresh, which is fixed (the design review table gives the covering runs). The 100-seed sweep top.stress_full (`make test-extended`) was run whole before the fixes of this session, and on the final tree only its six seeds that had failed on the channel estimator and two that had failed on the testbench's re-arm handling: all pass except seed_1061 (listed below).
 
-Coverage (`make test COVERAGE=1` and `make coverage`, the whole `make test` suite): 96.9% of the RTL's lines, 98.1% of its branches, and 169 of 169 cover points of the test plan, with no exclusion.
+Coverage (`make test COVERAGE=1` and `make coverage`, the whole `make test` suite, in the `.ci/run` of commit b446b64): 97.2% of the RTL's lines, 98.5% of its branches, and 171 of 171 cover points of the test plan, with no exclusion.
 
 Implementation: in generic gates (`make gates-units` on the RTL of this README) the design went from 733,830 cells at the start of this round to 620,976, with 90,470 flip-flops, all bit for bit. The FFT, equalizer and demapper fell by 20 to 30%, and the channel estimator by 24%, most of it from moving its sync-word rows, averaged taps and sent levels into twelve two-port macros. The framer grew to 72,167 cells in its rework for logic depth, which took its longest generic path from 157 to 54 gates (`dv/unit/framer/depth.tcl`). The whole design went through the flow's synthesis once (`make synth`, on commit f5801ca, before this round's changes to the FFT, register file, framer and channel estimator), in 90 minutes: 1,610,688 cells, of which 845,310 are buffers that placement removes, 18.75 mm2 of standard cells (12.47 mm2 without the buffers) and 73 macros, 25.78 mm2 in all. Three units were placed on the RTL at the start of this round (`make place-unit`, slow corner, before the flow's timing repair): the pilot tracker meets 12.5 ns (+2.61 ns, 44,797 cells after placement), the FFT meets it from register to register (+1.20 ns) and missed by 1.83 ns from its `job.header` input, and the register file meets it from register to register (+2.56 ns) and missed by 0.53 ns at `prdata`. The FFT's port path was changed in the RTL after those runs and was not placed again. The unit SDC now splits each period between the two units at a port (4.0 ns each, 4.25 ns for a unit that passes a path from an input to an output). Under it the register file on commit 788a7a0 meets 12.5 ns from register to register (+2.94 ns) and at `prdata` (+5.01 ns), and misses by 0.16 ns from `penable` and by 0.81 ns from `cfg.list_rd_addr` (`make place-unit UNIT=ok_regs`, listed below). The register file, the detector and the front end, placed on the same commit and timed together (`make time-joined`), meet 12.5 ns on every path among their registers, by 3.94 ns on the handshake from `cfg.active_bank` through `status.detector_deciding`, where the detector alone misses its budget by 0.14 ns. The per-unit tables and what was not run are in the implementation chapter. The FFT alone is checked at every size against a long-double DFT (`make test`, unit.fft).
 
