@@ -39,7 +39,6 @@ module ok_framer_corr_feeder
     ok_corr_if.source corr
 );
 
-  localparam int START_SLACK = 64;
   localparam int WORD = 4;
   localparam int TAG_DEPTH = 4;
   localparam int TAG_COUNT_W = $clog2(TAG_DEPTH + 1);

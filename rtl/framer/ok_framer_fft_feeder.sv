@@ -1,5 +1,6 @@
 module ok_framer_fft_feeder
   import ok_pkg::*;
+  import ok_framer_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,6 @@ module ok_framer_fft_feeder
   localparam int BUFFER_DEPTH = 2 * HEAD + 4;
   localparam int TAGS = 4;
   localparam int DRAIN_EXTRA = 64;
-  localparam int START_SLACK = 64;
   localparam int LENGTH_W = LOG2N_MAX + 2;
   localparam int SETTLE = 8;
   localparam int TAP_W = $clog2(CIR_TAPS);

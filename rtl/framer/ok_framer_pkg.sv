@@ -12,6 +12,8 @@ package ok_framer_pkg;
   localparam int SYNC_TAIL = 63;
   localparam int COARSE_WAIT = 1024;
   localparam int REARM_LEAD = 16;
+  // slack of the ring start check, counted like the samples a job reads
+  localparam int START_SLACK = 64;
 
   // settings a burst keeps from detection to its end marker
   typedef struct packed {

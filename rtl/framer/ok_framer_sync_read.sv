@@ -33,7 +33,6 @@ module ok_framer_sync_read
     output logic done
 );
 
-  localparam int START_SLACK = 64;
   localparam int CMUL_LATENCY = 3;
 
   typedef enum logic [2:0] {
